@@ -166,6 +166,114 @@ and aging threshold, the fabric upper address bits (``AxiAddrBits - 31`` bits), 
 pulse, the host interrupt status/enable/clear over the cluster's interrupt sources, and read-only
 identification and configuration registers. Its register map is in the registers document.
 
+Blocking reads, park and withdraw
+---------------------------------
+
+This protocol is shared by every register target that holds a read (``dl_wq``: blocking pop;
+``dl_event``: barrier arrive-and-wait, wait for event, and nothing else), by the recovery unit
+and by the cluster's clock gating. It is specified once here; the units' documents refer to it.
+
+*Blocking read.* A read with ``try_only = 0`` from a core-slot requester (``src < NumCores``) to a
+blocking register. If the target can answer it at once it does; otherwise it *parks* the read: the
+request is accepted, the requester's response is held back, and every other requester keeps full
+access to the target. A read from any other requester (slave path, debug module) or with
+``try_only = 1`` never parks: it is answered at once, with the target's empty or not-ready
+value. A requester has at most one access outstanding (register bus), so a target parks at most
+one read per requester.
+
+*Park.* Each blocking target drives ``park_o[NumRegSrcs]``, a register: bit ``s`` is 1 while the
+target holds a parked read of requester ``s`` whose response will not be valid in this cycle or
+the next. A target that decides to answer a parked read therefore clears ``park_o[s]`` at least
+one cycle before the response leaves it (a registered response after the clear satisfies this).
+``dl_cluster`` ORs the targets' park vectors into ``reg_park[s]`` and gates core slot ``s``'s
+clock with it: the slot's clock-gate enable becomes ``(!sleep && !reg_park[s]) || wake`` (open
+in reset, as today). A parked core therefore sleeps with its clock gated through the clock-gate
+wrapper and the existing sleep and wake handshake; its clock runs again in the cycle ``park``
+falls, before the response reaches it. In a group the enable of the main slot fans out to every
+member (redundancy unit), so the members sleep and wake in the same cycle.
+
+*Withdraw.* Each blocking target takes ``withdraw_i[NumRegSrcs]``, a level. While
+``withdraw_i[s]`` is 1, a parked read of ``s`` is answered within two cycles with ``rdata =
+dl_pkg::RegRetryValue``, ``err = 0`` and no side effect (nothing dequeued, no barrier arrival
+counted, no event consumed), and ``park_o[s]`` falls as above. A read that the target satisfies
+in the same cycle as the withdraw is answered with its real data and its side effect: withdraw
+never loses or duplicates a response, and never turns a satisfied read into a retry. A read
+that arrives while ``withdraw_i[s]`` is 1 is not parked: it is answered at once (data if it can
+be satisfied, else the retry value). ``dl_cluster`` drives ``withdraw_i[s] =
+recovery_withdraw[s] || slot_out[s].wake`` for core slots and 0 for the other requesters:
+
+* the recovery unit withdraws the main slot's parked read while it drains a group
+  (*Redundancy and recovery*), so that the drain ends;
+* a pending enabled interrupt or debug request of the slot's (logical) core withdraws its parked
+  read, so that the interrupt is taken: the split-lock helper interrupt wakes a helper that waits
+  at a barrier or for an event, and any interrupt wakes a core that waits for a pop. The core
+  takes the interrupt after the load has completed with the retry value.
+
+Software therefore re-issues a blocking read that returned ``RegRetryValue`` (each target's
+register map says how it tells a retry from data: a barrier and an event wait never return that
+value otherwise; a pop's status register tells). A retry answered from the recovery unit's
+replay log after a rollback is re-issued by the same software loop.
+
+Event lines and host interrupt sources
+--------------------------------------
+
+``dl_event`` has ``NumEventLines`` (32) event lines; each is a one-cycle pulse into every
+logical core's event buffer under that core's mask. Line numbers are constants of ``dl_pkg``:
+
+=========  ================================================================================
+lines      source
+=========  ================================================================================
+0 .. 7     software events (``dl_event`` register writes by cores and the host)
+8 .. 11    ``dl_dma`` channel ``ch``: a descriptor ended (any status), ``dma_event_o[ch]``
+12 .. 19   ``dl_wq`` queue ``q``: became non-empty or crossed its high watermark upward,
+           ``wq_event_o[q]``
+20 .. 23   ``dl_hmr`` group slot ``g``: a mode change or a recovery of the group ended,
+           ``group_event_o[g]``
+24 .. 31   reserved, 0
+=========  ================================================================================
+
+Interrupts to the cores (``dl_irq_t`` of core slot ``s``, driven by ``dl_event`` into
+``slot_in[s].irq``; the redundancy unit fans the main slot's out to a group):
+``software`` (MSIP of ``s``), ``timer`` (mtime >= mtimecmp[s]), ``external`` (the interrupt
+controller's target ``s`` has a pending line above its threshold), and ``platform[i]`` =
+mip[16 + i]:
+
+=====================  =========================================================================
+platform bit           source
+=====================  =========================================================================
+``IrqPlatHelper``      ``dl_hmr`` ``helper_irq_o[s]`` (level): the split-lock state machine asks
+(0)                    core ``s`` to save its state and join a group
+``IrqPlatRecovery``    ``dl_recovery`` ``sw_recovery_irq_o[s]`` (level): software
+(1)                    re-synchronization of the triple whose main core is ``s``
+``IrqPlatEvent`` (2)   ``dl_event``: core ``s``'s event buffer AND mask is not zero
+other bits             0
+=====================  =========================================================================
+
+Interrupts, events and software interrupts address logical cores. While core ``c`` is a helper in
+a group its slot's inputs are not used (the fan-out gives it the main slot's), so what is
+addressed to it stays pending in ``dl_event`` and reaches it once it is independent again; what is
+addressed to the group's main core reaches every member in the same cycle.
+
+Host interrupt sources (``irq_source_i`` bits of ``dl_cluster_ctrl``, constants ``HostIrq*``):
+0 ``dl_hmr``, 1 ``dl_recovery``, 2 ``dl_wq`` (watermark or overflow), 3 ``dl_dma`` (descriptor
+error or completion, where enabled), 4 ``dl_event`` (reserved for a host-targeted event); each
+is a level from its unit.
+
+Work-queue push port
+--------------------
+
+The slave port decodes the push page ``PageWqPush`` (slave offset ``0x21_0000``, not on the
+register bus): queue ``q`` takes pushes at offsets ``WqPushWindow * q`` to ``WqPushWindow *
+(q + 1) - 8``. Every beat of an INCR write burst whose address falls there, with all eight strobes
+set, is one push of its 64-bit data into queue ``offset / WqPushWindow``; the beat's own address
+chooses the queue, so a burst may run across windows. ``dl_fabric`` passes pushes to ``dl_wq``
+on ``push_valid`` / ``push_ready`` with ``dl_wq_push_t``, one per core cycle sustained, and
+``dl_wq`` answers each accepted push in the next cycle with ``push_rsp_valid`` and
+``push_rsp_err`` (queue full or disabled, or no such queue: the push is dropped), in order. The
+slave port answers the burst with one B response: SLVERR if any beat was dropped or had
+incomplete strobes, OKAY otherwise. Reads of the push page answer SLVERR; cores reach it only
+as a hole.
+
 Redundancy and recovery
 -----------------------
 
@@ -173,5 +281,24 @@ The commit and rollback contract is the architecture's: ``dl_backup_t`` leaves e
 cycle; ``dl_hmr`` compares every core output, the backup port included; each backup set in
 ``dl_recovery`` shadows one main core from the voted or checked copy; on a mismatch the group is
 held (``hold_i``), drained, cleared (``clear_i``), restored through ``restore_i`` (two register words
-a cycle, CSRs and PC in parallel) and released. These units are specified in their own documents
-when they are built.
+a cycle, CSRs and PC in parallel) and released. The units' documents give the detail.
+
+Backup report timing. The core drives ``backup_o`` from a register: the report of cycle ``t``
+describes the commits of cycle ``t - 1`` (register writes, machine state after them, next PC,
+``mem_retire``). The redundancy unit compares it in cycle ``t`` like every other output, so the
+pair's full check starts from flops except ``data_cancel`` and ``wake``. The recovery unit writes
+a backup word in cycle ``t`` only when that cycle's compare passed (dual) or from the voted copy
+(triple); a mismatch in cycle ``t`` freezes the backup set before the report of cycle ``t`` is
+written. The state a rollback restores is therefore the state after the last commit whose
+report was checked, and the replay log holds exactly the accesses of the instructions after it:
+an entry is created when an access leaves the group (granted and not cancelled at the main
+slot) and retired by a report with ``mem_retire``. The core guarantees that an instruction with a
+granted, uncancelled access leaves WB only by its commit or by its own trap (an interrupt or a
+debug halt is never taken in its place).
+
+Replay. After a rollback the members re-execute from the backup's next PC; their first data
+accesses are those of the log, in order. The recovery unit answers each from its entry (grant in
+the request cycle, response in the next, as the scratchpad would) and does not forward it; an
+access whose address, write flag, byte enables, write data or AMO differs from its entry is a
+fault (``FaultReplay``) and starts the sequence again. Once the log is empty accesses are
+forwarded again. A withdrawn read's retry value is an ordinary logged response.

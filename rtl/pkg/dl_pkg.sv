@@ -174,6 +174,11 @@ package dl_pkg;
     PageCoreAlias   = 8'h0F   // decodes to the requester's own registers
   } dl_page_e;
 
+  // Work-queue push page of the slave port (not on the register bus): queue q takes 64-bit
+  // pushes at offsets WqPushWindow * q .. WqPushWindow * (q + 1) - 8 of this page.
+  localparam logic [7:0] PageWqPush = 8'h10;
+  localparam int unsigned WqPushWindow = 512;
+
   // Sub-windows of the per-core alias page.
   localparam logic [11:0] AliasEventOffset = 12'h000;
   localparam logic [11:0] AliasWqOffset = 12'h400;
@@ -372,9 +377,41 @@ package dl_pkg;
     logic [RegSrcBits-1:0] src;
   } dl_reg_rsp_t;
 
+  // Blocking reads (unit interfaces, Blocking reads, park and withdraw): register-bus targets
+  // that hold a blocking read answer it, once withdrawn, with this value and no side effect.
+  localparam logic [31:0] RegRetryValue = 32'hFFFF_FFFF;
+
+  // Work-queue push port (dl_fabric slave side -> dl_wq): one 64-bit descriptor per transfer.
+  typedef struct packed {
+    logic [2:0]  queue;
+    logic [63:0] data;
+  } dl_wq_push_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Event lines of dl_event (unit interfaces, Event lines and host interrupt sources)
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int unsigned NumEventLines = 32;
+  localparam int unsigned EvLineSoftware0 = 0;  // 8 software events
+  localparam int unsigned EvLineDma0 = 8;  // descriptor done, one per DMA channel (4)
+  localparam int unsigned EvLineWq0 = 12;  // queue q became non-empty or crossed its high mark (8)
+  localparam int unsigned EvLineGroup0 = 20;  // group slot g: mode change or recovery done (4)
+
+  // Host interrupt sources of dl_cluster_ctrl (IRQ_STATUS bits).
+  localparam int unsigned HostIrqHmr = 0;
+  localparam int unsigned HostIrqRecovery = 1;
+  localparam int unsigned HostIrqWq = 2;
+  localparam int unsigned HostIrqDma = 3;
+  localparam int unsigned HostIrqEvent = 4;
+
   // ---------------------------------------------------------------------------------------------
   // Core interrupt and control inputs
   // ---------------------------------------------------------------------------------------------
+
+  // Platform interrupts (mip[16 + i]) driven by the event unit.
+  localparam int unsigned IrqPlatHelper = 0;  // split-lock helper interrupt from dl_hmr
+  localparam int unsigned IrqPlatRecovery = 1;  // software re-synchronization (dl_recovery)
+  localparam int unsigned IrqPlatEvent = 2;  // an unmasked event is in the core's buffer
 
   typedef struct packed {
     logic        software;  // mip.MSIP
@@ -435,10 +472,13 @@ package dl_pkg;
 
   localparam int unsigned CsrStateBits = $bits(dl_csr_state_t);
 
-  // Reported every cycle: this cycle's register-file writes by committing instructions (slot 0
-  // older), the machine state after this cycle's commits, and the PC of the next instruction to
-  // commit, which is where a rollback resumes.
+  // Reported every cycle from a register: the register-file writes of the previous cycle's
+  // commits (slot 0 older), the machine state after them, the PC of the next instruction to
+  // commit (where a rollback resumes), and mem_retire: among those commits the instruction of
+  // the oldest granted, uncancelled data access left WB (committed or trapped on it). Such an
+  // instruction always leaves WB by its commit or its own trap, never by an interrupt.
   typedef struct packed {
+    logic             mem_retire;
     logic [1:0]       rf_we;
     logic [1:0][4:0]  rf_waddr;
     logic [1:0][31:0] rf_wdata;
