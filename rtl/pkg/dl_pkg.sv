@@ -383,7 +383,7 @@ package dl_pkg;
 
   // Work-queue push port (dl_fabric slave side -> dl_wq): one 64-bit descriptor per transfer.
   typedef struct packed {
-    logic [2:0]  queue;
+    logic [2:0]  queue_idx;
     logic [63:0] data;
   } dl_wq_push_t;
 
