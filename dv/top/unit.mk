@@ -219,3 +219,7 @@ $(call top_prog_set,periph,0,$(call top_all,top_periph.S,0),,-DTOP_SPIKE_REF)
 $(call top_prog_set,periph,1,$(call top_all,top_periph.S,1),-DTOP_BOARD_MGMT,-DTOP_SPIKE_REF)
 $(eval $(call top_test,periph,0,+test=periph +seed=71,periph))
 $(eval $(call top_test,periph_bm,1,+test=periph +seed=72,periph))
+
+# Top-level tests of the later units, one file per unit (dv/top/tests_<unit>.mk), with the same
+# top_test and top_prog_set rules.
+include $(sort $(wildcard dv/top/tests_*.mk))
