@@ -10,11 +10,13 @@ Modular Redundancy Block", "Split-Lock Mechanism" and "Fault Recovery"): the cor
 modified, every input and output of a core passes through the unit, and a group behaves as one
 logical core whose identity is its main core.
 
-This document covers the grouping datapath built so far: mode registers, fan-out, voters,
-checkers, the held state of a mismatching pair or of a triple with two differing members, the
-clear of a held group when it is split, and the fault log, and its place in the cluster
-(*Integration in the cluster*). The split-lock state machines, helper interrupts and
-stack-pointer registers are not built yet; their ports exist (see *Not built yet* at the end).
+This document covers the grouping datapath (mode registers, fan-out, voters, checkers, the held
+state of a mismatching group), the split-lock state machines that form and split groups of
+running cores (*Split-lock*: entry, exit, helper interrupts, per-ID stack-pointer registers,
+synchronous clear), the fault log, and its place in the cluster (*Integration in the
+cluster*). The recovery sequence itself (drain, check, clear, restore, release, replay) and the
+backup sets belong to the rapid recovery unit (*Rapid recovery unit*); ``dl_hmr`` takes its hold,
+clear and release requests and logs its fault events.
 
 File list: ``rtl/hmr/hmr.f`` (includes ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``). Lint
 wrapper: ``lint/dl_hmr_lint.sv``.
@@ -31,11 +33,13 @@ dl_hmr_fanout          input fan-out: each core takes its own slot's bundle or i
                        slot's bundle
 dl_hmr_voter           bitwise majority of three vectors with a mismatch flag per input
 dl_hmr_checker         bitwise compare of two vectors
-dl_hmr_regs            register target (page ``PageHmr``): mode registers with overlap and
-                       started-core rejection, fault-log access, fault-output clear, interrupt
-                       enables
-dl_hmr_fault_log       event capture per group slot, log FIFO with cycle stamps, fault outputs,
-                       host interrupt
+dl_hmr_regs            register target (page ``PageHmr``): mode requests with overlap
+                       rejection, split-lock status, per-ID stack-pointer registers, fault-log
+                       access, fault-output clear, interrupt enables
+dl_hmr_splitlock       split-lock state machine of one group slot: entry, lock, abort, exit,
+                       helper interrupts, saved flags, clears of returning helpers
+dl_hmr_fault_log       event capture per group slot and per recovery source, log FIFO with
+                       cycle stamps, fault outputs, host interrupt
 =====================  =========================================================================
 
 Groups
@@ -140,11 +144,13 @@ port                        dir   type                    meaning
 ``core_out_i``              in    core_out_t [N]          outputs of core i
 ``core_in_o``               out   core_in_t [N]           inputs to core i (fan-out)
 ``core_hold_o``             out   logic [N]               ``hold_i`` of core i: member of a held
-                                                          group, or in its clear cycle
-                                                          (registered)
+                                                          group, of a group that the recovery
+                                                          unit holds or that is being locked,
+                                                          or in a clear cycle (from flops)
 ``core_clear_o``            out   logic [N]               ``clear_i`` of core i: one-cycle pulse
-                                                          in the first cycle after the split of
-                                                          its held group (registered)
+                                                          (from flops): recovery clear, helper
+                                                          of an exit, returning helper, split
+                                                          of a held group
 *slot side*
 ``slot_out_o``              out   core_out_t [N]          to slot i: core i, the group's voted or
                                                           checked stream, or idle
@@ -169,11 +175,33 @@ port                        dir   type                    meaning
                                                           taken in this cycle
 ``core_mismatch_o``         out   logic [N]               core i differs (triple: from the vote;
                                                           dual: both members), combinational
-``group_release_i``         in    logic [G]               recovery done (the recovery unit has
-                                                          cleared and restored the members):
-                                                          clear the held state of the group in
-                                                          slot g (tie 0 until ``dl_recovery``
-                                                          exists)
+``group_nomajority_o``      out   logic [G]               triple in slot g has two differing
+                                                          members (combinational, late)
+``helper_irq_o``            out   logic [N]               split-lock helper interrupt of core i
+                                                          (level, registered; to ``dl_event``,
+                                                          platform bit ``IrqPlatHelper``)
+``group_event_o``           out   logic [G]               one-cycle pulse (registered): a mode
+                                                          change or a recovery of group slot g
+                                                          ended (event line ``EvLineGroup0 + g``)
+``sync_req_o``              out   logic [G]               a new group in slot g is locked: copy
+                                                          the main core's backup into every
+                                                          member (level until release)
+``sp_write_o``              out   logic [N]               SP[i] written by requester i (pulse)
+``sp_write_zero_o``         out   logic [N]               ... with the value 0
+*from the recovery unit*
+``rec_hold_i``              in    logic [G]               hold every member of slot g (flop)
+``rec_clear_i``             in    logic [G]               clear every member of slot g (flop)
+``rec_busy_i``              in    logic [G]               a sequence of slot g is running
+``rec_held_i``              in    logic [G]               slot g stays held (uncorrectable word
+                                                          of a pair, restart limit)
+``sync_fail_i``             in    logic [G]               the lock sequence of slot g found an
+                                                          uncorrectable word: abort the entry
+``group_release_i``         in    logic [G]               a sequence of slot g ended: clear the
+                                                          held state and OUTVOTED, pulse the
+                                                          members' reservation clears and the
+                                                          group event; end a lock
+``rec_event_valid_i``       in    logic [G]               fault event of the recovery unit for
+``rec_event_i``             in    fault_event_t [G]       group slot g (log, fault output)
 *fault reporting*
 ``fault_valid_o``           out   logic [G]               group slot g has a fault (registered,
                                                           sticky until cleared in FAULT_OUT)
@@ -263,9 +291,26 @@ was still waiting. Neither matters, because the pair is held from the next cycle
 cleared before it runs again. The pair's inputs are never altered: both members keep receiving the
 main slot's bundle bit for bit.
 
-A failing full check of a pair that is not yet held sets the pair's held state (registered, so
+A failing full check of a pair that is not yet held, outside a recovery or lock sequence
+(``rec_busy_i`` and the split-lock SYNC state low), sets the pair's held state (registered, so
 ``core_hold_o`` rises in the next cycle), raises ``group_mismatch_o`` and logs
-``FaultDualMismatch`` with the main core's index (a pair cannot tell which core is wrong).
+``FaultDualMismatch`` with the main core's index (a pair cannot tell which core is wrong). The
+recovery unit starts its sequence on the same ``group_mismatch_o`` (*Rapid recovery unit*).
+During a sequence the members differ by construction until they are restored, so ``dl_hmr``
+logs no mismatch event and sets no held state then; the recovery unit decides what a mismatch
+during its sequence means (``FaultRecoveryAgain``).
+
+Hold and clear
+~~~~~~~~~~~~~~
+
+``core_hold_o[c]`` of a member ``c`` of the active group in slot ``g`` is the OR of: the group's
+held state, ``rec_hold_i[g]``, the split-lock SYNC state of slot ``g``, and the member's clear
+cycle. ``core_clear_o[c]`` is the OR of ``rec_clear_i[g]`` (members of the active group), the
+clear of the helpers at an exit or an aborted entry, the clear of a returning helper
+(*Split-lock*) and the clear of a held group's split. Every term is a flop; the ORs are the only
+logic. In a cycle where ``rec_clear_i[g]`` is 1, the main slot's ``fetch_kill`` is forced to 1
+(the members are held, so no fetch request leaves): it discards every answer the slot's L0 still
+owes to fetches accepted before the hold, because a cleared core expects none.
 
 Leaving the held state
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -273,15 +318,15 @@ Leaving the held state
 A held core has dropped responses and holds pipeline state that disagrees with its partner's, so
 it must never run again without a clear. The held state is therefore left in two ways only:
 
-* ``group_release_i`` of the group slot. The recovery unit raises it after it has drained the
-  group, cleared the members and restored them, so the unit itself does not clear;
-* the split of the group: an accepted request that writes EN = 0 to the held group's mode
-  register. In the first cycle of the independent mode ``core_clear_o`` of every member is 1 for
-  one cycle (``clear_i`` returns the core to its reset state; unit interfaces, Core), and
-  ``core_hold_o`` stays 1 in that cycle, so that nothing the core computed before the clear
-  leaves its own slot. From the next cycle each member runs alone and, since its fetch enable is
-  still 1, restarts from its own boot address; its first cycle after the clear is a fetch kill
-  cycle, which discards the answers that its L0 still owed the held group.
+* ``group_release_i`` of the group slot. The recovery unit raises it in the last cycle of its
+  sequence, after it has drained the group, cleared the members and restored them; the held
+  state, OUTVOTED and ``rec_hold_i`` fall together at the end of that cycle;
+* the split of a held group that no recovery can release (``rec_held_i``: a pair with an
+  uncorrectable backup word, or the restart limit): an accepted request that writes EN = 0. In
+  the first cycle of the independent mode ``core_clear_o`` of every member is 1 for one cycle,
+  with ``core_hold_o``, so that nothing the core computed before the clear leaves its own slot.
+  From the next cycle each member runs alone and, since its fetch enable is still 1, restarts
+  from its own boot address; its first cycle after the clear is a fetch kill cycle.
 
 A rewrite of the mode register with EN = 1 is accepted (it clears REJECTED, and a triple's
 OUTVOTED mask) but leaves the held state as it is.
@@ -290,30 +335,39 @@ Triple mode: two differing members
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The majority protects a triple against one differing member only. The unit treats a triple as
-having no trustworthy majority when, in one cycle, more than one member is flagged, or a member is
-newly flagged while another one is already in OUTVOTED. In that cycle the triple's main slot is
-gated like a mismatching pair's: no ``fetch_req_valid``, ``fetch_kill``, ``icache_flush``,
-``dbg_reg_req_ready`` or ``dbg_reg_rsp_valid`` leaves, and a presented data request is cancelled
-in its grant cycle. The voted data request valid itself is not gated in that cycle, for the same
-timing reason as a pair's full check (the condition is known late, from the voters' flags). From
-the next cycle the triple is held (``core_hold_o`` of its three members, HELD bit 24 of
-TRIPLE_MODE[k], registered); while held, nothing leaves the main slot, data request valid
-included. The held state is left like a pair's (above): ``group_release_i`` or the split, which
-clears the three members. The event is logged as ``FaultTripleOutvote`` with the newly flagged
-member's index and MULTI set (``dl_fault_e`` has no code of its own for it).
+having no trustworthy majority (``group_nomajority_o``) when, in one cycle, more than one member
+is flagged, or a member is newly flagged while another one is already in OUTVOTED. In that cycle
+the triple's main slot is gated like a mismatching pair's: no ``fetch_req_valid``,
+``fetch_kill``, ``icache_flush``, ``dbg_reg_req_ready`` or ``dbg_reg_rsp_valid`` leaves, and a
+presented data request is cancelled in its grant cycle. The voted data request valid itself is
+not gated in that cycle, for the same timing reason as a pair's full check (the condition is
+known late, from the voters' flags). From the next cycle the triple is held (``core_hold_o`` of
+its three members, HELD bit 24 of TRIPLE_MODE[k], registered); while held, nothing leaves the
+main slot, data request valid included. The recovery unit then runs its sequence (the backup set
+was not written in that cycle) and releases the triple. Every flagged member is logged: one
+``FaultTripleOutvote`` entry carries the lowest newly flagged member in its core field, MULTI,
+and in MEMBERS every member flagged in that cycle (bit m = member m).
+
+One differing member (one newly flagged member and OUTVOTED empty) leaves the voted stream
+intact: the triple runs on in that cycle, and the recovery unit re-synchronizes it at once with
+its sequence (policy bit DEFER_TRIPLE of the recovery page 0: the default), which also clears
+OUTVOTED at the release; with DEFER_TRIPLE = 1 the triple runs on with the member outvoted until
+a second member differs or software requests the re-synchronization.
 
 Fault log (``dl_hmr_fault_log``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Event sources are the ``G`` group slots and the mode register (rejected requests). Each source has
+Event sources are the ``G`` group slots, the mode register (rejected requests) and the ``G``
+recovery sources (``rec_event_valid_i``: ``FaultBackupCorr``, ``FaultBackupUncorr``,
+``FaultReplay``, ``FaultRecoveryAgain``), in this order: ``2G + 1`` sources. Each source has
 a one-entry capture register, loaded at the end of the cycle of its event with the code, the core
-index, the group slot, a flag for more than one flagged core and the cycle stamp (a free-running
-32-bit cycle counter). A round-robin arbiter (``dl_rr_arb``) moves one captured entry per cycle
-into the log FIFO (``dl_fifo_sync``, ``FaultLogDepth`` entries), offered only in a cycle where the
-FIFO has space, so the arbiter holds no grant. While the FIFO is full entries wait in their
-capture registers; an event of a source whose capture register is still occupied is lost and
-sets the sticky OVERFLOW flag. Software reads the oldest entry in FAULT_HEAD and
-FAULT_STAMP and removes it with a write to FAULT_POP; reading never pops.
+index, the group slot, a flag for more than one flagged core, the flagged members and the cycle
+stamp (a free-running 32-bit cycle counter). A round-robin arbiter (``dl_rr_arb``) moves one
+captured entry per cycle into the log FIFO (``dl_fifo_sync``, ``FaultLogDepth`` entries), offered
+only in a cycle where the FIFO has space, so the arbiter holds no grant. While the FIFO is full
+entries wait in their capture registers; an event of a source whose capture register is still
+occupied is lost and sets the sticky OVERFLOW flag. Software reads the oldest entry in FAULT_HEAD
+and FAULT_STAMP and removes it with a write to FAULT_POP; reading never pops.
 
 The log is in time order only while no entry has had to wait. Once the FIFO has been full, the
 waiting capture registers enter it in the arbiter's round-robin order as space frees, not in the
@@ -321,48 +375,173 @@ order of their events; the stamp of every entry is still the cycle of its event.
 needs the time order after a full log sorts the entries by FAULT_STAMP.
 
 A group slot's fault output (``fault_valid_o``, ``fault_code_o``) is set by every logged fault of
-that group slot except ``FaultModeReject`` (a software error, not a fault of the group), directly
-from the event, independent of the log's space. It keeps the first code until software clears it
-in FAULT_OUT; an event in the clearing cycle sets it again. ``irq_host_o`` is registered: the OR
-of (any fault output and IRQ_ENABLE bit 0) and (log not empty and IRQ_ENABLE bit 1).
+that group slot, from its group source or its recovery source, except ``FaultModeReject`` (a
+software error, not a fault of the group), directly from the event, independent of the log's
+space; when both sources of a slot have an event in one cycle the group source's code is kept.
+It keeps the first code until software clears it in FAULT_OUT; an event in the clearing cycle
+sets it again. ``irq_host_o`` is registered: the OR of (any fault output and IRQ_ENABLE bit 0)
+and (log not empty and IRQ_ENABLE bit 1).
 
-Mode registers and overlap rejection
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Mode requests
+~~~~~~~~~~~~~
 
-A write with byte 0 enabled to PAIR_MODE[k] or TRIPLE_MODE[k] is a mode request with EN =
-bit 0. A request is rejected when
+A write with byte 0 enabled to PAIR_MODE[k] or TRIPLE_MODE[k] is a mode request with EN = bit 0
+for the *target* group (pair k or triple k, group slot k, main core k). A core has *started* once
+its fetch enable input (after the fan-out) has been 1 since reset or since its last
+``core_clear_o``; a group has started when any member has. The request is decided in the cycle it
+is accepted, in this order:
 
-* it enables a group one of whose cores belongs to an active group of the other kind (overlap), or
-* it changes EN while any member of the group has *started*, unless it is the split (EN = 0) of a
-  held group.
+=====  ===================================================  =======================================
+case   condition                                            effect
+=====  ===================================================  =======================================
+1      EN = 1 and a core of the target is in an active      rejected (REJECTED, ``FaultModeReject``
+       group of the other kind or in a pending entry of     with the group slot and core k)
+       one (overlap)
+2      EN = 1, target active or pending                     accepted, no change (REJECTED cleared;
+                                                            a triple's OUTVOTED cleared)
+3      EN = 1, target inactive, not started                 active from the next cycle (the
+                                                            configuration before startup)
+4      EN = 1, target inactive, started, requester is       entry starts: SL_STATE = ENTRY
+       core slot k (the main core itself)                   (*Split-lock*)
+5      EN = 1, target inactive, started, other requester    rejected
+6      EN = 0, target in ENTRY                              entry aborted (*Split-lock*)
+7      EN = 0, target in SYNC, or active with a recovery    exit pending (SL_STATE = EXIT): applied
+       sequence running (``rec_busy_i``, not               in the cycle after the sequence's
+       ``rec_held_i``)                                      release, as in case 10
+8      EN = 0, target active, not started                   independent from the next cycle, no
+                                                            clear
+9      EN = 0, target active, ``rec_held_i``                split of a held group: every member
+                                                            cleared (*Leaving the held state*)
+10     EN = 0, target active, otherwise                     exit (*Split-lock*): independent from
+                                                            the next cycle, helpers cleared, the
+                                                            main core goes on
+11     EN = 0, target neither active nor pending            accepted, no change
+=====  ===================================================  =======================================
 
-A core has started once its fetch enable input (after the fan-out) has been 1 since reset or since
-its last ``core_clear_o``; ``dl_hmr`` keeps one flop per core for it. On a rejection the mode stays
-as it was, the register's REJECTED bit is set and ``FaultModeReject`` is logged with the group
-slot and the main core's index. An accepted request clears REJECTED and a triple's OUTVOTED mask;
-it never clears a HELD state (*Leaving the held state*). A request that changes EN pulses
-``resv_clear_o`` of every member; so does ``group_release_i`` of an active group. The new mode
-takes effect in the cycle after the write is accepted. The bus response is OK in both cases: a
-rejected request is not a bus error, software reads REJECTED.
+An accepted request clears REJECTED; a rejected one sets it and leaves every state as it was.
+The bus response is OK in every case: software reads REJECTED, ACTIVE and SL_STATE. Every change
+of the active mode pulses ``resv_clear_o`` of every member (the core's LR/SC reservation; also
+at each ``group_release_i``) and ``group_event_o`` of the slot. Before a group of cores that have
+not started forms (case 3), software must give every helper the main core's boot address
+(BOOT_ADDR in cluster control): the checkers and voters compare the whole bundle, payload
+included, and a helper that still holds its own boot address differs from the main core in the
+first cycle of the new mode.
 
-A group is meant to form only while its cores are held and about to be cleared and restored, and to
-split likewise. The state machines that do that are not built (below). Until they exist, a group
-forms and splits only before its members first fetch, for example after reset before FETCH_EN in
-cluster control, as in the reference paper's configuration before startup; the unit enforces it
-through the started state. The one exception is the split of a held group, which clears its
-members. A group whose members have started and that is not held cannot be split at all today
-(only a reset splits it).
+Split-lock
+----------
 
-Software that forms a group that way must first give every helper the main core's boot address
-(BOOT_ADDR in cluster control). Before FETCH_EN a core's fetch address follows its boot address
-through a register, with the fetch request valid low; the checkers and voters compare the whole
-bundle, payload included, so in the first cycle of the new mode a helper that still holds its own
-boot address differs from the main core: a pair is held and logs ``FaultDualMismatch``; a triple
-with one such helper logs ``FaultTripleOutvote``, and with two such helpers it is held (two
-differing members). A group held that way before FETCH_EN is left only by its split, which
-clears its members. From the second cycle on the fan-out gives every member the main
-slot's boot address. The members' other outputs are equal out of reset (control state is reset,
-and the core drives no payload from a register without reset while its valid is low).
+Module ``dl_hmr_splitlock``, one per group slot, after the reference paper's split-lock section
+(mission-critical section: entry by a mode-register write of the main core, helper interrupts
+through the event unit, state save of the helpers on their stacks, SP registers, a meeting point,
+lock, synchronous clear, the main core's state into every member; exit: the main core goes on,
+the helpers are cleared and boot, and their boot code reloads their state through their SP
+register). The rapid recovery unit's backup set replaces the main core's software save, as in
+the paper's rapid-recovery variant.
+
+States (SL_STATE of the mode registers): IDLE (0), ENTRY (1), SYNC (2), EXIT (3, exit pending).
+The pending group's kind (pair or triple) is latched at entry.
+
+Per-ID stack-pointer registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SP[i] (page ``PageHmr``, 0x080 + 4i, ``i < N``, RW, reset 0) belongs to the hart ID ``i``: a
+core writes the register of its own ID (in a group, the group's logical ID, the main core's).
+Any requester may read and write any SP register; only a write by core slot ``i`` to SP[i]
+(``src = i``) has the effects below (``sp_write_o[i]``, and ``sp_write_zero_o[i]`` when the
+value is 0).
+
+Entry (independent to dual or triple)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The meeting rule: *the main core writes the mode register and then sleeps in WFI; a helper's
+write of a non-zero value to its own SP register marks it saved, and it then sleeps in WFI; the
+unit locks once every member sleeps with nothing outstanding.* In detail:
+
+1. Case 4 above starts ENTRY. ``helper_irq_o[h]`` (a flop) is 1 for every helper ``h`` of the
+   target from the next cycle until ``h`` is saved. ``dl_event`` delivers it as platform interrupt
+   ``IrqPlatHelper`` (mip[16]); a helper that waits at a barrier or for an event is woken by the
+   withdraw of its parked read (unit interfaces, Blocking reads, park and withdraw: the pending
+   enabled interrupt raises ``wake``); a helper in WFI wakes. A helper takes the interrupt when
+   mie[16] and mstatus.MIE allow it.
+2. Helper ``h``: its handler pushes its state on its own stack (the frame of the software
+   document: x1, x3 .. x31 and its machine CSRs; the frame must be complete in memory before
+   the SP write), writes the frame's address (non-zero) to SP[h]: SAVED[h] is set at the end of
+   that cycle and ``helper_irq_o[h]`` falls in the next; then it writes 0 to mie (so that nothing
+   but the lock ends its sleep; mie is in the frame) and executes WFI in a loop.
+3. Main core ``k``: after the mode write (an ordinary store; it completes like every register
+   access) it executes WFI in a loop, reading its mode register after each wake until ACTIVE = 1
+   (grouped) or SL_STATE = IDLE with ACTIVE = 0 (aborted). It may take interrupts meanwhile.
+4. Lock: in the first cycle ``t`` in which
+   * every member ``c`` of the target has ``core_out[c].sleep = 1`` and ``core_out[c].wake = 0``,
+   * every helper is SAVED,
+   * every member's slot is idle: no data request valid on ``slot_out[c]`` and no data access of
+     the slot outstanding (``dl_hmr`` counts the slot's grants and responses),
+   * the recovery unit of slot ``k`` is idle,
+
+   the group is locked at the end of cycle ``t``: from cycle ``t + 1`` the mode is active
+   (ACTIVE = 1: fan-out, voters or checkers, ID remap), SL_STATE = SYNC, every member is held,
+   SAVED of the members is cleared, and ``sync_req_o[k]`` asks the recovery unit for its lock
+   sequence (check of the main core's backup set, synchronous clear of every member, restore of
+   the main core's state into every member, release; *Rapid recovery unit*). The set holds the
+   main core's state after its last commit, the WFI (which is legal to leave without an
+   interrupt), so the restored next PC is the instruction after that WFI: every member resumes
+   there, in lockstep, reads its mode register (ACTIVE = 1) and leaves the loop.
+5. At ``group_release_i[k]`` SL_STATE returns to IDLE (or applies a pending exit) and
+   ``group_event_o[k]`` pulses.
+
+If the lock sequence finds an uncorrectable word in the main core's set (``sync_fail_i``), the
+entry is aborted: from the next cycle the mode is independent again, every helper is cleared (one
+cycle, with the hold), the main core is released without a clear (its own state is intact; it
+still sleeps and wakes on its next enabled interrupt, for example its group event line in
+``dl_event``), ABORTED is set and the group event pulses. The recovery unit logs
+``FaultBackupUncorr``.
+
+Abort (case 6, EN = 0 in ENTRY, any requester): helper interrupts fall, SL_STATE = IDLE, ABORTED
+is set, the group event pulses, and every helper that is SAVED (or is saved in that cycle)
+becomes *returning*. A returning core is cleared (one cycle, with the hold) in the first cycle in
+which it sleeps with ``wake`` = 0 and its slot is idle; it then boots from its own boot address,
+and its boot code reloads its state through its SP register (below). A write of a non-zero value
+to SP[i] by core ``i`` while ``i`` is independent and not a helper of a pending entry (a helper
+that saved after an abort) also makes it returning. RETURNING is in SPLIT_STATUS.
+
+Exit (grouped to independent)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Case 10: any requester (normally the group itself, whose store to its mode register is a
+register access of the main slot) writes EN = 0. From the next cycle the mode is independent; the
+main core goes on without hold or clear (the response of its store reaches it through its own
+slot, which it uses again); every helper is cleared for one cycle (with the hold; the helper's
+L0 is invalidated by ``dl_cluster`` as before). The helper then boots from its own boot address
+(its FETCH_EN is still 1): the boot code reads SP[hart ID]; non-zero means that a frame is saved:
+it reloads every register (x1 .. x31, which also makes the helper's backup set valid again, see
+*Rapid recovery unit*) and the frame's CSRs, writes 0 to SP[hart ID] and returns from the helper
+interrupt to the thread it interrupted. Zero means a normal boot.
+
+A group formed before startup (case 3) exits the same way once it has started; helpers with
+SP[h] = 0 then boot normally.
+
+Software re-synchronization of a triple
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the recovery unit finds an uncorrectable backup word in a triple, it releases the triple
+without a clear and raises ``sw_recovery_irq_o[k]`` (platform bit ``IrqPlatRecovery``). The
+group's handler saves its whole state (every register, every writable CSR of ``dl_csr_state_t``,
+counters and event selectors included) on its stack, writes the frame's address to SP[k] (the
+group's logical ID), writes 0 to mie and sleeps in WFI; once it sleeps with its slot idle, the
+recovery unit clears every member; they boot from the main core's boot address, the boot code
+finds SP[k] non-zero, reloads every register and every saved CSR, writes 0 to SP[k] (which ends
+the recovery: OUTVOTED cleared, group event) and returns from the interrupt.
+
+Budget
+~~~~~~
+
+Lock to release: one cycle to the sync request, then the recovery unit's 25 cycles (check 6,
+clear 1, restore 16, release; *Rapid recovery unit*, Cycle budget), and two cycles to the first
+fetch: 28 cycles. The helper interrupt leaves one cycle after the mode write is accepted. The
+rest of the 450-cycle target (independent to triple, software save included) is software: the
+interrupt entry, about 60 stores of the frame, the SP write and the WFI, measured at the top
+level. Exit: the mode is independent one cycle after the write; the helper's clear is in that
+cycle; the 200-cycle target covers the helpers' boot and reload.
 
 Timing budget
 -------------
@@ -390,11 +569,20 @@ voter flags, fault events           compare and OR trees ending in the fault log
 
 No figure in this table has been measured: the unit has not been synthesized yet.
 
-The latest inputs of the full check are the backup report (its register-file write data follow
-the load data of the scratchpad bank's RAM output through the response routing and the core's
-load alignment; its next machine state follows the commit decisions of WB) and the data cancel
-(PMP check, trap of an older instruction). Where the full check ends, three kinds of paths
-start:
+Full-check timing and the backup ordering. The core drives ``backup_o`` from a register (unit
+interfaces, Redundancy and recovery: the report of cycle ``t`` describes the commits of cycle
+``t - 1``), so the full check starts from flops except the data cancel (PMP check, trap of an
+older instruction) and ``wake``; those two are its latest inputs. The recovery unit takes the
+report of cycle ``t`` together with the result of that cycle's check (``group_mismatch_o``, late)
+into its report stage register and writes the backup set in cycle ``t + 1`` only if the check
+passed; a mismatch in cycle ``t`` therefore freezes the set before the report of cycle ``t`` is
+written, and the set holds the state after the last commits whose report was checked. The replay
+log is retired by the same accepted reports (``mem_retire``), so it holds exactly the accesses of
+the instructions after that state. Until the core's registered report lands, the report is
+combinational (the commits of cycle ``t`` in the report of cycle ``t``, its register write data
+behind the scratchpad's RAM output and the load alignment); the argument is the same with the
+indices one lower, and the recovery unit derives the retire from the response cycle (*Rapid
+recovery unit*, Writing). Where the full check ends, three kinds of paths start:
 
 * the pair's data cancel, through the data router and the scratchpad crossbar to the bank's
   write enable, the reservation update and the registered targets' commit. This path exists by
@@ -440,8 +628,13 @@ hierarchical names. In short:
 * ``resv_clear_o`` drives ``dl_spm`` ``resv_clear_i``; ``core_helper_o`` registered and
   compared with its present value invalidates a helper's L0 in the first cycle its core is
   independent again (architecture, Instruction memory hierarchy);
-* ``group_release_i`` is 0 until the recovery unit exists; ``group_mode_o``,
-  ``group_mismatch_o`` and ``core_mismatch_o`` are not used yet (recovery unit, event unit).
+* ``group_mode_o``, ``core_helper_o``, ``group_mismatch_o``, ``group_nomajority_o``,
+  ``sync_req_o``, ``sp_write_o`` and ``sp_write_zero_o`` go to ``dl_recovery``; its
+  ``rec_hold``, ``rec_clear``, ``rec_busy``, ``rec_held``, ``sync_fail``, ``group_release`` and
+  fault events come back (``u_recovery``);
+* ``helper_irq_o`` is ``hmr_helper_irq`` and ``group_event_o`` is ``hmr_group_event`` of the
+  cluster (to ``dl_event``; until it exists the helper interrupt goes straight into the slot's
+  platform interrupt bit ``IrqPlatHelper``).
 
 Registers (page ``PageHmr``, 0x1020_1000)
 -----------------------------------------
@@ -459,21 +652,30 @@ offset  name              access  reset        fields
                                                [20:16] fault-log depth
 0x008   GROUP_STATUS      RO      0            [7:0] cores in a group, [15:8] helper cores,
                                                [23:16] cores of held groups
-0x010   PAIR_MODE[k]      RW      0            at 0x010 + 4k, k < cores/2. [0] EN: pair k in
-                                               dual mode; [8] REJECTED (RO): the last request
-                                               was rejected; [16] HELD (RO): the pair is held
-                                               after a mismatch
-0x020   TRIPLE_MODE[k]    RW      0            at 0x020 + 4k, k < cores/3. [0] EN: triple k in
-                                               triple mode; [8] REJECTED (RO); [18:16]
-                                               OUTVOTED (RO): members flagged since the last
-                                               accepted request, bit m = member m (core
-                                               k + m * cores/3); [24] HELD (RO): the triple
-                                               is held after two members differed
+0x010   PAIR_MODE[k]      RW      0            at 0x010 + 4k, k < cores/2. [0] EN: the mode
+                                               requested (dual); [1] ACTIVE (RO): pair k is
+                                               in dual mode now; [5:4] SL_STATE (RO): 0 IDLE,
+                                               1 ENTRY, 2 SYNC, 3 EXIT pending; [8] REJECTED
+                                               (RO): the last request was rejected; [9]
+                                               ABORTED (RO): the last entry was aborted
+                                               (EN = 0 during ENTRY, or an uncorrectable
+                                               backup word at the lock), cleared by the next
+                                               accepted request; [16] HELD (RO): the pair is
+                                               held after a mismatch
+0x020   TRIPLE_MODE[k]    RW      0            at 0x020 + 4k, k < cores/3. [0] EN, [1] ACTIVE,
+                                               [5:4] SL_STATE, [8] REJECTED, [9] ABORTED as
+                                               for a pair; [18:16] OUTVOTED (RO): members
+                                               flagged since the last accepted request or
+                                               release, bit m = member m (core k + m *
+                                               cores/3); [24] HELD (RO): the triple is held
+                                               after two members differed
 0x040   FAULT_STATUS      RW1C    0            [0] NOT_EMPTY (RO), [1] OVERFLOW (write 1
                                                clears): an event was lost, [12:8] COUNT (RO)
 0x044   FAULT_HEAD        RO      0            oldest entry: [3:0] code (``dl_fault_e``),
                                                [10:8] core, [18:16] group slot, [24] MULTI:
-                                               more than one core flagged, [31] VALID
+                                               more than one core flagged, [27:25] MEMBERS
+                                               (triple events): bit m = member m flagged in
+                                               the event's cycle, [31] VALID
 0x048   FAULT_STAMP       RO      0            cycle stamp of the oldest entry
 0x04C   FAULT_POP         WO      0            write [0] = 1: remove the oldest entry (no
                                                effect when empty); reads 0
@@ -482,6 +684,15 @@ offset  name              access  reset        fields
 0x054   FAULT_CODE        RO      0            [4g+3:4g] ``fault_code_o`` of group slot g
 0x058   IRQ_ENABLE        RW      0            [0] interrupt while a fault output is set,
                                                [1] interrupt while the log is not empty
+0x060   SPLIT_STATUS      RO      0            [7:0] SAVED: helpers saved for a pending entry,
+                                               [15:8] HELPER_IRQ: ``helper_irq_o``, [23:16]
+                                               RETURNING: cores to be cleared once they sleep
+0x080   SP[i]             RW      0            at 0x080 + 4i, i < cores: stack pointer of hart
+                                               ID i (*Split-lock*); a write by core slot i
+                                               marks a helper saved (non-zero, in ENTRY),
+                                               makes an independent core returning
+                                               (non-zero, otherwise) or serves the software
+                                               re-synchronization of triple i
 ======  ================  ======  ===========  ==================================================
 
 Assertions
@@ -490,28 +701,23 @@ Assertions
 At the end of ``dl_hmr`` (Verilator, ``--assert``): every core belongs to at most one active group
 and every group slot has at most one active group (one-hot membership); every member of a group
 receives its main slot's bundle unchanged (fan-out identity); in a cycle where a pair's full check
-fails no fetch valid, kill, flush or debug handshake leaves the main slot and a data request that
-leaves is cancelled; in a cycle where the request check fails no data request valid leaves; the
-same for a triple with two differing members, and no data request valid from a held triple; a
-held group leaves its held state only through ``group_release_i`` or with a clear of every
-member; a clear comes with a hold; helper slots are idle. ``dl_hmr_regs`` asserts that a
-response holds until taken, ``dl_hmr_fault_log`` that nothing is pushed into a full log or popped
-from an empty one.
+fails no fetch valid, flush or debug handshake leaves the main slot, no kill except the forced
+kill of a recovery clear, and a data request that leaves is cancelled; in a cycle where the
+request check fails no data request valid leaves; the same for a triple with two differing
+members, and no data request valid from a held triple; a held group leaves its held state only
+through ``group_release_i`` or with a clear of every member; a clear comes with a hold; helper
+slots are idle. ``dl_hmr_splitlock``: the helper interrupt only in ENTRY and only to an unsaved
+helper; a lock only with every member asleep, saved and idle; SYNC only with the group active;
+states encoded. ``dl_hmr_regs`` asserts that a response holds until taken, ``dl_hmr_fault_log``
+that nothing is pushed into a full log or popped from an empty one.
 
 Not built yet
 -------------
 
-* The split-lock state machines (mission-critical and performance sections, entry and exit),
-  helper interrupts through the event unit and the per-ID stack-pointer registers. The
-  synchronous clear is used only by the split of a held group. Groups form and split only
-  before their members first fetch (enforced, see *Mode registers and overlap rejection*).
-* Recovery: a held group stays held until ``group_release_i`` (tied off) or its split, which
-  clears the members without restoring them (they boot again). A triple with one outvoted core
-  runs on without re-synchronization, and the policy bit that defers it does not exist. A held
-  group emits no kill, so its L0 keeps answering fetches accepted before the hold; the clear of
-  the split is followed by a kill cycle of each member on its own slot. An uncached access that
-  was outstanding when the group was held and that answers after the split reaches the cleared
-  core as a stray response: nothing drains it yet.
+* The performance section of the reference paper (a grouped core splitting to run helper threads
+  and re-grouping with the main core's state, the helpers' state abandoned) is served by the
+  exit and entry above; it has no state machine of its own.
+* Next release: hardware state save for split-lock entry (the helpers save in software).
 
 What was run
 ------------

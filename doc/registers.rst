@@ -12,7 +12,7 @@ page   target                 register map
 =====  =====================  =======================================================
 0x0    cluster control        below
 0x1    redundancy unit        *Redundancy unit*, section Registers
-0x2    recovery               not yet built
+0x2    recovery               *Rapid recovery unit*, section Registers
 0x3    event unit             not yet built
 0x4    interrupt controller   not yet built
 0x5    work queues            not yet built

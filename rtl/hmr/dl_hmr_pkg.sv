@@ -61,6 +61,7 @@ package dl_hmr_pkg;
     logic [CoreIdxBits-1:0]  core;   // outvoted core (triple) or main core (pair, mode reject)
     logic [GroupIdxBits-1:0] group;  // group slot: the main core's index
     logic                    multi;  // more than one core of a triple flagged in that cycle
+    logic [2:0]              members;  // triple events: bit m = member m flagged in that cycle
   } fault_event_t;
 
   typedef struct packed {
@@ -81,12 +82,17 @@ package dl_hmr_pkg;
   localparam logic [11:0] OffFaultOut = 12'h050;
   localparam logic [11:0] OffFaultCode = 12'h054;
   localparam logic [11:0] OffIrqEnable = 12'h058;
+  localparam logic [11:0] OffSplitStatus = 12'h060;
+  localparam logic [11:0] OffSp0 = 12'h080;  // SP[i] at OffSp0 + 4i
 
   localparam logic [31:0] HmrIdValue = 32'h444C_484D;  // "DLHM"
 
   // Bit positions of the register fields.
   localparam int unsigned ModeEnBit = 0;
+  localparam int unsigned ModeActiveBit = 1;
+  localparam int unsigned ModeSlStateLsb = 4;  // two bits, sl_state_e
   localparam int unsigned ModeRejectedBit = 8;
+  localparam int unsigned ModeAbortedBit = 9;
   localparam int unsigned ModeStatusLsb = 16;  // HELD (pair) or OUTVOTED (triple)
   localparam int unsigned ModeTripleHeldBit = 24;  // HELD (triple)
   localparam int unsigned FaultNotEmptyBit = 0;
@@ -96,9 +102,21 @@ package dl_hmr_pkg;
   localparam int unsigned HeadCoreLsb = 8;
   localparam int unsigned HeadGroupLsb = 16;
   localparam int unsigned HeadMultiBit = 24;
+  localparam int unsigned HeadMembersLsb = 25;
   localparam int unsigned HeadValidBit = 31;
   localparam int unsigned IrqEnFaultBit = 0;
   localparam int unsigned IrqEnLogBit = 1;
+  localparam int unsigned SplitSavedLsb = 0;
+  localparam int unsigned SplitHelperIrqLsb = 8;
+  localparam int unsigned SplitReturningLsb = 16;
+
+  // Split-lock state of a group slot (SL_STATE of the mode registers).
+  typedef enum logic [1:0] {
+    SlIdle  = 2'd0,  // no transition
+    SlEntry = 2'd1,  // entry requested: helper interrupts, waiting for every member to meet
+    SlSync  = 2'd2,  // locked: the recovery unit copies the main core's state into every member
+    SlExit  = 2'd3   // exit accepted during a sequence, applied after its release
+  } sl_state_e;
 
   // Group membership. Pair k is (k, k + N/2); triple k is (k, k + N/3, k + 2N/3). Core c is in
   // pair c mod N/2 when c < 2 (N/2), and in triple c mod N/3. Elaboration-time only.

@@ -1,0 +1,422 @@
+Rapid recovery unit (``dl_recovery``) microarchitecture
+=======================================================
+
+``dl_recovery`` keeps one SECDED-protected backup set of the architectural state of every main
+core (cores ``0 .. N/2 - 1``, one per group slot), keeps a replay log of the data accesses of
+every group slot that have left the group but whose instruction has not committed, and runs the
+recovery sequence of a group: hold, drain, check every backup word, synchronous clear, parallel
+restore, release, replay. The same sequence copies the main core's state into every member when
+the split-lock state machine of ``dl_hmr`` locks a new group (*Redundancy unit*, Split-lock).
+The ordering contract is the architecture's *Commit, backup and rollback*; the boundary with the
+core and the redundancy unit is *Unit interfaces*, Redundancy and recovery. The scheme follows
+the reference paper on hybrid modular redundancy in RISC-V clusters, section "Fault Recovery"
+(rapid recovery extension and software re-synchronization).
+
+``N = NumCores``, ``G = N/2`` group slots. Group slot ``g`` is the slot of pair ``g`` and of
+triple ``g``; its main core is core ``g``; its *main slot* is core slot ``g``.
+
+.. contents::
+   :local:
+
+Files
+-----
+
+File list ``rtl/recovery/recovery.f`` (includes ``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and
+``rtl/hmr/hmr.f``). Lint wrapper ``lint/dl_recovery_lint.sv`` (``dv/recovery/unit.mk``).
+
+=========================  ======================================================================
+module                     function
+=========================  ======================================================================
+``dl_recovery_pkg``        backup word layout, sequence states, register offsets and fields
+``dl_recovery``            top: one backup set, one replay log and one sequence controller per
+                           group slot, the register page, restore fan-out to the cores,
+                           membership decode; assertions
+``dl_recovery_backup``     one backup set: report stage register, SECDED encoders, the word
+                           flops, the check pipeline with in-place correction, restore read
+``dl_recovery_replay``     replay log of one group slot and its interposition on the main slot's
+                           data port
+``dl_recovery_ctrl``       sequence controller of one group slot
+``dl_recovery_regs``       register target, page ``PageRecovery``
+=========================  ======================================================================
+
+Backup set (``dl_recovery_backup``)
+-----------------------------------
+
+Words
+~~~~~
+
+A backup set is ``BackupWords = 82`` words of 39 bits (``dl_secded_enc`` Hsiao (39,32):
+``{check[6:0], data[31:0]}``), in flops (they are written every cycle, and written and read in
+parallel during a restore, so no RAM macro fits):
+
+=============  ==========================================================================
+word index     content
+=============  ==========================================================================
+0 .. 30        x1 .. x31 (word ``r - 1`` holds ``xr``)
+31             next PC (``dl_backup_t.next_pc``)
+32 .. 81       ``dl_csr_state_t`` packed (``CsrStateBits`` = 1583 bits): CSR word ``j``
+               (index ``32 + j``) holds bits ``[32j + 31 : 32j]`` of the packed struct; the
+               last word (``j = 49``) holds bits 1568 .. 1582 in its data bits 14 .. 0 and
+               zeros above
+=============  ==========================================================================
+
+The whole ``dl_csr_state_t`` is kept, as the unit interfaces define it: privilege, mstatus
+fields, mtvec, mepc, mcause, mtval, mscratch, mie, mcounteren, mcountinhibit, the counters
+(mcycle, minstret, the HPM counters and their event selectors) and the PMP configuration and
+address registers; fields that do not exist in a configuration are 0 in the report and stored
+as 0.
+
+Each register word has a *valid* bit (control state, reset 0). It is set when the word is
+written and cleared for every register word of set ``g`` while core ``g`` is a helper in a group
+(its register file then follows the group's, and no report of its own reaches the set). The CSR
+and PC words share one valid bit with the same rule. An invalid word is not checked and is
+restored as 0. (Out of reset a core's registers are undefined, so a register that was never
+written may be restored as 0.) A helper's boot code reloads every register after it leaves a
+group (*Redundancy unit*, Split-lock, software protocol), which makes the set valid again.
+
+Writing
+~~~~~~~
+
+The source of set ``g`` is the backup report of main slot ``g``, ``slot_out[g].backup`` of
+``dl_hmr``: core ``g``'s own report when it is independent, the main core's report in a pair,
+the bitwise majority in a triple. The write is registered (*report stage*):
+
+* cycle ``t``: the report of slot ``g`` and its *accept* bit are registered (``report_q``,
+  ``accept_q``). ``accept`` = the controller of group slot ``g`` is idle (or replaying, see
+  below) and does not trigger in cycle ``t``, core ``g`` is not a helper, and, in dual mode,
+  ``group_mismatch[g]`` of ``dl_hmr`` is 0 (the pair's full check of cycle ``t`` passed); in
+  triple mode the voted report is accepted whenever the controller does not trigger (one
+  differing member does not trigger when the policy defers re-synchronization). ``group_mismatch``
+  is late in cycle ``t``; it reaches only the flop of ``accept_q``;
+* cycle ``t + 1``: if ``accept_q``, the encoders (two register words, the PC, the 50 CSR words)
+  code ``report_q`` and the set takes the words at the end of the cycle: register word
+  ``rf_waddr[i] - 1`` for each ``rf_we[i]`` (slot 1 wins when both write one register; writes
+  to x0 are dropped), the PC word and every CSR word. In the same cycle ``report_q.mem_retire``
+  retires the oldest replay-log entry (below). Encoders sit between two registers.
+
+A trigger in cycle ``t`` (mismatch, replay fault, lock, software request) clears ``accept`` for
+the report of cycle ``t``, and the controller leaves idle at the end of cycle ``t``, so no report
+of cycle ``t`` or later is written until the release (*frozen* set). The report of cycle
+``t - 1``, checked in cycle ``t - 1``, is still written at the end of cycle ``t``.
+
+Ordering argument (registered core report, unit interfaces, Redundancy and recovery). The report
+of cycle ``t`` describes the commits of cycle ``t - 1``; it is compared in cycle ``t``. The set
+therefore holds, after a trigger in cycle ``t``, the state after the commits of cycle ``t - 2``,
+the last ones whose report was checked (cycle ``t - 1``). Every data access that left the group
+(granted, not cancelled at the main slot) and whose instruction was not among those commits has
+a replay-log entry that no accepted ``mem_retire`` has retired: an entry is retired exactly by the
+accepted report that carries the instruction's commit (or trap). The restored state plus the log
+is therefore exactly the state before those accesses plus their responses. With the core report
+of today (combinational: the report of cycle ``t`` describes the commits of cycle ``t``, and
+``mem_retire`` is 0), the same holds with every index one lower, except that ``mem_retire`` is not
+there; ``dl_recovery`` then derives it (parameter ``RetireOnResponse`` = 1, set by ``dl_cluster``
+until the core drives ``mem_retire``): the retire of the report of cycle ``t`` is "the oldest
+logged entry received its response in cycle ``t``". That is exact for this core, whose
+instruction with a granted, uncancelled access leaves WB in its response cycle (WB stalls only
+for an outstanding response or ``hold_i``).
+
+Check with in-place correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CheckLanes = 16`` decoders (``dl_secded_dec``) read the set in ``CheckBeats = 6`` beats: beat
+``b`` reads words ``16b .. 16b + 15`` (words 82 .. 95 do not exist). For each valid word of the
+beat a single error is corrected in place: the decoder's data is re-encoded and written back at
+the end of the beat (the set is frozen, so nothing else writes it); a double error sets the
+*uncorrectable* flag. The number of corrected words is added to CORR_COUNT[g], the number of
+uncorrectable ones to UNCORR_COUNT[g]. After the check every valid word is a correct codeword,
+so the restore reads the data bits directly (no decoder on the restore path): correctable
+errors are corrected on restore. The beat mux (6:1), the decoder and the 16-input OR into the
+controller's next state are one cycle from flops.
+
+Restore read
+~~~~~~~~~~~~
+
+Restore beat ``k`` (``k = 0 .. 15``) presents ``dl_restore_t``: ``rf_we[0]`` for ``x(2k + 1)``,
+``rf_we[1]`` for ``x(2k + 2)`` (``k < 15``; beat 15 writes x31 only), data = the words' data bits
+(0 for an invalid word); in beat 0 also ``csr_we`` with the unpacked CSR words and ``pc_we`` with
+the PC word. Reading is a 16:1 select of word pairs by the beat counter (a flop), then the
+membership select in ``dl_recovery`` (below).
+
+Replay log (``dl_recovery_replay``)
+-----------------------------------
+
+One per group slot, inserted on main slot ``g``'s data port between ``dl_hmr``'s slot side
+(``slot_out[g].data_req*``, ``data_cancel``; ``slot_in[g].data_gnt``, ``data_rsp*``) and the
+slot's ``dl_data_router``. It logs in every mode (an independent core never rolls back, and its
+entries simply retire), so that entering or leaving a group never changes its state.
+
+Entries
+~~~~~~~
+
+``Cfg.ReplayEntries`` entries (4 in both presets), a circular buffer with a head (oldest), a
+response pointer, a replay pointer and a tail. An entry holds the request (``dl_data_req_t``:
+address, write flag, byte enables, write data, AMO), the response (``dl_data_rsp_t``: data and
+error) and a response-valid bit.
+
+* *Create*: in a cycle where the router grants a request of the main slot and the request is not
+  cancelled (``data_cancel`` of the grant cycle), the request is written at the tail. The entry
+  data are written on the grant; the cancel, late, only decides whether the tail advances.
+* *Response*: a small in-order FIFO (depth ``ReplayEntries``) records for every forwarded grant,
+  cancelled or not, whether it created an entry; each router response pops it and, for a logged
+  access, is written into the entry at the response pointer. The response is taken from the
+  router's answer into ``slot_in[g]``, which ``dl_hmr`` fans out unchanged to every member, so
+  every member saw exactly that value.
+* *Retire*: the report stage's accepted ``mem_retire`` (or the derived retire, above) removes the
+  head entry (it has its response: asserted).
+* *Full*: ``block_q`` (a flop) is 1 while the log holds ``ReplayEntries`` entries; the request
+  valid to the router is then 0 and the core's request waits ungranted (valid/gnt allows it).
+  A scratchpad access lives from its grant (cycle ``t``) to the report stage's retire (end of
+  ``t + 3``), so four entries never fill with one access per cycle.
+
+Replay
+~~~~~~
+
+At the release of every sequence the replay pointer is set to the head (after a lock the log
+is empty: the main core slept with every access committed and retired); *replaying* (a flop) is
+1 while the replay pointer has not reached the tail. While replaying:
+
+* the request valid to the router is 0 (nothing is forwarded);
+* the grant to the group is the group's own request valid (grant in the request cycle, as the
+  scratchpad would);
+* the response in the next cycle is the entry's (data or error), from a flop;
+* the request is compared with the entry: address, write flag, byte enables, write data and AMO.
+  A difference, or a cancel of the replayed access, is a replay fault (``FaultReplay``; the
+  compare ends in a flop). The entry's response is delivered all the same; the fault starts the
+  sequence again in the next cycle;
+* the replay pointer advances on every replay grant; the entries stay until retired;
+* interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
+  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``), so that the re-executed stream
+  reaches its logged accesses before any interrupt is taken; they are delivered after the replay;
+* a watchdog of ``ReplayTimeout = 1024`` cycles without a replay grant is a replay fault.
+
+Once the replay pointer reaches the tail, requests are forwarded and logged again. A withdrawn
+blocking read's retry value (``RegRetryValue``) is an ordinary logged response; the re-executed
+load receives it and software re-issues the read.
+
+So no store, AMO, SC, work-queue pop, claim or clear-on-read is performed twice: every access
+performed before the rollback point has its instruction in the restored state, every one after
+it is answered from the log.
+
+Data-port interposition timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The only logic on the main slot's paths is a 2:1 select by a flop on each:
+
+==========================  ====================================================================
+path                        logic
+==========================  ====================================================================
+request valid to router     ``(replaying_q || block_q) ? 0 : valid``
+grant to the group          ``replaying_q ? valid : router grant``
+response valid and data     ``replay_rsp_q ? entry response (flop) : router response``
+==========================  ====================================================================
+
+The cancel passes unchanged to the router (during replay the router sees no valid). Entry writes,
+the compare and the pointers are registered off these paths.
+
+Outstanding count and drain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``outstanding`` = depth of the response FIFO: forwarded grants (cancelled ones included) whose
+response has not come. The drain ends in the first cycle with ``outstanding = 0``; while the
+controller drains, ``rec_withdraw[g]`` is 1 (``dl_cluster``: ``reg_withdraw[g] = rec_withdraw[g]
+|| slot_out[g].wake``), so a parked blocking read of the group is answered within two cycles
+(unit interfaces, Blocking reads, park and withdraw) with its data, if it was satisfied, or with
+the retry value; both land in the log. A read already satisfied has its response in flight or
+in the log.
+
+Sequence controller (``dl_recovery_ctrl``)
+------------------------------------------
+
+States (``rec_state_e``, also GROUP_STATE[g].STATE):
+
+=====  ==============  =========================================================================
+code   state           behaviour
+=====  ==============  =========================================================================
+0      ``RecIdle``     backup written from accepted reports; triggers evaluated
+1      ``RecDrain``    members held; withdraw; check beats 0 .. 5 run in parallel with the
+                       drain; leaves when both are done
+2      ``RecClear``    one cycle: ``rec_clear_o[g]`` (synchronous clear of every member, with
+                       the hold; ``dl_hmr`` forces the main slot's fetch kill in this cycle)
+3      ``RecRestore``  16 restore beats to every member; ``group_release_o[g]`` in beat 15
+4      ``RecSwWait``   triple, uncorrectable word: hold released, ``sw_recovery_irq_o[g]`` = 1
+                       until the group writes a non-zero value to its SP register
+5      ``RecSwReload`` software re-synchronization running: members cleared once at entry to the
+                       state; ends when the group writes 0 to its SP register
+6      ``RecHeld``     pair with an uncorrectable word, or restart limit reached: the group stays
+                       held; left only by the split of the group (EN = 0, which clears every
+                       member)
+=====  ==============  =========================================================================
+
+Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t``:
+
+* dual mode: ``group_mismatch[g]``; code ``FaultDualMismatch`` (logged by ``dl_hmr``);
+* triple mode: ``group_nomajority[g]`` (two members differ, or a second member after the first),
+  or ``group_mismatch[g]`` when POLICY.DEFER_TRIPLE is 0; code ``FaultTripleOutvote`` (logged by
+  ``dl_hmr`` with every differing member);
+* a replay fault (``FaultReplay``, logged by ``dl_recovery``);
+* RESYNC[g] written by software (triple mode only; cause ``FaultNone``);
+* ``sync_req[g]`` of ``dl_hmr``: the split-lock state machine has locked a new group (*lock*
+  sequence; cause ``FaultNone``).
+
+In independent mode nothing is compared, so only a lock triggers. Mismatches in ``RecDrain``,
+``RecClear`` and the first three restore beats are expected (the members differ until their
+restored CSR state reaches their reports) and ignored.
+
+*Second mismatch* (``FaultRecoveryAgain``): a trigger in restore beats 3 .. 15, or after the
+release while the log is still replaying (a mismatch or a replay fault). The sequence restarts
+at ``RecDrain`` from the set as it is: frozen since the first trigger (restore phase), or
+updated only by reports checked since the release (replay phase); the log's replay pointer goes
+back to its head. A restart counter allows ``MaxRestarts = 3`` restarts per recovery; the
+fourth second mismatch goes to ``RecHeld`` (code ``FaultRecoveryAgain``).
+
+Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBackupUncorr``:
+
+* triple: ``RecSwWait``. The hold is released without a clear; the triple runs on with its
+  voted outputs (the majority is intact; the set is not). ``sw_recovery_irq_o[g]`` (level, to the
+  group's main logical core, platform bit ``IrqPlatRecovery`` through ``dl_event``) asks the
+  group to unload its state to its stack and write the stack pointer to SP[g] (page
+  ``PageHmr``); that write clears every member (``RecSwReload``), the members boot from the main
+  core's boot address, the boot code sees SP[g] non-zero, reloads the state (every register, and
+  every writable CSR of ``dl_csr_state_t``, counters included, so that the members agree) and
+  writes 0 to SP[g], which ends the recovery (``RecIdle``; OUTVOTED cleared, group event). The
+  uncorrectable words heal as the reload rewrites them (every CSR and PC word is rewritten every
+  cycle);
+* pair: ``RecHeld``; the group stays held until it is split;
+* lock sequence: the lock is aborted (*Redundancy unit*, Split-lock).
+
+Correctable words found by the check are logged once per check as ``FaultBackupCorr``.
+
+Cycle budget
+~~~~~~~~~~~~
+
+Mismatch in cycle 0, no access outstanding, dual or triple mode (the target: at most 30 cycles
+from the mismatch to the first resumed fetch):
+
+=========  ============================================================================
+cycle      event
+=========  ============================================================================
+0          mismatch (``group_mismatch`` late in the cycle); report of cycle 0 not accepted;
+           controller to ``RecDrain``; ``dl_hmr`` holds a pair from cycle 1 by itself
+1          hold of every member (``rec_hold_o``, a flop); check beat 0; the response of
+           a request granted (and cancelled) in cycle 0 arrives
+2 .. 6     check beats 1 .. 5; drain done from cycle 2 (outstanding 0)
+7          ``RecClear``: clear of every member, fetch kill at the main slot's L0
+8          restore beat 0: x1, x2, CSR state, PC
+9 .. 23    restore beats 1 .. 15 (x3 .. x31); ``group_release`` in cycle 23
+24         hold low: the core's restore release registers its redirect
+25         redirect into the front end (fetch flush)
+26         first fetch request at the restored PC leaves the main slot
+=========  ============================================================================
+
+26 cycles, 4 cycles of margin. Each outstanding access adds its response time to cycles 1 .. 6
+only where it exceeds them. A lock sequence takes the same 25 cycles from its request to the
+release, plus one cycle from the lock to the request (*Redundancy unit*, Split-lock budget).
+
+Outputs to the cores and to ``dl_hmr``
+--------------------------------------
+
+Membership: group slot ``g`` in dual mode has members ``g`` and ``g + N/2``, in triple mode
+``g``, ``g + N/3``, ``g + 2N/3`` (from ``group_mode[g]``, constants per mode). ``restore_valid[c]``
+and ``restore[c]`` of core ``c`` are those of the group slot whose active group contains ``c``; an
+independent core is never restored.
+
+=========================  ====  ========  ==========================================================
+port                       dir   width     meaning
+=========================  ====  ========  ==========================================================
+``group_mode_i``           in    G         ``dl_hmr`` ``group_mode_o``
+``core_helper_i``          in    N         ``dl_hmr`` ``core_helper_o``
+``group_mismatch_i``       in    G         outputs of group slot ``g`` differ (late)
+``group_nomajority_i``     in    G         triple with two differing members (late)
+``sync_req_i``             in    G         lock of a new group (level until ``group_release_o``)
+``sp_write_i``             in    N         SP register ``i`` written by the requester ``i``
+``sp_write_zero_i``        in    N         ... with the value 0
+``slot_report_i``          in    G         ``slot_out[g].backup``
+``data_*``                 both  G         main slot data ports, core side and router side
+``rec_hold_o``             out   G         hold every member (flop)
+``rec_clear_o``            out   G         synchronous clear of every member (flop, one cycle)
+``group_release_o``        out   G         sequence ends: last restore beat, the end of
+                                           ``RecSwReload``; ``dl_hmr`` ends its held state, clears
+                                           OUTVOTED, pulses reservation clears and the group event
+``rec_busy_o``             out   G         controller not idle (``dl_hmr`` suppresses its mismatch
+                                           events and held set; mode requests wait)
+``sync_fail_o``            out   G         lock sequence found an uncorrectable word (pulse)
+``rec_held_o``             out   G         ``RecHeld``
+``rec_event_valid_o``      out   G         fault event for ``dl_hmr``'s log and the fault output
+``rec_event_o``            out   G         ``dl_hmr_pkg::fault_event_t``
+``restore_valid_o``        out   N         restore port of each core
+``restore_o``              out   N         ``dl_restore_t``
+``rec_withdraw_o``         out   N         withdraw of core slot ``s`` (main slots while draining)
+``irq_mask_o``             out   N         mask the slot's interrupts and debug halt (replaying)
+``sw_recovery_irq_o``      out   N         software re-synchronization request to main core ``g``
+``irq_host_o``             out   1         host interrupt (``HostIrqRecovery``)
+=========================  ====  ========  ==========================================================
+
+Registers (page ``PageRecovery``, 0x1020_2000)
+----------------------------------------------
+
+Module ``dl_recovery_regs``. Request valid/ready, response one cycle after acceptance; a write
+takes effect in the cycle after it is accepted; offsets without a register answer err; writes to
+read-only registers are ignored; ``try_only`` is ignored. Arrays are indexed by group slot ``g <
+N/2`` (offsets of absent group slots answer err).
+
+======  ==================  ======  ===========  ================================================
+offset  name                access  reset        fields
+======  ==================  ======  ===========  ================================================
+0x000   ID                  RO      444C_5252    "DLRR"
+0x004   CONFIG              RO      build        [3:0] group slots (backup sets), [7:4] replay
+                                                 entries, [15:8] backup words per set (82),
+                                                 [20:16] check lanes (16), [27:24] check beats
+0x008   POLICY              RW      0            [0] DEFER_TRIPLE: a triple with one outvoted
+                                                 member is not re-synchronized at once (only on
+                                                 two differing members or RESYNC)
+0x00C   IRQ_ENABLE          RW      0            [0] uncorrectable backup word, [1] recovery
+                                                 completed: ``irq_host_o`` = OR over g of
+                                                 STATUS bits AND their enable
+0x010   GROUP_STATE[g]      RO      0            at 0x010 + 4g. [2:0] STATE (``rec_state_e``),
+                                                 [4] REPLAYING, [10:8] log entries,
+                                                 [13:12] restarts in this recovery,
+                                                 [16] SW_RECOVERY (``sw_recovery_irq_o[g]``)
+0x020   GROUP_CAUSE[g]      RO      0            at 0x020 + 4g. [3:0] code that started the last
+                                                 sequence (``dl_fault_e``; 0 for a lock or
+                                                 RESYNC), [4] LOCK: the last sequence was a
+                                                 lock, [31:16] sequences completed (wraps)
+0x030   CORR_COUNT[g]       RW      0            at 0x030 + 4g. [15:0] words corrected by the
+                                                 checks (saturates); any write clears it
+0x040   UNCORR_COUNT[g]     RW      0            at 0x040 + 4g. [15:0] uncorrectable words
+                                                 found (saturates); any write clears it
+0x050   RESYNC              WO      0            write bit g = 1: re-synchronize triple g now
+                                                 (ignored unless triple g is active and idle)
+0x054   STATUS              RW1C    0            [g] DONE: a sequence of group slot g completed;
+                                                 [8 + g] UNCORR: an uncorrectable word was
+                                                 found; write 1 clears
+======  ==================  ======  ===========  ================================================
+
+Fault codes
+-----------
+
+``dl_recovery`` logs through ``dl_hmr``'s fault log (one event source per group slot) and so sets
+the group slot's fault output and, with the redundancy unit's IRQ_ENABLE, its host interrupt:
+
+======================  ==================================================================
+code                    when
+======================  ==================================================================
+``FaultBackupCorr``     a check corrected at least one word (once per check)
+``FaultBackupUncorr``   a check found an uncorrectable word
+``FaultReplay``         a re-executed access differed from its entry, was cancelled, or the
+                        replay watchdog expired
+``FaultRecoveryAgain``  a second mismatch (above); also the restart limit (then ``RecHeld``)
+======================  ==================================================================
+
+The core field of these events is the main core ``g``, MEMBERS is 0.
+
+Assertions
+----------
+
+At the end of the modules (Verilator, ``--assert``): a restore write only while its core is held
+and cleared since the sequence began (``restore_valid_o[c] |-> core held``); the clear comes
+with the hold; no report is written while the controller is not idle or replaying; a retire
+only of an entry with its response; no create while the log is full or replaying; a router
+response only with the response FIFO not empty; nothing forwarded while replaying; the replay
+response comes exactly one cycle after the replay grant; the controller state is one of the
+encoded states; the drain ends with no outstanding access; ``rec_hold_o`` is high from the cycle
+after a trigger until the release (sequence states ``RecDrain`` .. ``RecRestore``).
