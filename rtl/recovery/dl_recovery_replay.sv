@@ -1,0 +1,305 @@
+// dl_recovery_replay: replay log of one group slot, inserted on its main slot's data port between
+// the redundancy unit's slot side (core side here) and the slot's data router.
+// Log: every access granted by the router and not cancelled is written at the tail with its
+// request; its response (data or error) is written into the entry when the router answers it.
+// An in-order FIFO of one bit per forwarded grant (cancelled ones included) tells which response
+// belongs to an entry; its depth is the outstanding count (drain). retire_i removes the head;
+// flush_i (nothing outstanding) empties the log. While the log is full no request reaches the
+// router (the group's request waits ungranted).
+// Replay: replay_start_i points the replay pointer at the head; while entries are left to
+// replay, nothing is forwarded, the group's request is granted in its cycle and answered in the
+// next cycle from its entry, and compared with it: a difference of an uncancelled access, or
+// ReplayTimeout cycles of run_i without a replay grant, raise replay_fault_o (registered). A
+// cancelled replayed access is answered but consumes no entry.
+// Timing: request valid, grant and response each pass one 2:1 select whose select is a flop.
+// Latency: replay response one cycle after the replay grant; router responses pass unchanged.
+module dl_recovery_replay #(
+  parameter  dl_pkg::dl_cfg_t Cfg        = dl_pkg::DlCfgFlowOffload,
+  parameter  type             data_req_t = dl_pkg::dl_data_req_t,
+  parameter  type             data_rsp_t = dl_pkg::dl_data_rsp_t,
+  localparam int unsigned     Entries    = Cfg.ReplayEntries,
+  localparam int unsigned     CountBits  = $clog2(Entries + 1)
+) (
+  // clock and reset
+  input  logic                      clk_i,
+  // disable iff in the assertions counts as a synchronous use of this reset
+  // verilator lint_off SYNCASYNCNET
+  input  logic                      rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  // group side (the redundancy unit's main slot)
+  input  logic                      grp_req_valid_i,
+  input  data_req_t                 grp_req_i,
+  output logic                      grp_gnt_o,
+  input  logic                      grp_cancel_i,
+  output logic                      grp_rsp_valid_o,
+  output data_rsp_t                 grp_rsp_o,
+  // router side
+  output logic                      rtr_req_valid_o,
+  output data_req_t                 rtr_req_o,
+  input  logic                      rtr_gnt_i,
+  output logic                      rtr_cancel_o,
+  input  logic                      rtr_rsp_valid_i,
+  input  data_rsp_t                 rtr_rsp_i,
+  // control
+  input  logic                      retire_i,         // the head entry's instruction left WB
+  input  logic                      flush_i,          // members cleared: drop every entry
+  input  logic                      replay_start_i,   // rollback done: replay from the head
+  input  logic                      run_i,            // the group runs: the watchdog counts
+  output logic                      rsp_commit_o,     // logged or replayed response of a commit
+  output logic                      drained_o,        // no forwarded access without its response
+  output logic                      replaying_o,      // flop
+  output logic                      replay_fault_o,   // flop, one cycle
+  output logic      [CountBits-1:0] entries_o
+);
+
+  if (!dl_pkg::dl_cfg_valid(Cfg)) begin : gen_cfg_check
+    $fatal(1, "dl_recovery_replay: invalid configuration");
+  end
+
+  localparam int unsigned PtrBits = $clog2(Entries);
+  localparam int unsigned TimerBits = dl_recovery_pkg::ReplayTimerBits;
+  localparam logic [PtrBits-1:0] LastPtr = PtrBits'(Entries - 1);
+
+  function automatic logic [PtrBits-1:0] ptr_next(logic [PtrBits-1:0] ptr);
+    return (ptr == LastPtr) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Port selects (each a 2:1 select by a flop)
+  // ---------------------------------------------------------------------------------------------
+
+  logic      replaying_q;
+  logic      block_q;  // log full
+  logic      replay_rsp_q;
+  data_rsp_t replay_rsp_data_q;
+  logic      fwd_grant;  // a request forwarded and granted by the router
+  logic      replay_grant;
+  logic      replay_take;  // a replay grant that consumes its entry (not cancelled, late)
+
+  assign rtr_req_valid_o = (replaying_q || block_q) ? 1'b0 : grp_req_valid_i;
+  assign rtr_req_o       = grp_req_i;
+  assign rtr_cancel_o    = grp_cancel_i;
+  assign grp_gnt_o       = replaying_q ? grp_req_valid_i : rtr_gnt_i;
+  assign grp_rsp_valid_o = replay_rsp_q ? 1'b1 : rtr_rsp_valid_i;
+  assign grp_rsp_o       = replay_rsp_q ? replay_rsp_data_q : rtr_rsp_i;
+
+  assign fwd_grant       = rtr_req_valid_o && rtr_gnt_i;
+  assign replay_grant    = replaying_q && grp_req_valid_i;
+  // A cancelled access of the re-executed stream (an older instruction traps) was not logged the
+  // first time either: it is answered, as the data port requires, but takes no entry.
+  assign replay_take     = replay_grant && !grp_cancel_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Response order: one bit per forwarded grant, set when it created an entry
+  // ---------------------------------------------------------------------------------------------
+
+  logic                         order_push_ready;
+  logic                         order_valid;
+  logic                         order_logged;
+  logic [$clog2(Entries+1)-1:0] order_usage;
+  logic                         create;
+
+  // The cancel is late in the grant cycle; it decides only the FIFO bit and the tail.
+  assign create = fwd_grant && !grp_cancel_i;
+
+  dl_fifo_sync #(
+    .data_t     (logic),
+    .Depth      (Entries),
+    .FallThrough(1'b0)
+  ) u_order (
+    .clk_i,
+    .rst_ni,
+    .flush_i     (1'b0),
+    .push_valid_i(fwd_grant),
+    .push_ready_o(order_push_ready),
+    .push_data_i (!grp_cancel_i),
+    .pop_valid_o (order_valid),
+    .pop_ready_i (rtr_rsp_valid_i),
+    .pop_data_o  (order_logged),
+    .usage_o     (order_usage)
+  );
+
+  logic rsp_logged;
+  assign rsp_logged = rtr_rsp_valid_i && order_valid && order_logged;
+  assign drained_o  = !order_valid;
+
+  // ---------------------------------------------------------------------------------------------
+  // Entries and pointers
+  // ---------------------------------------------------------------------------------------------
+
+  data_req_t [  Entries-1:0] entry_req_q;
+  data_rsp_t [  Entries-1:0] entry_rsp_q;
+  logic      [  Entries-1:0] entry_rsp_valid_q;
+  logic      [  PtrBits-1:0] head_q;
+  logic      [  PtrBits-1:0] tail_q;
+  logic      [  PtrBits-1:0] rsp_ptr_q;
+  logic      [  PtrBits-1:0] replay_ptr_q;
+  logic      [CountBits-1:0] count_q;
+  logic      [CountBits-1:0] count_d;
+  logic      [CountBits-1:0] replay_left_q;
+  logic      [CountBits-1:0] replay_left_d;
+  logic                      retire;
+
+  assign retire = retire_i && (count_q != '0);
+
+  always_comb begin : proc_count
+    count_d = count_q + CountBits'(create) - CountBits'(retire);
+  end
+
+  always_comb begin : proc_replay_left
+    replay_left_d = replay_left_q;
+    if (replay_start_i) begin
+      replay_left_d = count_d;
+    end else if (replay_take) begin
+      replay_left_d = replay_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_pointers
+    if (!rst_ni) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      rsp_ptr_q     <= '0;
+      replay_ptr_q  <= '0;
+      count_q       <= '0;
+      replay_left_q <= '0;
+      replaying_q   <= 1'b0;
+      block_q       <= 1'b0;
+    end else if (flush_i) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      rsp_ptr_q     <= '0;
+      replay_ptr_q  <= '0;
+      count_q       <= '0;
+      replay_left_q <= '0;
+      replaying_q   <= 1'b0;
+      block_q       <= 1'b0;
+    end else begin
+      if (create) tail_q <= ptr_next(tail_q);
+      if (retire) head_q <= ptr_next(head_q);
+      if (rsp_logged) rsp_ptr_q <= ptr_next(rsp_ptr_q);
+      if (replay_start_i) begin
+        replay_ptr_q <= retire ? ptr_next(head_q) : head_q;
+      end else if (replay_take) begin
+        replay_ptr_q <= ptr_next(replay_ptr_q);
+      end
+      count_q       <= count_d;
+      replay_left_q <= replay_left_d;
+      replaying_q   <= replay_left_d != '0;
+      block_q       <= count_d == CountBits'(Entries);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_entry_valid
+    if (!rst_ni) begin
+      entry_rsp_valid_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (create && (tail_q == PtrBits'(e))) begin
+          entry_rsp_valid_q[e] <= 1'b0;
+        end else if (rsp_logged && (rsp_ptr_q == PtrBits'(e))) begin
+          entry_rsp_valid_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_entry
+    always_ff @(posedge clk_i) begin : proc_entry_data
+      if (fwd_grant && (tail_q == PtrBits'(e))) begin
+        entry_req_q[e] <= grp_req_i;
+      end
+      if (rsp_logged && (rsp_ptr_q == PtrBits'(e))) begin
+        entry_rsp_q[e] <= rtr_rsp_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Replay response, compare and watchdog
+  // ---------------------------------------------------------------------------------------------
+
+  logic                 replay_mismatch;
+  logic [TimerBits-1:0] timer_q;
+  logic                 timeout;
+  logic                 fault_q;
+  logic                 replay_commit_q;  // the replay response belongs to a logged access
+
+  assign replay_mismatch = grp_req_i != entry_req_q[replay_ptr_q];
+  assign timeout         = timer_q == TimerBits'(dl_recovery_pkg::ReplayTimeout);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_replay_rsp
+    if (!rst_ni) begin
+      replay_rsp_q    <= 1'b0;
+      replay_commit_q <= 1'b0;
+      timer_q         <= '0;
+      fault_q         <= 1'b0;
+    end else begin
+      replay_rsp_q    <= replay_grant;
+      replay_commit_q <= replay_take;
+      if (!replaying_q || replay_grant || timeout || replay_start_i) begin
+        timer_q <= '0;
+      end else if (run_i) begin
+        timer_q <= timer_q + 1'b1;
+      end
+      fault_q <= (replay_take && replay_mismatch) || (replaying_q && run_i && timeout);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_replay_data
+    if (replay_grant) begin
+      replay_rsp_data_q <= entry_rsp_q[replay_ptr_q];
+    end
+  end
+
+  assign replaying_o    = replaying_q;
+  assign replay_fault_o = fault_q;
+  assign entries_o      = count_q;
+  assign rsp_commit_o   = rsp_logged || replay_commit_q;
+
+  logic unused_order;
+  assign unused_order = ^{order_push_ready, order_usage};
+
+`ifndef SYNTHESIS
+  // The order FIFO never overflows: one access per cycle, one response per grant.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_grant |-> order_push_ready)
+  else $error("dl_recovery_replay: response order overflow");
+  // A router response only for a forwarded grant.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rtr_rsp_valid_i |-> order_valid)
+  else $error("dl_recovery_replay: router response without a forwarded access");
+  // No entry is created into a full log, none while replaying.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   create |-> (count_q != CountBits'(Entries)) && !replaying_q)
+  else $error("dl_recovery_replay: entry created into a full log or during replay");
+  // A retired or replayed entry has its response.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire |-> entry_rsp_valid_q[head_q] || rsp_logged)
+  else $error("dl_recovery_replay: entry retired before its response");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   replay_grant |-> entry_rsp_valid_q[replay_ptr_q])
+  else $error("dl_recovery_replay: replayed entry without its response");
+  // The log is flushed only with nothing outstanding.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> drained_o && !fwd_grant)
+  else $error("dl_recovery_replay: log flushed with an access outstanding");
+  // A grant reaches the group only for its request.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grp_gnt_o |-> grp_req_valid_i)
+  else $error("dl_recovery_replay: grant without a request");
+  // Nothing is forwarded while replaying or while the log is full.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (replaying_q || block_q) |-> !rtr_req_valid_o)
+  else $error("dl_recovery_replay: request forwarded while replaying or full");
+  // A replay response comes exactly one cycle after its replay grant.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_grant |=> replay_rsp_q)
+  else $error("dl_recovery_replay: replay response not in the cycle after its grant");
+  // A replay starts only when every response is in.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_start_i |-> drained_o)
+  else $error("dl_recovery_replay: replay started with an access outstanding");
+  // A router response never meets a replay response.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(replay_rsp_q && rtr_rsp_valid_i))
+  else $error("dl_recovery_replay: router and replay responses in one cycle");
+  // The retire never names an empty log.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> count_q != '0)
+  else $error("dl_recovery_replay: retire of an empty log");
+`endif
+
+endmodule
