@@ -2,8 +2,8 @@
 // rtl/icache/icache.f, rtl/interconnect/interconnect.f, rtl/fabric/fabric_mst.f,
 // rtl/fabric/fabric_slv.f and rtl/hmr/hmr.f each read the package and common-cell lists
 // themselves, so they cannot be nested here without declaring those packages twice; their
-// sources are listed below in the same order. Synthesis drops the memory-macro models
-// (rtl/common/tech/).
+// sources are listed below in the same order; rtl/recovery/recovery.f holds only its own
+// sources and is nested. Synthesis drops the memory-macro models (rtl/common/tech/).
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
 -f rtl/common/tech_models.f
@@ -42,4 +42,5 @@ rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
 rtl/hmr/dl_hmr.sv
+-f rtl/recovery/recovery.f
 -f rtl/top/top.f

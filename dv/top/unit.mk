@@ -50,7 +50,7 @@ TOP_TB_SRCS := -Irtl/include -Idv/common -Idv/agents/axi -Idv/agents/axi_master 
 TOP_MODEL   := $(sort $(wildcard dv/model/*.cc))
 TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_cluster.f \
                  rtl/pkg/pkg.f rtl/common/common.f rtl/common/tech_models.f rtl/core/core.f \
-                 rtl/top/top.f 2>/dev/null) \
+                 rtl/top/top.f rtl/recovery/recovery.f 2>/dev/null) \
                $(wildcard $(TOP_DV)/*.sv $(TOP_DV)/*.svh dv/agents/axi/*.sv* \
                  dv/agents/axi_master/*.sv* dv/core/tb/dl_core_commit_rec.svh \
                  dv/core/tb/dl_core_scoreboard.svh dv/common/*.sv*) \

@@ -430,11 +430,12 @@ module dl_hmr #(
 
   always_comb begin : proc_events
     for (int g = 0; g < GroupSlots; g++) begin
-      event_valid[g]      = pair_en[g] && pair_mismatch[g] && !pair_held[g];
-      event_info[g].code  = dl_pkg::FaultDualMismatch;
-      event_info[g].core  = CoreIdxBits'(g);
-      event_info[g].group = GroupIdxBits'(g);
-      event_info[g].multi = 1'b0;
+      event_valid[g]        = pair_en[g] && pair_mismatch[g] && !pair_held[g];
+      event_info[g].code    = dl_pkg::FaultDualMismatch;
+      event_info[g].core    = CoreIdxBits'(g);
+      event_info[g].group   = GroupIdxBits'(g);
+      event_info[g].multi   = 1'b0;
+      event_info[g].members = '0;
       if (g < NumTriples) begin
         if (|outvoted_new[g]) begin
           event_valid[g]     = 1'b1;

@@ -209,10 +209,11 @@ module dl_hmr_regs #(
   end
 
   assign reject_valid_o = |{pair_reject, triple_reject};
-  assign reject_o.code  = dl_pkg::FaultModeReject;
-  assign reject_o.core  = dl_hmr_pkg::CoreIdxBits'(reject_group);
+  assign reject_o.code = dl_pkg::FaultModeReject;
+  assign reject_o.core = dl_hmr_pkg::CoreIdxBits'(reject_group);
   assign reject_o.group = reject_group;
   assign reject_o.multi = 1'b0;
+  assign reject_o.members = '0;
 
   // ---------------------------------------------------------------------------------------------
   // Fault log, fault outputs and interrupt enables

@@ -5,8 +5,10 @@
 // Clocks: clk_core_i for everything except the port front-ends, clk_fabric_i for the AXI and
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
-// flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
-// Units not yet built are tied off: recovery (no restore, no release of a held pair), event
+// flops; irq_host_o from cluster control's, whose sources are dl_hmr's and dl_recovery's host
+// interrupts. dl_recovery (page PageRecovery) restores the cores, releases recovered groups and
+// interposes its replay log on the data port of every main slot (slots 0 .. NumCores/2 - 1).
+// Units not yet built are tied off: event
 // unit (core interrupts 0), work queues, DMA (its scratchpad and fabric ports idle) and debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
@@ -98,14 +100,16 @@ module dl_cluster #(
   localparam logic [TgtBits-1:0] TgtHmr = TgtBits'(PageHmr);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
+  localparam logic [TgtBits-1:0] TgtRecovery = TgtBits'(PageRecovery);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
   // Register pages with a target: cluster control, redundancy unit, fabric regulators,
-  // scratchpad counters. The others (recovery, event unit, interrupt controller, work queues,
+  // scratchpad counters, recovery. The others (event unit, interrupt controller, work queues,
   // DMA) answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
                                               | (NumPages'(1) << TgtFabric)
-                                              | (NumPages'(1) << TgtSpm);
+                                              | (NumPages'(1) << TgtSpm)
+                                              | (NumPages'(1) << TgtRecovery);
   // Host interrupt sources of cluster control (IRQ_STATUS bits).
   localparam int unsigned NumIrqSources = 32;
   localparam int unsigned IrqSrcHmr = 0;  // dl_hmr: fault output or fault log
@@ -173,8 +177,8 @@ module dl_cluster #(
   dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  core_out;
   dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  core_in;
   // verilator lint_off UNUSEDSIGNAL
-  // The slots' debug handshakes and backup reports go to the debug module and the recovery
-  // unit, neither built yet.
+  // The slots' debug handshakes go to the debug module, not built yet; only the main slots'
+  // backup reports and sleep flags go to the recovery unit.
   dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  slot_out;
   // verilator lint_on UNUSEDSIGNAL
   dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  slot_in;
@@ -187,13 +191,56 @@ module dl_cluster #(
   logic                      [     NumCores-1:0]                  l0_helper_inval;
   logic                      [     NumCores-1:0]                  resv_clear;
   // verilator lint_off UNUSEDSIGNAL
-  // For the recovery unit (not yet built) and the test benches.
+  // For the recovery unit and the test benches.
   dl_hmr_pkg::hmr_mode_e     [NumGroupSlots-1:0]                  group_mode;
   logic                      [NumGroupSlots-1:0]                  group_mismatch;
   logic                      [     NumCores-1:0]                  core_mismatch;
   // verilator lint_on UNUSEDSIGNAL
   logic                                                           hmr_irq_host;
   logic                      [NumIrqSources-1:0]                  ctrl_irq_source;
+
+  // rapid recovery unit: restore ports, hold and clear requests of the group slots, release,
+  // fault events, drain withdraw, interrupt masks while replaying, software recovery interrupt
+  logic                      [     NumCores-1:0]                  restore_valid;
+  dl_restore_t               [     NumCores-1:0]                  restore;
+  logic                      [NumGroupSlots-1:0]                  rec_hold;
+  logic                      [NumGroupSlots-1:0]                  rec_clear;
+  logic                      [NumGroupSlots-1:0]                  group_release;
+  // verilator lint_off UNUSEDSIGNAL
+  // For dl_hmr's recovery inputs (busy, held, lock failure, fault events), which arrive with its
+  // split-lock side, and for the withdraw input of the parking targets (event unit, work
+  // queues), not yet built.
+  logic                      [NumGroupSlots-1:0]                  rec_busy;
+  logic                      [NumGroupSlots-1:0]                  rec_held;
+  logic                      [NumGroupSlots-1:0]                  sync_fail;
+  logic                      [NumGroupSlots-1:0]                  rec_event_valid;
+  dl_hmr_pkg::fault_event_t  [NumGroupSlots-1:0]                  rec_event;
+  logic                      [     NumCores-1:0]                  rec_withdraw;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      [NumGroupSlots-1:0]                  group_nomajority;
+  logic                      [NumGroupSlots-1:0]                  sync_req;
+  logic                      [     NumCores-1:0]                  sp_write;
+  logic                      [     NumCores-1:0]                  sp_write_zero;
+  logic                      [     NumCores-1:0]                  rec_irq_mask;
+  logic                      [     NumCores-1:0]                  rec_sw_irq;
+  logic                                                           rec_irq_host;
+  // main slots' data ports between the replay log and the data router
+  logic                      [NumGroupSlots-1:0]                  rec_rtr_req_valid;
+  dl_data_req_t              [NumGroupSlots-1:0]                  rec_rtr_req;
+  logic                      [NumGroupSlots-1:0]                  rec_rtr_gnt;
+  logic                      [NumGroupSlots-1:0]                  rec_rtr_cancel;
+  logic                      [NumGroupSlots-1:0]                  rec_rtr_rsp_valid;
+  dl_data_rsp_t              [NumGroupSlots-1:0]                  rec_rtr_rsp;
+  logic                      [NumGroupSlots-1:0]                  rec_grp_gnt;
+  logic                      [NumGroupSlots-1:0]                  rec_grp_rsp_valid;
+  dl_data_rsp_t              [NumGroupSlots-1:0]                  rec_grp_rsp;
+  logic                      [NumGroupSlots-1:0]                  rec_slot_sleep;
+  // Until dl_hmr takes the recovery unit's hold and clear requests: per core, the requests of
+  // the group slot whose active group holds it.
+  logic                      [     NumCores-1:0]                  rec_core_hold;
+  logic                      [     NumCores-1:0]                  rec_core_clear;
+  logic                      [     NumCores-1:0]                  rec_fetch_kill;
+  dl_irq_t                   [     NumCores-1:0]                  rec_slot_irq;
 
   // slot <-> L0 fetch ports, fence.i
   logic                      [     NumCores-1:0]                  fetch_req_valid;
@@ -276,7 +323,7 @@ module dl_cluster #(
     // the members) open the gate too: a sleeping core must see the edges of its hold and clear.
     dl_clock_gate u_clock_gate (
       .clk_i    (clk_core_i),
-      .en_i     (core_in[c].clock_en || core_hold[c] || core_clear[c]),
+      .en_i     (core_in[c].clock_en || core_hold[c] || core_clear[c] || rec_core_hold[c]),
       .test_en_i(test_mode_i),
       .clk_o    (clk_gated)
     );
@@ -286,8 +333,8 @@ module dl_cluster #(
     ) u_core (
       .clk_i              (clk_gated),
       .rst_ni             (rst_core_n),
-      .clear_i            (core_clear[c]),
-      .hold_i             (core_hold[c]),
+      .clear_i            (core_clear[c] || rec_core_clear[c]),
+      .hold_i             (core_hold[c] || rec_core_hold[c]),
       .fetch_enable_i     (core_in[c].fetch_enable),
       .boot_addr_i        (core_in[c].boot_addr),
       .hart_id_i          (core_in[c].hart_id),
@@ -314,8 +361,8 @@ module dl_cluster #(
       .dbg_reg_rsp_valid_o(core_out[c].dbg_reg_rsp_valid),
       .dbg_reg_rsp_o      (core_out[c].dbg_reg_rsp),
       .backup_o           (core_out[c].backup),
-      .restore_valid_i    (1'b0),
-      .restore_i          ('0),
+      .restore_valid_i    (restore_valid[c]),
+      .restore_i          (restore[c]),
       .sleep_o            (core_out[c].sleep),
       .wake_o             (core_out[c].wake),
       .trace_o            (trace)
@@ -328,13 +375,15 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. Interrupts and debug requests stay 0 until the event unit and the debug
-    // module exist.
+    // latch's timing. Interrupts stay 0 until the event unit exists, except the recovery unit's
+    // software-recovery request (rec_slot_irq, masked while the main slot's log replays). Debug
+    // requests stay 0 until the debug module exists (its halt request is to be masked by
+    // rec_irq_mask the same way).
     assign slot_in[c].clock_en          = !slot_out[c].sleep || slot_out[c].wake || !rst_core_n;
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
-    assign slot_in[c].irq               = '0;
+    assign slot_in[c].irq               = rec_slot_irq[c];
     assign slot_in[c].debug_halt_req    = 1'b0;
     assign slot_in[c].debug_resume_req  = 1'b0;
     assign slot_in[c].dbg_reg_req_valid = 1'b0;
@@ -342,7 +391,7 @@ module dl_cluster #(
 
     assign fetch_req_valid[c]           = slot_out[c].fetch_req_valid;
     assign fetch_req[c]                 = slot_out[c].fetch_req;
-    assign fetch_kill[c]                = slot_out[c].fetch_kill;
+    assign fetch_kill[c]                = slot_out[c].fetch_kill || rec_fetch_kill[c];
     assign icache_flush[c]              = slot_out[c].icache_flush;
     assign slot_in[c].fetch_req_ready   = fetch_req_ready[c];
     assign slot_in[c].fetch_rsp_valid   = fetch_rsp_valid[c];
@@ -374,18 +423,45 @@ module dl_cluster #(
       .perf_stall_o     (l0_perf_stall)
     );
 
+    // A main slot's data port passes the recovery unit's replay log; the others go straight.
+    logic         rtr_req_valid;
+    dl_data_req_t rtr_req;
+    logic         rtr_gnt;
+    logic         rtr_cancel;
+    logic         rtr_rsp_valid;
+    dl_data_rsp_t rtr_rsp;
+
+    if (c < NumGroupSlots) begin : gen_replay_port
+      assign rtr_req_valid             = rec_rtr_req_valid[c];
+      assign rtr_req                   = rec_rtr_req[c];
+      assign rtr_cancel                = rec_rtr_cancel[c];
+      assign rec_rtr_gnt[c]            = rtr_gnt;
+      assign rec_rtr_rsp_valid[c]      = rtr_rsp_valid;
+      assign rec_rtr_rsp[c]            = rtr_rsp;
+      assign slot_in[c].data_gnt       = rec_grp_gnt[c];
+      assign slot_in[c].data_rsp_valid = rec_grp_rsp_valid[c];
+      assign slot_in[c].data_rsp       = rec_grp_rsp[c];
+    end else begin : gen_direct_port
+      assign rtr_req_valid             = slot_out[c].data_req_valid;
+      assign rtr_req                   = slot_out[c].data_req;
+      assign rtr_cancel                = slot_out[c].data_cancel;
+      assign slot_in[c].data_gnt       = rtr_gnt;
+      assign slot_in[c].data_rsp_valid = rtr_rsp_valid;
+      assign slot_in[c].data_rsp       = rtr_rsp;
+    end
+
     dl_data_router #(
       .Cfg    (Cfg),
       .SlotIdx(c)
     ) u_data_router (
       .clk_i           (clk_core_i),
       .rst_ni          (rst_core_n),
-      .core_req_valid_i(slot_out[c].data_req_valid),
-      .core_req_i      (slot_out[c].data_req),
-      .core_gnt_o      (slot_in[c].data_gnt),
-      .core_cancel_i   (slot_out[c].data_cancel),
-      .core_rsp_valid_o(slot_in[c].data_rsp_valid),
-      .core_rsp_o      (slot_in[c].data_rsp),
+      .core_req_valid_i(rtr_req_valid),
+      .core_req_i      (rtr_req),
+      .core_gnt_o      (rtr_gnt),
+      .core_cancel_i   (rtr_cancel),
+      .core_rsp_valid_o(rtr_rsp_valid),
+      .core_rsp_o      (rtr_rsp),
       .qos_class_i     (ctrl_core_class[c]),
       .spm_req_valid_o (spm_req_valid[c]),
       .spm_req_o       (spm_req[c]),
@@ -437,8 +513,8 @@ module dl_cluster #(
     .resv_clear_o    (resv_clear),
     .group_mismatch_o(group_mismatch),
     .core_mismatch_o (core_mismatch),
-    // A held group is released by the recovery unit, not built yet (or split, which clears it).
-    .group_release_i ('0),
+    // A held group is released by the recovery unit (or split, which clears it).
+    .group_release_i (group_release),
     .fault_valid_o   (fault_valid_o),
     .fault_code_o    (fault_code_o),
     .irq_host_o      (hmr_irq_host)
@@ -454,6 +530,134 @@ module dl_cluster #(
   end
 
   assign l0_helper_inval = core_helper_q & ~core_helper;
+
+  // ---------------------------------------------------------------------------------------------
+  // Rapid recovery unit (page PageRecovery): backup sets, replay logs on the main slots' data
+  // ports, recovery sequences
+  // ---------------------------------------------------------------------------------------------
+
+  dl_pkg::dl_backup_t [NumGroupSlots-1:0] rec_slot_report;
+  logic [NumGroupSlots-1:0] rec_grp_req_valid;
+  dl_data_req_t [NumGroupSlots-1:0] rec_grp_req;
+  logic [NumGroupSlots-1:0] rec_grp_cancel;
+
+  for (genvar g = 0; g < NumGroupSlots; g++) begin : gen_rec_slot
+    assign rec_slot_report[g]   = slot_out[g].backup;
+    assign rec_slot_sleep[g]    = slot_out[g].sleep && !slot_out[g].wake;
+    assign rec_grp_req_valid[g] = slot_out[g].data_req_valid;
+    assign rec_grp_req[g]       = slot_out[g].data_req;
+    assign rec_grp_cancel[g]    = slot_out[g].data_cancel;
+  end
+
+  // Until dl_hmr drives them: a triple with two or more members flagged in one cycle has no
+  // majority (dl_hmr itself also holds a triple whose second member differs later); the
+  // split-lock state machine and its SP registers do not exist, so no lock and no SP write.
+  for (genvar g = 0; g < NumGroupSlots; g++) begin : gen_rec_nomajority
+    if (g < dl_num_triples(Cfg)) begin : gen_triple
+      logic [2:0] flags;
+      for (genvar m = 0; m < 3; m++) begin : gen_member
+        assign flags[m] = core_mismatch[dl_triple_member(Cfg, g, m)];
+      end
+      assign group_nomajority[g] = (group_mode[g] == dl_hmr_pkg::HmrTriple)
+                                && ((flags[0] && flags[1]) || (flags[0] && flags[2])
+                                    || (flags[1] && flags[2]));
+    end else begin : gen_no_triple
+      assign group_nomajority[g] = 1'b0;
+    end
+  end
+  assign sync_req      = '0;
+  assign sp_write      = '0;
+  assign sp_write_zero = '0;
+
+  // Until dl_hmr takes rec_hold and rec_clear: applied here to the members of the group slot's
+  // active group.
+  for (genvar c = 0; c < NumCores; c++) begin : gen_rec_core
+    localparam int unsigned TripleIdx = dl_hmr_pkg::hmr_triple_of(Cfg, c);
+    localparam bit InPair = dl_hmr_pkg::hmr_in_pair(Cfg, c);
+    localparam int unsigned PairIdx = InPair ? dl_hmr_pkg::hmr_pair_of(Cfg, c) : 0;
+    logic in_triple;
+    logic in_pair;
+    assign in_triple = group_mode[TripleIdx] == dl_hmr_pkg::HmrTriple;
+    assign in_pair = InPair && (group_mode[PairIdx] == dl_hmr_pkg::HmrDual);
+    assign rec_core_hold[c] = (in_triple && rec_hold[TripleIdx]) || (in_pair && rec_hold[PairIdx]);
+    assign rec_core_clear[c] = (in_triple && rec_clear[TripleIdx])
+                            || (in_pair && rec_clear[PairIdx]);
+    // The recovery clear discards every answer the L0 owes to fetches accepted before the
+    // hold (until dl_hmr forces the main slot's kill in that cycle itself).
+    if (c < NumGroupSlots) begin : gen_main_kill
+      assign rec_fetch_kill[c] = rec_clear[c];
+    end else begin : gen_no_kill
+      assign rec_fetch_kill[c] = 1'b0;
+    end
+  end
+
+  // Slot interrupts: the software-recovery request (platform bit IrqPlatRecovery; it is to go
+  // through the event unit once that exists), all masked while the main slot's log replays.
+  always_comb begin : proc_rec_slot_irq
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      rec_slot_irq[c] = '0;
+      rec_slot_irq[c].platform[IrqPlatRecovery] = rec_sw_irq[c];
+      if (rec_irq_mask[c]) begin
+        rec_slot_irq[c] = '0;
+      end
+    end
+  end
+
+  dl_recovery #(
+    .Cfg             (Cfg),
+    .data_req_t      (dl_data_req_t),
+    .data_rsp_t      (dl_data_rsp_t),
+    .backup_t        (dl_pkg::dl_backup_t),
+    .restore_t       (dl_restore_t),
+    .reg_req_t       (dl_reg_req_t),
+    .reg_rsp_t       (dl_reg_rsp_t),
+    // The core's backup report does not drive mem_retire yet.
+    .RetireOnResponse(1'b1)
+  ) u_recovery (
+    .clk_i             (clk_core_i),
+    .rst_ni            (rst_core_n),
+    .group_mode_i      (group_mode),
+    .core_helper_i     (core_helper),
+    .group_mismatch_i  (group_mismatch),
+    .group_nomajority_i(group_nomajority),
+    .sync_req_i        (sync_req),
+    .sp_write_i        (sp_write),
+    .sp_write_zero_i   (sp_write_zero),
+    .slot_report_i     (rec_slot_report),
+    .slot_sleep_i      (rec_slot_sleep),
+    .grp_req_valid_i   (rec_grp_req_valid),
+    .grp_req_i         (rec_grp_req),
+    .grp_gnt_o         (rec_grp_gnt),
+    .grp_cancel_i      (rec_grp_cancel),
+    .grp_rsp_valid_o   (rec_grp_rsp_valid),
+    .grp_rsp_o         (rec_grp_rsp),
+    .rtr_req_valid_o   (rec_rtr_req_valid),
+    .rtr_req_o         (rec_rtr_req),
+    .rtr_gnt_i         (rec_rtr_gnt),
+    .rtr_cancel_o      (rec_rtr_cancel),
+    .rtr_rsp_valid_i   (rec_rtr_rsp_valid),
+    .rtr_rsp_i         (rec_rtr_rsp),
+    .reg_req_valid_i   (reg_tgt_req_valid[TgtRecovery]),
+    .reg_req_ready_o   (reg_tgt_req_ready[TgtRecovery]),
+    .reg_req_i         (reg_tgt_req[TgtRecovery]),
+    .reg_rsp_valid_o   (reg_tgt_rsp_valid[TgtRecovery]),
+    .reg_rsp_ready_i   (reg_tgt_rsp_ready[TgtRecovery]),
+    .reg_rsp_o         (reg_tgt_rsp[TgtRecovery]),
+    .rec_hold_o        (rec_hold),
+    .rec_clear_o       (rec_clear),
+    .group_release_o   (group_release),
+    .rec_busy_o        (rec_busy),
+    .sync_fail_o       (sync_fail),
+    .rec_held_o        (rec_held),
+    .rec_event_valid_o (rec_event_valid),
+    .rec_event_o       (rec_event),
+    .restore_valid_o   (restore_valid),
+    .restore_o         (restore),
+    .rec_withdraw_o    (rec_withdraw),
+    .irq_mask_o        (rec_irq_mask),
+    .sw_recovery_irq_o (rec_sw_irq),
+    .irq_host_o        (rec_irq_host)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Shared L1 instruction cache
@@ -590,11 +794,12 @@ module dl_cluster #(
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's; the work-queue watermarks and overflow, DMA errors and
-  // recovery faults come from units not yet built.
+  // Host interrupt sources: dl_hmr's and dl_recovery's; the work-queue watermarks and
+  // overflow and DMA errors come from units not yet built.
   always_comb begin : proc_irq_source
-    ctrl_irq_source            = '0;
-    ctrl_irq_source[IrqSrcHmr] = hmr_irq_host;
+    ctrl_irq_source                  = '0;
+    ctrl_irq_source[IrqSrcHmr]       = hmr_irq_host;
+    ctrl_irq_source[HostIrqRecovery] = rec_irq_host;
   end
 
   dl_cluster_ctrl #(
