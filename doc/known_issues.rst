@@ -17,12 +17,18 @@ Units and features not yet built
 ==================  ===========================================================================
 unit or feature     state, and the ports it will drive
 ==================  ===========================================================================
-``dl_recovery``     Not built. SECDED backup sets, rollback controller and replay log. Today
-                    every core's ``restore_valid_i`` is 0 and the backup report is compared by
-                    the redundancy unit but stored nowhere; a mismatching pair is held (see
-                    *Redundancy unit*), a triple runs on with the outvoted core unsynchronized
-                    (and is held when a second member differs).
-                    The recovery-latency target is therefore not measured.
+``dl_recovery``     Built: backup sets with in-place SECDED correction and their counts,
+                    replay logs on the main slots' data ports, the sequence controller
+                    (hold, drain with withdraw, check, clear, restore, release, replay,
+                    restarts, lock sequences, software recovery of a triple, held groups),
+                    the register page and the host interrupt; wired into the cluster. Not
+                    done: no test bench of its own and no repository test of a recovery
+                    (the recovery-latency target is not measured); the core's WFI between
+                    the rollback point and a logged access sleeps with interrupts masked
+                    during the replay, so the replay watchdog fires and the group ends held
+                    after its restarts; a pair's second uncorrectable check and a triple
+                    whose check finds an uncorrectable word after it was held end held (no
+                    software path).
 ``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
                     the 64-line interrupt controller. Today every core's interrupt inputs are 0;
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and

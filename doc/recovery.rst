@@ -21,8 +21,11 @@ triple ``g``; its main core is core ``g``; its *main slot* is core slot ``g``.
 Files
 -----
 
-File list ``rtl/recovery/recovery.f`` (includes ``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and
-``rtl/hmr/hmr.f``). Lint wrapper ``lint/dl_recovery_lint.sv`` (``dv/recovery/unit.mk``).
+File list ``rtl/recovery/recovery.f``: the unit's own sources only, read after
+``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and the redundancy unit's package, so that
+``rtl/dl_cluster.f`` nests it without declaring a package twice (the lint wrapper reads
+``rtl/hmr/hmr.f`` and then ``rtl/recovery/recovery.f``). Lint wrapper
+``lint/dl_recovery_lint.sv`` (``dv/recovery/unit.mk``).
 
 =========================  ======================================================================
 module                     function
@@ -82,8 +85,11 @@ The source of set ``g`` is the backup report of main slot ``g``, ``slot_out[g].b
 the bitwise majority in a triple. The write is registered (*report stage*):
 
 * cycle ``t``: the report of slot ``g`` and its *accept* bit are registered (``report_q``,
-  ``accept_q``). ``accept`` = the controller of group slot ``g`` is idle (or replaying, see
-  below) and does not trigger in cycle ``t``, core ``g`` is not a helper, and, in dual mode,
+  ``accept_q``). ``report_q`` is loaded under an early enable (*capture*: the controller is
+  idle, replaying included, or in ``RecSwWait`` / ``RecSwReload``, and core ``g`` is not a
+  helper: flops only); the late part of the decision reaches ``accept_q`` alone. ``accept`` =
+  capture, and, in idle, the controller does not trigger in cycle ``t`` (in ``RecSwWait`` and
+  ``RecSwReload``: the triple has a majority in cycle ``t``), and, in dual mode,
   ``group_mismatch[g]`` of ``dl_hmr`` is 0 (the pair's full check of cycle ``t`` passed); in
   triple mode the voted report is accepted whenever the controller does not trigger (one
   differing member does not trigger when the policy defers re-synchronization). ``group_mismatch``
@@ -180,14 +186,24 @@ is empty: the main core slept with every access committed and retired); *replayi
   scratchpad would);
 * the response in the next cycle is the entry's (data or error), from a flop;
 * the request is compared with the entry: address, write flag, byte enables, write data and AMO.
-  A difference, or a cancel of the replayed access, is a replay fault (``FaultReplay``; the
-  compare ends in a flop). The entry's response is delivered all the same; the fault starts the
-  sequence again in the next cycle;
-* the replay pointer advances on every replay grant; the entries stay until retired;
+  A difference of an uncancelled access is a replay fault (``FaultReplay``; the compare ends in
+  a flop). The entry's response is delivered all the same; the fault starts the sequence again
+  in the next cycle;
+* a cancelled replay grant (an older instruction of the re-executed stream traps, as it did the
+  first time, when that access was cancelled too and left no entry) is answered with the entry's
+  response, as the data port requires, but consumes no entry and is not compared;
+* the replay pointer advances on every uncancelled replay grant; the entries stay until
+  retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
   ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``), so that the re-executed stream
   reaches its logged accesses before any interrupt is taken; they are delivered after the replay;
-* a watchdog of ``ReplayTimeout = 1024`` cycles without a replay grant is a replay fault.
+* a watchdog of ``ReplayTimeout = 1024`` cycles without a replay grant, counted only while the
+  controller is idle and the group is not held, is a replay fault.
+
+The log is flushed (every pointer to 0; nothing is outstanding then) when the members are
+cleared without a restore: at the split of a held group and at the clear that starts a
+software reload (``RecSwReload``); its entries then belong to no instruction that will run
+again.
 
 Once the replay pointer reaches the tail, requests are forwarded and logged again. A withdrawn
 blocking read's retry value (``RegRetryValue``) is an ordinary logged response; the re-executed
@@ -233,15 +249,19 @@ States (``rec_state_e``, also GROUP_STATE[g].STATE):
 code   state           behaviour
 =====  ==============  =========================================================================
 0      ``RecIdle``     backup written from accepted reports; triggers evaluated
-1      ``RecDrain``    members held; withdraw; check beats 0 .. 5 run in parallel with the
-                       drain; leaves when both are done
+1      ``RecDrain``    members held (a first trigger of a triple whose majority stands: only
+                       once the check is done, below); withdraw while held; check beats
+                       0 .. 5 run in parallel with the drain; leaves when both are done
 2      ``RecClear``    one cycle: ``rec_clear_o[g]`` (synchronous clear of every member, with
                        the hold; ``dl_hmr`` forces the main slot's fetch kill in this cycle)
 3      ``RecRestore``  16 restore beats to every member; ``group_release_o[g]`` in beat 15
-4      ``RecSwWait``   triple, uncorrectable word: hold released, ``sw_recovery_irq_o[g]`` = 1
-                       until the group writes a non-zero value to its SP register
-5      ``RecSwReload`` software re-synchronization running: members cleared once at entry to the
-                       state; ends when the group writes 0 to its SP register
+4      ``RecSwWait``   triple, uncorrectable word, never held: ``sw_recovery_irq_o[g]`` = 1
+                       until the group writes a non-zero value to its SP register; then, in
+                       the first cycle the main slot sleeps (``sleep`` and not ``wake``) with
+                       nothing outstanding, one cycle of hold and clear of every member
+5      ``RecSwReload`` software re-synchronization running (members cleared at entry to the
+                       state, then running); ends when the group writes 0 to its SP
+                       register, with ``group_release_o``
 6      ``RecHeld``     pair with an uncorrectable word, or restart limit reached: the group stays
                        held; left only by the split of the group (EN = 0, which clears every
                        member)
@@ -254,7 +274,8 @@ Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t
   or ``group_mismatch[g]`` when POLICY.DEFER_TRIPLE is 0; code ``FaultTripleOutvote`` (logged by
   ``dl_hmr`` with every differing member);
 * a replay fault (``FaultReplay``, logged by ``dl_recovery``);
-* RESYNC[g] written by software (triple mode only; cause ``FaultNone``);
+* RESYNC[g] written by software (triple mode only, idle and not replaying; cause
+  ``FaultNone``);
 * ``sync_req[g]`` of ``dl_hmr``: the split-lock state machine has locked a new group (*lock*
   sequence; cause ``FaultNone``).
 
@@ -262,29 +283,49 @@ In independent mode nothing is compared, so only a lock triggers. Mismatches in 
 ``RecClear`` and the first three restore beats are expected (the members differ until their
 restored CSR state reaches their reports) and ignored.
 
-*Second mismatch* (``FaultRecoveryAgain``): a trigger in restore beats 3 .. 15, or after the
-release while the log is still replaying (a mismatch or a replay fault). The sequence restarts
+*When the hold starts.* The members are held from the cycle after the trigger (``rec_hold_o``,
+a flop), except for a first trigger of a triple whose majority stands (one outvoted member with
+DEFER_TRIPLE = 0, or RESYNC): that triple keeps running on its voted outputs while the check
+runs, and is held from the cycle after the check has found no uncorrectable word, or from the
+cycle after a second member differs (``group_nomajority``). The reason is the software path: a
+held core may drop a response that arrives while it is held (unit interfaces, Core), so a
+triple that was held must be cleared and restored before it runs again, and a triple with an
+uncorrectable word cannot be restored; it keeps its majority and its state only if it was never
+held. The backup set is frozen from the trigger in either case, and the accesses the triple
+makes meanwhile are logged (the log fills and then holds the core's request ungranted) and
+replayed after the restore. A trigger while replaying, and a restart in the restore beats,
+hold at once.
+
+*Second mismatch* (``FaultRecoveryAgain``, or ``FaultReplay`` when a replay fault alone is the
+trigger): a trigger in restore beats 3 .. 15, or after the release while the log is still
+replaying (a mismatch or a replay fault). The sequence restarts
 at ``RecDrain`` from the set as it is: frozen since the first trigger (restore phase), or
 updated only by reports checked since the release (replay phase); the log's replay pointer goes
 back to its head. A restart counter allows ``MaxRestarts = 3`` restarts per recovery; the
-fourth second mismatch goes to ``RecHeld`` (code ``FaultRecoveryAgain``).
+fourth second mismatch goes to ``RecHeld`` (logged with the same code).
 
 Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBackupUncorr``:
 
-* triple: ``RecSwWait``. The hold is released without a clear; the triple runs on with its
-  voted outputs (the majority is intact; the set is not). ``sw_recovery_irq_o[g]`` (level, to the
+* triple never held (above): ``RecSwWait``. The triple runs on with its voted outputs (the
+  majority is intact; the set is not), and its reports are accepted again (so that the log
+  retires). ``sw_recovery_irq_o[g]`` (level, to the
   group's main logical core, platform bit ``IrqPlatRecovery`` through ``dl_event``) asks the
   group to unload its state to its stack and write the stack pointer to SP[g] (page
-  ``PageHmr``); that write clears every member (``RecSwReload``), the members boot from the main
+  ``PageHmr``); once it has written SP[g] and sleeps in WFI with nothing outstanding, every
+  member is cleared (``RecSwReload``, the log flushed), the members boot from the main
   core's boot address, the boot code sees SP[g] non-zero, reloads the state (every register, and
   every writable CSR of ``dl_csr_state_t``, counters included, so that the members agree) and
   writes 0 to SP[g], which ends the recovery (``RecIdle``; OUTVOTED cleared, group event). The
   uncorrectable words heal as the reload rewrites them (every CSR and PC word is rewritten every
   cycle);
-* pair: ``RecHeld``; the group stays held until it is split;
+* pair, or a triple that was held (two members differ, a restart): ``RecHeld``; the group stays
+  held until it is split (the log is then flushed);
 * lock sequence: the lock is aborted (*Redundancy unit*, Split-lock).
 
-Correctable words found by the check are logged once per check as ``FaultBackupCorr``.
+Correctable words found by the check are logged once per check as ``FaultBackupCorr`` (when
+the same check also finds an uncorrectable word, only ``FaultBackupUncorr`` is logged; both
+counts are kept). Two members of a triple differing during ``RecSwWait`` or ``RecSwReload``
+lead to ``RecHeld`` (``FaultRecoveryAgain``).
 
 Cycle budget
 ~~~~~~~~~~~~
@@ -311,6 +352,15 @@ cycle      event
 26 cycles, 4 cycles of margin. Each outstanding access adds its response time to cycles 1 .. 6
 only where it exceeds them. A lock sequence takes the same 25 cycles from its request to the
 release, plus one cycle from the lock to the request (*Redundancy unit*, Split-lock budget).
+With the core that redirects its front end to the restored PC while still held (unit
+interfaces, Core), cycles 24 and 25 disappear: the first fetch leaves in cycle 24.
+
+A triple with one outvoted member (or RESYNC) is held only after its check (above): the hold
+starts in cycle 7; an access the triple was granted in cycle 6 answers in cycle 7, so the drain
+ends in cycle 8 (7 when nothing was granted in cycle 6), the clear is in cycle 9 (8), the
+restore beats in cycles 10 .. 25 (9 .. 24) and the first fetch in cycle 28 (27), or two
+cycles earlier with the core that redirects while held. Those figures have not been measured
+(no make target measures the recovery latency yet).
 
 Outputs to the cores and to ``dl_hmr``
 --------------------------------------
@@ -331,7 +381,12 @@ port                       dir   width     meaning
 ``sp_write_i``             in    N         SP register ``i`` written by the requester ``i``
 ``sp_write_zero_i``        in    N         ... with the value 0
 ``slot_report_i``          in    G         ``slot_out[g].backup``
-``data_*``                 both  G         main slot data ports, core side and router side
+``slot_sleep_i``           in    G         ``slot_out[g].sleep && !slot_out[g].wake`` (software
+                                           reload: the group sleeps)
+``grp_*``, ``rtr_*``       both  G         main slot data ports: ``grp_`` the redundancy unit's
+                                           slot side (``req_valid``, ``req``, ``gnt``,
+                                           ``cancel``, ``rsp_valid``, ``rsp``), ``rtr_`` the
+                                           slot's ``dl_data_router``
 ``rec_hold_o``             out   G         hold every member (flop)
 ``rec_clear_o``            out   G         synchronous clear of every member (flop, one cycle)
 ``group_release_o``        out   G         sequence ends: last restore beat, the end of
@@ -385,7 +440,8 @@ offset  name                access  reset        fields
 0x040   UNCORR_COUNT[g]     RW      0            at 0x040 + 4g. [15:0] uncorrectable words
                                                  found (saturates); any write clears it
 0x050   RESYNC              WO      0            write bit g = 1: re-synchronize triple g now
-                                                 (ignored unless triple g is active and idle)
+                                                 (ignored unless triple g is active, idle and
+                                                 not replaying); reads 0
 0x054   STATUS              RW1C    0            [g] DONE: a sequence of group slot g completed;
                                                  [8 + g] UNCORR: an uncorrectable word was
                                                  found; write 1 clears
@@ -420,3 +476,49 @@ response only with the response FIFO not empty; nothing forwarded while replayin
 response comes exactly one cycle after the replay grant; the controller state is one of the
 encoded states; the drain ends with no outstanding access; ``rec_hold_o`` is high from the cycle
 after a trigger until the release (sequence states ``RecDrain`` .. ``RecRestore``).
+
+Integration in the cluster
+--------------------------
+
+``dl_cluster`` instantiates the unit once (``u_recovery``) on the ungated core clock:
+
+* the main slots' ``slot_out[g].backup``, ``sleep`` and ``wake`` feed the backup sets and the
+  software-reload condition; ``group_mode``, ``core_helper``, ``group_mismatch`` come from
+  ``dl_hmr``;
+* the data port of main slot ``g`` passes the replay log: ``slot_out[g].data_req*`` and
+  ``data_cancel`` enter it, ``slot_in[g].data_gnt`` and ``data_rsp*`` leave it, and the slot's
+  ``dl_data_router`` sits behind it; the other slots connect their routers directly;
+* ``restore_valid`` / ``restore`` drive every core's restore port; ``group_release`` drives
+  ``dl_hmr`` ``group_release_i``; ``rec_irq_host`` is host-interrupt source ``HostIrqRecovery``
+  of cluster control; the page ``PageRecovery`` is present on the register crossbar;
+* ``rec_sw_irq[c]`` enters the slot's platform interrupt bit ``IrqPlatRecovery`` directly until
+  the event unit exists, and ``rec_irq_mask[c]`` masks the slot's interrupts while its log
+  replays (the debug module's halt request is to be masked the same way once it exists);
+* ``rec_withdraw`` is for the withdraw input of the parking targets (event unit, work queues),
+  which do not exist yet.
+
+Until ``dl_hmr`` has the recovery inputs and outputs of *Outputs to the cores and to dl_hmr*
+(``rec_hold_i``, ``rec_clear_i``, ``rec_busy_i``, ``rec_held_i``, ``sync_fail_i``,
+``rec_event_*``; ``group_nomajority_o``, ``sync_req_o``, ``sp_write_o``, ``sp_write_zero_o``),
+``dl_cluster`` bridges them: the hold and clear requests of a group slot are ORed into
+``hold_i`` and ``clear_i`` (and the clock-gate enable) of the members of its active group, the
+clear forces the main slot's fetch kill, ``group_nomajority`` is approximated by two or more
+members of a triple flagged in one cycle (``dl_hmr`` itself holds a triple whose second member
+differs later), and no lock, no SP write and no recovery fault event exist (``rec_busy``,
+``rec_held``, ``sync_fail`` and ``rec_event`` are unconnected). So software recovery cannot
+complete there (no SP register), and the recovery unit's own codes do not reach the fault log
+or the fault outputs yet.
+
+What was run
+------------
+
+``make lint-dl_recovery_lint.0 lint-dl_recovery_lint.1 elab-dl_recovery_lint.0
+elab-dl_recovery_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1`` and
+``elab-dl_cluster_lint.1`` are clean. The unit has no test bench of its own, and no repository
+test checks a recovery yet. The existing top-level tests were run; those that expected a
+mismatching pair to stay held now see it recovered (*Known issues*). Outside the repository, the
+upset tests at board-mgmt were run with a change that rewinds the Spike comparison of the
+recovered group to the restored PC when the restore starts: after a pair mismatch (upset of the
+helper's backup next PC) and after a triple's outvote (upset of the main core's request), every
+member re-executed from the restored PC and matched Spike's trace to the end of its program
+(``top_upset_triple_bm`` with that change: 0 errors, memory image included).
