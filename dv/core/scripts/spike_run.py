@@ -4,7 +4,9 @@
 Spike runs the ELF on the test platform (dv/core/sw/spike_platform.dts: fabric memory at
 0x8000_0000, scratchpad at 0x1000_0000, nothing else mapped) with `-l --log-commits`. The log is
 cached under the cache folder, keyed on the SHA-256 of the ELF and of the Spike command, so a rerun
-of an unchanged program does not start Spike again.
+of an unchanged program does not start Spike again. Only a run that exited 0 is cached; every file
+of the cache (the device tree blob, keyed on its source, the log and its exit code) is written to a
+private name and moved into place, so that parallel runs never read a half-written file.
 
 The expected trace (.exp) holds one record per line, every field in hex:
   kind pc insn priv rd_we rd rd_wdata mem_we mem_addr mem_wdata mem_bytes cause
@@ -20,6 +22,7 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 
 TRAP_CAUSES = {
     "trap_instruction_address_misaligned": 0,
@@ -60,26 +63,53 @@ def entry_address(readelf, elf):
     return int(match.group(1), 16)
 
 
+def write_atomic(path, text):
+    """Writes text to path through a private file in the same folder."""
+    fd, tmp = tempfile.mkstemp(dir=os.path.dirname(path), prefix=".tmp-")
+    with os.fdopen(fd, "w") as handle:
+        handle.write(text)
+    os.replace(tmp, path)
+
+
+def device_tree(args):
+    """Compiles the platform's device tree once per source text; returns the blob's path."""
+    with open(args.dts, "rb") as handle:
+        key = hashlib.sha256(handle.read()).hexdigest()[:20]
+    dtb = os.path.join(args.cache, f"platform-{key}.dtb")
+    if not os.path.exists(dtb):
+        fd, tmp = tempfile.mkstemp(dir=args.cache, prefix=".tmp-", suffix=".dtb")
+        os.close(fd)
+        subprocess.run([args.dtc, "-q", "-I", "dts", "-O", "dtb", "-o", tmp, args.dts], check=True)
+        os.replace(tmp, dtb)
+    return dtb
+
+
 def run_spike(args, dtb):
     with open(args.elf, "rb") as handle:
         elf_bytes = handle.read()
     cmd = [args.spike, "-l", "--log-commits", f"--isa={args.isa}", "--priv=mu",
            f"--pmpregions={args.pmpregions}", f"--dtb={dtb}",
            "-m0x10000000:0x20000,0x80000000:0x100000", f"--instructions={args.max_instructions}"]
-    key = hashlib.sha256(elf_bytes + " ".join(cmd[:-1] + [cmd[-1]]).encode()).hexdigest()[:20]
-    os.makedirs(args.cache, exist_ok=True)
+    key = hashlib.sha256(elf_bytes + " ".join(cmd).encode()).hexdigest()[:20]
     log = os.path.join(args.cache, f"{key}.log")
     rcfile = os.path.join(args.cache, f"{key}.rc")
+    # The exit code is written after the log is in place, so both exist only for a whole run.
     if os.path.exists(log) and os.path.exists(rcfile):
         with open(rcfile) as handle:
             return log, int(handle.read().strip())
-    tmp = log + ".tmp"
+    fd, tmp = tempfile.mkstemp(dir=args.cache, prefix=".tmp-", suffix=".log")
+    os.close(fd)
     with open(tmp + ".out", "w") as out:
         proc = subprocess.run(cmd + [f"--log={tmp}", args.elf], stdout=out,
                               stderr=subprocess.STDOUT, timeout=args.timeout, check=False)
+    if proc.returncode != 0:
+        # Not cached: a failing run may be the tool's fault, and must run again next time.
+        with open(tmp + ".out", errors="replace") as handle:
+            sys.stderr.write(handle.read()[-2000:])
+        return tmp, proc.returncode
+    os.remove(tmp + ".out")
     os.replace(tmp, log)
-    with open(rcfile, "w") as handle:
-        handle.write(f"{proc.returncode}\n")
+    write_atomic(rcfile, f"{proc.returncode}\n")
     return log, proc.returncode
 
 
@@ -166,9 +196,7 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.cache, exist_ok=True)
-    dtb = os.path.join(args.cache, "spike_platform.dtb")
-    subprocess.run([args.dtc, "-q", "-I", "dts", "-O", "dtb", "-o", dtb, args.dts], check=True)
-    log, spike_rc = run_spike(args, dtb)
+    log, spike_rc = run_spike(args, device_tree(args))
     entry = entry_address(args.readelf, args.elf)
     tohost = symbol_address(args.nm, args.elf, "tohost")
     records, ended = parse_log(log, entry, tohost)
