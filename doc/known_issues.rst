@@ -132,9 +132,7 @@ Weaknesses
   registers, whose offsets are not specified yet. The driver has run only against the register
   model of ``dv/sw/driver_check.c``, and its check that a group's members are not fetching reads
   FETCH_EN only (fetch enable is sticky in the core).
-* Top-level measurement: the matmul's bank-conflict stall figure comes from the core's own
-  grant-wait counter (the cycle and instruction counts are checked against the test bench, the
-  stall count is not); the counter-reading routine and the fence.i handshake routine are left out
+* Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine are left out
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from

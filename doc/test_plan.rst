@@ -43,7 +43,11 @@ target (requirements, "Performance targets")             measured by
 24x24x24 int32 matmul, >= 1.1 IPC per core over six      ``make perf_top_matmul`` (test
 cores, bank-conflict stalls < 8 % of cycles              top_matmul; top_matmul_bm runs a
                                                          6x6x6 kernel at board-mgmt, figures
-                                                         not checked); the single core alone:
+                                                         not checked); the grant-wait count
+                                                         of each core's counter is checked
+                                                         against the cycles its scratchpad
+                                                         port requested without a grant; the
+                                                         single core alone:
                                                          ``make perf_core_ipc``
 Recovery <= 30 cycles from mismatch to resumed fetch     not yet written (needs dl_recovery)
 Hammer: urgent waits <= 3 cycles, other classes within   ``make perf_spm_hammer`` (test

@@ -10,6 +10,10 @@
 //   FIGURE top_matmul core<i> stall_pct  grant-wait (bank-conflict) cycles / mcycle, in percent
 //   FIGURE top_matmul ipc_avg            the average of the per-core IPC (target >= 1.1)
 //   FIGURE top_matmul stall_pct          all grant-wait cycles / all kernel cycles (target < 8)
+// The grant-wait count is also taken at the scratchpad: the cycles in which the core's slot
+// requests a bank and is not granted (the scratchpad's per-port wait event, which its aging
+// counters and class counters count), between the two reads of mhpmcounter3; the two counts of
+// each core must agree.
 // The targets are checked at flow-offload only (the requirements measure them there). The
 // product is checked against Spike: commits, and every scratchpad byte Spike's run stored in the
 // core's region (read back through the slave port), besides the environment's end checks.
@@ -26,6 +30,10 @@ class top_test_matmul extends top_test_base;
   int unsigned        snaps       [dl_pkg::MaxCores];
   longint             tb_cycle    [dl_pkg::MaxCores] [NumSnaps];
   longint             tb_retired  [dl_pkg::MaxCores] [NumSnaps];
+  longint             spm_waits   [dl_pkg::MaxCores] [NumSnaps];
+  // Largest difference accepted between the two grant-wait counts of one core over the
+  // kernel: none (both count the same request-without-grant cycles of the slot's port).
+  localparam longint WaitCountSlack = 0;
 
   function new(top_cfg cfg);
     super.new(cfg);
@@ -57,13 +65,18 @@ class top_test_matmul extends top_test_base;
   // Follows one core's commit trace: counts retired instructions and takes the counter values
   // that tb_perf_snap reads. Snapshot k starts with its mcycle read.
   task watch(int unsigned core);
-    virtual top_trace_if vif;
-    longint              retired;
+    virtual top_trace_if  vif;
+    virtual top_inject_if inj;
+    longint               retired;
+    longint               waits;
     vif     = top_vifs::trace[core];
+    inj     = top_group_base::inj;
     retired = 0;
+    waits   = 0;
     forever begin
       @(negedge vif.clk_i);
       if (vif.rst_ni !== 1'b1) continue;
+      if ((inj.spm_req_valid[core] === 1'b1) && (inj.spm_gnt[core] !== 1'b1)) waits++;
       for (int s = 0; s < 2; s++) begin
         dl_pkg::dl_trace_t t;
         int                k;
@@ -80,6 +93,7 @@ class top_test_matmul extends top_test_base;
             counter_seen[core][snaps[core]-1][k] = 1'b1;
             // minstret reads the count of the instructions before it
             if (k == 1) tb_retired[core][snaps[core]-1] = retired;
+            if (k == 2) spm_waits[core][snaps[core]-1] = waits;
           end
         end
         if (!t.trap) retired++;
@@ -130,6 +144,17 @@ class top_test_matmul extends top_test_base;
                     cycles,
                     tb_cycle[c][1] - tb_cycle[c][0]
                     ));
+      begin
+        longint port_waits;
+        longint diff;
+        port_waits = spm_waits[c][1] - spm_waits[c][0];
+        diff       = delta(c, 2) - port_waits;
+        $display("core%0d kernel: grant-wait %0d at the core, %0d at the scratchpad port", c,
+                 delta(c, 2), port_waits);
+        env.rpt.check((diff <= WaitCountSlack) && (-diff <= WaitCountSlack), $sformatf(
+                      "core%0d: %0d grant-wait cycles counted by the core, %0d at the port",
+                      c, delta(c, 2), port_waits));
+      end
       env.rpt.check(cycles > 0, $sformatf("core%0d: empty kernel window", c));
       if (cycles <= 0) begin
         complete = 1'b0;
