@@ -203,10 +203,10 @@ Timing
   precomputed class choice of every bank, the weighted round-robin grant, the grant OR). The
   request paths pass: ``req_valid_i`` / ``req_i`` -> ``gnt_o`` +64.1 ps at the worst; the
   aging threshold no longer reaches ``gnt_o``. Input to register +590.9 ps, register to
-  output +751.0 ps, register to register +1212.3 ps. Not done yet: the weights, like the
-  aging threshold, are quasi-static registers of cluster control; registering them in
-  ``dl_spm`` (so that a weight change is seen one cycle later, which this section and
-  *Per-bank arbiter* would then state) takes them off the grant path.
+  output +751.0 ps, register to register +1212.3 ps. Since that run the weights, like the
+  aging threshold, are registered in ``dl_spm`` (they are quasi-static registers of cluster
+  control; a weight change reaches the arbiters one cycle later), which takes them off the
+  grant path; ``make synth-dl_spm`` has not been rerun since.
 
 Access types (``dl_data_req_t`` fields)
 
@@ -353,7 +353,8 @@ Cycle *t*, bank *b*:
 6. If nothing is requested: no grant, state unchanged.
 7. ``busy = 1`` at the edge if ``g`` exists and its access is an RMW (sub-word store or AMO).
 
-A weight change takes effect at the next reload. The arbiter never looks at ``cancel_i``:
+A weight change takes effect at the next reload after the cycle in which ``dl_spm``'s
+registered copy of the weights takes it. The arbiter never looks at ``cancel_i``:
 the grant sequence does not depend on cancels.
 
 Guarantees (by construction)

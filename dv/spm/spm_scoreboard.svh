@@ -22,6 +22,9 @@ class spm_scoreboard;
   longint       resv_clears;
   int           trace_bank;   // +trace_bank=<b>: print bank b's requests and model state
   int           trace_word;   // +trace_word=<w>: print every grant to word w
+  // The scratchpad registers the class weights (interconnect document, Per-bank arbiter): the
+  // arbiters of a cycle use the weights of the cycle before, 0 in the first cycle after reset.
+  logic [dl_pkg::MaxClasses-1:0][7:0] weight_seen;
 
   function new(spm_cfg cfg, spm_ref_model model, dl_tb_report rpt);
     this.cfg   = cfg;
@@ -36,6 +39,7 @@ class spm_scoreboard;
     resv_clears  = 0;
     if (!$value$plusargs("trace_bank=%d", trace_bank)) trace_bank = -1;
     if (!$value$plusargs("trace_word=%d", trace_word)) trace_word = -1;
+    weight_seen = '0;
   endfunction
 
   function void clear_expected();
@@ -63,6 +67,7 @@ class spm_scoreboard;
   function void check(const ref spm_cycle_t rec);
     logic [MaxPorts-1:0] model_gnt;
     if (rec.in_reset) begin
+      weight_seen = '0;
       model.reset();
       clear_expected();
       rpt.check((rec.rsp_valid & cfg.port_mask()) == '0,
@@ -71,7 +76,8 @@ class spm_scoreboard;
     end
     check_responses(rec);
     // the model's cycle
-    model.configure(rec.class_weight, rec.urgent_limit, rec.aging_threshold);
+    model.configure(weight_seen, rec.urgent_limit, rec.aging_threshold);
+    weight_seen = rec.class_weight;
     model.resv_clear(rec.resv_clear & cfg.core_mask());
     for (int unsigned p = 0; p < cfg.num_ports; p++) begin
       model.request(p, rec.req_valid[p], rec.req[p], rec.cancel[p]);

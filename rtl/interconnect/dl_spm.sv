@@ -10,7 +10,8 @@
 // the registered grant. The request-to-grant path holds no adder, no compare and no cancel: the
 // aged flags are registered (compared from the wait counters' next values, so they lag a change
 // of aging_threshold_i by one cycle), and each port's bank is decoded once into a one-hot select
-// that forms every bank's request vector in one AND.
+// that forms every bank's request vector in one AND; the class weights are registered here
+// (a change is seen a cycle later).
 // Counter page: register target, request valid/ready, response valid/ready.
 module dl_spm #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
@@ -227,6 +228,18 @@ module dl_spm #(
   // Banks: arbiter, crossbar multiplexer, controller
   // ---------------------------------------------------------------------------------------------
 
+  // The class weights are quasi-static registers of cluster control; this registered copy keeps
+  // them off the request-to-grant path, so a weight change reaches the arbiters a cycle later.
+  logic [dl_pkg::MaxClasses-1:0][7:0] class_weight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_class_weight
+    if (!rst_ni) begin
+      class_weight_q <= '0;
+    end else begin
+      class_weight_q <= class_weight_i;
+    end
+  end
+
   port_vec_t [NumBanks-1:0]       bank_req;
   port_vec_t [NumBanks-1:0]       bank_gnt;
   logic      [NumBanks-1:0]       bank_busy;
@@ -258,7 +271,7 @@ module dl_spm #(
       .class_i       (port_class),
       .rmw_i         (port_rmw),
       .aged_i        (port_aged),
-      .class_weight_i(class_weight_i),
+      .class_weight_i(class_weight_q),
       .urgent_limit_i(urgent_limit_i),
       .gnt_o         (bank_gnt[b]),
       .busy_o        (bank_busy[b])
