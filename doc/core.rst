@@ -28,7 +28,7 @@ dl_core_ex             EX: forwarding, two ALUs, two branch units, address gener
 dl_core_lsu            MEM: data request, cancel (registered PMP result, trap), orphan
                        responses, MEM/WB register
 dl_core_wb             WB: commit, load data, CSR instruction, traps, interrupts, debug entry,
-                       next PC, redirect register, WFI sleep, restore release, commit trace
+                       next PC, redirect register, WFI sleep, restore redirect, commit trace
 dl_core_csr            machine CSRs, counters, PMP CSRs, trap entry, mret, interrupt selection
 dl_core_debug          debug mode, dcsr, dpc, dscratch0/1, single step (with stepie),
                        register access port
@@ -58,8 +58,8 @@ EX          forwarding from MEM and WB of both slots, two ALUs (Zba/Zbb), two br
 MEM         data request from the EX/MEM register, cancel in the grant cycle (registered PMP
             result or an older trap), multiplier stage 2 (final add); loads the MEM/WB register
 WB          load data from the response (aligned, extended), register write (two ports), CSR
-            instruction (read, modify, write), exceptions, interrupts, debug entry, commit trace,
-            state backup
+            instruction (read, modify, write), exceptions, interrupts, debug entry, commit trace;
+            loads the backup-report register
 ==========  ====================================================================================
 
 Pairing
@@ -114,26 +114,25 @@ CSR read            in WB                             after WB (serialized anywa
 ==================  ================================  ========================================
 
 Load-use distance, chosen from timing: the scratchpad grants in MEM, reads the bank at the end of
-MEM and returns the word in WB; the response reaches the core's port 30 % into the cycle (the
-port budget of the implementation document). A full forward of the response into every EX
-consumer would put the response routing, the load alignment and then the branch compare with the
-redirect generation, or the address adder with the region decode, PMP and trigger compare,
-behind the bank's output in one cycle; that does not fit 2.5 ns. The core therefore forwards
-only the response word of a word load (``lw``, AMO, LR, SC: these need no byte select or sign
-extension), unaligned, through a last 2:1 select after the normal forwarding mux, and only into
-the two ALUs, the multiplier's first stage and the store data. Behind the response there is then
-one select and the 32-bit add (1.1 ns) or the multiplier's carry-save levels (no
-carry-propagate add in EX, see the multiplier). An earlier version also forwarded byte and
-halfword loads through the alignment logic; synthesis showed the response -> alignment ->
-multiplier and ALU paths failing by up to 133 ps (see the synthesis results), so the alignment
-was taken off the forwarding path. Byte and halfword loads, and branches, address generation, the divider and CSR
-operands, interlock one cycle more and read the value through the register-file bypass in ID.
-So the load-use interlock is one cycle for word loads into ALU, multiply and store-data
-consumers, and two cycles for every consumer of a byte or halfword load and for address, branch,
-divide and CSR consumers. One cycle was needed for the performance target: the compiled
-matrix-multiply inner loop (``lw; lw; addi; addi; mul; add; bne``) runs in six cycles instead of
-seven (an experiment with a two-cycle distance for the multiplier's operands, not kept in the
-repository, measured 0.993 IPC with ``make perf_core_ipc``).
+MEM and returns the word in WB; the response reaches the core's port 30 % into the cycle (the port
+budget of the implementation document). A full forward of the response into every EX consumer would
+put the response routing, the load alignment and then the branch compare with the redirect
+generation, or the address adder with the region decode, PMP and trigger compare, behind the bank's
+output in one cycle; that does not fit 2.5 ns. The core therefore forwards only the response word of
+a word load (``lw``, AMO, LR, SC: these need no byte select or sign extension), unaligned, through a
+last 2:1 select after the normal forwarding mux, and only into the two ALUs, the multiplier's first
+stage and the store data. Behind the response there is then one select and the 32-bit add (1.1 ns)
+or the multiplier's carry-save levels (no carry-propagate add in EX, see the multiplier). An earlier
+version also forwarded byte and halfword loads through the alignment logic; synthesis showed the
+response -> alignment -> multiplier and ALU paths failing by up to 133 ps (see the synthesis
+results), so the alignment was taken off the forwarding path. Byte and halfword loads, and branches,
+address generation, the divider and CSR operands, interlock one cycle more and read the value
+through the register-file bypass in ID. So the load-use interlock is one cycle for word loads into
+ALU, multiply and store-data consumers, and two cycles for every consumer of a byte or halfword load
+and for address, branch, divide and CSR consumers. One cycle was needed for the performance target:
+the compiled matrix-multiply inner loop (``lw; lw; addi; addi; mul; add; bne``) runs in six cycles
+instead of seven (an experiment with a two-cycle distance for the multiplier's operands, not kept in
+the repository, measured 0.993 IPC with ``make perf_core_ipc``).
 
 Interlock rules in ID (per source register, x0 never interlocks): stall while a load, AMO, LR/SC,
 CSR instruction or multiply that writes it is in EX; stall while a CSR instruction or a byte or
@@ -152,8 +151,8 @@ Stall and flush rules
   sent yet, see the load/store unit).
 * EX stalls when MEM stalls or the divider has not finished; ID issues nothing while EX stalls.
 * ID issues nothing while a redirect is on its way to the front end (its instructions are stale),
-  in debug mode, during WFI sleep, while a restore redirect is pending, after the stepped
-  instruction, while a serializing instruction is in flight, or while held.
+  in debug mode, during WFI sleep, after the stepped instruction, while a serializing instruction
+  is in flight, or while held.
 * Mispredict (EX, when EX advances): the EX/MEM register takes the branch; a slot-0 mispredict
   kills slot 1; the ID/EX register loads nothing in the same edge; the redirect and the
   predictor update (``bp_update_t``, also for a predicted-taken non-branch, reported not taken and
@@ -214,7 +213,14 @@ commits. Interrupts and halt requests are taken at an instruction boundary in WB
 when neither slot has a granted access, else before slot 1 after a committing access in slot 0,
 else in the next cycle; with an empty WB they are taken at ``next_pc`` (the PC of the next
 instruction to commit) and everything younger in the pipe is discarded. So no access that has
-been performed is ever re-executed after an interrupt.
+been performed is ever re-executed after an interrupt. The same rule holds for a halt request
+and the entry after a single step. An instruction whose data access was granted (and not
+cancelled by the PMP) therefore leaves WB only by its commit or by its own trap (an error
+response): never by an interrupt or a debug entry taken in its place, and never by a flush,
+since only WB flushes and a granted access in MEM is cancelled when WB flushes in its grant
+cycle. The recovery unit's replay log relies on this (``mem_retire``, below); an assertion in
+WB checks it for both slots, and an assertion in ``dl_core`` keeps the count of granted,
+uncancelled accesses not yet reported with ``mem_retire`` from going below zero or past 3.
 
 Interrupt priority: MEI (11) > MSI (3) > MTI (7) > platform interrupts 31, 30, ... 16 (higher
 number first; the Privileged Specification leaves the platform order to the platform, and Spike
@@ -306,27 +312,52 @@ Debug
 * Triggers: two mcontrol triggers with exact-address match on the PC (execute, both issue
   slots) and on the load/store address (EX); action 0 raises a breakpoint exception (mtval = the
   address), action 1 (only with dmode, writable in debug mode only) enters debug mode before the
-  instruction executes. Triggers never fire in debug mode. Not implemented: chaining, masks,
-  match types other than equal, timing "after", hit bits, tcontrol.
+  instruction executes. Triggers never fire in debug mode.
+* Specified subset, not a missing feature: the debug subset of the requirements needs two
+  triggers per core and no chaining. Trigger chaining is not supported (mcontrol.chain reads 0
+  and ignores writes), ``tcontrol`` (0x7A5) does not exist (an access is an illegal
+  instruction; no trigger action enters M mode, so its mte and mpte bits would have nothing to
+  do), and ``dcsr.stopcount`` reads 0 (the counters keep counting in debug mode), as do
+  ebreaks, stoptime, mprven and nmip. Also outside the subset: masks, match types other than
+  equal, timing "after", hit bits.
 
 PMP use
 -------
 
-Three ``dl_core_pmp`` instances: one per issue slot in ID (execute permission of the halfword at
-the PC, current privilege), one in EX for the data access on the address adder's output (read,
-write or both for AMOs; the privilege is ``mstatus.MPP`` when ``mstatus.MPRV`` is set, else the
-current one), its result registered in the EX/MEM register. A fetch violation is an instruction
-access fault at that instruction; a data violation cancels the request in the grant cycle and
-becomes a load or store/AMO access fault. Limitation: a
-32-bit instruction that straddles a 4-byte granule is checked on its first halfword only.
+Five ``dl_core_pmp`` instances: two per issue slot in ID (execute permission, current
+privilege), one in EX for the data access on the address adder's output (read, write or both
+for AMOs; the privilege is ``mstatus.MPP`` when ``mstatus.MPRV`` is set, else the current one),
+its result registered in the EX/MEM register. The two ID checks of a slot take the halfword at
+the PC and the instruction's last halfword at the address it was fetched from (``pc_second`` of
+``fe_instr_t``, from the fetch buffer's block address registers, so no adder sits in front of
+the check; pc + 2 for a 32-bit instruction). With 4-byte granules a 32-bit instruction at
+pc[1] = 1 straddles two granules and both are checked; for every other instruction both checks
+give the same answer. A fetch violation is an instruction access fault at that instruction
+(``mepc`` = its PC) with ``mtval`` = the address of the faulting halfword: the PC when the first
+halfword is denied (also when both are), pc + 2 when only the second is. The Privileged
+Specification allows the address of the faulting portion; Spike reports the same, and
+``core_pmp_straddle`` compares it. A fetch error response on the second halfword's block alone
+reports pc + 2 in the same way. A data violation cancels the request in the grant cycle and
+becomes a load or store/AMO access fault.
 
 Commit, backup, restore, clear
 ------------------------------
 
-* ``backup_o`` every cycle: the register writes of this cycle's committing instructions (slot 0
-  older; address and data 0 when not written), the CSR state after this cycle (the next value of
-  the ``dl_csr_state_t`` register) and ``next_pc``, the PC of the next instruction to commit after
-  this cycle (updated by commits, traps, mret, debug entry and resume, restore).
+* ``backup_o`` leaves the core from registers (unit interfaces, *Backup report timing*): the
+  report of cycle t describes the commits of cycle t - 1. ``rf_we``, ``rf_waddr`` and
+  ``rf_wdata``: the register writes of those commits (slot 0 older; address and data 0 when
+  not written). ``csr``: the machine state after them, which is the CSR state register itself
+  (no copy; the counters are the select between their value and sum registers by their
+  registered pending increment, see the timing budget). ``next_pc``: the PC of the next
+  instruction to commit after them (updated by commits, traps, mret, debug entry and resume,
+  restore). ``mem_retire``: among those commits the instruction of the oldest granted,
+  uncancelled data access left WB, by its commit or by its trap on an error response (there is
+  one access per pair, so at most one such instruction a cycle; a PMP-cancelled access never
+  sets it). No input and no commit decision reaches ``backup_o`` in the same cycle. In the
+  cycle after a clear the report shows no register write, no ``mem_retire`` and ``next_pc`` =
+  ``boot_addr_i`` (where fetch starts unless a restore writes a PC); a restored PC is
+  reported from the cycle after its write. The report register has 109 flip-flops (the CSR
+  state is not copied).
 * ``hold_i``: no fetch or data request leaves, nothing commits, counters stop, every stage holds.
 * ``clear_i``: the valid bits of every stage, the redirect, predictor-update and orphan-response
   registers, the divider and multiplier, WFI sleep, debug mode and the debug and trigger CSRs,
@@ -336,8 +367,15 @@ Commit, backup, restore, clear
   must set its triggers again after a recovery.
 * Restore, while held after a clear: ``restore_i.rf_we`` writes up to two registers a cycle
   (restore has priority over the other register-file writers), ``csr_we`` loads the whole CSR
-  state, ``pc_we`` sets ``next_pc``; on release (``hold_i`` low) the core redirects the front end
-  to that PC and issues nothing before the redirect. ``hold_i`` stays high for at least one
+  state, ``pc_we`` sets ``next_pc`` and sends a registered redirect to that PC to the front end
+  in the next cycle, while the core is still held (the front end takes redirects during a hold;
+  nothing leaves). On release (``hold_i`` low) the first fetch request is therefore the
+  restored PC's block, in the release cycle; a PC written in the last held cycle reaches the
+  front end in the release cycle instead, which costs a killed fetch of ``boot_addr_i`` and
+  two cycles but is still correct. ``sleep_o`` is 0 after a clear (the sleep flop is cleared);
+  ``wake_o`` stays the pending-and-enabled condition of the (restored) ``mie``. The cluster
+  opens a core's clock gate while its hold or clear is high, so a sleeping core sees both.
+  ``hold_i`` stays high for at least one
   cycle after the last restore write with ``csr_we``: the counters' sum registers are
   recomputed from the restored values in that cycle (an assertion checks that no counter counts
   then).
@@ -379,23 +417,24 @@ the response error -> trap -> flush and cancel. The unit's ports have 70 % of th
 input to a register or from a register to an output and 40 % from an input to an output (the
 port budgets of the implementation document); the design keeps those paths short as follows.
 
-* ``backup_o`` is the next CSR state and therefore a combinational function of the commit and
-  of ``hold_i`` (through the counter enables); its receiver should register it before further
-  logic. Every 64-bit counter (mcycle, minstret, the HPM counters) keeps registered copies of
-  its value plus 1 and plus 2 (minstret, which counts up to two a cycle: plus 1 to plus 4) and
-  the increment of the last cycle as a pending bit (minstret: a pending count of 0 to 2). The
-  value now is a select between the value register and a sum register by the pending bit; the
-  value after this cycle (on ``backup_o``) is one more select by this cycle's enable; the
-  registers load the value now and its sums, which are selects by the pending bit of the
-  registered sums and one increment of the highest sum register. So no late enable (``hold_i``,
-  an event, the retire count) and no counter register reaches a carry chain on the way to
-  ``backup_o``, and the adders are between registers only. A CSR write loads the written value
-  and its sums (adders behind the write data, register to register); a restore loads the value
-  registers only, and the sums are recomputed from them in the next cycle, in which the core is
-  still held (asserted: no counter counts in the cycle after a restore write, and the sum
-  registers equal the values plus 1 .. 4 in every other cycle). The earlier form, which added
-  in 32-bit halves from the registers and applied the enable after the sums, did not survive
-  mapping: abc merged the enable back into a ripple carry chain (see the synthesis results).
+* ``backup_o`` comes from registers: the report register (register writes, ``mem_retire``,
+  next PC, loaded from the commit decision) and the CSR state register, whose counter fields are a
+  2:1 (minstret 3:1) select among registers by a registered pending bit. The commit decision, the
+  load data and the interrupt lines end at those registers (input to register, 70 % of the period)
+  instead of running to the port. Every 64-bit counter (mcycle, minstret, the HPM counters) keeps
+  registered copies of its value plus 1 and plus 2 (minstret, which counts up to two a cycle: plus 1
+  to plus 4) and the increment of the last cycle as a pending bit (minstret: a pending count of 0 to
+  2). The value now (on ``backup_o``) is a select between the value register and a sum register by
+  the pending bit; the registers load the value now and its sums, which are selects by the pending
+  bit of the registered sums and one increment of the highest sum register. So no late enable
+  (``hold_i``, an event, the retire count) reaches a carry chain, and the adders are between
+  registers only. A CSR write loads the written value and its sums (adders behind the write data,
+  register to register); a restore loads the value registers only, and the sums are recomputed from
+  them in the next cycle, in which the core is still held (asserted: no counter counts in the cycle
+  after a restore write, and the sum registers equal the values plus 1 .. 4 in every other cycle).
+  The earlier form, which added in 32-bit halves from the registers and applied the enable after the
+  sums, did not survive mapping: abc merged the enable back into a ripple carry chain (see the
+  synthesis results).
 * The load data forwarded into EX is the response word of a word load without alignment (see
   the load-use distance above): one 2:1 select behind the response.
 * The multiplier has no carry-propagate adder in EX (carry-save rows into its EX/MEM register,
@@ -425,13 +464,13 @@ Two runs of ``make synth-dl_core``, both on the RTL at the time named:
 
 * Before the changes described in this section (the counters in 32-bit halves with the enable
   applied last, the debug request registered, the ALU selects decoded in issue and the load
-  alignment as AND-OR terms were already in): 91,797 cells, 11,470 um2, 9,059 flip-flops; worst slack
-  -1,175.9 ps, 500 failing endpoints of 14,266. Failing: ``hold_i`` -> counter increment ->
-  ``backup_o`` (370 endpoints, -1,175.9 ps; abc had merged the enable into a ripple carry
-  chain of 19 OR3 cells), ``hold_i`` -> CSR register (55, -463.9 ps), a counter register ->
-  ``backup_o`` (-542.0 ps), ``data_rsp_i`` -> load alignment -> multiplier stage 1 (15,
-  -133.4 ps) and -> EX/MEM register through the ALU (60, -121.2 ps). The ``dbg_reg_req_i`` and
-  PMP -> ``data_cancel_o`` paths no longer failed. Register to register: +170.0 ps.
+  alignment as AND-OR terms were already in): 91,797 cells, 11,470 um2, 9,059 flip-flops; worst
+  slack -1,175.9 ps, 500 failing endpoints of 14,266. Failing: ``hold_i`` -> counter increment ->
+  ``backup_o`` (370 endpoints, -1,175.9 ps; abc had merged the enable into a ripple carry chain of
+  19 OR3 cells), ``hold_i`` -> CSR register (55, -463.9 ps), a counter register -> ``backup_o``
+  (-542.0 ps), ``data_rsp_i`` -> load alignment -> multiplier stage 1 (15, -133.4 ps) and -> EX/MEM
+  register through the ALU (60, -121.2 ps). The ``dbg_reg_req_i`` and PMP -> ``data_cancel_o`` paths
+  no longer failed. Register to register: +170.0 ps.
 * The RTL as it is now (counters with registered sums and a pending increment, word-only load
   forwarding, carry-save multiplier, data PMP in EX): 117,588 cells, 14,449 um2, 10,468
   flip-flops, no macros; worst slack -156.7 ps, 17 failing endpoints of 17,095, total negative
@@ -480,11 +519,9 @@ Not built
 
 * The BTB predicts one branch per 8-byte fetch block; a second taken branch in the same block is
   predicted only by the fall-through.
-* ``tcontrol``, trigger chaining, match types other than equal, timing "after", hit bits; the
-  dcsr fields ebreaks, stopcount, stoptime, mprven and nmip read 0.
 * ``mstatus.TW``, ``time``/``timeh`` (illegal), S mode.
-* A 32-bit instruction that straddles a 4-byte PMP granule is checked on its first halfword
-  only.
+* Trigger chaining, ``tcontrol`` and ``dcsr.stopcount``: outside the specified debug subset
+  (see Debug), not missing.
 
 Verification status
 -------------------

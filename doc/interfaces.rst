@@ -66,7 +66,9 @@ port                       dir   meaning
 ``dbg_reg_req_ready_o``    out
 ``dbg_reg_rsp_valid_o``    out   response, one per request, in order
 ``dbg_reg_rsp_o``          out
-``backup_o``               out   state-backup report every cycle (``dl_backup_t``)
+``backup_o``               out   state-backup report every cycle (``dl_backup_t``), from
+                                 registers: the commits of the cycle before (*Backup
+                                 report timing* below)
 ``restore_valid_i``        in    restore write this cycle (only while held, after a clear;
                                  ``hold_i`` stays high for at least one cycle after the last
                                  write with ``csr_we``)

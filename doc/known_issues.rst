@@ -46,8 +46,6 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     it); a held pair emits no fetch kill, so its L0 may still answer fetches
                     accepted before the hold. The mode-switch targets (independent to triple
                     450 cycles, back 200) are not measured.
-Core                ``tcontrol``, trigger chaining and ``dcsr.stopcount`` are not implemented
-                    (the debug subset does not need them; they read 0).
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -113,8 +111,7 @@ Weaknesses
 * Core: byte and halfword loads have a two-cycle load-use distance (word loads, AMOs, LR and SC
   one cycle), for timing. A CSR write to either half of a 64-bit counter cancels the whole
   counter's increment in that cycle.
-* Core: a 32-bit instruction that straddles a PMP granule is checked on its first halfword
-  only. Debug register accesses take two cycles (the interface allows any latency).
+* Core: debug register accesses take two cycles (the interface allows any latency).
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.

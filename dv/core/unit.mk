@@ -87,7 +87,8 @@ test_core_$1: FORCE
 endef
 
 # Spike comparisons: directed assembly (one per instruction class), C programs, random streams.
-CORE_DIRECTED := alu branch ldst rvc zb muldiv amo fencei csr traps misaligned umode pmp
+CORE_DIRECTED := alu branch ldst rvc zb muldiv amo fencei csr traps misaligned umode pmp \
+                 pmp_straddle
 CORE_C        := sort crc32 matmul recursion
 CORE_RAND     := 1 2 3 4 5 6
 CORE_RVGEN_ARGS_5 := --compressed-only

@@ -170,6 +170,12 @@ class fe_backend;
               "pc %h: instr %h, expected %h (raw %h)", ins.pc, ins.instr, exp.instr, exp.raw));
     rpt.check(ins.fetch_err == exp.err, $sformatf(
               "pc %h: fetch_err %0d, expected %0d", ins.pc, ins.fetch_err, exp.err));
+    // The last halfword's address and whether only its block faults (the core's PMP check of
+    // the second half and the fault address use them).
+    rpt.check({ins.pc_second, 1'b0} == (exp.compressed ? ins.pc : ins.pc + 32'd2), $sformatf(
+              "pc %h: pc_second %h", ins.pc, {ins.pc_second, 1'b0}));
+    rpt.check(ins.err_second == (exp.err && !prog.img.halfword_err(ins.pc)), $sformatf(
+              "pc %h: err_second %0d", ins.pc, ins.err_second));
     // The front end follows its own prediction.
     rpt.check(ins.pc == track_pc, $sformatf(
               "pc %h delivered, front-end path expects %h", ins.pc, track_pc));

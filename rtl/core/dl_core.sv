@@ -109,11 +109,7 @@ module dl_core #(
   logic                  [             1:0][ 4:0] wb_waddr;
   logic                  [             1:0][31:0] wb_wdata;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The stages read a few fields of the current state; backup_o reports the next state whole.
   dl_pkg::dl_csr_state_t                          csr_state;
-  // verilator lint_on UNUSEDSIGNAL
-  dl_pkg::dl_csr_state_t                          csr_state_next;
   dl_pkg::dl_priv_e                               data_priv;
   csr_acc_t                                       wb_csr_acc;
   csr_acc_t                                       dbg_csr_acc;
@@ -167,11 +163,11 @@ module dl_core #(
   logic                                           trig_data_debug;
 
   logic                                           sleep;
-  logic                                           restore_pending;
   logic                                           issue_allow;
   logic                                           serialize_busy;
   logic                  [            31:0]       next_pc_next;
   logic                  [            31:0]       next_pc_unused;
+  logic                                           mem_retire;
 
   logic                                           ev_load_use;
   logic                                           ev_fetch_miss;
@@ -227,7 +223,7 @@ module dl_core #(
 
   // The front end's instructions are stale while a redirect is on its way to it.
   assign issue_allow = !hold_i && !clear_i && !debug_mode && !sleep && !redirect.valid &&
-                       !restore_pending && !issue_block;
+                       !issue_block;
 
   dl_core_issue #(
     .Cfg(Cfg)
@@ -407,7 +403,6 @@ module dl_core #(
     .debug_pc_o         (debug_pc),
     .restore_pc_we_i    (restore_valid_i && restore_i.pc_we),
     .restore_pc_i       (restore_i.pc),
-    .restore_pending_o  (restore_pending),
     .ex_redirect_valid_i(ex_redirect_valid),
     .ex_redirect_pc_i   (ex_redirect_pc),
     .redirect_o         (redirect),
@@ -415,6 +410,7 @@ module dl_core #(
     .sleep_o            (sleep),
     .next_pc_o          (next_pc_unused),
     .next_pc_next_o     (next_pc_next),
+    .mem_retire_o       (mem_retire),
     .trace_o            (trace_o)
   );
 
@@ -488,7 +484,6 @@ module dl_core #(
     .restore_we_i (restore_valid_i && restore_i.csr_we),
     .restore_i    (restore_i.csr),
     .state_o      (csr_state),
-    .state_next_o (csr_state_next),
     .data_priv_o  (data_priv),
     .irq_req_o    (irq_req),
     .irq_cause_o  (irq_cause),
@@ -566,21 +561,82 @@ module dl_core #(
   assign sleep_o        = sleep;
   assign wake_o         = irq_wake || debug_halt_req_i;
 
+  // Backup report, registered: in cycle t it describes the commits of cycle t - 1. The register
+  // writes, mem_retire and the next PC come from the register below; the machine state after
+  // those commits is the CSR state register itself (the counters as a select among registers
+  // by their pending increment), so nothing of the commit decision, the load data or an input
+  // reaches backup_o in the same cycle. A clear reports no commits and boot_addr_i, the PC
+  // that fetch starts from unless a restore sets another.
+  logic              backup_mem_retire_q;
+  logic [ 1:0]       backup_rf_we_q;
+  logic [ 1:0][ 4:0] backup_rf_waddr_q;
+  logic [ 1:0][31:0] backup_rf_wdata_q;
+  logic [31:0]       backup_next_pc_q;
+  logic [ 1:0][ 4:0] backup_rf_waddr_d;
+  logic [ 1:0][31:0] backup_rf_wdata_d;
   always_comb begin
-    backup_o       = '0;
-    backup_o.rf_we = wb_we;
     for (int s = 0; s < 2; s++) begin
-      backup_o.rf_waddr[s] = wb_we[s] ? wb_waddr[s] : '0;
-      backup_o.rf_wdata[s] = wb_we[s] ? wb_wdata[s] : '0;
+      backup_rf_waddr_d[s] = wb_we[s] ? wb_waddr[s] : '0;
+      backup_rf_wdata_d[s] = wb_we[s] ? wb_wdata[s] : '0;
     end
-    backup_o.csr     = csr_state_next;
-    backup_o.next_pc = next_pc_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backup_mem_retire_q <= 1'b0;
+      backup_rf_we_q      <= '0;
+      backup_rf_waddr_q   <= '0;
+      backup_rf_wdata_q   <= '0;
+      backup_next_pc_q    <= '0;
+    end else if (clear_i) begin
+      backup_mem_retire_q <= 1'b0;
+      backup_rf_we_q      <= '0;
+      backup_rf_waddr_q   <= '0;
+      backup_rf_wdata_q   <= '0;
+      backup_next_pc_q    <= boot_addr_i;
+    end else begin
+      backup_mem_retire_q <= mem_retire;
+      backup_rf_we_q      <= wb_we;
+      backup_rf_waddr_q   <= backup_rf_waddr_d;
+      backup_rf_wdata_q   <= backup_rf_wdata_d;
+      backup_next_pc_q    <= next_pc_next;
+    end
+  end
+
+  always_comb begin
+    backup_o            = '0;
+    backup_o.mem_retire = backup_mem_retire_q;
+    backup_o.rf_we      = backup_rf_we_q;
+    backup_o.rf_waddr   = backup_rf_waddr_q;
+    backup_o.rf_wdata   = backup_rf_wdata_q;
+    backup_o.csr        = csr_state;
+    backup_o.next_pc    = backup_next_pc_q;
   end
 
   logic unused_next_pc;
   assign unused_next_pc = ^next_pc_unused;
 
 `ifndef SYNTHESIS
+  // Replay-log balance as the recovery unit keeps it: an entry for every granted, uncancelled
+  // access, retired by a report with mem_retire; the core never retires an access it did not
+  // perform, and holds at most one in WB, one granted in MEM and one awaiting its report.
+  logic [1:0] log_entries_q;
+  logic       log_push;
+  assign log_push = data_req_valid_o && data_gnt_i && !data_cancel_o;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_entries_q <= '0;
+    end else if (clear_i) begin
+      log_entries_q <= '0;
+    end else begin
+      log_entries_q <= log_entries_q + 2'(log_push) - 2'(backup_o.mem_retire);
+    end
+  end
+  a_mem_retire_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      backup_o.mem_retire && !clear_i |-> (log_entries_q != '0));
+  a_log_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_entries_q != 2'd3 || !log_push);
   a_restore_only_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restore_valid_i |-> hold_i);
   a_data_cancel_with_req :

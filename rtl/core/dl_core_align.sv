@@ -191,6 +191,8 @@ module dl_core_align #(
       instr_o[s].compressed = !slot_is32[s];
       instr_o[s].instr = slot_is32[s] ? instr_o[s].raw : (rvc_illegal[s] ? 32'd0 : rvc_out[s]);
       instr_o[s].fetch_err = err_q[first_blk] || err_q[last_blk];
+      instr_o[s].err_second = !err_q[first_blk] && err_q[last_blk];
+      instr_o[s].pc_second = {block_q[last_blk], w_pos[slot_last[s]]};
       instr_o[s].pred_taken = w_last[slot_last[s]] && taken_q[last_blk];
       instr_o[s].pred_target = {target_q[last_blk], 1'b0};
       instr_o[s].ghr = ghr_q[last_blk];

@@ -5,11 +5,11 @@
 // with lock rules. Also trap entry and mret, interrupt selection (MEI > MSI > MTI > platform
 // 31 down to 16) and the restore port.
 // The state is one dl_csr_state_t register, whose counter fields hold the value before a
-// pending increment (below); state_o is the state now, state_next_o the state after this cycle
-// (reported on the backup port).
+// pending increment (below); state_o is the state now (reported on the backup port): register
+// outputs, the counters selected among registers by their registered pending increment.
 // Counters: each keeps registered copies of its value plus 1 and 2 (minstret: plus 1 to 4) and
 // the increment of the last cycle as pending, so that the late enables (hold_i, events, the
-// retire count) only select among registers on the way to state_next_o and to every register.
+// retire count) only select among registers on the way to every register.
 // Latency: reads combinational; writes, traps and counters take effect at the clock edge.
 // Priority of updates in one cycle: restore, trap, mret, debug resume, CSR write; a CSR write
 // to either half of a counter wins over the whole counter's increment in that cycle.
@@ -45,7 +45,6 @@ module dl_core_csr
   input  dl_pkg::dl_csr_state_t                    restore_i,
   // state
   output dl_pkg::dl_csr_state_t                    state_o,
-  output dl_pkg::dl_csr_state_t                    state_next_o,
   output dl_pkg::dl_priv_e                         data_priv_o,    // MPRV applied
   output logic                                     irq_req_o,      // take an interrupt
   output logic                  [             4:0] irq_cause_o,
@@ -126,7 +125,7 @@ module dl_core_csr
 
   dl_csr_state_t state_q;  // counters: the value before the pending increment
   dl_csr_state_t state_cur;  // the state now
-  dl_csr_state_t state_d;  // the state after this cycle
+  dl_csr_state_t state_d;  // the state after this cycle, counters apart
   dl_csr_state_t state_reg_d;  // what state_q loads
 
   // ---------------------------------------------------------------------------------------------
@@ -282,10 +281,10 @@ module dl_core_csr
 
   // Counters. Per counter: the register V (in state_q), registered sums V + 1 .. V + N and the
   // pending increment P of the last cycle; the value now is V + P, a select among registers.
-  // The next value (state_next_o) adds this cycle's increment by one more select, and the
-  // registers load V + P, V + P + 1, .. (selects, and one add on the highest sum only), so no
-  // late enable reaches an adder. A CSR write loads the written value and its sums (adders
-  // behind the write data, from registers). A restore loads V only and clears P; the sums are
+  // The registers load V + P, V + P + 1, .. (selects, and one add on the highest sum only) and
+  // this cycle's increment as the new P, so no late enable reaches an adder. A CSR write loads
+  // the written value and its sums (adders behind the write data, from registers). A restore
+  // loads V only and clears P; the sums are
   // recomputed from V in the next cycle (restore_fix_q), in which the core is still held.
 
   // the value with the half selected by high replaced by wdata
@@ -300,7 +299,6 @@ module dl_core_csr
   localparam int unsigned NumCnt1 = 1 + MaxHpmCounters;  // index 0 mcycle, 1 + k hpm k
   logic [NumCnt1-1:0][63:0] cnt_v;  // V
   logic [NumCnt1-1:0][63:0] cnt_now;  // V + P
-  logic [NumCnt1-1:0][63:0] cnt_next;  // after this cycle's increment and write
   logic [NumCnt1-1:0][63:0] cnt_inc1_q;
   logic [NumCnt1-1:0][63:0] cnt_inc2_q;
   logic [NumCnt1-1:0][63:0] cnt_inc1_d;
@@ -315,7 +313,6 @@ module dl_core_csr
 
   // minstret: up to two a cycle (sums V + 1 .. V + 4)
   logic [       63:0]       ir_now;
-  logic [       63:0]       ir_next;
   logic [       63:0]       ir_write;
   logic [       63:0]       ir_v_d;
   logic [        4:1][63:0] ir_inc_q;
@@ -358,9 +355,6 @@ module dl_core_csr
     for (int c = 0; c < NumCnt1; c++) begin
       logic [63:0] written;
       written = counter_write(cnt_now[c], cnt_wr_high[c], acc_i.wdata);
-      cnt_next[c] = cnt_wr[c] ? written :
-                    cnt_pend_q[c] ? (cnt_en[c] ? cnt_inc2_q[c] : cnt_inc1_q[c]) :
-                                    (cnt_en[c] ? cnt_inc1_q[c] : cnt_v[c]);
       cnt_v_d[c] = cnt_wr[c] ? written : cnt_now[c];
       cnt_pend_d[c] = cnt_en[c] && !cnt_wr[c] && !restore_we_i;
       if (cnt_wr[c]) begin
@@ -385,16 +379,8 @@ module dl_core_csr
     ir_wr      = acc_i.we && ((acc_i.addr == CsrMinstret) || (acc_i.addr == CsrMinstreth));
     ir_wr_high = (acc_i.addr == CsrMinstreth);
     ir_write   = counter_write(ir_now, ir_wr_high, acc_i.wdata);
-    case (3'(ir_pend_q) + 3'(ir_count))
-      3'd1:    ir_next = ir_inc_q[1];
-      3'd2:    ir_next = ir_inc_q[2];
-      3'd3:    ir_next = ir_inc_q[3];
-      3'd4:    ir_next = ir_inc_q[4];
-      default: ir_next = state_q.minstret;
-    endcase
-    if (ir_wr) ir_next = ir_write;
-    ir_v_d    = ir_wr ? ir_write : ir_now;
-    ir_pend_d = (ir_wr || restore_we_i) ? 2'd0 : ir_count;
+    ir_v_d     = ir_wr ? ir_write : ir_now;
+    ir_pend_d  = (ir_wr || restore_we_i) ? 2'd0 : ir_count;
     for (int n = 1; n <= 4; n++) begin
       if (ir_wr) begin
         ir_inc_d[n] = ir_write + 64'(n);
@@ -441,14 +427,8 @@ module dl_core_csr
   end
 
   always_comb begin
+    // counters: state_reg_d below takes them from cnt_v_d / ir_v_d
     state_d = state_cur;
-
-    // counters (a CSR write to a counter is already in cnt_next / ir_next)
-    state_d.mcycle = cnt_next[0];
-    state_d.minstret = ir_next;
-    for (int k = 0; k < NumHpm; k++) begin
-      state_d.mhpmcounter[k] = cnt_next[1+k];
-    end
 
     if (acc_i.we) begin
       case (acc_i.addr)
@@ -544,9 +524,8 @@ module dl_core_csr
     end
   end
 
-  assign state_o      = state_cur;
-  assign state_next_o = state_d;
-  assign data_priv_o  = state_q.mstatus_mprv ? state_q.mstatus_mpp : state_q.priv;
+  assign state_o     = state_cur;
+  assign data_priv_o = state_q.mstatus_mprv ? state_q.mstatus_mpp : state_q.priv;
 
 `ifndef SYNTHESIS
   // The registered sums equal the counter registers plus 1, 2 (.. 4) except in the cycle after

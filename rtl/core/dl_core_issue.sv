@@ -65,6 +65,9 @@ module dl_core_issue
 
   decoded_t  [1:0] dec;
   logic      [1:0] pmp_allow;
+  logic      [1:0] pmp_allow_second;
+  logic      [1:0] fetch_fault;
+  logic      [1:0] fault_second;  // only the last halfword faults: mtval is its address
   ex_instr_t [1:0] id_instr;
   ex_instr_t [1:0] ex_q;
   logic      [1:0] ex_valid_q;
@@ -76,8 +79,10 @@ module dl_core_issue
       .dec_o       (dec[s])
     );
 
-    // The granules are four bytes (G = 0): the halfword at the PC decides for every instruction
-    // that does not straddle a granule.
+    // The granules are four bytes (G = 0). The halfword at the PC and the last halfword (its
+    // address comes from the fetch buffer's block registers, no adder in front of the check)
+    // are checked apart: they lie in different granules when a 32-bit instruction straddles
+    // one, and both checks agree otherwise.
     dl_core_pmp #(
       .Cfg(Cfg)
     ) u_pmp_fetch (
@@ -91,6 +96,31 @@ module dl_core_issue
       .exec_i   (1'b1),
       .allow_o  (pmp_allow[s])
     );
+
+    dl_core_pmp #(
+      .Cfg(Cfg)
+    ) u_pmp_fetch_second (
+      .pmpcfg_i (pmpcfg_i),
+      .pmpaddr_i(pmpaddr_i),
+      .priv_i   (priv_i),
+      .addr_i   ({fe_instr_i[s].pc_second, 1'b0}),
+      .size_i   (SizeHalf),
+      .read_i   (1'b0),
+      .write_i  (1'b0),
+      .exec_i   (1'b1),
+      .allow_o  (pmp_allow_second[s])
+    );
+  end
+
+  // A fetch error or a PMP denial of either half. The first half's fault takes precedence for
+  // mtval (the PC), as the first halfword is fetched first.
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      logic first_bad;
+      first_bad       = (fe_instr_i[s].fetch_err && !fe_instr_i[s].err_second) || !pmp_allow[s];
+      fetch_fault[s]  = fe_instr_i[s].fetch_err || !pmp_allow[s] || !pmp_allow_second[s];
+      fault_second[s] = !first_bad;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -160,7 +190,7 @@ module dl_core_issue
   always_comb begin
     pairable = 1'b1;
     if (dec[0].single_issue || dec[1].single_issue) pairable = 1'b0;
-    if (fe_instr_i[0].fetch_err || fe_instr_i[1].fetch_err) pairable = 1'b0;
+    if (fetch_fault[0] || fetch_fault[1]) pairable = 1'b0;
     if ((dec[0].unit == UnitLsu) && (dec[1].unit == UnitLsu)) pairable = 1'b0;
     if ((dec[0].unit == UnitBr) && (dec[1].unit == UnitBr)) pairable = 1'b0;
     if (((dec[0].unit == UnitMul) || (dec[0].unit == UnitDiv)) &&
@@ -232,10 +262,10 @@ module dl_core_issue
         id_instr[s].cause     = trig_exec_debug_i[s] ? CauseBits'(DbgCauseTrigger) :
                                                        CauseBits'(ExcBreakpoint);
         id_instr[s].tval = fe_instr_i[s].pc;
-      end else if (fe_instr_i[s].fetch_err || !pmp_allow[s]) begin
+      end else if (fetch_fault[s]) begin
         id_instr[s].exc   = 1'b1;
         id_instr[s].cause = CauseBits'(ExcInstrAccessFault);
-        id_instr[s].tval  = fe_instr_i[s].pc;
+        id_instr[s].tval  = fault_second[s] ? {fe_instr_i[s].pc_second, 1'b0} : fe_instr_i[s].pc;
       end else if (dec[s].illegal) begin
         id_instr[s].exc   = 1'b1;
         id_instr[s].cause = CauseBits'(ExcIllegalInstr);

@@ -269,6 +269,8 @@ package dl_core_pkg;
     logic [31:0]        raw;
     logic               compressed;
     logic               fetch_err;    // instruction access fault, taken if it reaches WB
+    logic               err_second;   // the fault lies in the last halfword's block only
+    logic [31:1]        pc_second;    // address of the last halfword (the PC's for RVC)
     logic               pred_taken;   // front end redirected after this instruction
     logic [31:0]        pred_target;
     logic [GhrBits-1:0] ghr;          // global history the prediction used

@@ -67,7 +67,6 @@ module dl_core_wb
   // restore
   input  logic                          restore_pc_we_i,
   input  logic             [31:0]       restore_pc_i,
-  output logic                          restore_pending_o,
   // redirect
   input  logic                          ex_redirect_valid_i,
   input  logic             [31:0]       ex_redirect_pc_i,
@@ -77,6 +76,8 @@ module dl_core_wb
   // next instruction to commit: now and after this cycle
   output logic             [31:0]       next_pc_o,
   output logic             [31:0]       next_pc_next_o,
+  // an instruction whose access was granted and not cancelled leaves WB (commit or its trap)
+  output logic                          mem_retire_o,
   // commit trace
   output trace_t           [ 1:0]       trace_o
 );
@@ -250,6 +251,14 @@ module dl_core_wb
   assign debug_pc_o = ev_epc;
   assign retire_o = 2'(commit[0]) + 2'(commit[1]);
 
+  // The access of a sent instruction left the core unless the PMP cancelled it (then it traps
+  // with an access fault, and the cancel kept it from the recovery unit's replay log).
+  logic [1:0] performed;
+  assign performed[0] = sent[0] && !wb_instr_i[0].pmp_deny;
+  assign performed[1] = sent[1] && !wb_instr_i[1].pmp_deny;
+  assign mem_retire_o = (performed[0] && (commit[0] || trap_slot[0])) ||
+                        (performed[1] && (commit[1] || trap_slot[1]));
+
   // ---------------------------------------------------------------------------------------------
   // CSR instruction
   // ---------------------------------------------------------------------------------------------
@@ -298,10 +307,10 @@ module dl_core_wb
   // Next PC, redirect, sleep, restore
   // ---------------------------------------------------------------------------------------------
 
-  logic restore_pending_q;
-  logic release_redirect;
-  assign release_redirect  = restore_pending_q && !hold_i && !clear_i;
-  assign restore_pending_o = restore_pending_q;
+  // A restored PC is sent to the front end at once, while the core is still held, so that the
+  // first fetch after the release is the restored one.
+  logic restore_redirect;
+  assign restore_redirect = hold_i && restore_pc_we_i && !clear_i;
 
   logic [31:0] next_pc_d;
   logic        next_pc_we;
@@ -332,8 +341,10 @@ module dl_core_wb
   redirect_t redirect_d;
   always_comb begin
     redirect_d       = '0;
-    redirect_d.valid = flush_o || resume_i || release_redirect;
-    if (ev_trap) begin
+    redirect_d.valid = flush_o || resume_i || restore_redirect;
+    if (restore_redirect) begin
+      redirect_d.pc = restore_pc_i;
+    end else if (ev_trap) begin
       redirect_d.pc = trap_vector_i;
     end else if (ev_debug) begin
       redirect_d.pc = ev_epc;
@@ -354,17 +365,15 @@ module dl_core_wb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_pc_known_q   <= 1'b0;
-      redirect_q        <= '0;
-      icache_flush_q    <= 1'b0;
-      sleep_q           <= 1'b0;
-      restore_pending_q <= 1'b0;
+      next_pc_known_q <= 1'b0;
+      redirect_q      <= '0;
+      icache_flush_q  <= 1'b0;
+      sleep_q         <= 1'b0;
     end else if (clear_i) begin
-      next_pc_known_q   <= 1'b0;
-      redirect_q        <= '0;
-      icache_flush_q    <= 1'b0;
-      sleep_q           <= 1'b0;
-      restore_pending_q <= 1'b0;
+      next_pc_known_q <= 1'b0;
+      redirect_q      <= '0;
+      icache_flush_q  <= 1'b0;
+      sleep_q         <= 1'b0;
     end else begin
       if (next_pc_we) next_pc_known_q <= 1'b1;
       redirect_q     <= redirect_d;
@@ -373,11 +382,6 @@ module dl_core_wb
         sleep_q <= 1'b1;
       end else if (irq_wake_i || halt_req_i || ev_debug || ev_trap) begin
         sleep_q <= 1'b0;
-      end
-      if (hold_i && restore_pc_we_i) begin
-        restore_pending_q <= 1'b1;
-      end else if (release_redirect) begin
-        restore_pending_q <= 1'b0;
       end
     end
   end
@@ -450,6 +454,14 @@ module dl_core_wb
   end
 
 `ifndef SYNTHESIS
+  // An instruction whose access was granted leaves WB only by its commit or its own trap, never
+  // by an interrupt, a halt or a step entry taken in its place (the recovery unit's replay log
+  // retires its entry by mem_retire_o; a re-execution would perform the access twice).
+  for (genvar s = 0; s < 2; s++) begin : gen_sent_leaves
+    a_sent_commits_or_traps :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sent[s] && !stall && !clear_i |-> commit[s] || trap_slot[s]);
+  end
   a_one_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&sent));
   a_slot_order :

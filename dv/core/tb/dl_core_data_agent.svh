@@ -31,6 +31,9 @@ class dl_core_data_agent;
   logic                          [31:0] resv_addr;
   int unsigned                          granted;
   int unsigned                          cancelled;
+  // this cycle: a granted, not cancelled access, and whether its response is an error
+  bit                                   performed;
+  bit                                   performed_err;
   // control-page writes for the environment: offset and data, taken by the environment
   logic                          [11:0] ctrl_offset[$];
   logic                          [31:0] ctrl_data  [$];
@@ -158,6 +161,8 @@ class dl_core_data_agent;
     logic                        err;
     longint                      due;
     bit                          one_cycle;
+    performed     = 1'b0;
+    performed_err = 1'b0;
     if (!vif.rst_ni) begin
       return;
     end
@@ -186,6 +191,8 @@ class dl_core_data_agent;
       err   = 1'b0;
     end else begin
       access (req, rdata, err);
+      performed     = 1'b1;
+      performed_err = err;
     end
     due = one_cycle ? cycle + 1 : cycle + cfg.pick(cfg.fab_lat_min, cfg.fab_lat_max);
     if (one_cycle) begin

@@ -68,7 +68,7 @@ class dl_core_env;
     scoreboard = new(report, cfg.name);
     tohost     = new(cfg.tohost);
     commits    = new(vif, report, scoreboard, tohost, cfg.rtl_log, CtrlBase + CtrlMark);
-    backup     = new(vif, report, commits);
+    backup     = new(vif, report, commits, scoreboard, data);
     if (cfg.fabric_hex == "") report.error("no program: +fabric_hex missing");
     else begin
       mem.load_hex(cfg.fabric_hex, dl_core_mem::FabricBase, err);

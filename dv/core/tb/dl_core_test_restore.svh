@@ -52,6 +52,21 @@ class dl_core_test_restore extends dl_core_test_base;
     end
   endtask
 
+  // After the release the first fetch request is the resume address's block, in the release
+  // cycle or the next (the restored PC was sent to the front end while held).
+  task automatic check_resume(logic [31:0] pc);
+    int unsigned n;
+    n = 0;
+    do begin
+      wait_cycles(1);
+      n++;
+    end while ((env.vif.fetch_req_valid !== 1'b1) && (n < 2));
+    env.report.check((env.vif.fetch_req_valid === 1'b1) && (env.vif.fetch_req.addr ==
+                     {pc[31:3], 3'b000}), $sformatf(
+                     "first fetch after the release: valid %b, address %h; resume pc %h",
+                     env.vif.fetch_req_valid, env.vif.fetch_req.addr, pc));
+  endtask
+
   virtual task body();
     logic                  [31:0] snap_rf     [32];
     dl_pkg::dl_csr_state_t        snap_csr;
@@ -67,8 +82,8 @@ class dl_core_test_restore extends dl_core_test_base;
       snap_rf     = env.backup.shadow_rf;
       snap_csr    = env.backup.shadow_csr;
       snap_pc     = env.backup.shadow_next_pc;
-      snap_index  = env.scoreboard.index;
-      snap_writes = env.commits.mem_writes;
+      snap_index  = env.backup.shadow_index;
+      snap_writes = env.backup.shadow_writes;
       if (from_reset) begin
         foreach (snap_rf[i]) snap_rf[i] = '0;
         at = restore_at;
@@ -89,6 +104,8 @@ class dl_core_test_restore extends dl_core_test_base;
       env.clear = 1'b1;
       held_cycles(1, "clear");
       env.clear = 1'b0;
+      // a clear ends WFI sleep: sleep_o falls, so that the cluster's gate follows wake_o again
+      env.report.check(env.vif.sleep !== 1'b1, "sleep_o high after a clear");
       env.mem.rollback(snap_writes);
       env.data.resv_valid = 1'b0;
       for (int unsigned i = 0; i < 16; i++) begin
@@ -111,6 +128,7 @@ class dl_core_test_restore extends dl_core_test_base;
       env.backup.shadow_rf = snap_rf;
       env.backup.next_pc_known = 1'b0;
       env.hold = 1'b0;
+      check_resume(from_reset ? env.vif.boot_addr : snap_pc);
       rounds_done++;
       $display("[%0t] %s: round %0d: rolled back to Spike record %0d, pc %h", $time, test_name,
                round, snap_index, from_reset ? dl_pkg::BootAddrDefault : snap_pc);

@@ -2,7 +2,7 @@
 // specification (doc/interfaces.rst, section Core; the core document, WFI):
 //   - while sleep_o is high, wake_o equals "an enabled interrupt is pending (the irq_i lines in
 //     their mip positions and mie, whatever mstatus.MIE) or a debug halt request is pending";
-//     mie is the CSR state reported on backup_o in the cycle before (the register's value now);
+//     mie is the CSR state reported on backup_o in that cycle (the register's value now);
 //   - while sleep_o is high and wake_o low (the cycles in which the cluster gates the clock):
 //     no commit, no fetch or data request valid, no fetch or data response delivered (it would
 //     be lost with the clock gated);
@@ -15,7 +15,7 @@ class dl_core_sleep_checker;
   virtual dl_core_tb_if                 vif;
   dl_common_tb_pkg::dl_tb_report        report;
   dl_core_commit_monitor                commits;
-  logic                          [31:0] prev_mie;
+  logic                          [31:0] mie;
   bit                                   mie_known;
   bit                                   prev_sleep;
   int unsigned                          woken_for;
@@ -51,15 +51,17 @@ class dl_core_sleep_checker;
     sleep = vif.sleep === 1'b1;
     wake  = vif.wake === 1'b1;
     if (sleep && !prev_sleep) episodes++;
+    mie       = vif.backup.csr.mie;
+    mie_known = !$isunknown(mie);
     if (sleep && mie_known) begin
-      want = ((irq_bits() & prev_mie) != 0) || (vif.debug_halt_req === 1'b1);
+      want = ((irq_bits() & mie) != 0) || (vif.debug_halt_req === 1'b1);
       report.check(wake == want, $sformatf(
                    "cycle %0d: asleep, wake_o %b, expected %b (lines %h, mie %h, halt request %b)",
                    cycle,
                    wake,
                    want,
                    irq_bits(),
-                   prev_mie,
+                   mie,
                    vif.debug_halt_req
                    ));
     end
@@ -91,8 +93,6 @@ class dl_core_sleep_checker;
       woken_for = 0;
     end
     prev_sleep = sleep;
-    prev_mie   = vif.backup.csr.mie;
-    mie_known  = !$isunknown(prev_mie);
   endfunction
 
 endclass

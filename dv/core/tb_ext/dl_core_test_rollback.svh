@@ -58,6 +58,21 @@ class dl_core_test_rollback extends dl_core_ext_test_base;
     end
   endtask
 
+  // After the release the first fetch request is the resume address's block, in the release
+  // cycle or the next (the restored PC was sent to the front end while held).
+  task automatic check_resume(logic [31:0] pc);
+    int unsigned n;
+    n = 0;
+    do begin
+      wait_cycles(1);
+      n++;
+    end while ((env.vif.fetch_req_valid !== 1'b1) && (n < 2));
+    env.report.check((env.vif.fetch_req_valid === 1'b1) && (env.vif.fetch_req.addr ==
+                     {pc[31:3], 3'b000}), $sformatf(
+                     "first fetch after the release: valid %b, address %h; resume pc %h",
+                     env.vif.fetch_req_valid, env.vif.fetch_req.addr, pc));
+  endtask
+
   virtual task body();
     logic                  [31:0] snap_rf     [32];
     dl_pkg::dl_csr_state_t        snap_csr;
@@ -83,8 +98,8 @@ class dl_core_test_rollback extends dl_core_ext_test_base;
       snap_rf     = env.backup.shadow_rf;
       snap_csr    = env.backup.shadow_csr;
       snap_pc     = env.backup.shadow_next_pc;
-      snap_index  = env.scoreboard.index;
-      snap_writes = env.commits.mem_writes;
+      snap_index  = env.backup.shadow_index;
+      snap_writes = env.backup.shadow_writes;
       for (int unsigned k = 0; k < round % 4; k++) wait_cycles(1);
       owed = env.data.outstanding() != 0;
       env.report.check(owed, $sformatf(
@@ -106,6 +121,8 @@ class dl_core_test_rollback extends dl_core_ext_test_base;
       env.clear = 1'b1;
       held_cycles(1, "clear");
       env.clear = 1'b0;
+      // a clear ends WFI sleep: sleep_o falls, so that the cluster's gate follows wake_o again
+      env.report.check(env.vif.sleep !== 1'b1, "sleep_o high after a clear");
       env.mem.rollback(snap_writes);
       env.data.resv_valid = 1'b0;
       for (int unsigned i = 0; i < 16; i++) begin
@@ -128,6 +145,7 @@ class dl_core_test_rollback extends dl_core_ext_test_base;
       env.backup.shadow_rf     = snap_rf;
       env.backup.next_pc_known = 1'b0;
       env.hold                 = 1'b0;
+      check_resume(snap_pc);
       rounds_done++;
       $display("[%0t] rollback_uncached: round %0d: %s at %h outstanding, hold %0d cycles %s %h",
                $time, round, grant_store ? "store" : "load", grant_addr, round % 4,
