@@ -52,8 +52,6 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     it); a held pair emits no fetch kill, so its L0 may still answer fetches
                     accepted before the hold. The mode-switch targets (independent to triple
                     450 cycles, back 200) are not measured.
-Core                ``tcontrol``, trigger chaining and ``dcsr.stopcount`` are not implemented
-                    (the debug subset does not need them; they read 0).
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -119,8 +117,7 @@ Weaknesses
 * Core: byte and halfword loads have a two-cycle load-use distance (word loads, AMOs, LR and SC
   one cycle), for timing. A CSR write to either half of a 64-bit counter cancels the whole
   counter's increment in that cycle.
-* Core: a 32-bit instruction that straddles a PMP granule is checked on its first halfword
-  only. Debug register accesses take two cycles (the interface allows any latency).
+* Core: debug register accesses take two cycles (the interface allows any latency).
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
@@ -138,9 +135,7 @@ Weaknesses
   registers, whose offsets are not specified yet. The driver has run only against the register
   model of ``dv/sw/driver_check.c``, and its check that a group's members are not fetching reads
   FETCH_EN only (fetch enable is sticky in the core).
-* Top-level measurement: the matmul's bank-conflict stall figure comes from the core's own
-  grant-wait counter (the cycle and instruction counts are checked against the test bench, the
-  stall count is not); the counter-reading routine and the fence.i handshake routine are left out
+* Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine are left out
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
