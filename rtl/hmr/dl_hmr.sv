@@ -1,17 +1,20 @@
 // dl_hmr: redundancy unit between the cores and their core slots.
 // Groups: pair k = (k, k + N/2), triple k = (k, k + N/3, k + 2N/3); the lowest core is the main
-// core and names the group slot. Mode registers (dl_hmr_regs) enable each group. In a group every
-// member receives the main slot's input bundle in the same cycle, bit for bit (so the hart ID is
-// the main core's); helper slots receive an idle bundle. A triple's main slot carries the bitwise
-// majority of the three members and flags one differing core; the group runs on. A pair's main
-// slot carries the main core's bundle: where the two differ, no fetch, flush, kill or debug
-// handshake leaves and a presented data request is cancelled in its grant cycle (late), while the
-// data request valid itself is gated only by the early compare of the request fields. A triple
-// with two differing members is gated the same way (late cancel only). Either group is then held
-// until group_release_i or its split (EN written 0), which clears the members for one cycle.
-// Faults go to the log and the group slot's fault output (dl_hmr_fault_log).
-// Latency: combinational between cores and slots; mode, held, started and clear state, fault
-// outputs and irq_host_o are registered. Register port: valid/ready, response one cycle later.
+// core and names the group slot. One split-lock state machine per group slot (dl_hmr_splitlock)
+// holds its mode and forms and splits groups of running cores (entry with helper interrupts, lock,
+// the recovery unit's lock sequence, exit with the helpers cleared). In a group every member
+// receives the main slot's input bundle in the same cycle, bit for bit (so the hart ID is the main
+// core's); helper slots receive an idle bundle. A triple's main slot carries the bitwise majority
+// of the three members and flags one differing core; the group runs on. A pair's main slot
+// carries the main core's bundle: where the two differ, no fetch, flush, kill or debug handshake
+// leaves and a presented data request is cancelled in its grant cycle (late), while the data
+// request valid itself is gated only by the early compare of the request fields. A triple with
+// two differing members is gated the same way (late cancel only). Either group is then held until
+// group_release_i or its split (EN written 0), which clears the members for one cycle. Faults go
+// to the log and the group slot's fault output (dl_hmr_fault_log).
+// Latency: combinational between cores and slots; mode, split-lock, held, started and clear
+// state, helper interrupts, group events, fault outputs and irq_host_o are registered. Register
+// port: valid/ready, response one cycle later.
 module dl_hmr #(
   parameter  dl_pkg::dl_cfg_t Cfg           = dl_pkg::DlCfgFlowOffload,
   parameter  type             core_out_t    = dl_hmr_pkg::core_out_t,
@@ -20,7 +23,8 @@ module dl_hmr #(
   parameter  type             reg_rsp_t     = dl_pkg::dl_reg_rsp_t,
   parameter  int unsigned     FaultLogDepth = 8,
   localparam int unsigned     NumCores      = Cfg.NumCores,
-  localparam int unsigned     GroupSlots    = dl_pkg::dl_group_slots(Cfg)
+  localparam int unsigned     GroupSlots    = dl_pkg::dl_group_slots(Cfg),
+  localparam type             fault_event_t = dl_hmr_pkg::fault_event_t
 ) (
   // clock and reset
   input  logic                                   clk_i,
@@ -49,7 +53,22 @@ module dl_hmr #(
   output logic                  [  NumCores-1:0] resv_clear_o,
   output logic                  [GroupSlots-1:0] group_mismatch_o,
   output logic                  [  NumCores-1:0] core_mismatch_o,
+  output logic                  [GroupSlots-1:0] group_nomajority_o,
+  // split-lock: helper interrupts (to dl_event), group events, lock and SP writes (to dl_recovery)
+  output logic                  [  NumCores-1:0] helper_irq_o,
+  output logic                  [GroupSlots-1:0] group_event_o,
+  output logic                  [GroupSlots-1:0] sync_req_o,
+  output logic                  [  NumCores-1:0] sp_write_o,
+  output logic                  [  NumCores-1:0] sp_write_zero_o,
+  // from the recovery unit, per group slot
+  input  logic                  [GroupSlots-1:0] rec_hold_i,
+  input  logic                  [GroupSlots-1:0] rec_clear_i,
+  input  logic                  [GroupSlots-1:0] rec_busy_i,
+  input  logic                  [GroupSlots-1:0] rec_held_i,
+  input  logic                  [GroupSlots-1:0] sync_fail_i,
   input  logic                  [GroupSlots-1:0] group_release_i,
+  input  logic                  [GroupSlots-1:0] rec_event_valid_i,
+  input  fault_event_t          [GroupSlots-1:0] rec_event_i,
   // fault reporting
   output logic                  [GroupSlots-1:0] fault_valid_o,
   output dl_pkg::dl_fault_e     [GroupSlots-1:0] fault_code_o,
@@ -75,19 +94,125 @@ module dl_hmr #(
   typedef logic [ReqBits-1:0] req_vec_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Mode registers and group decode
+  // Split-lock state machines (one per group slot): modes and split-lock state
   // ---------------------------------------------------------------------------------------------
 
-  logic [  NumPairs-1:0] pair_en;
-  logic [NumTriples-1:0] triple_en;
-  logic [NumTriples-1:0] triple_write;
-  logic [  NumPairs-1:0] pair_toggle;
-  logic [NumTriples-1:0] triple_toggle;
+  logic      [  NumPairs-1:0]               pair_en;
+  logic      [NumTriples-1:0]               triple_en;
+  logic      [GroupSlots-1:0]               slot_triple_active;
+  logic      [GroupSlots-1:0]               mode_req;
+  logic                                     mode_req_triple;
+  logic                                     mode_req_en;
+  logic                                     mode_req_main;
+  sl_state_e [GroupSlots-1:0]               sl_state;
+  logic      [GroupSlots-1:0]               sl_triple;
+  logic      [GroupSlots-1:0]               aborted_pair;
+  logic      [GroupSlots-1:0]               slot_aborted_triple;
+  logic      [GroupSlots-1:0]               lock;
+  logic      [GroupSlots-1:0][NumCores-1:0] sl_helper_irq;
+  logic      [GroupSlots-1:0][NumCores-1:0] sl_saved;
+  logic      [GroupSlots-1:0][NumCores-1:0] sl_pending;
+  logic      [GroupSlots-1:0][NumCores-1:0] sl_clear;
+  logic      [GroupSlots-1:0][NumCores-1:0] sl_returning;
+  logic      [GroupSlots-1:0][NumCores-1:0] sl_resv_clear;
+  logic      [GroupSlots-1:0]               slot_held;  // held state of the slot
+  logic      [  NumPairs-1:0]               pair_started;
+  logic      [NumTriples-1:0]               triple_started;
+  logic      [  NumCores-1:0]               core_meet;
+  logic      [  NumCores-1:0]               sp_saved;
+  logic      [GroupSlots-1:0]               seq_busy;  // recovery or lock sequence
+  logic      [GroupSlots-1:0]               seq_hold;  // members held by a sequence
 
-  logic [  NumCores-1:0] sel_pair;  // core takes its pair's main slot
-  logic [  NumCores-1:0] sel_triple;  // core takes its triple's main slot
-  logic [  NumCores-1:0] grouped;
-  logic [  NumCores-1:0] helper;
+  for (genvar g = 0; g < GroupSlots; g++) begin : gen_splitlock
+    logic triple_started_g;
+    if (g < NumTriples) begin : gen_has_triple
+      assign triple_started_g = triple_started[g];
+    end else begin : gen_no_triple
+      assign triple_started_g = 1'b0;
+    end
+
+    dl_hmr_splitlock #(
+      .Cfg (Cfg),
+      .Slot(g)
+    ) u_splitlock (
+      .clk_i,
+      .rst_ni,
+      .req_valid_i     (mode_req[g]),
+      .req_triple_i    (mode_req_triple),
+      .req_en_i        (mode_req_en),
+      .req_main_i      (mode_req_main),
+      .pair_started_i  (pair_started[g]),
+      .triple_started_i(triple_started_g),
+      .held_i          (slot_held[g]),
+      .core_meet_i     (core_meet),
+      .sp_saved_i      (sp_saved),
+      .rec_busy_i      (rec_busy_i[g]),
+      .rec_held_i      (rec_held_i[g]),
+      .sync_fail_i     (sync_fail_i[g]),
+      .group_release_i (group_release_i[g]),
+      .pair_active_o   (pair_en[g]),
+      .triple_active_o (slot_triple_active[g]),
+      .state_o         (sl_state[g]),
+      .state_triple_o  (sl_triple[g]),
+      .aborted_pair_o  (aborted_pair[g]),
+      .aborted_triple_o(slot_aborted_triple[g]),
+      .lock_o          (lock[g]),
+      .helper_irq_o    (sl_helper_irq[g]),
+      .saved_o         (sl_saved[g]),
+      .pending_o       (sl_pending[g]),
+      .clear_o         (sl_clear[g]),
+      .returning_o     (sl_returning[g]),
+      .resv_clear_o    (sl_resv_clear[g]),
+      .group_event_o   (group_event_o[g])
+    );
+  end
+
+  assign triple_en  = slot_triple_active[NumTriples-1:0];
+  assign seq_busy   = rec_busy_i | lock;
+  assign seq_hold   = rec_hold_i | lock;
+  assign sync_req_o = lock;
+
+  // Slots without a triple never activate one.
+  if (NumTriples < GroupSlots) begin : gen_unused_triple_slots
+    logic unused_triple_slots;
+    assign unused_triple_slots = ^{slot_triple_active[GroupSlots-1:NumTriples],
+                                   slot_aborted_triple[GroupSlots-1:NumTriples]};
+  end
+
+  logic [NumCores-1:0] helper_irq_any;
+  logic [NumCores-1:0] saved_any;
+  logic [NumCores-1:0] pending_any;  // member of a pending entry
+  logic [NumCores-1:0] sl_clear_any;
+  logic [NumCores-1:0] sl_returning_any;
+  logic [NumCores-1:0] sl_resv_clear_any;
+
+  always_comb begin : proc_slot_or
+    helper_irq_any    = '0;
+    saved_any         = '0;
+    pending_any       = '0;
+    sl_clear_any      = '0;
+    sl_returning_any  = '0;
+    sl_resv_clear_any = '0;
+    for (int g = 0; g < GroupSlots; g++) begin
+      helper_irq_any |= sl_helper_irq[g];
+      saved_any |= sl_saved[g];
+      pending_any |= sl_pending[g];
+      sl_clear_any |= sl_clear[g];
+      sl_returning_any |= sl_returning[g];
+      sl_resv_clear_any |= sl_resv_clear[g];
+    end
+  end
+
+  assign helper_irq_o = helper_irq_any;
+
+  // ---------------------------------------------------------------------------------------------
+  // Group decode
+  // ---------------------------------------------------------------------------------------------
+
+  logic [NumCores-1:0] sel_pair;  // core takes its pair's main slot
+  logic [NumCores-1:0] sel_triple;  // core takes its triple's main slot
+  logic [NumCores-1:0] grouped;
+  logic [NumCores-1:0] helper;
 
   // Per core: its pair (if any), its triple and its member index there are constants.
   for (genvar c = 0; c < NumCores; c++) begin : gen_decode
@@ -156,7 +281,10 @@ module dl_hmr #(
       .mismatch_o(triple_flags[k])
     );
 
-    assign outvoted_new[k] = triple_en[k] ? (triple_flags[k] & ~outvoted_q[k]) : 3'b000;
+    // During a recovery or lock sequence the members differ until they are restored: no flag
+    // is new then.
+    assign outvoted_new[k] = (triple_en[k] && !seq_busy[k]) ? (triple_flags[k] & ~outvoted_q[k])
+                                                              : 3'b000;
     assign triple_multi[k] = (triple_flags[k][0] && triple_flags[k][1])
                           || (triple_flags[k][0] && triple_flags[k][2])
                           || (triple_flags[k][1] && triple_flags[k][2]);
@@ -166,10 +294,12 @@ module dl_hmr #(
                            && (triple_multi[k] || ((|outvoted_new[k]) && (|outvoted_q[k])));
 
     core_out_t voted_out;
-    logic      block_all;  // late: two members differ or held
+    logic      block_all;  // late: two members differ, held, or held by a sequence
+    logic      block_req;  // from flops: held, or held by a sequence
 
     assign voted_out = core_out_t'(voted[k]);
-    assign block_all = triple_double[k] || triple_held[k];
+    assign block_req = triple_held[k] || seq_hold[k];
+    assign block_all = triple_double[k] || block_req;
 
     // The voted data request valid leaves ungated, like a pair's: the double flag is late, and
     // the forced cancel in the grant cycle keeps the access free of side effects.
@@ -180,7 +310,7 @@ module dl_hmr #(
       triple_out[k].icache_flush = voted_out.icache_flush && !block_all;
       triple_out[k].dbg_reg_req_ready = voted_out.dbg_reg_req_ready && !block_all;
       triple_out[k].dbg_reg_rsp_valid = voted_out.dbg_reg_rsp_valid && !block_all;
-      triple_out[k].data_req_valid = voted_out.data_req_valid && !triple_held[k];
+      triple_out[k].data_req_valid = voted_out.data_req_valid && !block_req;
       triple_out[k].data_cancel       = triple_out[k].data_req_valid
                                      && (voted_out.data_cancel || block_all);
     end
@@ -190,8 +320,8 @@ module dl_hmr #(
       if (!rst_ni) begin
         triple_held_q[k] <= 1'b0;
       end else begin
-        triple_held_q[k] <= triple_en[k]
-                         && ((triple_held_q[k] && !group_release_i[k]) || triple_double[k]);
+        triple_held_q[k] <= triple_en[k] && ((triple_held_q[k] && !group_release_i[k])
+                                          || (triple_double[k] && !seq_busy[k]));
       end
     end
 
@@ -228,11 +358,11 @@ module dl_hmr #(
       .mismatch_o(pair_req_mismatch[k])
     );
 
-    logic block_all;  // late: full check or held
-    logic block_req;  // early: request check or held
+    logic block_all;  // late: full check, held, or held by a sequence
+    logic block_req;  // early: request check, held, or held by a sequence
 
-    assign block_all = pair_mismatch[k] || pair_held[k];
-    assign block_req = pair_req_mismatch[k] || pair_held[k];
+    assign block_all = pair_mismatch[k] || pair_held[k] || seq_hold[k];
+    assign block_req = pair_req_mismatch[k] || pair_held[k] || seq_hold[k];
 
     // The data request valid does not wait for the full check: the grant is combinational in
     // this cycle and the full check covers the late cancel. A request that leaves in a cycle where
@@ -255,8 +385,8 @@ module dl_hmr #(
       if (!rst_ni) begin
         pair_held_q[k] <= 1'b0;
       end else begin
-        pair_held_q[k] <= pair_en[k]
-                       && ((pair_held_q[k] && !group_release_i[k]) || pair_mismatch[k]);
+        pair_held_q[k] <= pair_en[k] && ((pair_held_q[k] && !group_release_i[k])
+                                      || (pair_mismatch[k] && !seq_busy[k]));
       end
     end
 
@@ -282,6 +412,15 @@ module dl_hmr #(
       assign pair_main = 1'b0;
     end
 
+    // A recovery clear discards every answer the slot's L0 still owes: the members are held,
+    // so no fetch request leaves in that cycle.
+    logic force_kill;
+    if (s < GroupSlots) begin : gen_main_slot
+      assign force_kill = rec_clear_i[s] && !helper[s];
+    end else begin : gen_other_slot
+      assign force_kill = 1'b0;
+    end
+
     always_comb begin : proc_select
       if (triple_main) begin
         slot_out_o[s] = triple_out[(s<NumTriples)?s : 0];
@@ -292,6 +431,7 @@ module dl_hmr #(
       end else begin
         slot_out_o[s] = core_out_i[s];
       end
+      if (force_kill) slot_out_o[s].fetch_kill = 1'b1;
     end
   end
 
@@ -308,50 +448,95 @@ module dl_hmr #(
     end
   end
 
-  // A clearing split: EN written 0 to a held group. Only the split of a held group may change
-  // the mode of a group whose members have started (dl_hmr_regs rejects every other one).
-  logic [  NumPairs-1:0] pair_split_clear;
-  logic [NumTriples-1:0] triple_split_clear;
+  always_comb begin : proc_nomajority
+    group_nomajority_o = '0;
+    for (int k = 0; k < NumTriples; k++) group_nomajority_o[k] = triple_double[k];
+  end
 
-  assign pair_split_clear   = pair_toggle & pair_held;
-  assign triple_split_clear = triple_toggle & triple_held;
+  always_comb begin : proc_slot_held
+    slot_held = pair_held;
+    for (int k = 0; k < NumTriples; k++) slot_held[k] = slot_held[k] || triple_held[k];
+  end
 
   logic [NumCores-1:0] core_held;  // member of a held group
+  logic [NumCores-1:0] core_seq_hold;  // member of a group held by a sequence
+  logic [NumCores-1:0] core_rec_clear;  // member of a group cleared by the recovery unit
   logic [NumCores-1:0] clear_d;
   logic [NumCores-1:0] clear_q;
-  logic [NumCores-1:0] resv_clear_d;
+  logic [NumCores-1:0] returning_q;
+  logic [NumCores-1:0] returning_clear;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_core_flags
     localparam int unsigned TripleIdx = hmr_triple_of(Cfg, c);
     localparam int unsigned Member = (c - TripleIdx) / NumTriples;  // core k + m * N/3
 
     logic triple_flag;
-    logic triple_release;
 
-    assign triple_flag    = sel_triple[c] && triple_flags[TripleIdx][Member];
-    assign triple_release = sel_triple[c] && group_release_i[TripleIdx];
+    assign triple_flag = sel_triple[c] && triple_flags[TripleIdx][Member];
 
     if (hmr_in_pair(Cfg, c)) begin : gen_in_pair
       localparam int unsigned PairIdx = hmr_pair_of(Cfg, c);
-      logic pair_release;
-      assign pair_release = sel_pair[c] && group_release_i[PairIdx];
       assign core_mismatch_o[c] = triple_flag || (sel_pair[c] && pair_mismatch[PairIdx]);
       assign core_held[c]       = (sel_pair[c] && pair_held[PairIdx])
                                || (sel_triple[c] && triple_held[TripleIdx]);
-      assign clear_d[c] = pair_split_clear[PairIdx] || triple_split_clear[TripleIdx];
-      assign resv_clear_d[c]    = triple_toggle[TripleIdx] || pair_toggle[PairIdx]
-                               || triple_release || pair_release;
+      assign core_seq_hold[c]   = (sel_pair[c] && seq_hold[PairIdx])
+                               || (sel_triple[c] && seq_hold[TripleIdx]);
+      assign core_rec_clear[c]  = (sel_pair[c] && rec_clear_i[PairIdx])
+                               || (sel_triple[c] && rec_clear_i[TripleIdx]);
     end else begin : gen_no_pair
       assign core_mismatch_o[c] = triple_flag;
       assign core_held[c]       = sel_triple[c] && triple_held[TripleIdx];
-      assign clear_d[c]         = triple_split_clear[TripleIdx];
-      assign resv_clear_d[c]    = triple_toggle[TripleIdx] || triple_release;
+      assign core_seq_hold[c]   = sel_triple[c] && seq_hold[TripleIdx];
+      assign core_rec_clear[c]  = sel_triple[c] && rec_clear_i[TripleIdx];
+    end
+  end
+
+  // Data accesses of each slot between grant and response; a slot is idle with none outstanding
+  // and no request presented. A granted request answers in the next cycle at the earliest, so
+  // the count never falls below zero in the grant cycle.
+  localparam int unsigned OutstandingBits = 3;
+  logic [NumCores-1:0][OutstandingBits-1:0] outstanding_q;
+  logic [NumCores-1:0]                      slot_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_outstanding
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int s = 0; s < NumCores; s++) begin
+        outstanding_q[s] <= outstanding_q[s]
+                         + OutstandingBits'(slot_out_o[s].data_req_valid && slot_in_i[s].data_gnt)
+                         - OutstandingBits'(slot_in_i[s].data_rsp_valid);
+      end
+    end
+  end
+
+  always_comb begin : proc_meet
+    for (int c = 0; c < NumCores; c++) begin
+      slot_idle[c] = !slot_out_o[c].data_req_valid && (outstanding_q[c] == '0);
+      core_meet[c] = core_out_i[c].sleep && !core_out_i[c].wake && slot_idle[c];
+    end
+  end
+
+  // A returning core (an aborted entry's saved helper, or an independent core that saved its
+  // state and named it in its SP register) is cleared once it sleeps with its slot idle; it then
+  // boots and its boot code reloads the state.
+  assign sp_saved        = sp_write_o & ~sp_write_zero_o;
+  assign returning_clear = returning_q & core_meet & ~grouped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_returning
+    if (!rst_ni) begin
+      returning_q <= '0;
+    end else begin
+      returning_q <= (returning_q & ~returning_clear) | sl_returning_any
+                   | (sp_saved & ~grouped & ~pending_any);
     end
   end
 
   // The clear comes in the first cycle of the new (independent) mode, one cycle long; the hold
   // stays on in that cycle so that nothing the core computed before the clear leaves its slot.
-  // Recovery (group_release_i) clears and restores the cores itself before it releases them.
+  // The recovery unit's clear (a flop) passes straight to the members.
+  assign clear_d = sl_clear_any | returning_clear;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_clear
     if (!rst_ni) begin
       clear_q <= '0;
@@ -360,21 +545,20 @@ module dl_hmr #(
     end
   end
 
-  assign core_clear_o = clear_q;
-  assign core_hold_o  = core_held | clear_q;
+  assign core_clear_o = clear_q | core_rec_clear;
+  assign core_hold_o  = core_held | core_seq_hold | clear_q | core_rec_clear;
 
   // A core has started once its fetch enable input was 1 since reset or its last clear; from
-  // then on it may fetch, and a mode change would join or part cores in different states.
-  logic [  NumCores-1:0] started_q;
-  logic [  NumPairs-1:0] pair_started;
-  logic [NumTriples-1:0] triple_started;
+  // then on it may fetch, and a mode change joins or parts it only through the split-lock state
+  // machine.
+  logic [NumCores-1:0] started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_started
     if (!rst_ni) begin
       started_q <= '0;
     end else begin
       for (int c = 0; c < NumCores; c++) begin
-        started_q[c] <= !clear_q[c] && (started_q[c] || core_in_o[c].fetch_enable);
+        started_q[c] <= !core_clear_o[c] && (started_q[c] || core_in_o[c].fetch_enable);
       end
     end
   end
@@ -392,15 +576,15 @@ module dl_hmr #(
     assign triple_started[k] = started_q[Member0] || started_q[Member1] || started_q[Member2];
   end
 
-  // Every member's LR/SC reservation is cleared when its group's mode changes (the clearing split
-  // included) and when its group is released after recovery; the pulse comes in the next cycle.
+  // Every member's LR/SC reservation is cleared when its group's mode changes and when its group
+  // is released after a sequence; the pulse comes in the next cycle.
   logic [NumCores-1:0] resv_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_resv_clear
     if (!rst_ni) begin
       resv_clear_q <= '0;
     end else begin
-      resv_clear_q <= resv_clear_d;
+      resv_clear_q <= sl_resv_clear_any;
     end
   end
 
@@ -408,7 +592,8 @@ module dl_hmr #(
 
   // ---------------------------------------------------------------------------------------------
   // Fault events: a pair's first mismatch before it is held, a triple member's first flag since
-  // its mode register was written (MULTI when it holds the triple)
+  // its mode register was written or its group released (MULTI when it holds the triple); none
+  // during a recovery or lock sequence. The recovery unit's events follow as sources 2G+1 on.
   // ---------------------------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_outvoted
@@ -416,7 +601,7 @@ module dl_hmr #(
       outvoted_q <= '0;
     end else begin
       for (int k = 0; k < NumTriples; k++) begin
-        if (triple_write[k]) begin
+        if ((mode_req[k] && mode_req_triple) || group_release_i[k]) begin
           outvoted_q[k] <= 3'b000;
         end else begin
           outvoted_q[k] <= outvoted_q[k] | outvoted_new[k];
@@ -425,16 +610,18 @@ module dl_hmr #(
     end
   end
 
-  logic         [GroupSlots:0] event_valid;  // group slots, then the mode register
-  fault_event_t [GroupSlots:0] event_info;
+  // group slots, then the mode register, then the recovery unit's group slots
+  logic         [2*GroupSlots:0] event_valid;
+  fault_event_t [2*GroupSlots:0] event_info;
 
   always_comb begin : proc_events
     for (int g = 0; g < GroupSlots; g++) begin
-      event_valid[g]      = pair_en[g] && pair_mismatch[g] && !pair_held[g];
-      event_info[g].code  = dl_pkg::FaultDualMismatch;
-      event_info[g].core  = CoreIdxBits'(g);
-      event_info[g].group = GroupIdxBits'(g);
-      event_info[g].multi = 1'b0;
+      event_valid[g]        = pair_en[g] && pair_mismatch[g] && !pair_held[g] && !seq_busy[g];
+      event_info[g].code    = dl_pkg::FaultDualMismatch;
+      event_info[g].core    = CoreIdxBits'(g);
+      event_info[g].group   = GroupIdxBits'(g);
+      event_info[g].multi   = 1'b0;
+      event_info[g].members = 3'b000;
       if (g < NumTriples) begin
         if (|outvoted_new[g]) begin
           event_valid[g]     = 1'b1;
@@ -446,9 +633,12 @@ module dl_hmr #(
               event_info[g].core = CoreIdxBits'(dl_pkg::dl_triple_member(Cfg, g, m));
             end
           end
-          event_info[g].multi = triple_double[g];
+          event_info[g].multi   = triple_double[g];
+          event_info[g].members = triple_flags[g];
         end
       end
+      event_valid[GroupSlots+1+g] = rec_event_valid_i[g];
+      event_info[GroupSlots+1+g]  = rec_event_i[g];
     end
   end
 
@@ -479,13 +669,18 @@ module dl_hmr #(
     .rsp_valid_o         (reg_rsp_valid_o),
     .rsp_ready_i         (reg_rsp_ready_i),
     .rsp_o               (reg_rsp_o),
-    .pair_en_o           (pair_en),
-    .triple_en_o         (triple_en),
-    .triple_write_o      (triple_write),
-    .pair_toggle_o       (pair_toggle),
-    .triple_toggle_o     (triple_toggle),
+    .mode_req_o          (mode_req),
+    .mode_req_triple_o   (mode_req_triple),
+    .mode_req_en_o       (mode_req_en),
+    .mode_req_main_o     (mode_req_main),
     .reject_valid_o      (event_valid[GroupSlots]),
     .reject_o            (event_info[GroupSlots]),
+    .pair_active_i       (pair_en),
+    .triple_active_i     (triple_en),
+    .sl_state_i          (sl_state),
+    .sl_triple_i         (sl_triple),
+    .aborted_pair_i      (aborted_pair),
+    .aborted_triple_i    (slot_aborted_triple[NumTriples-1:0]),
     .core_grouped_i      (grouped),
     .core_helper_i       (helper),
     .core_held_i         (core_held),
@@ -494,6 +689,11 @@ module dl_hmr #(
     .pair_started_i      (pair_started),
     .triple_started_i    (triple_started),
     .triple_outvoted_i   (outvoted_q),
+    .saved_i             (saved_any),
+    .helper_irq_i        (helper_irq_any),
+    .returning_i         (returning_q),
+    .sp_write_o,
+    .sp_write_zero_o,
     .log_head_valid_i    (log_head_valid),
     .log_head_i          (log_head),
     .log_count_i         (log_count),

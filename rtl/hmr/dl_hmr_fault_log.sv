@@ -1,21 +1,22 @@
 // dl_hmr_fault_log: fault log, fault outputs and host interrupt of the redundancy unit.
 // Sources 0 .. GroupSlots-1 are the group slots, source GroupSlots the mode register (rejected
-// requests). Each source has a one-entry capture register, loaded at the end of the event's cycle
+// requests), sources GroupSlots+1 .. 2 GroupSlots the recovery unit's group slots. Each source has a one-entry capture register, loaded at the end of the event's cycle
 // with the event and a 32-bit cycle stamp; a round-robin arbiter moves one captured entry per
 // cycle into a FIFO of Depth entries, offered only in a cycle where the FIFO has space. While the
 // FIFO is full, entries wait in their capture registers; an event of a source whose capture
 // register stays occupied is lost and sets the sticky overflow flag; the waiting entries then
 // enter in arbiter order, not in time order (their stamps stay right). The head entry is read
 // without side effect and removed by pop_i.
-// fault_valid_o/fault_code_o per group slot: set from a group slot's event in the cycle after it,
-// first code kept until fault_out_clear_i (an event in the clearing cycle sets them again).
+// fault_valid_o/fault_code_o per group slot: set from an event of the group slot's source or its
+// recovery source in the cycle after it (the group source's code when both have one), first code
+// kept until fault_out_clear_i (an event in the clearing cycle sets them again).
 // irq_host_o is registered. Latency: event to fault output 1 cycle, to the FIFO head 2 cycles or
 // more.
 module dl_hmr_fault_log #(
   parameter  dl_pkg::dl_cfg_t Cfg        = dl_pkg::DlCfgFlowOffload,
   parameter  int unsigned     Depth      = 8,
   localparam int unsigned     GroupSlots = dl_pkg::dl_group_slots(Cfg),
-  localparam int unsigned     NumSrc     = GroupSlots + 1,
+  localparam int unsigned     NumSrc     = 2 * GroupSlots + 1,
   localparam int unsigned     CountBits  = $clog2(Depth + 1)
 ) (
   // clock and reset
@@ -163,6 +164,17 @@ module dl_hmr_fault_log #(
   // Fault outputs per group slot and host interrupt
   // ---------------------------------------------------------------------------------------------
 
+  logic              [GroupSlots-1:0] fault_event;
+  dl_pkg::dl_fault_e [GroupSlots-1:0] fault_event_code;
+
+  // The group source's code wins over the recovery source's in a cycle where both have one.
+  always_comb begin : proc_fault_event
+    for (int g = 0; g < GroupSlots; g++) begin
+      fault_event[g]      = event_valid_i[g] || event_valid_i[GroupSlots+1+g];
+      fault_event_code[g] = event_valid_i[g] ? event_i[g].code : event_i[GroupSlots+1+g].code;
+    end
+  end
+
   logic              [GroupSlots-1:0] fault_valid_q;
   dl_pkg::dl_fault_e [GroupSlots-1:0] fault_code_q;
   logic                               irq_host_q;
@@ -173,9 +185,9 @@ module dl_hmr_fault_log #(
       fault_code_q  <= {GroupSlots{dl_pkg::FaultNone}};
     end else begin
       for (int g = 0; g < GroupSlots; g++) begin
-        if (event_valid_i[g] && (!fault_valid_q[g] || fault_out_clear_i[g])) begin
+        if (fault_event[g] && (!fault_valid_q[g] || fault_out_clear_i[g])) begin
           fault_valid_q[g] <= 1'b1;
-          fault_code_q[g]  <= event_i[g].code;
+          fault_code_q[g]  <= fault_event_code[g];
         end else if (fault_out_clear_i[g]) begin
           fault_valid_q[g] <= 1'b0;
           fault_code_q[g]  <= dl_pkg::FaultNone;

@@ -58,9 +58,9 @@ package dl_hmr_pkg;
   // A fault event as a unit detects it, and the log entry that adds its cycle stamp.
   typedef struct packed {
     dl_pkg::dl_fault_e       code;
-    logic [CoreIdxBits-1:0]  core;   // outvoted core (triple) or main core (pair, mode reject)
-    logic [GroupIdxBits-1:0] group;  // group slot: the main core's index
-    logic                    multi;  // more than one core of a triple flagged in that cycle
+    logic [CoreIdxBits-1:0]  core;     // outvoted core (triple) or main core (pair, mode reject)
+    logic [GroupIdxBits-1:0] group;    // group slot: the main core's index
+    logic                    multi;    // more than one core of a triple flagged in that cycle
     logic [2:0]              members;  // triple events: bit m = member m flagged in that cycle
   } fault_event_t;
 

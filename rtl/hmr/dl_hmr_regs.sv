@@ -1,15 +1,19 @@
 // dl_hmr_regs: register target of the redundancy unit (page PageHmr).
-// Mode registers per pair and per triple: a write with byte 0 enabled is a mode request. It is
-// rejected (the mode stays, REJECTED is set, reject_valid_o logs FaultModeReject) when it enables a
-// group one of whose cores is in an active group of the other kind, or when it changes EN while
-// a member has started, unless it splits a held group (which clears it). Fault-log head, stamp,
-// pop, status and overflow clear; fault-output clear; interrupt enables; identification,
-// configuration and group status. Register map in the redundancy unit document.
+// Mode registers per pair and per triple: a write with byte 0 enabled is a mode request for group
+// slot k. It is rejected (REJECTED set, reject_valid_o logs FaultModeReject) when it enables a
+// group one of whose cores is in an active group, or a pending entry, of the other kind, or when
+// it enables an inactive started group and the requester is not the main core; otherwise it is
+// passed to the slot's split-lock state machine (mode_req_o), which decides it. EN reads the
+// last accepted request; ACTIVE, SL_STATE, ABORTED, HELD and OUTVOTED come from the unit.
+// Per-ID stack-pointer registers SP[i]: a write by core slot i to SP[i] pulses sp_write_o[i]
+// (and sp_write_zero_o[i] when the new value is 0). Fault-log head, stamp, pop, status and
+// overflow clear; fault-output clear; interrupt enables; identification, configuration, group
+// and split status. Register map in the redundancy unit document.
 // Register port: request valid/ready, response valid/ready. A request is accepted when no
 // response is waiting (or the waiting one leaves this cycle); its response follows one cycle
-// later. Writes take effect in the cycle after acceptance; pulses (triple_write_o, log_pop_o, ...)
-// are combinational in the acceptance cycle. Offsets outside the map answer err; writes to
-// read-only registers are ignored.
+// later. Writes take effect in the cycle after acceptance; pulses (mode_req_o, sp_write_o,
+// log_pop_o, ...) are combinational in the acceptance cycle. Offsets outside the map answer err;
+// writes to read-only registers are ignored.
 module dl_hmr_regs #(
   parameter  dl_pkg::dl_cfg_t Cfg           = dl_pkg::DlCfgFlowOffload,
   parameter  type             req_t         = dl_pkg::dl_reg_req_t,
@@ -34,15 +38,20 @@ module dl_hmr_regs #(
   output logic                                           rsp_valid_o,
   input  logic                                           rsp_ready_i,
   output rsp_t                                           rsp_o,
-  // modes
-  output logic                     [  NumPairs-1:0]      pair_en_o,
-  output logic                     [NumTriples-1:0]      triple_en_o,
-  output logic                     [NumTriples-1:0]      triple_write_o,        // accepted
-  output logic                     [  NumPairs-1:0]      pair_toggle_o,         // EN changes
-  output logic                     [NumTriples-1:0]      triple_toggle_o,       // EN changes
+  // mode requests, decided by the split-lock state machines
+  output logic                     [GroupSlots-1:0]      mode_req_o,            // accepted
+  output logic                                           mode_req_triple_o,     // TRIPLE_MODE
+  output logic                                           mode_req_en_o,
+  output logic                                           mode_req_main_o,       // src = slot
   output logic                                           reject_valid_o,
   output dl_hmr_pkg::fault_event_t                       reject_o,
-  // group status
+  // group state (split-lock state machines and dl_hmr)
+  input  logic                     [GroupSlots-1:0]      pair_active_i,
+  input  logic                     [NumTriples-1:0]      triple_active_i,
+  input  dl_hmr_pkg::sl_state_e    [GroupSlots-1:0]      sl_state_i,
+  input  logic                     [GroupSlots-1:0]      sl_triple_i,           // kind of sl_state
+  input  logic                     [GroupSlots-1:0]      aborted_pair_i,
+  input  logic                     [NumTriples-1:0]      aborted_triple_i,
   input  logic                     [  NumCores-1:0]      core_grouped_i,
   input  logic                     [  NumCores-1:0]      core_helper_i,
   input  logic                     [  NumCores-1:0]      core_held_i,
@@ -51,6 +60,12 @@ module dl_hmr_regs #(
   input  logic                     [  NumPairs-1:0]      pair_started_i,        // a member started
   input  logic                     [NumTriples-1:0]      triple_started_i,      // a member started
   input  logic                     [NumTriples-1:0][2:0] triple_outvoted_i,
+  input  logic                     [  NumCores-1:0]      saved_i,
+  input  logic                     [  NumCores-1:0]      helper_irq_i,
+  input  logic                     [  NumCores-1:0]      returning_i,
+  // per-ID stack-pointer registers
+  output logic                     [  NumCores-1:0]      sp_write_o,
+  output logic                     [  NumCores-1:0]      sp_write_zero_o,
   // fault log
   input  logic                                           log_head_valid_i,
   input  dl_hmr_pkg::fault_entry_t                       log_head_i,
@@ -111,64 +126,92 @@ module dl_hmr_regs #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Mode registers and overlap rejection
+  // Mode requests: overlap and started-group rejection
   // ---------------------------------------------------------------------------------------------
 
-  logic [  NumPairs-1:0] pair_en_q;
+  logic [  NumPairs-1:0] pair_en_q;  // EN of the last accepted request
   logic [NumTriples-1:0] triple_en_q;
   logic [  NumPairs-1:0] pair_rej_q;
   logic [NumTriples-1:0] triple_rej_q;
-  logic [  NumCores-1:0] pair_busy;  // core is in an active pair
-  logic [  NumCores-1:0] triple_busy;  // core is in an active triple
+  logic [  NumPairs-1:0] pair_pending;  // entry of pair k pending
+  logic [NumTriples-1:0] triple_pending;
+  logic [  NumCores-1:0] pair_busy;  // core is in an active pair or a pending pair entry
+  logic [  NumCores-1:0] triple_busy;  // core is in an active triple or a pending triple entry
   logic [  NumPairs-1:0] pair_req;  // mode request this cycle
   logic [NumTriples-1:0] triple_req;
   logic [  NumPairs-1:0] pair_reject;
   logic [NumTriples-1:0] triple_reject;
   logic                  req_en;
+  logic [GroupSlots-1:0] req_by_main;  // the request's requester is core slot k
 
   assign req_en = req_i.wdata[ModeEnBit];
 
+  always_comb begin : proc_by_main
+    for (int k = 0; k < GroupSlots; k++) req_by_main[k] = req_i.src == dl_pkg::RegSrcBits'(k);
+  end
+
+  always_comb begin : proc_pending
+    for (int k = 0; k < NumPairs; k++) begin
+      pair_pending[k] = (sl_state_i[k] == SlEntry) && !sl_triple_i[k];
+    end
+    for (int k = 0; k < NumTriples; k++) begin
+      triple_pending[k] = (sl_state_i[k] == SlEntry) && sl_triple_i[k];
+    end
+  end
+
   for (genvar c = 0; c < NumCores; c++) begin : gen_busy
+    localparam int unsigned TripleIdx = hmr_triple_of(Cfg, c);
     if (hmr_in_pair(Cfg, c)) begin : gen_in_pair
-      assign pair_busy[c] = pair_en_q[hmr_pair_of(Cfg, c)];
+      localparam int unsigned PairIdx = hmr_pair_of(Cfg, c);
+      assign pair_busy[c] = pair_active_i[PairIdx] || pair_pending[PairIdx];
     end else begin : gen_no_pair
       assign pair_busy[c] = 1'b0;
     end
-    assign triple_busy[c] = triple_en_q[hmr_triple_of(Cfg, c)];
+    assign triple_busy[c] = triple_active_i[TripleIdx] || triple_pending[TripleIdx];
   end
 
-  logic [  NumPairs-1:0] pair_overlap;  // enable request overlapping an active triple
-  logic [NumTriples-1:0] triple_overlap;  // enable request overlapping an active pair
-  logic [  NumPairs-1:0] pair_running;  // EN change while a member has started
-  logic [NumTriples-1:0] triple_running;
+  logic [  NumPairs-1:0] pair_overlap;  // enable overlapping an active or pending triple
+  logic [NumTriples-1:0] triple_overlap;  // enable overlapping an active or pending pair
+  logic [  NumPairs-1:0] pair_foreign;  // entry of a started pair not requested by its main core
+  logic [NumTriples-1:0] triple_foreign;
 
-  // Pairs only overlap triples and triples only overlap pairs. Until the split-lock sequences
-  // exist, a group forms and splits only before its members first fetch; the one exception is
-  // the split of a held group, whose members are cleared and restart from their boot address.
+  // Pairs only overlap triples and triples only overlap pairs. A started group is entered only
+  // by its main core's own request (split-lock entry); any requester may ask for an exit.
   always_comb begin : proc_reject
     for (int k = 0; k < NumPairs; k++) begin
       pair_req[k] = write_byte0 && hit_pair[k];
-      pair_overlap[k] = req_en && !pair_en_q[k] &&
+      pair_overlap[k] = req_en && !pair_active_i[k] && !pair_pending[k] &&
         (triple_busy[dl_pkg::dl_pair_member(Cfg, k, 0)] ||
-         triple_busy[dl_pkg::dl_pair_member(Cfg, k, 1)]);
-      pair_running[k] = (req_en != pair_en_q[k]) && pair_started_i[k]
-                     && !(pair_en_q[k] && pair_held_i[k]);
-      pair_reject[k] = pair_req[k] && (pair_overlap[k] || pair_running[k]);
+        triple_busy[dl_pkg::dl_pair_member(Cfg, k, 1)]);
+      pair_foreign[k] = req_en && !pair_active_i[k] && !pair_pending[k] && pair_started_i[k]
+                     && !req_by_main[k];
+      pair_reject[k] = pair_req[k] && (pair_overlap[k] || pair_foreign[k]);
     end
     for (int k = 0; k < NumTriples; k++) begin
       triple_req[k] = write_byte0 && hit_triple[k];
-      triple_overlap[k] = req_en && !triple_en_q[k] &&
+      triple_overlap[k] = req_en && !triple_active_i[k] && !triple_pending[k] &&
         (pair_busy[dl_pkg::dl_triple_member(Cfg, k, 0)] || pair_busy[
-         dl_pkg::dl_triple_member(Cfg, k, 1)] || pair_busy[dl_pkg::dl_triple_member(Cfg, k, 2)]);
-      triple_running[k] = (req_en != triple_en_q[k]) && triple_started_i[k]
-                       && !(triple_en_q[k] && triple_held_i[k]);
-      triple_reject[k] = triple_req[k] && (triple_overlap[k] || triple_running[k]);
+        dl_pkg::dl_triple_member(Cfg, k, 1)] || pair_busy[dl_pkg::dl_triple_member(Cfg, k, 2)]);
+      triple_foreign[k] = req_en && !triple_active_i[k] && !triple_pending[k]
+                       && triple_started_i[k] && !req_by_main[k];
+      triple_reject[k] = triple_req[k] && (triple_overlap[k] || triple_foreign[k]);
     end
   end
 
-  assign triple_write_o  = triple_req & ~triple_reject;
-  assign pair_toggle_o   = pair_req & ~pair_reject & ({NumPairs{req_en}} ^ pair_en_q);
-  assign triple_toggle_o = triple_write_o & ({NumTriples{req_en}} ^ triple_en_q);
+  // One request per cycle: the slot, the kind, EN and whether the main core asked.
+  always_comb begin : proc_mode_req
+    mode_req_o = '0;
+    for (int k = 0; k < NumPairs; k++) begin
+      if (pair_req[k] && !pair_reject[k]) mode_req_o[k] = 1'b1;
+    end
+    for (int k = 0; k < NumTriples; k++) begin
+      if (triple_req[k] && !triple_reject[k]) mode_req_o[k] = 1'b1;
+    end
+  end
+
+  assign mode_req_triple_o = |triple_req;
+  assign mode_req_en_o     = req_en;
+  assign mode_req_main_o   = |(mode_req_o & req_by_main);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_mode_regs
     if (!rst_ni) begin
@@ -192,9 +235,6 @@ module dl_hmr_regs #(
     end
   end
 
-  assign pair_en_o   = pair_en_q;
-  assign triple_en_o = triple_en_q;
-
   // One request per cycle, so at most one rejection; its group slot is the main core's index.
   logic [dl_hmr_pkg::GroupIdxBits-1:0] reject_group;
 
@@ -209,10 +249,45 @@ module dl_hmr_regs #(
   end
 
   assign reject_valid_o = |{pair_reject, triple_reject};
-  assign reject_o.code  = dl_pkg::FaultModeReject;
-  assign reject_o.core  = dl_hmr_pkg::CoreIdxBits'(reject_group);
+  assign reject_o.code = dl_pkg::FaultModeReject;
+  assign reject_o.core = dl_hmr_pkg::CoreIdxBits'(reject_group);
   assign reject_o.group = reject_group;
   assign reject_o.multi = 1'b0;
+  assign reject_o.members = 3'b000;
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-ID stack-pointer registers
+  // ---------------------------------------------------------------------------------------------
+
+  logic [NumCores-1:0]       hit_sp;
+  logic [NumCores-1:0][31:0] sp_q;
+  logic [        31:0]       sp_new;  // the addressed register after this write
+
+  always_comb begin : proc_hit_sp
+    sp_new = '0;
+    for (int i = 0; i < NumCores; i++) begin
+      hit_sp[i] = (word_offset == OffSp0 + 12'(4 * i));
+      if (hit_sp[i]) sp_new = (sp_q[i] & ~wmask) | (req_i.wdata & wmask);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_sp
+    if (!rst_ni) begin
+      sp_q <= '0;
+    end else begin
+      for (int i = 0; i < NumCores; i++) begin
+        if (do_write && hit_sp[i]) sp_q[i] <= sp_new;
+      end
+    end
+  end
+
+  // Only a core's write to the register of its own slot index marks it saved or returning.
+  always_comb begin : proc_sp_write
+    for (int i = 0; i < NumCores; i++) begin
+      sp_write_o[i]      = do_write && hit_sp[i] && (req_i.src == dl_pkg::RegSrcBits'(i));
+      sp_write_zero_o[i] = sp_write_o[i] && (sp_new == '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Fault log, fault outputs and interrupt enables
@@ -251,9 +326,11 @@ module dl_hmr_regs #(
   logic [31:0] fault_status_word;
   logic [31:0] head_word;
   logic [31:0] fault_code_word;
+  logic [31:0] split_status_word;
 
   assign config_word = {11'h0, 5'(FaultLogDepth), 4'h0, 4'(NumTriples), 4'(NumPairs), 4'(NumCores)};
   assign status_word = {8'h0, 8'(core_held_i), 8'(core_helper_i), 8'(core_grouped_i)};
+  assign split_status_word = {8'h0, 8'(returning_i), 8'(helper_irq_i), 8'(saved_i)};
 
   always_comb begin : proc_fault_words
     fault_status_word                   = '0;
@@ -266,6 +343,7 @@ module dl_hmr_regs #(
       head_word[HeadCoreLsb+:3]  = 3'(log_head_i.event_info.core);
       head_word[HeadGroupLsb+:3] = 3'(log_head_i.event_info.group);
       head_word[HeadMultiBit]    = log_head_i.event_info.multi;
+      head_word[HeadMembersLsb+:3] = log_head_i.event_info.members;
       head_word[HeadValidBit]    = 1'b1;
     end
     fault_code_word = '0;
@@ -281,18 +359,28 @@ module dl_hmr_regs #(
       for (int k = 0; k < NumPairs; k++) begin
         if (hit_pair[k]) begin
           read_data[ModeEnBit]       = pair_en_q[k];
+          read_data[ModeActiveBit]   = pair_active_i[k];
           read_data[ModeRejectedBit] = pair_rej_q[k];
+          read_data[ModeAbortedBit]  = aborted_pair_i[k];
           read_data[ModeStatusLsb]   = pair_held_i[k];
+          if (!sl_triple_i[k]) read_data[ModeSlStateLsb+:2] = sl_state_i[k];
         end
       end
     end else if (|hit_triple) begin
       for (int k = 0; k < NumTriples; k++) begin
         if (hit_triple[k]) begin
           read_data[ModeEnBit]         = triple_en_q[k];
+          read_data[ModeActiveBit]     = triple_active_i[k];
           read_data[ModeRejectedBit]   = triple_rej_q[k];
+          read_data[ModeAbortedBit]    = aborted_triple_i[k];
           read_data[ModeStatusLsb+:3]  = triple_outvoted_i[k];
           read_data[ModeTripleHeldBit] = triple_held_i[k];
+          if (sl_triple_i[k]) read_data[ModeSlStateLsb+:2] = sl_state_i[k];
         end
+      end
+    end else if (|hit_sp) begin
+      for (int i = 0; i < NumCores; i++) begin
+        if (hit_sp[i]) read_data = sp_q[i];
       end
     end else begin
       case (word_offset)
@@ -306,6 +394,7 @@ module dl_hmr_regs #(
         OffFaultOut:    read_data = 32'(fault_valid_i);
         OffFaultCode:   read_data = fault_code_word;
         OffIrqEnable:   read_data = 32'({irq_en_log_q, irq_en_fault_q});
+        OffSplitStatus: read_data = split_status_word;
         default:        read_ok = 1'b0;
       endcase
     end
@@ -344,9 +433,9 @@ module dl_hmr_regs #(
     rsp_o
   ))
   else $error("dl_hmr_regs: response changed before it was taken");
-  // No pair is active together with a triple that shares a core.
+  // No pair is active or pending together with a triple that shares a core.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pair_busy & triple_busy) == '0)
-  else $error("dl_hmr_regs: overlapping groups active");
+  else $error("dl_hmr_regs: overlapping groups active or pending");
   // At most one mode request per cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pair_req, triple_req}))
   else $error("dl_hmr_regs: more than one mode request in a cycle");

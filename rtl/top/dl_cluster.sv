@@ -195,6 +195,19 @@ module dl_cluster #(
   logic                                                           hmr_irq_host;
   logic                      [NumIrqSources-1:0]                  ctrl_irq_source;
 
+  // Redundancy unit: split-lock helper interrupts and group events (to dl_event), the lock
+  // request, the SP-register writes and the no-majority flag (to dl_recovery)
+  logic                      [     NumCores-1:0]                  hmr_helper_irq;
+  dl_irq_t                   [     NumCores-1:0]                  hmr_slot_irq;
+  // verilator lint_off UNUSEDSIGNAL
+  // Consumed by the event unit and the recovery unit, not yet wired.
+  logic                      [NumGroupSlots-1:0]                  hmr_group_event;
+  logic                      [NumGroupSlots-1:0]                  group_nomajority;
+  logic                      [NumGroupSlots-1:0]                  sync_req;
+  logic                      [     NumCores-1:0]                  sp_write;
+  logic                      [     NumCores-1:0]                  sp_write_zero;
+  // verilator lint_on UNUSEDSIGNAL
+
   // slot <-> L0 fetch ports, fence.i
   logic                      [     NumCores-1:0]                  fetch_req_valid;
   dl_fetch_req_t             [     NumCores-1:0]                  fetch_req;
@@ -253,6 +266,14 @@ module dl_cluster #(
   // ---------------------------------------------------------------------------------------------
   // Cores (gated clock) and core slots (dl_l0, dl_data_router, slot-side inputs)
   // ---------------------------------------------------------------------------------------------
+
+  // Until dl_event is wired the split-lock helper interrupt is each slot's only interrupt.
+  always_comb begin : proc_hmr_slot_irq
+    for (int s = 0; s < NumCores; s++) begin
+      hmr_slot_irq[s]                         = '0;
+      hmr_slot_irq[s].platform[IrqPlatHelper] = hmr_helper_irq[s];
+    end
+  end
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_slot
     logic            clk_gated;
@@ -328,13 +349,13 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. Interrupts and debug requests stay 0 until the event unit and the debug
-    // module exist.
+    // latch's timing. Interrupts (but the helper interrupt) and debug requests stay 0 until the
+    // event unit and the debug module exist.
     assign slot_in[c].clock_en          = !slot_out[c].sleep || slot_out[c].wake || !rst_core_n;
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
-    assign slot_in[c].irq               = '0;
+    assign slot_in[c].irq               = hmr_slot_irq[c];
     assign slot_in[c].debug_halt_req    = 1'b0;
     assign slot_in[c].debug_resume_req  = 1'b0;
     assign slot_in[c].dbg_reg_req_valid = 1'b0;
@@ -437,11 +458,27 @@ module dl_cluster #(
     .resv_clear_o    (resv_clear),
     .group_mismatch_o(group_mismatch),
     .core_mismatch_o (core_mismatch),
-    // A held group is released by the recovery unit, not built yet (or split, which clears it).
-    .group_release_i ('0),
     .fault_valid_o   (fault_valid_o),
     .fault_code_o    (fault_code_o),
-    .irq_host_o      (hmr_irq_host)
+    .irq_host_o      (hmr_irq_host),
+
+    // split-lock
+    .group_nomajority_o(group_nomajority),
+    .helper_irq_o      (hmr_helper_irq),
+    .group_event_o     (hmr_group_event),
+    .sync_req_o        (sync_req),
+    .sp_write_o        (sp_write),
+    .sp_write_zero_o   (sp_write_zero),
+
+    // until dl_recovery is wired (a held group is left only by its split, which clears it)
+    .rec_hold_i       ('0),
+    .rec_clear_i      ('0),
+    .rec_busy_i       ('0),
+    .rec_held_i       ('0),
+    .sync_fail_i      ('0),
+    .group_release_i  ('0),
+    .rec_event_valid_i('0),
+    .rec_event_i      ('0)
   );
 
   // A helper's L0 is invalidated in the first cycle its core is independent again.
