@@ -2,23 +2,26 @@
  * boot.S: start-up code of a Dunlin-CC core (RV32IMAC_Zicsr_Zifencei_Zba_Zbb, machine mode).
  *
  * A core starts at its boot address (cluster control BOOT_ADDR[i]) when the host sets its
- * FETCH_EN bit; _start is placed in section .text.boot for the linker script to put there.
- * Sequence:
- *   1. gp from __global_pointer$ (weak: 0 when the linker script defines none), mtvec to
- *      dl_trap_entry (direct mode).
- *   2. Split-lock exit: when the per-ID stack-pointer registers exist (symbol
- *      dl_hmr_sp_reg_base, see split_lock.S) and this hart's register is not zero, the hart is a
- *      helper that left a group: dl_split_helper_restore reloads its saved state and returns
- *      into the code that saved it. The hardware is not built yet: without the symbol this
- *      step is skipped.
- *   3. Stack: the scratchpad's top (its size read from cluster control CONFIG0 and CONFIG1)
+ * FETCH_EN bit, and again after the redundancy unit clears it; _start is placed in section
+ * .text.boot for the linker script to put there. Sequence:
+ *   1. gp from __global_pointer$ (weak: 0 when the linker script defines none).
+ *   2. Split-lock reload (split_lock.S): when this hart's SP register (symbol dl_hmr_sp_reg_base,
+ *      weak: without split_lock.S the step is skipped) is not zero, the hart is a helper that
+ *      left a group, or whose entry was aborted: dl_split_helper_restore reloads its saved state
+ *      and returns into dl_trap_entry below, whose mret resumes the interrupted thread. This
+ *      comes first, before anything that a reload overwrites.
+ *   3. mtvec to dl_trap_entry (direct mode).
+ *   4. Stack: the scratchpad's top (its size read from cluster control CONFIG0 and CONFIG1)
  *      minus DL_BOOT_STACK_BYTES times mhartid. In a group every member has the main core's
  *      hart ID and therefore the main core's stack.
- *   4. main(0, 0); when it returns, the hart parks in a wfi loop with interrupts off.
+ *   5. main(0, 0); when it returns, the hart parks in a wfi loop with interrupts off.
  * The image loader provides .data and a zeroed .bss: this code copies and clears nothing, so
  * that no hart depends on another one's start-up.
  */
 #include "dl_cluster_regs.h"
+
+/* CSR instructions assemble under -march=rv32imac_zba_zbb too (Zicsr is part of the core's ISA). */
+  .option arch, +zicsr
 
 /* Stack bytes per hart; a multiple of 16 (the ABI's stack alignment). */
 #ifndef DL_BOOT_STACK_BYTES
@@ -29,9 +32,12 @@
 #define TRAP_FRAME_BYTES 80
 #define TRAP_MEPC 64
 #define TRAP_MSTATUS 68
+/* mcause of the split-lock helper interrupt (platform interrupt IrqPlatHelper). */
+#define MCAUSE_HELPER (0x80000000 | DL_IRQ_PLAT_HELPER)
 
   .weak __global_pointer$
   .weak dl_hmr_sp_reg_base
+  .weak dl_split_helper_save
 
   .section .text.boot, "ax"
   .globl _start
@@ -42,10 +48,8 @@ _start:
   .option norelax
   la gp, __global_pointer$
   .option pop
-  la t0, dl_trap_entry
-  csrw mtvec, t0
 
-  /* Split-lock exit: a0 = this hart's SP register, a1 = the SP it holds. */
+  /* Split-lock reload: a0 = this hart's SP register, a1 = the SP it holds. */
   la t0, dl_hmr_sp_reg_base
   beqz t0, 1f
   csrr t1, mhartid
@@ -54,6 +58,9 @@ _start:
   beqz a1, 1f
   j dl_split_helper_restore
 1:
+  la t0, dl_trap_entry
+  csrw mtvec, t0
+
   /* Scratchpad bytes = banks << (log2 bank words + 2). */
   li t0, DL_CORE_CTRL_BASE
   lw t1, DL_CTRL_CONFIG0(t0)
@@ -83,7 +90,10 @@ _start:
 /*
  * dl_trap_entry: machine trap vector. Saves the registers that a C function may change and the
  * trap CSRs, calls dl_trap_handler(mcause, mepc, mtval), resumes at the PC it returns. mstatus
- * is saved and restored so that a handler may enable interrupts or run the split-lock save.
+ * is saved and restored so that a handler may enable interrupts. The split-lock helper
+ * interrupt goes to dl_split_helper_save (split_lock.S) when it is linked, with a1 = mepc; that
+ * call returns only through dl_split_helper_restore, after the helper left its group, with
+ * a0 = mepc.
  */
   .section .text, "ax"
   .globl dl_trap_entry
@@ -112,8 +122,16 @@ dl_trap_entry:
   csrr t0, mstatus
   sw t0, TRAP_MSTATUS(sp)
   csrr a0, mcause
+  li t1, MCAUSE_HELPER
+  bne a0, t1, 1f
+  la t1, dl_split_helper_save
+  beqz t1, 1f
+  jalr t1
+  j 2f
+1:
   csrr a2, mtval
   call dl_trap_handler
+2:
   csrw mepc, a0
   lw t0, TRAP_MSTATUS(sp)
   csrw mstatus, t0

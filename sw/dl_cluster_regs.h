@@ -200,16 +200,29 @@
 #define DL_HMR_GROUP_STATUS_HELD_MASK     DL_U32(0x00FF0000)
 
 /* Mode registers: PAIR_MODE[k], k < cores / 2, and TRIPLE_MODE[k], k < cores / 3. A write with
- * byte 0 enabled is a mode request with EN = bit 0; REJECTED and the status fields are
- * read-only. A request that changes EN once a member has started (FETCH_EN) is rejected,
- * except the split (EN = 0) of a held group, which clears its members. */
+ * byte 0 enabled is a mode request with EN = bit 0; the other fields are read-only. Before the
+ * group's cores start (FETCH_EN) a request takes effect at once. Once they have started, EN = 1
+ * from the main core k itself starts the split-lock entry (SL_STATE ENTRY, helper interrupts,
+ * lock, SL_STATE SYNC, then ACTIVE) and from any other requester is rejected; EN = 0 exits
+ * (helpers cleared; the main core goes on), aborts a pending entry (ABORTED) or, for a held
+ * group, clears every member. */
 #define DL_HMR_PAIR_MODE(k)             (DL_U32(0x010) + 4u * (k)) /* RW */
 #define DL_HMR_TRIPLE_MODE(k)           (DL_U32(0x020) + 4u * (k)) /* RW */
 #define DL_HMR_MODE_RESET               DL_U32(0x00000000)
 #define DL_HMR_MODE_EN_SHIFT            0
 #define DL_HMR_MODE_EN_MASK             DL_U32(0x00000001)
+#define DL_HMR_MODE_ACTIVE_SHIFT        1 /* RO: the group is active now */
+#define DL_HMR_MODE_ACTIVE_MASK         DL_U32(0x00000002)
+#define DL_HMR_MODE_SL_STATE_SHIFT      4 /* RO: split-lock state, DL_HMR_SL_* */
+#define DL_HMR_MODE_SL_STATE_MASK       DL_U32(0x00000030)
+#define DL_HMR_SL_IDLE                  0
+#define DL_HMR_SL_ENTRY                 1 /* entry pending: helpers save and meet */
+#define DL_HMR_SL_SYNC                  2 /* locked: the main core's state goes to every member */
+#define DL_HMR_SL_EXIT                  3 /* exit pending until a sequence ends */
 #define DL_HMR_MODE_REJECTED_SHIFT      8 /* RO: the last request was rejected */
 #define DL_HMR_MODE_REJECTED_MASK       DL_U32(0x00000100)
+#define DL_HMR_MODE_ABORTED_SHIFT       9 /* RO: the last entry was aborted */
+#define DL_HMR_MODE_ABORTED_MASK        DL_U32(0x00000200)
 #define DL_HMR_PAIR_MODE_HELD_SHIFT     16 /* RO: the pair is held after a mismatch */
 #define DL_HMR_PAIR_MODE_HELD_MASK      DL_U32(0x00010000)
 #define DL_HMR_TRIPLE_MODE_OUTVOTED_SHIFT 16 /* RO: bit m = member m flagged */
@@ -234,6 +247,8 @@
 #define DL_HMR_FAULT_HEAD_GROUP_MASK    DL_U32(0x00070000)
 #define DL_HMR_FAULT_HEAD_MULTI_SHIFT   24 /* more than one core flagged */
 #define DL_HMR_FAULT_HEAD_MULTI_MASK    DL_U32(0x01000000)
+#define DL_HMR_FAULT_HEAD_MEMBERS_SHIFT 25 /* triple events: bit m = member m flagged */
+#define DL_HMR_FAULT_HEAD_MEMBERS_MASK  DL_U32(0x0E000000)
 #define DL_HMR_FAULT_HEAD_VALID_SHIFT   31
 #define DL_HMR_FAULT_HEAD_VALID_MASK    DL_U32(0x80000000)
 
@@ -250,6 +265,26 @@
 #define DL_HMR_IRQ_ENABLE               DL_U32(0x058) /* RW */
 #define DL_HMR_IRQ_ENABLE_FAULT_MASK    DL_U32(0x00000001) /* while a fault output is set */
 #define DL_HMR_IRQ_ENABLE_LOG_MASK      DL_U32(0x00000002) /* while the log is not empty */
+
+#define DL_HMR_SPLIT_STATUS             DL_U32(0x060) /* RO */
+#define DL_HMR_SPLIT_STATUS_SAVED_SHIFT      0 /* helpers saved for a pending entry */
+#define DL_HMR_SPLIT_STATUS_SAVED_MASK       DL_U32(0x000000FF)
+#define DL_HMR_SPLIT_STATUS_HELPER_IRQ_SHIFT 8 /* helper interrupts up */
+#define DL_HMR_SPLIT_STATUS_HELPER_IRQ_MASK  DL_U32(0x0000FF00)
+#define DL_HMR_SPLIT_STATUS_RETURNING_SHIFT  16 /* cores to be cleared once they sleep */
+#define DL_HMR_SPLIT_STATUS_RETURNING_MASK   DL_U32(0x00FF0000)
+
+/* Per-ID stack-pointer registers SP[i], i < cores: a core writes the one of its hart ID. A
+ * non-zero write by core i marks it saved (helper of a pending entry) or returning; boot code
+ * finds a saved frame there. */
+#define DL_HMR_SP_BASE                  DL_U32(0x080) /* SP[0]; usable from assembly */
+#define DL_HMR_SP(i)                    (DL_HMR_SP_BASE + 4u * (i)) /* RW */
+#define DL_HMR_SP_RESET                 DL_U32(0x00000000)
+
+/* Platform interrupts of the cores (mip and mie bit 16 + i, mcause 0x8000_0000 | (16 + i)). */
+#define DL_IRQ_PLAT_HELPER              16 /* split-lock helper interrupt (dl_hmr) */
+#define DL_IRQ_PLAT_RECOVERY            17 /* software re-synchronization (dl_recovery) */
+#define DL_IRQ_PLAT_EVENT               18 /* an unmasked event is buffered (dl_event) */
 
 /* Fault codes (FAULT_HEAD.CODE, FAULT_CODE fields, the fault_code_o outputs). */
 #define DL_FAULT_NONE            0

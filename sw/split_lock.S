@@ -1,68 +1,116 @@
 /*
- * split_lock.S: state save and reload of a helper core around a lockstep group.
+ * split_lock.S: the software side of the redundancy unit's split-lock state machines (Redundancy
+ * unit, Split-lock): the main core's entry into and exit from a group, the helper's state save
+ * when its helper interrupt comes, and the reload after it leaves the group.
  *
- * NOT BUILT YET IN HARDWARE: the split-lock state machines, the helper interrupt and the per-ID
- * stack-pointer registers of the redundancy unit do not exist in the RTL today, and their
- * register offsets are not specified. These routines follow the architecture (Grouping and
- * split-lock) and take the SP register's address as an argument; boot.S finds it through the
- * symbol dl_hmr_sp_reg_base (the SP register of hart 0, one 32-bit register per hart ID at
- * consecutive words), which is weak and 0 until the hardware and its address exist.
+ * Entry (independent to dual or triple), on the main core k:
+ *   int dl_split_enter(volatile uint32_t *mode_reg)
+ * writes EN = 1 to PAIR_MODE[k] or TRIPLE_MODE[k] and sleeps in WFI until the group is active
+ * (returns 0, now running as the group) or the request was rejected or the entry aborted
+ * (returns 1, still independent). The unit sends the helper interrupt (mcause 0x8000_0010) to
+ * every helper; boot.S's trap entry saves the caller-saved registers, mepc and mstatus in its
+ * trap frame and jumps to dl_split_helper_save, which pushes the rest of the helper's state,
+ * writes the frame's address to SP[hart ID], writes 0 to mie and sleeps in WFI. Once every member
+ * sleeps with nothing outstanding the unit locks the group, clears every member and restores
+ * the main core's state into all of them: they wake as the main core, after its WFI above.
+ * Exit (grouped to independent), on the group:
+ *   void dl_split_exit(volatile uint32_t *mode_reg)
+ * writes EN = 0. The main core goes on; every helper is cleared and boots from its own boot
+ * address, where boot.S finds SP[hart ID] non-zero and jumps to dl_split_helper_restore, which
+ * reloads the frame, writes 0 to SP[hart ID] and returns into boot.S's trap entry as if
+ * dl_split_helper_save had returned; the trap entry's epilogue reloads the caller-saved
+ * registers, mepc and mstatus and its mret resumes the interrupted thread.
  *
- * Entry into a group: the helper interrupt's handler calls
- *   int dl_split_helper_save(volatile uint32_t *sp_reg, void (*arrive)(void));
- * which pushes the frame below onto the helper's stack, stores the frame's address in *sp_reg
- * (after a fence: the frame is complete before the register names it) and calls arrive(),
- * which enters the barrier; the hardware then locks the group and gives the helper the main
- * core's state. The frame lies above the stack pointer while arrive() runs, so nothing that
- * arrive() calls overwrites it. If arrive() returns, no group was formed: *sp_reg is cleared and
- * the call returns 0.
- * Exit from a group: the helper is cleared and boots; boot.S reads its SP register and, when it
- * is not zero, jumps to dl_split_helper_restore(sp_reg, saved_sp), which reloads the frame,
- * writes 0 to *sp_reg only after every load, and returns 1 from the original call of
- * dl_split_helper_save, with every register as it was at that call. The handler then returns
- * and its mret resumes the helper's own thread.
- * Hazard: a clear that hits between the zero store and the final return restarts the helper
- * as a fresh boot; the saved thread is then lost (three instructions wide).
- *
- * Frame (FRAME_BYTES, 16-byte aligned): ra and x3..x31 (30 registers, sp excluded: it is the
- * frame's address), then mstatus, mepc, mcause, mtval, mscratch, mie, mtvec, mcounteren,
- * mcountinhibit, pmpcfg0..3 and pmpaddr0..15. The counters and the mhpmevent selectors are not
- * saved: they keep counting across the section.
+ * The two frames together hold x1 .. x31 (sp is the frame's address) and mepc, mstatus, mcause,
+ * mtval, mscratch, mie, mtvec, mcounteren and mcountinhibit, so the reload writes every register
+ * (which makes the helper's backup set valid again). Not saved, kept as the group left them: the
+ * counters and their event selectors, and the PMP registers unless DL_SPLIT_SAVE_PMP is defined
+ * (pmpcfg0 .. 3, pmpaddr0 .. 15; about 80 cycles more on each side). A helper whose PMP
+ * configuration differs from its main core's must be built with it.
+ * Hazard: a clear that hits the reload between the zero store and the return loses the saved
+ * thread (the next boot finds SP = 0); one before the zero store reboots into the same reload.
  */
+#include "dl_cluster_regs.h"
 
-#define FRAME_BYTES 240
-#define OFF_GPR(n) (4 * ((n) - 2)) /* x3 .. x31; ra at 0 */
-#define OFF_MSTATUS 120
-#define OFF_MEPC 124
-#define OFF_MCAUSE 128
-#define OFF_MTVAL 132
-#define OFF_MSCRATCH 136
-#define OFF_MIE 140
-#define OFF_MTVEC 144
-#define OFF_MCOUNTEREN 148
-#define OFF_MCOUNTINHIBIT 152
-#define OFF_PMPCFG 156 /* pmpcfg0 .. 3 */
-#define OFF_PMPADDR 172 /* pmpaddr0 .. 15 */
+/* CSR instructions assemble under -march=rv32imac_zba_zbb too (Zicsr is part of the core's ISA). */
+  .option arch, +zicsr
+
+#define SAVE_GPRS 14 /* gp, tp, s0 .. s11 */
+#define OFF_RA 0
+#define OFF_GP 4
+#define OFF_TP 8
+#define OFF_S(n) (12 + 4 * (n)) /* s0 .. s11 */
+#define OFF_MEPC 60
+#define OFF_MCAUSE 64
+#define OFF_MTVAL 68
+#define OFF_MSCRATCH 72
+#define OFF_MIE 76
+#define OFF_MTVEC 80
+#define OFF_MCOUNTEREN 84
+#define OFF_MCOUNTINHIBIT 88
+#ifdef DL_SPLIT_SAVE_PMP
+#define OFF_PMPCFG 92 /* pmpcfg0 .. 3 */
+#define OFF_PMPADDR 108 /* pmpaddr0 .. 15 */
+#define FRAME_BYTES 176
+#else
+#define FRAME_BYTES 96
+#endif
+
+/* The SP register of hart 0; hart i's is 4 i bytes above. boot.S looks for this symbol. */
+  .globl dl_hmr_sp_reg_base
+  .set dl_hmr_sp_reg_base, DL_CORE_HMR_BASE + DL_HMR_SP_BASE
 
   .section .text, "ax"
 
-/* int dl_split_helper_save(volatile uint32_t *sp_reg, void (*arrive)(void)) */
+/* int dl_split_enter(volatile uint32_t *mode_reg) */
+  .globl dl_split_enter
+  .type dl_split_enter, @function
+dl_split_enter:
+  li t0, DL_HMR_MODE_EN_MASK
+  sw t0, 0(a0)
+  /* The store has been answered: the register shows the request's outcome. After the lock
+   * every member resumes at the instruction after the wfi, as the main core. */
+1:
+  lw t0, 0(a0)
+  andi t1, t0, DL_HMR_MODE_ACTIVE_MASK
+  bnez t1, 2f
+  andi t1, t0, DL_HMR_MODE_SL_STATE_MASK
+  beqz t1, 3f
+  wfi
+  j 1b
+2:
+  li a0, 0
+  ret
+3:
+  li a0, 1
+  ret
+  .size dl_split_enter, . - dl_split_enter
+
+/* void dl_split_exit(volatile uint32_t *mode_reg) */
+  .globl dl_split_exit
+  .type dl_split_exit, @function
+dl_split_exit:
+  sw zero, 0(a0)
+  ret
+  .size dl_split_exit, . - dl_split_exit
+
+/*
+ * dl_split_helper_save: entered by a call from boot.S's trap entry for the helper interrupt,
+ * with the caller-saved registers, mepc and mstatus in its trap frame, ra pointing back into it
+ * and a1 = mepc. Does not return: the helper sleeps until the lock (or, after an abort, until
+ * the unit clears it).
+ */
   .globl dl_split_helper_save
   .type dl_split_helper_save, @function
 dl_split_helper_save:
   addi sp, sp, -FRAME_BYTES
-  sw ra, 0(sp)
-  .irp n, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17
-  sw x\n, OFF_GPR(\n)(sp)
+  sw ra, OFF_RA(sp)
+  sw gp, OFF_GP(sp)
+  sw tp, OFF_TP(sp)
+  .irp n, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11
+  sw s\n, OFF_S(\n)(sp)
   .endr
-  .irp n, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
-  sw x\n, OFF_GPR(\n)(sp)
-  .endr
-  /* t0 is saved: from here on it carries the CSR values. */
-  csrr t0, mstatus
-  sw t0, OFF_MSTATUS(sp)
-  csrr t0, mepc
-  sw t0, OFF_MEPC(sp)
+  sw a1, OFF_MEPC(sp)
   csrr t0, mcause
   sw t0, OFF_MCAUSE(sp)
   csrr t0, mtval
@@ -77,6 +125,7 @@ dl_split_helper_save:
   sw t0, OFF_MCOUNTEREN(sp)
   csrr t0, mcountinhibit
   sw t0, OFF_MCOUNTINHIBIT(sp)
+#ifdef DL_SPLIT_SAVE_PMP
   .irp n, 0, 1, 2, 3
   csrr t0, pmpcfg\n
   sw t0, (OFF_PMPCFG + 4 * \n)(sp)
@@ -85,28 +134,31 @@ dl_split_helper_save:
   csrr t0, pmpaddr\n
   sw t0, (OFF_PMPADDR + 4 * \n)(sp)
   .endr
-  /* The frame is in memory before the SP register points at it. */
-  fence rw, w
-  sw sp, 0(a0)
-  /* s0 is in the frame and callee-saved across arrive(): it keeps the register address. */
-  mv s0, a0
-  jalr a1
-  /* arrive() returned: no group was formed. Withdraw the saved state. */
-  sw zero, 0(s0)
-  lw s0, OFF_GPR(8)(sp)
-  lw ra, 0(sp)
-  addi sp, sp, FRAME_BYTES
-  li a0, 0
-  ret
+#endif
+  csrr t0, mhartid
+  li t1, DL_CORE_HMR_BASE + DL_HMR_SP_BASE
+  sh2add t1, t0, t1
+  /* The frame is in memory before the SP register names it: the unit may lock from the next
+   * cycle on, and the frame must outlive the group. */
+  fence w, w
+  sw sp, 0(t1)
+  /* Nothing but the lock (or the clear after an abort) ends this sleep. */
+  csrw mie, zero
+1:
+  wfi
+  j 1b
   .size dl_split_helper_save, . - dl_split_helper_save
 
-/* void dl_split_helper_restore(volatile uint32_t *sp_reg, uint32_t saved_sp), no return */
+/*
+ * void dl_split_helper_restore(volatile uint32_t *sp_reg, uint32_t saved_sp), from boot.S after
+ * a clear, with interrupts off (mstatus.MIE = 0 after the clear). Returns to the saved ra with
+ * a0 = the saved mepc, as boot.S's trap entry expects after dl_split_helper_save.
+ */
   .globl dl_split_helper_restore
   .type dl_split_helper_restore, @function
 dl_split_helper_restore:
-  /* No interrupt before mtvec and the stack are back. */
-  csrci mstatus, 8
   mv sp, a1
+#ifdef DL_SPLIT_SAVE_PMP
   /* Addresses before configurations: a locked configuration would block its address. */
   .irp n, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15
   lw t0, (OFF_PMPADDR + 4 * \n)(sp)
@@ -116,38 +168,34 @@ dl_split_helper_restore:
   lw t0, (OFF_PMPCFG + 4 * \n)(sp)
   csrw pmpcfg\n, t0
   .endr
+#endif
   lw t0, OFF_MTVEC(sp)
   csrw mtvec, t0
   lw t0, OFF_MCOUNTINHIBIT(sp)
   csrw mcountinhibit, t0
   lw t0, OFF_MCOUNTEREN(sp)
   csrw mcounteren, t0
-  lw t0, OFF_MIE(sp)
-  csrw mie, t0
   lw t0, OFF_MSCRATCH(sp)
   csrw mscratch, t0
   lw t0, OFF_MTVAL(sp)
   csrw mtval, t0
   lw t0, OFF_MCAUSE(sp)
   csrw mcause, t0
-  lw t0, OFF_MEPC(sp)
-  csrw mepc, t0
-  /* mstatus last among the CSRs: it may enable interrupts, and the stack is valid by now. */
-  lw t0, OFF_MSTATUS(sp)
-  csrw mstatus, t0
-  /* Every register except sp and a0, which still holds the SP register's address. */
-  lw ra, 0(sp)
-  .irp n, 3, 4, 5, 6, 7, 8, 9, 11, 12, 13, 14, 15, 16, 17
-  lw x\n, OFF_GPR(\n)(sp)
+  /* mie last among the CSRs; mstatus.MIE stays 0 until the trap entry's mret. */
+  lw t0, OFF_MIE(sp)
+  csrw mie, t0
+  lw ra, OFF_RA(sp)
+  lw gp, OFF_GP(sp)
+  lw tp, OFF_TP(sp)
+  .irp n, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11
+  lw s\n, OFF_S(\n)(sp)
   .endr
-  .irp n, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
-  lw x\n, OFF_GPR(\n)(sp)
-  .endr
+  mv t1, a0
+  lw a0, OFF_MEPC(sp)
+  addi sp, sp, FRAME_BYTES
   /* Every load of the frame is done before the register is cleared: a clear before this point
    * reboots into the same reload. */
   fence r, w
-  sw zero, 0(a0)
-  addi sp, sp, FRAME_BYTES
-  li a0, 1
+  sw zero, 0(t1)
   ret
   .size dl_split_helper_restore, . - dl_split_helper_restore
