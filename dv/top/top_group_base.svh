@@ -269,15 +269,16 @@ class top_group_base extends top_test_base;
     check_mode_regs("after the mode writes");
   endtask
 
-  // PAIR_MODE / TRIPLE_MODE and GROUP_STATUS against the model.
+  // PAIR_MODE / TRIPLE_MODE (EN and ACTIVE of an active group, HELD, OUTVOTED) and GROUP_STATUS
+  // against the model.
   task check_mode_regs(string when);
     for (int unsigned k = 0; k < num_pairs; k++) begin
       hmr_expect($sformatf("PAIR_MODE[%0d] %s", k, when), HmrPairMode0 + 12'(4 * k),
-                 32'(pair_on[k]) | (32'(pair_on[k] && held[k]) << 16));
+                 32'(pair_on[k]) | (32'(pair_on[k]) << 1) | (32'(pair_on[k] && held[k]) << 16));
     end
     for (int unsigned k = 0; k < num_triples; k++) begin
       hmr_expect($sformatf("TRIPLE_MODE[%0d] %s", k, when), HmrTripleMode0 + 12'(4 * k),
-                 32'(triple_on[k]) | (32'(outvoted[k]) << 16)
+                 32'(triple_on[k]) | (32'(triple_on[k]) << 1) | (32'(outvoted[k]) << 16)
                  | (32'(triple_on[k] && held_t[k]) << 24));
     end
     hmr_expect({"GROUP_STATUS ", when}, HmrGroupStatus, group_status());

@@ -114,9 +114,9 @@ class top_test_hmr_modes extends top_group_base;
       add_event(CodeReject, k, k, 1'b0, cyc);
     end
     update_groups();
-    want = is_triple ? 32'(triple_on[k]) | (32'(rejected_t[k]) << 8) | (32'(outvoted[k]) << 16)
-                     | (32'(triple_on[k] && held_t[k]) << 24)
-                     : 32'(pair_on[k]) | (32'(rejected_p[k]) << 8)
+    want = is_triple ? 32'(triple_on[k]) | (32'(triple_on[k]) << 1) | (32'(rejected_t[k]) << 8)
+                     | (32'(outvoted[k]) << 16) | (32'(triple_on[k] && held_t[k]) << 24)
+                     : 32'(pair_on[k]) | (32'(pair_on[k]) << 1) | (32'(rejected_p[k]) << 8)
                      | (32'(pair_on[k] && held[k]) << 16);
     hmr_expect($sformatf("%s_MODE[%0d] after %s request", is_triple ? "TRIPLE" : "PAIR", k,
                          en ? "enable" : "disable"), offset, want);
@@ -211,7 +211,7 @@ class top_test_hmr_modes extends top_group_base;
     cyc = env.ctrl.cycle;
     request(1, 0, 1, 3'b100);
     add_event(CodeTriple, h, 0, 1'b0, cyc);
-    hmr_expect("TRIPLE_MODE[0] formed with a differing boot address", HmrTripleMode0, 32'h4_0001);
+    hmr_expect("TRIPLE_MODE[0] formed with a differing boot address", HmrTripleMode0, 32'h4_0003);
     hmr_expect("GROUP_STATUS with triple 0", HmrGroupStatus, group_status());
     check_fault_regs();
     request(1, 0, 0);
@@ -223,7 +223,7 @@ class top_test_hmr_modes extends top_group_base;
     cyc = env.ctrl.cycle;
     request(0, 0, 1, 3'b001);
     add_event(CodeDual, pair_member(0, 0), 0, 1'b0, cyc);
-    hmr_expect("PAIR_MODE[0] formed with differing boot addresses", HmrPairMode0, 32'h1_0001);
+    hmr_expect("PAIR_MODE[0] formed with differing boot addresses", HmrPairMode0, 32'h1_0003);
     hmr_expect("GROUP_STATUS with pair 0 held", HmrGroupStatus, group_status());
     grpt.check(env.ctrl.fault_valid[0] === 1'b1
                && env.ctrl.fault_code[0] == dl_pkg::FaultTripleOutvote,
@@ -231,7 +231,7 @@ class top_test_hmr_modes extends top_group_base;
                          env.ctrl.fault_valid[0], env.ctrl.fault_code[0]));
     // a rewrite with EN = 1 keeps HELD; the split of the held pair is accepted and clears it
     request(0, 0, 1);
-    hmr_expect("PAIR_MODE[0] after a rewrite of the held pair", HmrPairMode0, 32'h1_0001);
+    hmr_expect("PAIR_MODE[0] after a rewrite of the held pair", HmrPairMode0, 32'h1_0003);
     request(0, 0, 0);
     hmr_expect("PAIR_MODE[0] after the split", HmrPairMode0, 32'h0);
     hmr_expect("GROUP_STATUS after the split", HmrGroupStatus, 32'h0);
@@ -243,7 +243,10 @@ class top_test_hmr_modes extends top_group_base;
     for (int unsigned i = 0; i < want.size(); i++) begin
       logic [31:0] head;
       hmr_read(HmrFaultHead, head);
-      grpt.check(head === (32'h8000_0000 | 32'(want[i].code) | (32'(want[i].core) << 8)),
+      // MEMBERS (bits 27:25) of a triple event: the one differing member
+      grpt.check(head === (32'h8000_0000 | 32'(want[i].code) | (32'(want[i].core) << 8)
+                           | ((want[i].code == CodeTriple) ? (32'h1 << (25 + want[i].core / (n / 3)))
+                                                          : 32'h0)),
                  $sformatf({"boot-address log entry %0d: FAULT_HEAD %h, expected code %0d ",
                             "core %0d group 0"}, i, head, want[i].code, want[i].core));
       hmr_write(HmrFaultPop, 32'h1);

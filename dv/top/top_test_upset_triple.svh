@@ -50,7 +50,7 @@ class top_test_upset_triple extends top_group_base;
     upset_bundle(core_up[0], mask, 1'b1, t_up[0]);
     repeat (IrqLatency + 2) @(posedge env.ctrl.clk_core_i);
     // mid-run: the flag, the fault output and the interrupt are there while the triple runs on
-    hmr_expect("TRIPLE_MODE after the upset", HmrTripleMode0 + 12'(4 * k), 32'h1_0001);
+    hmr_expect("TRIPLE_MODE after the upset", HmrTripleMode0 + 12'(4 * k), 32'h1_0003);
     check_fault_regs();
     grpt.check(env.ctrl.irq_host === 1'b1, "irq_host_o low after the outvote");
     if (num_triples > 1) begin
