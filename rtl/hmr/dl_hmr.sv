@@ -762,7 +762,7 @@ module dl_hmr #(
   for (genvar k = 0; k < NumPairs; k++) begin : gen_assert_pair
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pair_en[k] && (pair_mismatch[k] || pair_held[k]) |->
-        !slot_out_o[k].fetch_req_valid && !slot_out_o[k].fetch_kill
+        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k])
         && !slot_out_o[k].icache_flush && !slot_out_o[k].dbg_reg_req_ready
         && !slot_out_o[k].dbg_reg_rsp_valid
         && (!slot_out_o[k].data_req_valid || slot_out_o[k].data_cancel))
@@ -790,7 +790,7 @@ module dl_hmr #(
                           && core_clear_o[Member2];
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       triple_en[k] && (triple_double[k] || triple_held[k]) |->
-        !slot_out_o[k].fetch_req_valid && !slot_out_o[k].fetch_kill
+        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k])
         && !slot_out_o[k].icache_flush && !slot_out_o[k].dbg_reg_req_ready
         && !slot_out_o[k].dbg_reg_rsp_valid
         && (!slot_out_o[k].data_req_valid || slot_out_o[k].data_cancel))
@@ -803,11 +803,33 @@ module dl_hmr #(
     else $error("dl_hmr: triple %0d left its held state without a clear or a release", k);
   end
 
-  // The clear of a split comes with the hold, so that nothing from before the clear leaves.
+  // Every clear comes with the hold, so that nothing from before the clear leaves.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (core_clear_o & ~core_hold_o) == '0)
   else $error("dl_hmr: core cleared without a hold");
 
+  // A slot answers only what it granted, and the count does not overflow.
+  for (genvar s = 0; s < NumCores; s++) begin : gen_assert_outstanding
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_in_i[s].data_rsp_valid |-> outstanding_q[s] != '0)
+    else $error("dl_hmr: slot %0d response without an outstanding access", s);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_out_o[s].data_req_valid && slot_in_i[s].data_gnt && !slot_in_i[s].data_rsp_valid
+      |-> outstanding_q[s] != '1)
+    else $error("dl_hmr: slot %0d outstanding count overflows", s);
+  end
+
+  // A returning core is cleared only while independent, asleep and idle.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (returning_clear & ~(returning_q & core_meet & ~grouped)) == '0)
+  else $error("dl_hmr: returning core cleared while awake, busy or grouped");
+
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_assert_group
+    // While a sequence holds the group, nothing but the forced kill leaves its main slot.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_hold[g] && (pair_en[g] || ((g < NumTriples) && slot_triple_active[g])) |->
+        !slot_out_o[g].fetch_req_valid && !slot_out_o[g].data_req_valid
+        && !slot_out_o[g].icache_flush && (!slot_out_o[g].fetch_kill || rec_clear_i[g]))
+    else $error("dl_hmr: group slot %0d emitted while held by a sequence", g);
     if (g < NumTriples) begin : gen_assert_slot_onehot
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pair_en[g], triple_en[g]}))
       else $error("dl_hmr: group slot %0d has a pair and a triple", g);
