@@ -310,7 +310,10 @@ clear of the helpers at an exit or an aborted entry, the clear of a returning he
 (*Split-lock*) and the clear of a held group's split. Every term is a flop; the ORs are the only
 logic. In a cycle where ``rec_clear_i[g]`` is 1, the main slot's ``fetch_kill`` is forced to 1
 (the members are held, so no fetch request leaves): it discards every answer the slot's L0 still
-owes to fetches accepted before the hold, because a cleared core expects none.
+owes to fetches accepted before the hold, because a cleared core expects none. While a sequence
+holds the group (``rec_hold_i[g]`` or the lock of slot ``g``, both flops) the main slot is gated
+as for a held group: no fetch valid, kill (except the forced one), flush, debug handshake or data
+request valid leaves, and a presented data request is cancelled.
 
 Leaving the held state
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -322,7 +325,9 @@ it must never run again without a clear. The held state is therefore left in two
   sequence, after it has drained the group, cleared the members and restored them; the held
   state, OUTVOTED and ``rec_hold_i`` fall together at the end of that cycle;
 * the split of a held group that no recovery can release (``rec_held_i``: a pair with an
-  uncorrectable backup word, or the restart limit): an accepted request that writes EN = 0. In
+  uncorrectable backup word, or the restart limit; or the held state with no sequence running,
+  which happens only while no recovery unit drives the inputs): an accepted request that writes
+  EN = 0. In
   the first cycle of the independent mode ``core_clear_o`` of every member is 1 for one cycle,
   with ``core_hold_o``, so that nothing the core computed before the clear leaves its own slot.
   From the next cycle each member runs alone and, since its fetch enable is still 1, restarts
@@ -408,10 +413,11 @@ case   condition                                            effect
 7      EN = 0, target in SYNC, or active with a recovery    exit pending (SL_STATE = EXIT): applied
        sequence running (``rec_busy_i``, not               in the cycle after the sequence's
        ``rec_held_i``)                                      release, as in case 10
-8      EN = 0, target active, not started                   independent from the next cycle, no
+8      EN = 0, target active, not started, not held         independent from the next cycle, no
                                                             clear
-9      EN = 0, target active, ``rec_held_i``                split of a held group: every member
-                                                            cleared (*Leaving the held state*)
+9      EN = 0, target active, ``rec_held_i``, or held       split of a held group: every member
+       (HELD) with no sequence running                      cleared (*Leaving the held state*),
+                                                            started or not
 10     EN = 0, target active, otherwise                     exit (*Split-lock*): independent from
                                                             the next cycle, helpers cleared, the
                                                             main core goes on
@@ -439,7 +445,10 @@ register). The rapid recovery unit's backup set replaces the main core's softwar
 the paper's rapid-recovery variant.
 
 States (SL_STATE of the mode registers): IDLE (0), ENTRY (1), SYNC (2), EXIT (3, exit pending).
-The pending group's kind (pair or triple) is latched at entry.
+The pending group's kind (pair or triple) is latched at entry; SL_STATE reads in the mode register
+of that kind, and the other kind's register of the slot reads IDLE. One state machine per group
+slot holds the slot's mode (pair, triple or independent) together with its state: a slot's pair
+and triple share the main core, so at most one of them is active or pending.
 
 Per-ID stack-pointer registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -501,8 +510,10 @@ is set, the group event pulses, and every helper that is SAVED (or is saved in t
 becomes *returning*. A returning core is cleared (one cycle, with the hold) in the first cycle in
 which it sleeps with ``wake`` = 0 and its slot is idle; it then boots from its own boot address,
 and its boot code reloads its state through its SP register (below). A write of a non-zero value
-to SP[i] by core ``i`` while ``i`` is independent and not a helper of a pending entry (a helper
-that saved after an abort) also makes it returning. RETURNING is in SPLIT_STATUS.
+to SP[i] by core ``i`` while ``i`` is independent and not a member of a pending entry (a helper
+that saved after an abort) also makes it returning; the main core of a pending entry is excluded
+too, so that a stray SP write of the main core cannot clear it while the group forms.
+RETURNING is in SPLIT_STATUS.
 
 Exit (grouped to independent)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -538,10 +549,41 @@ Budget
 Lock to release: one cycle to the sync request, then the recovery unit's 25 cycles (check 6,
 clear 1, restore 16, release; *Rapid recovery unit*, Cycle budget), and two cycles to the first
 fetch: 28 cycles. The helper interrupt leaves one cycle after the mode write is accepted. The
-rest of the 450-cycle target (independent to triple, software save included) is software: the
-interrupt entry, about 60 stores of the frame, the SP write and the WFI, measured at the top
-level. Exit: the mode is independent one cycle after the write; the helper's clear is in that
-cycle; the 200-cycle target covers the helpers' boot and reload.
+rest of the 450-cycle target (independent to triple, software save included) is software. Exit:
+the mode is independent one cycle after the write; the helper's clear is in that cycle; the
+200-cycle target covers the helpers' boot and reload.
+
+The software of ``sw/`` (*Software*, Split-lock routines) keeps both paths short: the helper's
+save reuses the trap entry's frame of the caller-saved registers, ``mepc`` and ``mstatus`` and
+adds 14 registers and 7 CSRs; the reload is the boot code's first step, before ``mtvec`` and the
+stack. Estimate from the instruction counts and the core's issue rules (a CSR instruction and a
+fence serialize, about 4 cycles each; one store or load per cycle; an uncached register access
+about 6 cycles), with every fetch hitting in the L0 or L1; **not measured** (the top-level
+measurement needs the recovery unit, which performs the lock sequence):
+
+=========================================  ===============  ================================
+step                                        cycles           from
+=========================================  ===============  ================================
+main core: mode write accepted              0                ``dl_split_enter``
+helper interrupt up, helper wakes, traps    1 .. 8
+trap entry: 18 stores, 3 CSR reads          about 35         ``dl_trap_entry``
+save: 16 stores, 8 CSR reads, fence, SP     about 75         ``dl_split_helper_save``
+write, ``mie`` write, WFI
+lock (last member asleep) to release        28               above
+members read the mode register, return      about 15         ``dl_split_enter``
+**independent to triple**                   **about 165**    target 450
+group: mode write (EN = 0) accepted         0                ``dl_split_exit``
+helpers cleared, boot code, SP read         about 25         ``boot.S``
+reload: 7 CSR writes, 16 loads, fence,      about 70         ``dl_split_helper_restore``
+SP write of 0
+trap-entry epilogue: 2 CSR writes, 16       about 35         ``dl_trap_entry``
+loads, ``mret``
+**back to independent**                     **about 130**    target 200
+=========================================  ===============  ================================
+
+Cold instruction fetches add the L1 or fabric latency per 32-byte line (the entry path is about
+six lines, the exit path about five); with ``DL_SPLIT_SAVE_PMP`` (PMP registers saved and
+reloaded) each path takes about 100 cycles more.
 
 Timing budget
 -------------
@@ -633,8 +675,12 @@ hierarchical names. In short:
   ``rec_hold``, ``rec_clear``, ``rec_busy``, ``rec_held``, ``sync_fail``, ``group_release`` and
   fault events come back (``u_recovery``);
 * ``helper_irq_o`` is ``hmr_helper_irq`` and ``group_event_o`` is ``hmr_group_event`` of the
-  cluster (to ``dl_event``; until it exists the helper interrupt goes straight into the slot's
-  platform interrupt bit ``IrqPlatHelper``).
+  cluster (to ``dl_event``; until it is wired the helper interrupt goes straight into the slot's
+  platform interrupt bit ``IrqPlatHelper`` and the group events go nowhere). Until
+  ``dl_recovery`` is wired, the inputs from it are 0: a lock then stays in SYNC (no lock
+  sequence ends it), and a held group is left only by its split, which clears it (case 9).
+  The restore port of each core comes from ``dl_recovery`` directly, which selects the members
+  of each group slot itself (*Rapid recovery unit*, Outputs to the cores and to dl_hmr).
 
 Registers (page ``PageHmr``, 0x1020_1000)
 -----------------------------------------
@@ -706,9 +752,14 @@ kill of a recovery clear, and a data request that leaves is cancelled; in a cycl
 request check fails no data request valid leaves; the same for a triple with two differing
 members, and no data request valid from a held triple; a held group leaves its held state only
 through ``group_release_i`` or with a clear of every member; a clear comes with a hold; helper
-slots are idle. ``dl_hmr_splitlock``: the helper interrupt only in ENTRY and only to an unsaved
-helper; a lock only with every member asleep, saved and idle; SYNC only with the group active;
-states encoded. ``dl_hmr_regs`` asserts that a response holds until taken, ``dl_hmr_fault_log``
+slots are idle; while a sequence holds a group (``rec_hold_i`` or the lock) nothing but the
+forced kill leaves its main slot; a slot's response only for an outstanding access, and no
+overflow of the count; a returning core cleared only while independent, asleep and idle.
+``dl_hmr_splitlock``: the helper interrupt only in ENTRY and only to an unsaved helper of the
+pending kind; a lock only with every member asleep, saved and idle and the recovery unit idle;
+ENTRY only with the slot's group inactive, SYNC only with the locked group active; never a pair
+and a triple active in one slot; an entry only from the main core; every request decided exactly
+once; states encoded. ``dl_hmr_regs`` asserts that a response holds until taken, ``dl_hmr_fault_log``
 that nothing is pushed into a full log or popped from an empty one.
 
 Not built yet
@@ -722,29 +773,25 @@ Not built yet
 What was run
 ------------
 
-Lint (Verilator ``-Wall``, slang) and Yosys elaboration of ``dl_hmr_lint`` and of the cluster at
-both presets. In the cluster, outside the repository: every pair (flow-offload: three pairs;
-board-mgmt: one pair) and every triple (flow-offload: two triples; board-mgmt: one) formed through
-the host before FETCH_EN, with the helpers' boot addresses set to the main cores', ran the
-top-level program to its end with every member's commits equal to Spike's trace of the main
-core's program, no mismatch, no fault output, no fault-log entry and no host interrupt with both
-interrupt enables set; the groups were then split by the host (reservation clears of every
-member, helpers' L0 invalidated); one upset (a helper's backup ``next_pc`` forced for one cycle
-through ``core_out``) gave ``FaultDualMismatch`` and held the pair. The unit has no test bench
-of its own yet.
+Before the split-lock state machines, outside the repository: every pair and every triple of
+both presets formed through the host before FETCH_EN ran the top-level program with every
+member's commits equal to Spike's trace of the main core's program, and one upset held a pair
+(``FaultDualMismatch``).
 
-After the held-state, started-state, clear and two-member changes: ``make lint-dl_hmr_lint.0
-lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1 elab-dl_hmr_lint.0
-elab-dl_cluster_lint.1 lint-format lint-verible`` pass. Top-level tests: ``test_top_smoke``,
-``test_top_group_pairs``, ``test_top_group_triples``, ``test_top_upset_pair``,
-``test_top_hmr_modes``, ``test_top_regs`` and the board-mgmt ``test_top_group_pairs_bm``,
-``test_top_group_triples_bm``, ``test_top_upset_pair_bm``, ``test_top_upset_triple_bm`` pass.
-``test_top_upset_triple`` passes (seed 55: one outvoted member in each triple).
-``test_top_hmr_modes`` (both presets) rejects mode changes after FETCH_EN and rewrites and splits
-a held pair; no repository test yet releases a group or holds a triple on
-purpose; outside the repository, a short directed bench of ``dl_hmr`` alone at board-mgmt checked
-each of these once (rejected split of a running pair, HELD kept by a rewrite, one clear cycle with
-the hold and reservation clears on the split, rejected triple with a started core, the hold and
-gating of a triple with two members flagged together or one after the other, MULTI in the log,
-reservation clears on a release). Not run: ``test_top_hmr_modes_bm``, ``test_top_regs_bm``,
-synthesis.
+With the split-lock state machines, the SP registers and the recovery-unit inputs (recovery
+inputs tied to 0 in the cluster):
+
+* ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1
+  elab-dl_hmr_lint.0 elab-dl_hmr_lint.1 elab-dl_cluster_lint.0 elab-dl_cluster_lint.1
+  lint-format lint-verible`` pass.
+* ``test_hmr_splitlock`` and ``test_hmr_splitlock_bm`` (``dv/hmr``, *Test plan*) pass. Two
+  one-line faults were tried by hand on a copy and each made it fail: the exit clearing the
+  main core as well as the helpers; the lock not waiting for the helpers' saves (caught by
+  the module's assertion).
+* Top-level, both presets: ``test_top_smoke``, ``test_top_group_pairs``,
+  ``test_top_group_triples``, ``test_top_upset_pair``, ``test_top_upset_triple`` pass with the
+  mode-register expectations extended by ACTIVE (and the fault-log MEMBERS field).
+  ``test_top_hmr_modes`` (and ``_bm``) fails only in its started-rule step, which expects the
+  host's split of a running pair to be rejected; it is now a split-lock exit (*Known issues*).
+* Not run: any split-lock entry or exit in the cluster (the lock sequence needs the recovery
+  unit), the mode-switch measurements, synthesis.

@@ -36,16 +36,22 @@ unit or feature     state, and the ports it will drive
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
 Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs and triples,
-                    fault log, fault outputs. Not built: the split-lock state machines (entry
-                    and exit of the mission-critical and performance sections), helper
-                    interrupts and the per-ID stack-pointer registers. Groups are formed by the
-                    host before their cores first fetch, with every helper's BOOT_ADDR equal
-                    to its main core's (the driver copies it); a started group cannot be split
-                    unless it is held (the split clears its members). A mismatching pair, or a
-                    triple with two differing members, stays held (no recovery unit releases
-                    it); a held pair emits no fetch kill, so its L0 may still answer fetches
-                    accepted before the hold. The mode-switch targets (independent to triple
-                    450 cycles, back 200) are not measured.
+                    fault log with the recovery unit's sources, fault outputs, the split-lock
+                    state machines (entry with helper interrupts, lock, the lock sequence's
+                    request and end, abort, exit, returning helpers), per-ID stack-pointer
+                    registers, the inputs from the recovery unit. In the cluster those inputs
+                    are 0 until ``dl_recovery`` is wired: an entry locks and then stays in SYNC
+                    with its members held (nothing performs the lock sequence), a mismatching
+                    pair or a triple with two differing members stays held until its split,
+                    which clears it, and a held pair emits no fetch kill, so its L0 may still
+                    answer fetches accepted before the hold. The helper interrupt reaches the
+                    cores directly (platform bit 0) until ``dl_event`` is wired; the group
+                    events go nowhere, so a main core whose entry was aborted sleeps in
+                    ``dl_split_enter`` until another interrupt wakes it. Groups of started
+                    cores form only through the split-lock entry; groups formed by the host
+                    before their cores start still need every helper's BOOT_ADDR equal to its
+                    main core's. The mode-switch targets (independent to triple 450 cycles,
+                    back 200) are not measured (estimate in *Redundancy unit*, Budget).
 Core                ``tcontrol``, trigger chaining and ``dcsr.stopcount`` are not implemented
                     (the debug subset does not need them; they read 0).
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
@@ -60,7 +66,13 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-(none at the time of writing; ``make test`` prints the current list)
+top_hmr_modes,              Its started-rule step expects the host's split (EN = 0) of a running,
+top_hmr_modes_bm            unheld pair to be rejected, and the cluster model (``dv/model``) does
+                            too; the redundancy unit now accepts it as a split-lock exit (mode
+                            requests, case 10: the helper is cleared, the main core goes on). The
+                            test and the model follow the rule that predates the split-lock state
+                            machines and need the new cases; every other check of the test
+                            passes.
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -71,8 +83,11 @@ target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
-Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
-<= 200                                          built.
+Independent to triple <= 450 cycles, back       Not measured: the lock sequence needs
+<= 200                                          ``dl_recovery`` in the cluster. Estimated
+                                                from the software path: about 165 and 130
+                                                cycles with warm caches (*Redundancy unit*,
+                                                Budget).
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
@@ -127,11 +142,14 @@ Weaknesses
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
 * Software: ``sw/boot.S`` has not executed anywhere and ``sw/split_lock.S`` has not run on the
-  RTL (test ``sw_build`` compiles and links them); the split-lock routines wait for the
-  redundancy unit's split-lock state machines, helper interrupt and per-ID stack-pointer
-  registers, whose offsets are not specified yet. The driver has run only against the register
-  model of ``dv/sw/driver_check.c``, and its check that a group's members are not fetching reads
-  FETCH_EN only (fetch enable is sticky in the core).
+  RTL (test ``sw_build`` compiles and links them; the split-lock routines need the recovery
+  unit's lock sequence in the cluster). The helper's saved frame leaves out the counters, their
+  event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper
+  whose PMP configuration differs from its main core's comes back with the main core's. The
+  software re-synchronization of a triple (recovery unit) saves a larger frame that the boot
+  code's reload does not read yet. The driver has run only against the register model of
+  ``dv/sw/driver_check.c``; its group functions still refuse groups whose members fetch
+  (FETCH_EN), which the split-lock entry now allows for the main core's own request.
 * Top-level measurement: the matmul's bank-conflict stall figure comes from the core's own
   grant-wait counter (the cycle and instruction counts are checked against the test bench, the
   stall count is not); the counter-reading routine and the fence.i handshake routine are left out
@@ -149,18 +167,20 @@ Weaknesses
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a
   pair and of a held triple are not timed (the cluster has not been synthesized); the checkers
-  compare payloads whose valid is low, so a group formed from cores whose state differs (boot
-  address, counters of a core that was held or whose clock was gated differently) mismatches at
-  once: until the split-lock state machines clear and restore every member, groups form only
-  from cores fresh from reset. A one-cycle output upset leaves its core OUTVOTED, so a later
-  single upset of another member holds the triple. A group whose members have started can be
-  split only when held (the split clears its members, which then run their boot code again); an
-  uncached access answered after such a split reaches the cleared core. In a triple with two
-  differing members only the first core's index is logged (MULTI set). Out of reset the host
-  interrupt of a lockstep mismatch is off until the host enables it (IRQ_ENABLE of cluster
-  control and of the redundancy unit). An outvoted core receives responses it did not request,
-  which the core's own response assertions would report. dl_hmr has no unit test bench of its
-  own; it is verified at the top level (*Top level* in the test plan).
+  compare payloads whose valid is low, so a group formed before start from cores whose state
+  differs (boot address) mismatches at once. A one-cycle output upset leaves its core
+  OUTVOTED, so a later single upset of another member holds the triple (until the recovery
+  unit's release clears OUTVOTED). In a triple with two differing members only the first
+  core's index is logged (MULTI and MEMBERS set). Out of reset the host interrupt of a lockstep
+  mismatch is off until the host enables it (IRQ_ENABLE of cluster control and of the
+  redundancy unit). An outvoted core receives responses it did not request, which the core's
+  own response assertions would report. Split-lock: a helper that is still returning (saved
+  after an aborted entry, not yet asleep) may be drawn into a new entry, which then waits for
+  it; during the recovery unit's software-recovery wait (triple running on, ``rec_busy_i``)
+  no mismatch event is logged and no held state is set, the recovery unit alone decides;
+  the lock waits while any member has an interrupt pending (``wake``), so an interrupt source
+  that stays pending at a helper with ``mie`` cleared cannot block it, but one pending at the
+  main core can. The unit's own test bench (``hmr_splitlock``) drives bundles, not cores.
 * Unit-level timing budgets (30 % of the cycle at each port) do not add up along a path that
   crosses several units in one cycle (the core's data request through the redundancy unit, the
   data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.

@@ -22,10 +22,11 @@ file                   contents
                        (0x7), scratchpad counters (0x8). Usable from C and from assembly.
 ``dl_cluster.h``,      register driver over a 32-bit read and write that the caller supplies
 ``dl_cluster.c``       (below); freestanding, no library call, no division
-``boot.S``             core start-up: trap vector, stack per hart, split-lock reload check,
-                       ``main``
-``split_lock.S``       helper state save before a group forms and reload after it splits; the
-                       hardware it serves is not built yet (below)
+``boot.S``             core start-up: split-lock reload check, trap vector with the helper
+                       interrupt's entry, stack per hart, ``main``
+``split_lock.S``       split-lock routines: the main core's entry into and exit from a group,
+                       the helper's state save when its helper interrupt comes and its reload
+                       after it leaves the group (below)
 =====================  ========================================================================
 
 Register header
@@ -86,18 +87,18 @@ function                            accesses, in order
 
 Argument errors (DL_ERR_ARG: a core, class, pair or triple that the configuration does not have,
 a weight or limit above 255) are found before any access. The member check of the group
-functions follows *Redundancy unit* (section Mode registers and overlap rejection): until the
-split-lock state machines exist, groups are formed and split only while their cores are not
-fetching, for example after reset before FETCH_EN. The unit itself rejects (REJECTED, a
-``FaultModeReject`` log entry, EN unchanged) every request that changes EN once a member has
-started, that is once the member's fetch enable (the main core's FETCH_EN bit for a member of a
-group) has been 1 since reset; the one exception is the split (EN = 0) of a held group
-(``DL_HMR_PAIR_MODE_HELD_MASK``, ``DL_HMR_TRIPLE_MODE_HELD_MASK``), which is accepted and clears
-the members, which then restart from their own boot addresses. A rewrite with EN = 1 is
-accepted and keeps HELD. The driver's check reads FETCH_EN only and so refuses that clearing
-split too, with DL_ERR_STATE and no mode write. A core's fetch enable is sticky (*Unit
+functions serves the host's configuration before startup (*Redundancy unit*, Mode requests,
+cases 3 and 8): they form and split groups only while their cores are not fetching, for example
+after reset before FETCH_EN, and refuse (DL_ERR_STATE, no mode write) once a member's FETCH_EN
+bit is set. Groups of running cores are entered and left from the cores themselves with the
+split-lock routines below: the unit accepts an enable of a started group only from its main
+core (a host enable is rejected: REJECTED, a ``FaultModeReject`` log entry), and accepts a
+disable from any requester as an exit (helpers cleared, the main core goes on) or, for a held
+group (``DL_HMR_PAIR_MODE_HELD_MASK``, ``DL_HMR_TRIPLE_MODE_HELD_MASK``), as a split that clears
+every member. A rewrite with EN = 1 is accepted and keeps HELD. The driver's check reads
+FETCH_EN only and so refuses those disables too. A core's fetch enable is sticky (*Unit
 interfaces*, Core), so a core that was started and whose bit was cleared later still runs and
-passes the driver's check; the unit then rejects the request and the read-back gives
+passes the driver's check; the unit then rejects an enable and the read-back gives
 DL_ERR_REJECTED. Every update is a read followed by a whole-word write; the driver keeps no
 copy of a register and does not guard against a second agent changing the same register in
 between.
@@ -105,49 +106,67 @@ between.
 Start-up code (``boot.S``)
 --------------------------
 
-``_start`` (section ``.text.boot``, for the linker script to place at the boot address) sets
-``gp`` from ``__global_pointer$`` and ``mtvec`` to ``dl_trap_entry``, checks for a split-lock
-reload (below), sets the stack pointer to the top of the scratchpad minus
-``DL_BOOT_STACK_BYTES`` (512 unless defined at build time) times ``mhartid``, the scratchpad size
-read from cluster control CONFIG0 (banks) and CONFIG1 (log2 words per bank), and calls
-``main(0, 0)``. When ``main`` returns, the hart parks in a ``wfi`` loop with interrupts off.
-In a group every member has the main core's hart ID and so the main core's stack. The code
-copies no ``.data`` and clears no ``.bss``: the image loader provides both, and no hart waits
-for another.
+``_start`` (section ``.text.boot``, for the linker script to place at the boot address; a core
+starts there at FETCH_EN and again after the redundancy unit clears it) sets ``gp`` from
+``__global_pointer$``, then checks for a split-lock reload: when ``dl_hmr_sp_reg_base`` (defined
+by ``split_lock.S``, weak here: without it the step is skipped) is linked and the SP register of
+its hart ID, ``dl_hmr_sp_reg_base + 4 * mhartid``, is not zero, it jumps to
+``dl_split_helper_restore`` (below). This comes first, before anything the reload overwrites.
+Otherwise it sets ``mtvec`` to ``dl_trap_entry``, the stack pointer to the top of the
+scratchpad minus ``DL_BOOT_STACK_BYTES`` (512 unless defined at build time) times ``mhartid``,
+the scratchpad size read from cluster control CONFIG0 (banks) and CONFIG1 (log2 words per
+bank), and calls ``main(0, 0)``. When ``main`` returns, the hart parks in a ``wfi`` loop with
+interrupts off. In a group every member has the main core's hart ID and so the main core's
+stack. The code copies no ``.data`` and clears no ``.bss``: the image loader provides both, and
+no hart waits for another.
 
-``dl_trap_entry`` saves the registers a C function may change and ``mepc`` and ``mstatus``,
-calls ``dl_trap_handler(mcause, mepc, mtval)`` and resumes at the PC it returns. The default
+``dl_trap_entry`` saves the registers a C function may change and ``mepc`` and ``mstatus``. For
+the split-lock helper interrupt (``mcause`` 0x8000_0010, platform bit ``DL_IRQ_PLAT_HELPER``)
+it calls ``dl_split_helper_save`` (weak: when ``split_lock.S`` is linked) with ``a1`` = ``mepc``;
+that call returns only through the reload, with ``a0`` = ``mepc``. Every other trap calls
+``dl_trap_handler(mcause, mepc, mtval)``; the entry resumes at the PC it returns. The default
 ``dl_trap_handler`` (weak) parks the hart: returning would repeat the faulting instruction or a
 level-sensitive interrupt.
 
-Split-lock save and reload (``split_lock.S``)
----------------------------------------------
+Split-lock routines (``split_lock.S``)
+--------------------------------------
 
-**The hardware these routines serve is not built yet**: the split-lock state machines, the
-helper interrupt and the per-ID stack-pointer registers of the redundancy unit are missing from
-the RTL (*Known issues*), and the SP registers' offsets are not specified. The routines follow
-the architecture's Grouping and split-lock section and the reference paper's split-lock
-mechanism:
+They follow *Redundancy unit*, Split-lock (mission-critical section entry and exit, after the
+reference paper's split-lock mechanism). The SP register of hart ``i`` is at
+``DL_CORE_HMR_BASE + DL_HMR_SP(i)``; ``split_lock.S`` defines ``dl_hmr_sp_reg_base`` as SP[0].
 
-* Entry. The helper interrupt's handler calls ``dl_split_helper_save(sp_reg, arrive)``. It pushes
-  a 240-byte frame (``ra`` and ``x3`` .. ``x31``; ``mstatus``, ``mepc``, ``mcause``, ``mtval``,
-  ``mscratch``, ``mie``, ``mtvec``, ``mcounteren``, ``mcountinhibit``, ``pmpcfg0`` .. 3 and
-  ``pmpaddr0`` .. 15), fences, stores the frame's address into the SP register and calls
-  ``arrive()``, which enters the barrier where the group locks. ``arrive()`` runs below the
-  frame and cannot overwrite it. If ``arrive()`` returns, no group was formed: the SP register
-  is cleared and the call returns 0.
-* Exit. The helper is cleared and boots. ``boot.S`` reads the SP register of its hart ID at
-  ``dl_hmr_sp_reg_base + 4 * mhartid``; ``dl_hmr_sp_reg_base`` is a weak symbol, 0 until the
-  hardware exists, and then the step is skipped. A non-zero value enters
-  ``dl_split_helper_restore``, which reloads the PMP (addresses before configurations), the CSRs
-  (``mstatus`` last) and the registers, writes 0 to the SP register only after every load, and
-  returns 1 from the original ``dl_split_helper_save`` call; the handler's ``mret`` resumes the
-  helper's thread.
+* Entry, main core ``k``: ``int dl_split_enter(volatile uint32_t *mode_reg)`` with the address
+  of PAIR_MODE[k] or TRIPLE_MODE[k] writes EN = 1 and reads the register back after the write's
+  response: ACTIVE returns 0; SL_STATE IDLE without ACTIVE (rejected, or aborted) returns 1;
+  otherwise it sleeps in WFI and reads again after each wake. The lock restores the main core's
+  state (after that WFI) into every member, so every member resumes in the loop, reads ACTIVE
+  and returns 0 as the group. The main core's other interrupts must stay quiet while it waits
+  (the unit locks only with no interrupt pending at any member).
+* Entry, helper: the helper interrupt's trap entry has saved ``ra``, ``t0`` .. ``t6``,
+  ``a0`` .. ``a7``, ``mepc`` and ``mstatus``; ``dl_split_helper_save`` pushes a 96-byte frame
+  (``ra`` into the trap entry, ``gp``, ``tp``, ``s0`` .. ``s11``, ``mepc``, ``mcause``, ``mtval``,
+  ``mscratch``, ``mie``, ``mtvec``, ``mcounteren``, ``mcountinhibit``), fences, writes the
+  frame's address to SP[hart ID] (which marks the helper saved), writes 0 to ``mie`` and sleeps
+  in a WFI loop. It does not return: the lock replaces its state with the main core's, and an
+  aborted entry clears it once it sleeps, after which it boots and reloads.
+* Exit, the group: ``void dl_split_exit(volatile uint32_t *mode_reg)`` writes EN = 0; the main
+  core goes on.
+* Exit, helper: cleared by the unit, it boots; ``boot.S`` finds SP[hart ID] non-zero and jumps
+  to ``dl_split_helper_restore(sp_reg, saved_sp)``, which reloads the CSRs (``mie`` last;
+  ``mstatus.MIE`` is 0 after the clear) and the registers, writes 0 to the SP register only after
+  every load and returns into the trap entry with ``a0`` = the saved ``mepc``; the trap entry's
+  epilogue reloads the caller-saved registers and ``mstatus`` and its ``mret`` resumes the
+  helper's thread. Every register x1 .. x31 is written on the way, which makes the helper's
+  backup set valid again.
 
-A clear that hits the reload before the zero store reboots into the same reload, as in the
-reference paper; one that hits the last three instructions (after the zero store) loses the
-saved thread. The counters (``mcycle``, ``minstret``, ``mhpmcounter*``) and the ``mhpmevent``
-selectors are not saved.
+Not saved: the counters (``mcycle``, ``minstret``, ``mhpmcounter*``) and the ``mhpmevent``
+selectors, which come back with the group's values; the PMP registers unless the file is built
+with ``DL_SPLIT_SAVE_PMP`` (``pmpcfg0`` .. 3, ``pmpaddr0`` .. 15, 80 more bytes and about 100
+more cycles on each path); a helper whose PMP configuration differs from its main core's needs
+it. A clear that hits the reload before the zero store reboots into the same reload; one after
+it (the last two instructions) loses the saved thread. Cycle estimates against the
+mode-switch targets: *Redundancy unit*, Budget. The files assemble with
+``-march=rv32imac_zba_zbb`` as well (``.option arch, +zicsr``).
 
 Build check and what was run
 ----------------------------
@@ -183,7 +202,11 @@ boot would, and compares all of them after the return (and, in a second call, an
 that returns). It passed; with the ``mepc`` reload or the zero store removed it failed. The
 program is not in the repository.
 
+The hand run on Spike above was of the previous version of ``split_lock.S`` (save with an
+``arrive`` call); the present routines have been assembled (``-march=rv32imac_zba_zbb`` and
+the test's ISA string, with and without ``DL_SPLIT_SAVE_PMP``) and linked by ``sw_build`` only.
+
 Not run: ``boot.S`` has not executed anywhere; ``split_lock.S`` has not run on the RTL; the
-driver has not run against the RTL register targets. The split-lock routines cannot run in the
-cluster until the hardware above exists; their cycle count toward the independent-to-triple
-switching target is not measured.
+driver has not run against the RTL register targets. The split-lock routines need the recovery
+unit's lock sequence in the cluster; their cycle count toward the mode-switch targets is
+estimated, not measured.

@@ -50,8 +50,10 @@ Hammer: urgent waits <= 3 cycles, other classes within   ``make perf_spm_hammer`
 5 % of weights over 10,000 cycles                        spm_hammer)
 64 KiB 2D DMA copy, 120-cycle memory latency, >= 3.5     not yet written (needs dl_dma)
 words written per core cycle
-Independent to triple <= 450 cycles with software save,  not yet written (needs dl_hmr)
-back <= 200
+Independent to triple <= 450 cycles with software save,  not yet written (needs dl_recovery
+back <= 200                                              for the lock sequence; the software
+                                                         path's estimate is in *Redundancy
+                                                         unit*, Budget)
 =======================================================  ======================================
 
 Corner cases
@@ -63,8 +65,8 @@ corner case (requirements, Verification)                    test
 A fault arrives while a queue pop is outstanding            not yet written (needs dl_recovery,
                                                             dl_wq)
 A second fault hits the same group during recovery          not yet written (needs dl_recovery)
-A mode switch while a helper sleeps at a barrier and the    not yet written (needs dl_hmr,
-DMA writes its stack                                        dl_event, dl_dma)
+A mode switch while a helper sleeps at a barrier and the    not yet written (needs dl_event,
+DMA writes its stack                                        dl_dma, dl_recovery)
 An LR/SC reservation spans a recovery                       spm_random covers the reservation
                                                             clear input; the recovery itself
                                                             is not yet written
@@ -126,6 +128,13 @@ the pair is held, fault log, fault output and host
 interrupt
 Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm)
 GROUP_STATUS
+Split-lock state machines of dl_hmr alone: mode        hmr_splitlock, hmr_splitlock_bm
+requests before and after start, entry by the main     (directed, ``dv/hmr``: cores as bundle
+core with helper interrupts and SAVED, no lock before  drivers, a stub of the recovery unit's
+every member sleeps idle and saved, hold and sync      lock sequence; cycle-exact against the
+request at the lock, release, exit with the helpers    document)
+cleared, abort with returning helpers, failed lock,
+exit pending during the lock, overlap rejection
 Top-level functional coverage (host access kinds and   every top_* run, merged by
 responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
 =====================================================  ========================================

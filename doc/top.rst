@@ -191,17 +191,23 @@ Units not built yet: tie-offs and the ports they will drive
 unit               tied off today                                     will drive
 =================  =================================================  ============================
 ``dl_recovery``    every core's ``restore_valid_i`` = 0,              ``restore_valid_i`` /
-                   ``restore_i`` = 0; ``dl_hmr`` ``group_release_i``  ``restore_i`` of each core,
-                   = 0; ``slot_out[s].backup``, ``group_mismatch``,   ``group_release_i``; reads
-                   ``core_mismatch`` and ``group_mode`` unused        the main slots' ``backup``,
-                                                                      ``group_mismatch``,
-                                                                      ``group_mode``; page 0x2;
-                                                                      its reservation clears
-                                                                      ORed into ``resv_clear``
-``dl_event``       ``slot_in[s].irq`` = 0; ``irq_sync`` unused; the   ``slot_in[s].irq``; reads
-                   alias flag of the register targets unused          ``irq_sync``,
-                                                                      ``group_mode``,
-                                                                      ``core_helper``; pages
+                   ``restore_i`` = 0; ``dl_hmr``'s ``rec_hold_i``,    ``restore_i`` of each core,
+                   ``rec_clear_i``, ``rec_busy_i``, ``rec_held_i``,   ``dl_hmr``'s recovery
+                   ``sync_fail_i``, ``group_release_i`` and the       inputs; reads the main
+                   recovery fault events = 0;                         slots' ``backup``,
+                   ``slot_out[s].backup``, ``group_mismatch``,        ``group_mismatch``,
+                   ``group_nomajority``, ``core_mismatch``,           ``group_nomajority``,
+                   ``group_mode``, ``sync_req``, ``sp_write`` and     ``group_mode``,
+                   ``sp_write_zero`` unused                           ``sync_req``, ``sp_write``;
+                                                                      page 0x2; its reservation
+                                                                      clears ORed into
+                                                                      ``resv_clear``
+``dl_event``       ``slot_in[s].irq`` carries only ``dl_hmr``'s       ``slot_in[s].irq``; reads
+                   helper interrupt ``hmr_helper_irq[s]`` (platform   ``irq_sync``,
+                   bit ``IrqPlatHelper``); ``hmr_group_event`` and    ``group_mode``,
+                   ``irq_sync`` unused; the alias flag of the         ``core_helper``,
+                   register targets unused                            ``hmr_helper_irq``,
+                                                                      ``hmr_group_event``; pages
                                                                       0x3, 0x4, alias 0xF
 ``dl_wq``          page 0x5 absent                                    its page; host-interrupt
                                                                       sources of cluster control
