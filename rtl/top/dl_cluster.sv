@@ -199,28 +199,35 @@ module dl_cluster #(
   logic                                                           hmr_irq_host;
   logic                      [NumIrqSources-1:0]                  ctrl_irq_source;
 
+  // Redundancy unit: split-lock helper interrupts and group events (to dl_event), the lock
+  // request, the SP-register writes and the no-majority flag (to dl_recovery)
+  logic                      [     NumCores-1:0]                  hmr_helper_irq;
+  dl_irq_t                   [     NumCores-1:0]                  hmr_slot_irq;
+  // verilator lint_off UNUSEDSIGNAL
+  // Consumed by the event unit, not yet wired.
+  logic                      [NumGroupSlots-1:0]                  hmr_group_event;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      [NumGroupSlots-1:0]                  group_nomajority;
+  logic                      [NumGroupSlots-1:0]                  sync_req;
+  logic                      [     NumCores-1:0]                  sp_write;
+  logic                      [     NumCores-1:0]                  sp_write_zero;
+
   // rapid recovery unit: restore ports, hold and clear requests of the group slots, release,
   // fault events, drain withdraw, interrupt masks while replaying, software recovery interrupt
   logic                      [     NumCores-1:0]                  restore_valid;
   dl_restore_t               [     NumCores-1:0]                  restore;
   logic                      [NumGroupSlots-1:0]                  rec_hold;
   logic                      [NumGroupSlots-1:0]                  rec_clear;
-  logic                      [NumGroupSlots-1:0]                  group_release;
-  // verilator lint_off UNUSEDSIGNAL
-  // For dl_hmr's recovery inputs (busy, held, lock failure, fault events), which arrive with its
-  // split-lock side, and for the withdraw input of the parking targets (event unit, work
-  // queues), not yet built.
   logic                      [NumGroupSlots-1:0]                  rec_busy;
   logic                      [NumGroupSlots-1:0]                  rec_held;
   logic                      [NumGroupSlots-1:0]                  sync_fail;
+  logic                      [NumGroupSlots-1:0]                  group_release;
   logic                      [NumGroupSlots-1:0]                  rec_event_valid;
   dl_hmr_pkg::fault_event_t  [NumGroupSlots-1:0]                  rec_event;
+  // verilator lint_off UNUSEDSIGNAL
+  // For the withdraw input of the parking targets (event unit, work queues), not yet built.
   logic                      [     NumCores-1:0]                  rec_withdraw;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      [NumGroupSlots-1:0]                  group_nomajority;
-  logic                      [NumGroupSlots-1:0]                  sync_req;
-  logic                      [     NumCores-1:0]                  sp_write;
-  logic                      [     NumCores-1:0]                  sp_write_zero;
   logic                      [     NumCores-1:0]                  rec_irq_mask;
   logic                      [     NumCores-1:0]                  rec_sw_irq;
   logic                                                           rec_irq_host;
@@ -235,11 +242,6 @@ module dl_cluster #(
   logic                      [NumGroupSlots-1:0]                  rec_grp_rsp_valid;
   dl_data_rsp_t              [NumGroupSlots-1:0]                  rec_grp_rsp;
   logic                      [NumGroupSlots-1:0]                  rec_slot_sleep;
-  // Until dl_hmr takes the recovery unit's hold and clear requests: per core, the requests of
-  // the group slot whose active group holds it.
-  logic                      [     NumCores-1:0]                  rec_core_hold;
-  logic                      [     NumCores-1:0]                  rec_core_clear;
-  logic                      [     NumCores-1:0]                  rec_fetch_kill;
   dl_irq_t                   [     NumCores-1:0]                  rec_slot_irq;
 
   // slot <-> L0 fetch ports, fence.i
@@ -301,6 +303,14 @@ module dl_cluster #(
   // Cores (gated clock) and core slots (dl_l0, dl_data_router, slot-side inputs)
   // ---------------------------------------------------------------------------------------------
 
+  // Until dl_event is wired the split-lock helper interrupt is each slot's only interrupt.
+  always_comb begin : proc_hmr_slot_irq
+    for (int s = 0; s < NumCores; s++) begin
+      hmr_slot_irq[s]                         = '0;
+      hmr_slot_irq[s].platform[IrqPlatHelper] = hmr_helper_irq[s];
+    end
+  end
+
   for (genvar c = 0; c < NumCores; c++) begin : gen_slot
     logic            clk_gated;
     logic            sleep;  // core c's own sleep and wake outputs
@@ -323,7 +333,7 @@ module dl_cluster #(
     // the members) open the gate too: a sleeping core must see the edges of its hold and clear.
     dl_clock_gate u_clock_gate (
       .clk_i    (clk_core_i),
-      .en_i     (core_in[c].clock_en || core_hold[c] || core_clear[c] || rec_core_hold[c]),
+      .en_i     (core_in[c].clock_en || core_hold[c] || core_clear[c]),
       .test_en_i(test_mode_i),
       .clk_o    (clk_gated)
     );
@@ -333,8 +343,8 @@ module dl_cluster #(
     ) u_core (
       .clk_i              (clk_gated),
       .rst_ni             (rst_core_n),
-      .clear_i            (core_clear[c] || rec_core_clear[c]),
-      .hold_i             (core_hold[c] || rec_core_hold[c]),
+      .clear_i            (core_clear[c]),
+      .hold_i             (core_hold[c]),
       .fetch_enable_i     (core_in[c].fetch_enable),
       .boot_addr_i        (core_in[c].boot_addr),
       .hart_id_i          (core_in[c].hart_id),
@@ -375,10 +385,10 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. Interrupts stay 0 until the event unit exists, except the recovery unit's
-    // software-recovery request (rec_slot_irq, masked while the main slot's log replays). Debug
-    // requests stay 0 until the debug module exists (its halt request is to be masked by
-    // rec_irq_mask the same way).
+    // latch's timing. Interrupts stay 0 until the event unit exists, except the split-lock
+    // helper interrupt and the recovery unit's software-recovery request (rec_slot_irq, masked
+    // while the main slot's log replays). Debug requests stay 0 until the debug module exists
+    // (its halt request is to be masked by rec_irq_mask the same way).
     assign slot_in[c].clock_en          = !slot_out[c].sleep || slot_out[c].wake || !rst_core_n;
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
@@ -391,7 +401,7 @@ module dl_cluster #(
 
     assign fetch_req_valid[c]           = slot_out[c].fetch_req_valid;
     assign fetch_req[c]                 = slot_out[c].fetch_req;
-    assign fetch_kill[c]                = slot_out[c].fetch_kill || rec_fetch_kill[c];
+    assign fetch_kill[c]                = slot_out[c].fetch_kill;
     assign icache_flush[c]              = slot_out[c].icache_flush;
     assign slot_in[c].fetch_req_ready   = fetch_req_ready[c];
     assign slot_in[c].fetch_rsp_valid   = fetch_rsp_valid[c];
@@ -513,11 +523,28 @@ module dl_cluster #(
     .resv_clear_o    (resv_clear),
     .group_mismatch_o(group_mismatch),
     .core_mismatch_o (core_mismatch),
-    // A held group is released by the recovery unit (or split, which clears it).
-    .group_release_i (group_release),
     .fault_valid_o   (fault_valid_o),
     .fault_code_o    (fault_code_o),
-    .irq_host_o      (hmr_irq_host)
+    .irq_host_o      (hmr_irq_host),
+
+    // split-lock
+    .group_nomajority_o(group_nomajority),
+    .helper_irq_o      (hmr_helper_irq),
+    .group_event_o     (hmr_group_event),
+    .sync_req_o        (sync_req),
+    .sp_write_o        (sp_write),
+    .sp_write_zero_o   (sp_write_zero),
+
+    // recovery unit: hold, clear, busy and held state of its sequences, the lock's failure, the
+    // release of a recovered or locked group, its fault events
+    .rec_hold_i       (rec_hold),
+    .rec_clear_i      (rec_clear),
+    .rec_busy_i       (rec_busy),
+    .rec_held_i       (rec_held),
+    .sync_fail_i      (sync_fail),
+    .group_release_i  (group_release),
+    .rec_event_valid_i(rec_event_valid),
+    .rec_event_i      (rec_event)
   );
 
   // A helper's L0 is invalidated in the first cycle its core is independent again.
@@ -549,53 +576,12 @@ module dl_cluster #(
     assign rec_grp_cancel[g]    = slot_out[g].data_cancel;
   end
 
-  // Until dl_hmr drives them: a triple with two or more members flagged in one cycle has no
-  // majority (dl_hmr itself also holds a triple whose second member differs later); the
-  // split-lock state machine and its SP registers do not exist, so no lock and no SP write.
-  for (genvar g = 0; g < NumGroupSlots; g++) begin : gen_rec_nomajority
-    if (g < dl_num_triples(Cfg)) begin : gen_triple
-      logic [2:0] flags;
-      for (genvar m = 0; m < 3; m++) begin : gen_member
-        assign flags[m] = core_mismatch[dl_triple_member(Cfg, g, m)];
-      end
-      assign group_nomajority[g] = (group_mode[g] == dl_hmr_pkg::HmrTriple)
-                                && ((flags[0] && flags[1]) || (flags[0] && flags[2])
-                                    || (flags[1] && flags[2]));
-    end else begin : gen_no_triple
-      assign group_nomajority[g] = 1'b0;
-    end
-  end
-  assign sync_req      = '0;
-  assign sp_write      = '0;
-  assign sp_write_zero = '0;
-
-  // Until dl_hmr takes rec_hold and rec_clear: applied here to the members of the group slot's
-  // active group.
-  for (genvar c = 0; c < NumCores; c++) begin : gen_rec_core
-    localparam int unsigned TripleIdx = dl_hmr_pkg::hmr_triple_of(Cfg, c);
-    localparam bit InPair = dl_hmr_pkg::hmr_in_pair(Cfg, c);
-    localparam int unsigned PairIdx = InPair ? dl_hmr_pkg::hmr_pair_of(Cfg, c) : 0;
-    logic in_triple;
-    logic in_pair;
-    assign in_triple = group_mode[TripleIdx] == dl_hmr_pkg::HmrTriple;
-    assign in_pair = InPair && (group_mode[PairIdx] == dl_hmr_pkg::HmrDual);
-    assign rec_core_hold[c] = (in_triple && rec_hold[TripleIdx]) || (in_pair && rec_hold[PairIdx]);
-    assign rec_core_clear[c] = (in_triple && rec_clear[TripleIdx])
-                            || (in_pair && rec_clear[PairIdx]);
-    // The recovery clear discards every answer the L0 owes to fetches accepted before the
-    // hold (until dl_hmr forces the main slot's kill in that cycle itself).
-    if (c < NumGroupSlots) begin : gen_main_kill
-      assign rec_fetch_kill[c] = rec_clear[c];
-    end else begin : gen_no_kill
-      assign rec_fetch_kill[c] = 1'b0;
-    end
-  end
-
-  // Slot interrupts: the software-recovery request (platform bit IrqPlatRecovery; it is to go
-  // through the event unit once that exists), all masked while the main slot's log replays.
+  // Slot interrupts: the split-lock helper interrupt and the software-recovery request (platform
+  // bits IrqPlatHelper and IrqPlatRecovery; both are to go through the event unit once that
+  // exists), all masked while the main slot's log replays.
   always_comb begin : proc_rec_slot_irq
     for (int unsigned c = 0; c < NumCores; c++) begin
-      rec_slot_irq[c] = '0;
+      rec_slot_irq[c] = hmr_slot_irq[c];
       rec_slot_irq[c].platform[IrqPlatRecovery] = rec_sw_irq[c];
       if (rec_irq_mask[c]) begin
         rec_slot_irq[c] = '0;
@@ -611,8 +597,7 @@ module dl_cluster #(
     .restore_t       (dl_restore_t),
     .reg_req_t       (dl_reg_req_t),
     .reg_rsp_t       (dl_reg_rsp_t),
-    // The core's backup report does not drive mem_retire yet.
-    .RetireOnResponse(1'b1)
+    .RetireOnResponse(1'b0)
   ) u_recovery (
     .clk_i             (clk_core_i),
     .rst_ni            (rst_core_n),
