@@ -22,13 +22,14 @@ unit or feature     state, and the ports it will drive
                     (hold, drain with withdraw, check, clear, restore, release, replay,
                     restarts, lock sequences, software recovery of a triple, held groups),
                     the register page and the host interrupt; wired into the cluster. Not
-                    done: no test bench of its own and no repository test of a recovery
-                    (the recovery-latency target is not measured); the core's WFI between
-                    the rollback point and a logged access sleeps with interrupts masked
-                    during the replay, so the replay watchdog fires and the group ends held
-                    after its restarts; a pair's second uncorrectable check and a triple
-                    whose check finds an uncorrectable word after it was held end held (no
-                    software path).
+                    done: no test bench of its own and no repository test of a recovery, so
+                    the recovery-latency target is not measured. Weaknesses: a WFI of the
+                    re-executed stream before its last logged access sleeps with interrupts
+                    masked during the replay, so the replay watchdog fires and, after the
+                    restarts, the group ends held; a triple whose check finds an
+                    uncorrectable word after it was held (two members differed, or a
+                    restart) ends held, without the software path; ``rec_withdraw`` has no
+                    parking target to act on until the event unit and work queues exist.
 ``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
                     the 64-line interrupt controller. Today every core's interrupt inputs are 0;
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
@@ -45,12 +46,8 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     fault log with the recovery unit's sources, fault outputs, the split-lock
                     state machines (entry with helper interrupts, lock, the lock sequence's
                     request and end, abort, exit, returning helpers), per-ID stack-pointer
-                    registers, the inputs from the recovery unit. In the cluster those inputs
-                    are 0 until ``dl_recovery`` is wired: an entry locks and then stays in SYNC
-                    with its members held (nothing performs the lock sequence), a mismatching
-                    pair or a triple with two differing members stays held until its split,
-                    which clears it, and a held pair emits no fetch kill, so its L0 may still
-                    answer fetches accepted before the hold. The helper interrupt reaches the
+                    registers, the inputs from the recovery unit (connected to ``dl_recovery``
+                    in the cluster). The helper interrupt reaches the
                     cores directly (platform bit 0) until ``dl_event`` is wired; the group
                     events go nowhere, so a main core whose entry was aborted sleeps in
                     ``dl_split_enter`` until another interrupt wakes it. Groups of started
@@ -75,8 +72,21 @@ top_hmr_modes_bm            unheld pair to be rejected, and the cluster model (`
                             too; the redundancy unit now accepts it as a split-lock exit (mode
                             requests, case 10: the helper is cleared, the main core goes on). The
                             test and the model follow the rule that predates the split-lock state
-                            machines and need the new cases; every other check of the test
-                            passes.
+                            machines and need the new cases. With the recovery unit wired, its
+                            last step (groups formed with a helper whose boot address differs)
+                            also sees the triple re-synchronized and the pair recovered instead
+                            of held (extra reservation clears at the releases).
+top_upset_pair,             Expect a mismatching pair to stay held and commit nothing more; the
+top_upset_pair_bm           recovery unit now rolls it back and it runs on (its re-executed
+                            commits follow Spike's from the restored PC, but the test's Spike
+                            comparison does not rewind to it). The test predates the recovery
+                            unit and needs its new expectations.
+top_upset_triple,           Expect a triple to run on with its outvoted member unsynchronized;
+top_upset_triple_bm         by default (POLICY.DEFER_TRIPLE = 0) it is now re-synchronized at
+                            once: the triple is held while it is restored and re-executes the
+                            commits after its backup, which the test's Spike comparison and
+                            redundancy-unit model do not expect. The test predates the recovery
+                            unit and needs its new expectations.
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -85,7 +95,9 @@ Targets missed or not yet measured
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
+Rapid recovery <= 30 cycles                     Not measured: no make target measures it
+                                                (24 and 25 cycles seen in trace runs, *Rapid
+                                                recovery unit*, What was run).
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
 Independent to triple <= 450 cycles, back       Not measured: the lock sequence needs
 <= 200                                          ``dl_recovery`` in the cluster. Estimated

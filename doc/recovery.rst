@@ -497,28 +497,31 @@ Integration in the cluster
 * ``rec_withdraw`` is for the withdraw input of the parking targets (event unit, work queues),
   which do not exist yet.
 
-Until ``dl_hmr`` has the recovery inputs and outputs of *Outputs to the cores and to dl_hmr*
-(``rec_hold_i``, ``rec_clear_i``, ``rec_busy_i``, ``rec_held_i``, ``sync_fail_i``,
-``rec_event_*``; ``group_nomajority_o``, ``sync_req_o``, ``sp_write_o``, ``sp_write_zero_o``),
-``dl_cluster`` bridges them: the hold and clear requests of a group slot are ORed into
-``hold_i`` and ``clear_i`` (and the clock-gate enable) of the members of its active group, the
-clear forces the main slot's fetch kill, ``group_nomajority`` is approximated by two or more
-members of a triple flagged in one cycle (``dl_hmr`` itself holds a triple whose second member
-differs later), and no lock, no SP write and no recovery fault event exist (``rec_busy``,
-``rec_held``, ``sync_fail`` and ``rec_event`` are unconnected). So software recovery cannot
-complete there (no SP register), and the recovery unit's own codes do not reach the fault log
-or the fault outputs yet.
+``dl_hmr``'s recovery inputs (``rec_hold_i``, ``rec_clear_i``, ``rec_busy_i``, ``rec_held_i``,
+``sync_fail_i``, ``group_release_i``, ``rec_event_valid_i``, ``rec_event_i``) and its outputs
+``group_nomajority_o``, ``sync_req_o``, ``sp_write_o`` and ``sp_write_zero_o`` are connected one
+to one to the ports of the table above; the helper interrupt of ``dl_hmr`` and the
+software-recovery request share the slot's platform interrupt bits until the event unit
+exists.
 
 What was run
 ------------
 
 ``make lint-dl_recovery_lint.0 lint-dl_recovery_lint.1 elab-dl_recovery_lint.0
 elab-dl_recovery_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1`` and
-``elab-dl_cluster_lint.1`` are clean. The unit has no test bench of its own, and no repository
-test checks a recovery yet. The existing top-level tests were run; those that expected a
-mismatching pair to stay held now see it recovered (*Known issues*). Outside the repository, the
-upset tests at board-mgmt were run with a change that rewinds the Spike comparison of the
-recovered group to the restored PC when the restore starts: after a pair mismatch (upset of the
-helper's backup next PC) and after a triple's outvote (upset of the main core's request), every
-member re-executed from the restored PC and matched Spike's trace to the end of its program
-(``top_upset_triple_bm`` with that change: 0 errors, memory image included).
+``elab-dl_cluster_lint.0 elab-dl_cluster_lint.1`` are clean. The unit has no test bench of its
+own, and no repository test checks a recovery yet. The existing top-level tests were run; those
+that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
+now see it recovered (*Known issues*).
+
+Outside the repository, the upset tests were run with a change that rewinds the Spike
+comparison of the recovered group to the restored PC when the restore starts: at both presets,
+after a pair mismatch (upset of the helper's backup next PC) and after a triple's outvote
+(upset of the main core's request; at flow-offload also a register-file upset of a triple
+member, re-synchronized the same way), every member re-executed from the restored PC and
+matched Spike's trace to the end of its program (``test_top_upset_triple`` and
+``test_top_upset_triple_bm`` with that change: 0 errors, memory images included). In the same
+runs with ``+trace_fetch`` (board-mgmt, core report registered, no access outstanding at the
+mismatch), the first fetch at the restored PC left the main slot 24 cycles after a pair
+mismatch and 25 cycles after a triple's outvote; these are observations, not a measurement by a
+make target.

@@ -98,7 +98,10 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ``hart_id``                       ``s``
 ``boot_addr``                     BOOT_ADDR[s] of cluster control
 ``fetch_enable``                  FETCH_EN bit ``s`` of cluster control
-``irq``                           0 (event unit not built)
+``irq``                           platform bits ``IrqPlatHelper`` (``dl_hmr`` helper
+                                  interrupt) and ``IrqPlatRecovery`` (``dl_recovery``
+                                  software-recovery request), the rest 0 (event unit not
+                                  built); all 0 while the slot's replay log replays
 debug requests and register port  0: ``debug_halt_req``, ``debug_resume_req``,
                                   ``dbg_reg_req_valid``, ``dbg_reg_req`` (debug module not
                                   built)
@@ -116,8 +119,8 @@ Group transitions at the top level:
   group) drives ``dl_spm`` ``resv_clear_i``: the LR/SC reservations of every member are cleared
   by every mode change, the clearing split of a held group included, and by every release.
 * ``core_hold[c]`` and ``core_clear[c]`` (``dl_hmr``, registered) drive ``hold_i`` and ``clear_i``
-  of core *c*. A held group is left only through ``group_release_i`` (tied to 0 until the
-  recovery unit exists) or through its split, which clears every member for one cycle
+  of core *c*. A held group is left only through ``group_release_i`` (the recovery unit's
+  release, *Rapid recovery unit*) or through its split, which clears every member for one cycle
   (*Redundancy unit*, Leaving the held state).
 * ``core_helper`` (``dl_hmr`` ``core_helper_o``) is registered in ``core_helper_q``;
   ``l0_helper_inval[c] = core_helper_q[c] && !core_helper[c]`` is high in the first cycle core
@@ -133,13 +136,26 @@ Group transitions at the top level:
   fetch accepted before the group formed reach ``slot_in`` of the helper's slot, which no core
   reads while the group exists.
 
+Rapid recovery unit
+-------------------
+
+``u_recovery`` (``dl_recovery``, *Rapid recovery unit*, Integration in the cluster) reads the
+main slots' ``slot_out[g].backup``, ``sleep`` and ``wake`` and ``dl_hmr``'s group state, drives
+every core's ``restore_valid_i`` / ``restore_i`` and ``dl_hmr``'s recovery inputs, and takes
+``dl_hmr``'s lock requests, SP-register writes and no-majority flags. The data port of main slot
+``g`` (``g < NumCores/2``) passes its replay log: ``slot_out[g].data_req*`` and ``data_cancel``
+enter it, ``slot_in[g].data_gnt`` and ``data_rsp*`` come from it, and the slot's
+``dl_data_router`` sits behind it (``gen_slot[g].rtr_*``); the other slots' routers connect to
+``slot_out`` and ``slot_in`` directly. ``rec_withdraw`` waits for the parking targets (event
+unit, work queues); its page is ``PageRecovery``.
+
 Fault outputs and host interrupt
 --------------------------------
 
 ``fault_valid_o`` and ``fault_code_o`` are the outputs of ``dl_hmr``'s fault log, flops in the
-clk_core domain (``dl_hmr_fault_log``), set in the cycle after the fault event. The recovery unit
-will add its codes (``FaultBackupCorr`` .. ``FaultRecoveryAgain``) through the same group-slot
-outputs when it is built.
+clk_core domain (``dl_hmr_fault_log``), set in the cycle after the fault event. The recovery
+unit's codes (``FaultBackupCorr`` .. ``FaultRecoveryAgain``) reach the same group-slot outputs
+through ``dl_hmr``'s recovery event sources.
 
 ``irq_host_o`` is cluster control's registered output: the OR of IRQ_STATUS AND IRQ_ENABLE
 (*Registers*, cluster control). Cluster control's host-interrupt source inputs are used for the
@@ -150,8 +166,8 @@ source  unit
 ======  ==================================================================================
 0       ``dl_hmr`` ``irq_host_o`` (a fault output set and its enable, or the fault log not
         empty and its enable; the unit's IRQ_ENABLE)
-1 - 31  0 until the work queues (watermarks, overflow), the DMA (channel errors) and the
-        recovery unit exist
+1       ``dl_recovery`` ``irq_host_o`` (STATUS bits DONE / UNCORR and its IRQ_ENABLE)
+2 - 31  0 until the work queues (watermarks, overflow) and the DMA (channel errors) exist
 ======  ==================================================================================
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the
@@ -190,18 +206,6 @@ Units not built yet: tie-offs and the ports they will drive
 =================  =================================================  ============================
 unit               tied off today                                     will drive
 =================  =================================================  ============================
-``dl_recovery``    every core's ``restore_valid_i`` = 0,              ``restore_valid_i`` /
-                   ``restore_i`` = 0; ``dl_hmr``'s ``rec_hold_i``,    ``restore_i`` of each core,
-                   ``rec_clear_i``, ``rec_busy_i``, ``rec_held_i``,   ``dl_hmr``'s recovery
-                   ``sync_fail_i``, ``group_release_i`` and the       inputs; reads the main
-                   recovery fault events = 0;                         slots' ``backup``,
-                   ``slot_out[s].backup``, ``group_mismatch``,        ``group_mismatch``,
-                   ``group_nomajority``, ``core_mismatch``,           ``group_nomajority``,
-                   ``group_mode``, ``sync_req``, ``sp_write`` and     ``group_mode``,
-                   ``sp_write_zero`` unused                           ``sync_req``, ``sp_write``;
-                                                                      page 0x2; its reservation
-                                                                      clears ORed into
-                                                                      ``resv_clear``
 ``dl_event``       ``slot_in[s].irq`` carries only ``dl_hmr``'s       ``slot_in[s].irq``; reads
                    helper interrupt ``hmr_helper_irq[s]`` (platform   ``irq_sync``,
                    bit ``IrqPlatHelper``); ``hmr_group_event`` and    ``group_mode``,
