@@ -22,7 +22,8 @@ unit or feature     state, and the ports it will drive
                     (hold, drain with withdraw, check, clear, restore, release, replay,
                     restarts, lock sequences, software recovery of a triple, held groups),
                     the register page and the host interrupt; wired into the cluster. Not
-                    done: no test bench of its own and no repository test of a recovery, so
+                    done: its directed test covers the sequences listed in *Rapid recovery
+                    unit*, What was run, and no more; no top-level test of a recovery, so
                     the recovery-latency target is not measured. Weaknesses: a WFI of the
                     re-executed stream before its last logged access sleeps with interrupts
                     masked during the replay, so the replay watchdog fires and, after the

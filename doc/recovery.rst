@@ -188,7 +188,10 @@ is empty: the main core slept with every access committed and retired); *replayi
 * the request is compared with the entry: address, write flag, byte enables, write data and AMO.
   A difference of an uncancelled access is a replay fault (``FaultReplay``; the compare ends in
   a flop). The entry's response is delivered all the same; the fault starts the sequence again
-  in the next cycle;
+  in the next cycle (also when it was the last entry, whose replay has ended by then), and from
+  the cycle after the differing access no request is forwarded (``stop_q``: the request waits
+  ungranted) until the next replay start or flush, so that nothing of a diverged stream reaches
+  memory;
 * a cancelled replay grant (an older instruction of the re-executed stream traps, as it did the
   first time, when that access was cancelled too and left no entry) is answered with the entry's
   response, as the data port requires, but consumes no entry and is not compared;
@@ -428,7 +431,7 @@ offset  name                access  reset        fields
                                                  completed: ``irq_host_o`` = OR over g of
                                                  STATUS bits AND their enable
 0x010   GROUP_STATE[g]      RO      0            at 0x010 + 4g. [2:0] STATE (``rec_state_e``),
-                                                 [4] REPLAYING, [10:8] log entries,
+                                                 [4] REPLAYING, [11:8] log entries,
                                                  [13:12] restarts in this recovery,
                                                  [16] SW_RECOVERY (``sw_recovery_irq_o[g]``)
 0x020   GROUP_CAUSE[g]      RO      0            at 0x020 + 4g. [3:0] code that started the last
@@ -509,8 +512,27 @@ What was run
 
 ``make lint-dl_recovery_lint.0 lint-dl_recovery_lint.1 elab-dl_recovery_lint.0
 elab-dl_recovery_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1`` and
-``elab-dl_cluster_lint.0 elab-dl_cluster_lint.1`` are clean. The unit has no test bench of its
-own, and no repository test checks a recovery yet. The existing top-level tests were run; those
+``elab-dl_cluster_lint.0 elab-dl_cluster_lint.1`` are clean.
+
+``make test_recovery_directed test_recovery_directed_bm`` (``dv/recovery/tb_recovery.sv``, the
+unit alone, group slot 0, written from this document) pass: a pair mismatch with one corrected
+register word and one corrected CSR word (hold, clear and restore beats in the cycles of the
+budget above, every restored word equal to the bench's copy of the accepted reports and not to
+the frozen cycles' reports, release, CORR_COUNT, GROUP_CAUSE, STATUS, FaultBackupCorr); a pair
+with an uncorrectable word (held, FaultBackupUncorr, UNCORR_COUNT and STATUS, left by the
+split); a triple outvote (running until its check ends, hold from cycle 7, clear in cycle 8,
+three members restored); a triple with an uncorrectable word (never held, the interrupt from
+cycle 7 until SP[0] is written, one clear cycle with the hold once the group sleeps, one
+release when SP[0] is written 0); a rollback over a logged store (answered from the log with
+its first response, not forwarded, interrupts masked while replaying, the next access
+forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed access
+(FaultReplay, restart, then answered from the log). The bench was checked against two
+deliberate RTL faults (in-place correction disabled, replay answer taken from the router),
+which it reported. Not covered by it: lock sequences, restarts in the restore beats and the
+restart limit, RESYNC, DEFER_TRIPLE, the drain of outstanding accesses and withdraw, a full
+log, cancelled replay grants, the watchdog, helper cores' invalid words.
+
+No repository test checks a recovery at the top level yet. The existing top-level tests were run; those
 that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
 now see it recovered (*Known issues*).
 

@@ -8,11 +8,12 @@
  *     that window.
  * Each register target occupies one 4 KiB page of the peripheral window. Registers are 32 bits
  * wide and little-endian. Only the targets that exist in the RTL today have a register map here:
- * cluster control (page 0x0), the redundancy unit (0x1), the fabric regulators and counters
- * (0x7) and the scratchpad counters (0x8). Pages 0x2 to 0x6 are reserved for units that are not
- * built yet; an access there answers an error.
+ * cluster control (page 0x0), the redundancy unit (0x1), the recovery unit (0x2), the fabric
+ * regulators and counters (0x7) and the scratchpad counters (0x8). Pages 0x3 to 0x6 are reserved
+ * for units that are not built yet; an access there answers an error.
  *
- * Sources: the project documents Registers, Redundancy unit (section Registers), Fabric master
+ * Sources: the project documents Registers, Redundancy unit (section Registers), Rapid recovery
+ * unit (section Registers), Fabric master
  * (section Registers) and Interconnect (section Registers). Field macros come in pairs:
  * <NAME>_SHIFT (bit position of the field's lowest bit) and <NAME>_MASK (the field's bits in
  * place). <NAME>_RESET is the documented reset value.
@@ -55,7 +56,7 @@
 #define DL_PAGE_BYTES           DL_U32(0x1000)
 #define DL_PAGE_CLUSTER_CTRL    DL_U32(0x0)
 #define DL_PAGE_HMR             DL_U32(0x1) /* redundancy unit */
-#define DL_PAGE_RECOVERY        DL_U32(0x2) /* not built yet */
+#define DL_PAGE_RECOVERY        DL_U32(0x2) /* rapid recovery unit */
 #define DL_PAGE_EVENT           DL_U32(0x3) /* not built yet */
 #define DL_PAGE_IRQ_CTRL        DL_U32(0x4) /* not built yet */
 #define DL_PAGE_WQ              DL_U32(0x5) /* not built yet */
@@ -75,6 +76,7 @@
 /* Page bases in the core view. */
 #define DL_CORE_CTRL_BASE       DL_U32(0x10200000)
 #define DL_CORE_HMR_BASE        DL_U32(0x10201000)
+#define DL_CORE_RECOVERY_BASE   DL_U32(0x10202000)
 #define DL_CORE_FABRIC_REGS_BASE DL_U32(0x10207000)
 #define DL_CORE_SPM_REGS_BASE   DL_U32(0x10208000)
 #define DL_CORE_ALIAS_BASE      DL_U32(0x1020F000)
@@ -82,6 +84,7 @@
 /* Page bases in the slave-port view. */
 #define DL_SLV_CTRL_BASE        DL_U32(0x00200000)
 #define DL_SLV_HMR_BASE         DL_U32(0x00201000)
+#define DL_SLV_RECOVERY_BASE    DL_U32(0x00202000)
 #define DL_SLV_FABRIC_REGS_BASE DL_U32(0x00207000)
 #define DL_SLV_SPM_REGS_BASE    DL_U32(0x00208000)
 
@@ -295,6 +298,72 @@
 #define DL_FAULT_REPLAY          5 /* re-executed access did not match its replay-log entry */
 #define DL_FAULT_RECOVERY_AGAIN  6 /* second mismatch during recovery */
 #define DL_FAULT_MODE_REJECT     7 /* overlapping groups requested */
+
+/* ------------------------------------------------------------------------------------------ */
+/* Rapid recovery unit (page 0x2, dl_recovery_regs)                                           */
+/* Offsets without a register, and arrays of absent group slots, answer an error; writes to   */
+/* read-only registers are ignored. Group slot g < cores / 2 (the main core g).               */
+/* ------------------------------------------------------------------------------------------ */
+
+#define DL_REC_ID                       DL_U32(0x000) /* RO */
+#define DL_REC_ID_RESET                 DL_U32(0x444C5252) /* "DLRR" */
+
+#define DL_REC_CONFIG                   DL_U32(0x004) /* RO, value set by the build */
+#define DL_REC_CONFIG_GROUP_SLOTS_SHIFT 0
+#define DL_REC_CONFIG_GROUP_SLOTS_MASK  DL_U32(0x0000000F)
+#define DL_REC_CONFIG_REPLAY_SHIFT      4  /* replay-log entries */
+#define DL_REC_CONFIG_REPLAY_MASK       DL_U32(0x000000F0)
+#define DL_REC_CONFIG_WORDS_SHIFT       8  /* backup words per set */
+#define DL_REC_CONFIG_WORDS_MASK        DL_U32(0x0000FF00)
+#define DL_REC_CONFIG_LANES_SHIFT       16 /* check lanes */
+#define DL_REC_CONFIG_LANES_MASK        DL_U32(0x001F0000)
+#define DL_REC_CONFIG_BEATS_SHIFT       24 /* check beats */
+#define DL_REC_CONFIG_BEATS_MASK        DL_U32(0x0F000000)
+
+#define DL_REC_POLICY                   DL_U32(0x008) /* RW */
+#define DL_REC_POLICY_RESET             DL_U32(0x00000000)
+#define DL_REC_POLICY_DEFER_TRIPLE_MASK DL_U32(0x00000001) /* no re-sync on one outvoted core */
+
+#define DL_REC_IRQ_ENABLE               DL_U32(0x00C) /* RW */
+#define DL_REC_IRQ_ENABLE_RESET         DL_U32(0x00000000)
+#define DL_REC_IRQ_ENABLE_UNCORR_MASK   DL_U32(0x00000001) /* while a STATUS.UNCORR bit is set */
+#define DL_REC_IRQ_ENABLE_DONE_MASK     DL_U32(0x00000002) /* while a STATUS.DONE bit is set */
+
+#define DL_REC_GROUP_STATE(g)           (DL_U32(0x010) + 4u * (g)) /* RO */
+#define DL_REC_GROUP_STATE_STATE_SHIFT  0
+#define DL_REC_GROUP_STATE_STATE_MASK   DL_U32(0x00000007)
+#define DL_REC_GROUP_STATE_REPLAYING_MASK DL_U32(0x00000010)
+#define DL_REC_GROUP_STATE_ENTRIES_SHIFT 8
+#define DL_REC_GROUP_STATE_ENTRIES_MASK DL_U32(0x00000F00)
+#define DL_REC_GROUP_STATE_RESTARTS_SHIFT 12
+#define DL_REC_GROUP_STATE_RESTARTS_MASK DL_U32(0x00003000)
+#define DL_REC_GROUP_STATE_SW_RECOVERY_MASK DL_U32(0x00010000)
+
+/* Sequence states (GROUP_STATE.STATE). */
+#define DL_REC_STATE_IDLE               0
+#define DL_REC_STATE_DRAIN              1
+#define DL_REC_STATE_CLEAR              2
+#define DL_REC_STATE_RESTORE            3
+#define DL_REC_STATE_SW_WAIT            4 /* software recovery requested */
+#define DL_REC_STATE_SW_RELOAD          5 /* members cleared, software reloads */
+#define DL_REC_STATE_HELD               6 /* held until the group is split */
+
+#define DL_REC_GROUP_CAUSE(g)           (DL_U32(0x020) + 4u * (g)) /* RO */
+#define DL_REC_GROUP_CAUSE_CODE_SHIFT   0  /* DL_FAULT_* code, 0 for a lock or RESYNC */
+#define DL_REC_GROUP_CAUSE_CODE_MASK    DL_U32(0x0000000F)
+#define DL_REC_GROUP_CAUSE_LOCK_MASK    DL_U32(0x00000010)
+#define DL_REC_GROUP_CAUSE_DONE_SHIFT   16 /* sequences completed, wraps */
+#define DL_REC_GROUP_CAUSE_DONE_MASK    DL_U32(0xFFFF0000)
+
+#define DL_REC_CORR_COUNT(g)            (DL_U32(0x030) + 4u * (g)) /* RW, any write clears */
+#define DL_REC_UNCORR_COUNT(g)          (DL_U32(0x040) + 4u * (g)) /* RW, any write clears */
+#define DL_REC_COUNT_MASK               DL_U32(0x0000FFFF) /* saturating */
+
+#define DL_REC_RESYNC                   DL_U32(0x050) /* WO, bit g: re-synchronize triple g */
+
+#define DL_REC_STATUS                   DL_U32(0x054) /* RW1C */
+#define DL_REC_STATUS_DONE(g)           (DL_U32(1) << (g))
+#define DL_REC_STATUS_UNCORR(g)         (DL_U32(1) << (8u + (g)))
 
 /* ------------------------------------------------------------------------------------------ */
 /* Fabric regulators and counters (page 0x7, dl_fabric_mst_regs)                              */

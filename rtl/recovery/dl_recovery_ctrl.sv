@@ -143,8 +143,9 @@ module dl_recovery_ctrl #(
     trig_fresh = 1'b0;
     trig_again = 1'b0;
     if (state_q == RecIdle) begin
-      trig_fresh = trig_lock || (!replaying_i && (trig_compare || trig_resync));
-      trig_again = replaying_i && !trig_lock && (trig_compare || replay_fault_i);
+      trig_fresh = trig_lock || (!replaying_i && !replay_fault_i && (trig_compare || trig_resync));
+      // The replay fault is a flop: it may come in the cycle after the last entry replayed.
+      trig_again = !trig_lock && ((replaying_i && trig_compare) || replay_fault_i);
     end else if (in_settled_restore) begin
       trig_again = trig_compare;
     end

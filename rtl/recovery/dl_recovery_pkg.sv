@@ -74,7 +74,7 @@ package dl_recovery_pkg;
   localparam int unsigned IrqEnDoneBit = 1;
   localparam int unsigned StateLsb = 0;  // GROUP_STATE: [2:0] STATE
   localparam int unsigned StateReplayingBit = 4;
-  localparam int unsigned StateEntriesLsb = 8;  // [10:8]
+  localparam int unsigned StateEntriesLsb = 8;  // [11:8]
   localparam int unsigned StateRestartsLsb = 12;  // [13:12]
   localparam int unsigned StateSwRecoveryBit = 16;
   localparam int unsigned CauseCodeLsb = 0;  // GROUP_CAUSE: [3:0] code

@@ -230,7 +230,7 @@ module dl_recovery_regs #(
         if (hit_state[g]) begin
           read_data[StateLsb+:3]         = state_i[g];
           read_data[StateReplayingBit]   = replaying_i[g];
-          read_data[StateEntriesLsb+:3]  = 3'(entries_i[g]);
+          read_data[StateEntriesLsb+:4]  = 4'(entries_i[g]);
           read_data[StateRestartsLsb+:2] = restarts_i[g];
           read_data[StateSwRecoveryBit]  = sw_recovery_i[g];
         end

@@ -10,7 +10,8 @@
 // replay, nothing is forwarded, the group's request is granted in its cycle and answered in the
 // next cycle from its entry, and compared with it: a difference of an uncancelled access, or
 // ReplayTimeout cycles of run_i without a replay grant, raise replay_fault_o (registered). A
-// cancelled replayed access is answered but consumes no entry.
+// cancelled replayed access is answered but consumes no entry. After a replay fault nothing is
+// forwarded until the next replay start or flush.
 // Timing: request valid, grant and response each pass one 2:1 select whose select is a flop.
 // Latency: replay response one cycle after the replay grant; router responses pass unchanged.
 module dl_recovery_replay #(
@@ -70,13 +71,14 @@ module dl_recovery_replay #(
 
   logic      replaying_q;
   logic      block_q;  // log full
+  logic      stop_q;  // a replay fault: nothing is forwarded until the next replay start
   logic      replay_rsp_q;
   data_rsp_t replay_rsp_data_q;
   logic      fwd_grant;  // a request forwarded and granted by the router
   logic      replay_grant;
   logic      replay_take;  // a replay grant that consumes its entry (not cancelled, late)
 
-  assign rtr_req_valid_o = (replaying_q || block_q) ? 1'b0 : grp_req_valid_i;
+  assign rtr_req_valid_o = (replaying_q || block_q || stop_q) ? 1'b0 : grp_req_valid_i;
   assign rtr_req_o       = grp_req_i;
   assign rtr_cancel_o    = grp_cancel_i;
   assign grp_gnt_o       = replaying_q ? grp_req_valid_i : rtr_gnt_i;
@@ -246,6 +248,19 @@ module dl_recovery_replay #(
     end
   end
 
+  // A diverged stream must not reach memory: from the cycle after a differing replayed access
+  // (its compare ends in this flop, like the fault) the group's requests wait ungranted until
+  // the sequence that the fault starts replays again, or the log is flushed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_stop
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+    end else if (replay_start_i || flush_i) begin
+      stop_q <= 1'b0;
+    end else if ((replay_take && replay_mismatch) || (replaying_q && run_i && timeout)) begin
+      stop_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin : proc_replay_data
     if (replay_grant) begin
       replay_rsp_data_q <= entry_rsp_q[replay_ptr_q];
@@ -284,10 +299,10 @@ module dl_recovery_replay #(
   // A grant reaches the group only for its request.
   assert property (@(posedge clk_i) disable iff (!rst_ni) grp_gnt_o |-> grp_req_valid_i)
   else $error("dl_recovery_replay: grant without a request");
-  // Nothing is forwarded while replaying or while the log is full.
+  // Nothing is forwarded while replaying, while the log is full or after a replay fault.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (replaying_q || block_q) |-> !rtr_req_valid_o)
-  else $error("dl_recovery_replay: request forwarded while replaying or full");
+                   (replaying_q || block_q || stop_q) |-> !rtr_req_valid_o)
+  else $error("dl_recovery_replay: request forwarded while replaying, full or stopped");
   // A replay response comes exactly one cycle after its replay grant.
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_grant |=> replay_rsp_q)
   else $error("dl_recovery_replay: replay response not in the cycle after its grant");

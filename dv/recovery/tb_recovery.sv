@@ -1,0 +1,619 @@
+// tb_recovery: directed test of the rapid recovery unit (dl_recovery alone, group slot 0), written
+// from the rapid recovery unit document (Backup set, Replay log, Sequence controller, Cycle
+// budget, Registers, Fault codes). The bench drives the main slot's backup report with random
+// register writes, CSR state and next PC and keeps its own copy of the state the set must hold:
+// the reports accepted by the document's rule (idle, no trigger in the cycle). Expectations name
+// the cycles the document gives for a trigger in cycle T with nothing outstanding.
+// Sequences: (1) pair mismatch with one corrected register word and one corrected CSR word: hold
+// T+1 .. T+23, clear T+7, restore beats T+8 .. T+23 to both members with the accepted state and
+// not the reports of the frozen cycles, release T+23, CORR_COUNT, FaultBackupCorr; (2) pair with
+// an uncorrectable word: Held, FaultBackupUncorr, UNCORR_COUNT and STATUS, no clear, left by the
+// split; (3) triple outvote: running until its check ends, hold from T+7, clear T+8, release
+// T+24, restore to three members; (4) triple with an uncorrectable word: never held, the
+// software-recovery interrupt until SP[0] is written, one clear cycle with the hold once the
+// group sleeps, release when SP[0] is written 0; (5) replay: a logged access re-executed after
+// the rollback is granted at once, answered from the log with its first response and not
+// forwarded, then a new access is forwarded; a differing re-executed access is FaultReplay and
+// restarts the sequence; (6) retire by mem_retire.
+module tb_recovery #(
+  parameter int unsigned Preset = 0
+);
+  import dl_recovery_pkg::*;
+
+  localparam dl_pkg::dl_cfg_t Cfg = dl_pkg::dl_cfg_preset(Preset);
+  localparam int unsigned N = Cfg.NumCores;
+  localparam int unsigned G = dl_pkg::dl_group_slots(Cfg);
+  localparam int unsigned MaxCycles = 20000;
+
+  logic                                           clk;
+  logic                                           rst_n;
+  dl_hmr_pkg::hmr_mode_e    [G-1:0]               group_mode;
+  logic                     [N-1:0]               core_helper;
+  logic                     [G-1:0]               mismatch;
+  logic                     [G-1:0]               nomajority;
+  logic                     [G-1:0]               sync_req;
+  logic                     [N-1:0]               sp_write;
+  logic                     [N-1:0]               sp_write_zero;
+  dl_pkg::dl_backup_t       [G-1:0]               report;
+  logic                     [G-1:0]               slot_sleep;
+  logic                     [G-1:0]               grp_req_valid;
+  dl_pkg::dl_data_req_t     [G-1:0]               grp_req;
+  logic                     [G-1:0]               grp_gnt;
+  logic                     [G-1:0]               grp_cancel;
+  logic                     [G-1:0]               grp_rsp_valid;
+  dl_pkg::dl_data_rsp_t     [G-1:0]               grp_rsp;
+  logic                     [G-1:0]               rtr_req_valid;
+  dl_pkg::dl_data_req_t     [G-1:0]               rtr_req;
+  logic                     [G-1:0]               rtr_gnt;
+  logic                     [G-1:0]               rtr_cancel;
+  logic                     [G-1:0]               rtr_rsp_valid;
+  dl_pkg::dl_data_rsp_t     [G-1:0]               rtr_rsp;
+  logic                                           reg_req_valid;
+  logic                                           reg_req_ready;
+  dl_pkg::dl_reg_req_t                            reg_req;
+  logic                                           reg_rsp_valid;
+  dl_pkg::dl_reg_rsp_t                            reg_rsp;
+  logic                     [G-1:0]               rec_hold;
+  logic                     [G-1:0]               rec_clear;
+  logic                     [G-1:0]               group_release;
+  logic                     [G-1:0]               rec_busy;
+  logic                     [G-1:0]               sync_fail;
+  logic                     [G-1:0]               rec_held;
+  logic                     [G-1:0]               rec_event_valid;
+  dl_hmr_pkg::fault_event_t [G-1:0]               rec_event;
+  logic                     [N-1:0]               restore_valid;
+  dl_pkg::dl_restore_t      [N-1:0]               restore;
+  logic                     [N-1:0]               rec_withdraw;
+  logic                     [N-1:0]               irq_mask;
+  logic                     [N-1:0]               sw_irq;
+  logic                                           irq_host;
+
+  dl_recovery #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .group_mode_i      (group_mode),
+    .core_helper_i     (core_helper),
+    .group_mismatch_i  (mismatch),
+    .group_nomajority_i(nomajority),
+    .sync_req_i        (sync_req),
+    .sp_write_i        (sp_write),
+    .sp_write_zero_i   (sp_write_zero),
+    .slot_report_i     (report),
+    .slot_sleep_i      (slot_sleep),
+    .grp_req_valid_i   (grp_req_valid),
+    .grp_req_i         (grp_req),
+    .grp_gnt_o         (grp_gnt),
+    .grp_cancel_i      (grp_cancel),
+    .grp_rsp_valid_o   (grp_rsp_valid),
+    .grp_rsp_o         (grp_rsp),
+    .rtr_req_valid_o   (rtr_req_valid),
+    .rtr_req_o         (rtr_req),
+    .rtr_gnt_i         (rtr_gnt),
+    .rtr_cancel_o      (rtr_cancel),
+    .rtr_rsp_valid_i   (rtr_rsp_valid),
+    .rtr_rsp_i         (rtr_rsp),
+    .reg_req_valid_i   (reg_req_valid),
+    .reg_req_ready_o   (reg_req_ready),
+    .reg_req_i         (reg_req),
+    .reg_rsp_valid_o   (reg_rsp_valid),
+    .reg_rsp_ready_i   (1'b1),
+    .reg_rsp_o         (reg_rsp),
+    .rec_hold_o        (rec_hold),
+    .rec_clear_o       (rec_clear),
+    .group_release_o   (group_release),
+    .rec_busy_o        (rec_busy),
+    .sync_fail_o       (sync_fail),
+    .rec_held_o        (rec_held),
+    .rec_event_valid_o (rec_event_valid),
+    .rec_event_o       (rec_event),
+    .restore_valid_o   (restore_valid),
+    .restore_o         (restore),
+    .rec_withdraw_o    (rec_withdraw),
+    .irq_mask_o        (irq_mask),
+    .sw_recovery_irq_o (sw_irq),
+    .irq_host_o        (irq_host)
+  );
+
+  dl_common_tb_pkg::dl_tb_report rpt = new("recovery");
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int unsigned cyc;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // The router side: grants every request at once, answers it in the next cycle with the
+  // request's address plus one (so that a forwarded response can be told from a logged one).
+  // ---------------------------------------------------------------------------------------------
+
+  int unsigned forwarded;
+  logic [31:0] rsp_salt;
+  assign rtr_gnt = rtr_req_valid;
+  always @(posedge clk) begin
+    rtr_rsp_valid[0] <= rtr_req_valid[0];
+    rtr_rsp[0].rdata <= rtr_req[0].addr + 32'd1 + rsp_salt;
+    rtr_rsp[0].err   <= 1'b0;
+    if (rtr_req_valid[0]) forwarded++;
+  end
+
+  for (genvar g = 1; g < G; g++) begin : gen_idle_slots
+    assign rtr_rsp_valid[g] = 1'b0;
+    assign rtr_rsp[g]       = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Event and output recording
+  // ---------------------------------------------------------------------------------------------
+
+  dl_pkg::dl_fault_e events[$];
+  always @(posedge clk) begin
+    if (rst_n && rec_event_valid[0]) begin
+      events.push_back(rec_event[0].code);
+      rpt.check(rec_event[0].core == 0 && rec_event[0].group == 0 && !rec_event[0].multi,
+                "event: core, group or MULTI wrong");
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // The state the backup set must hold: reports accepted by the document's rule
+  // ---------------------------------------------------------------------------------------------
+
+  logic [31:0]                  exp_rf       [32];
+  dl_pkg::dl_csr_state_t        exp_csr;
+  logic [31:0]                  exp_pc;
+  bit                           frozen;  // a sequence runs: no report is accepted
+  bit                           drive_writes;  // random register writes in the reports
+
+  function automatic dl_pkg::dl_csr_state_t random_csr();
+    logic [dl_pkg::CsrStateBits-1:0] v;
+    for (int i = 0; i < dl_pkg::CsrStateBits; i += 32) v[i+:32] = $urandom();
+    return dl_pkg::dl_csr_state_t'(v);
+  endfunction
+
+  // A new report for the coming cycle; applied to the copy if that cycle accepts it.
+  task automatic drive_report(bit accepted);
+    dl_pkg::dl_backup_t r;
+    r = '0;
+    if (drive_writes) begin
+      for (int s = 0; s < 2; s++) begin
+        r.rf_we[s] = $urandom_range(1);
+        r.rf_waddr[s] = r.rf_we[s] ? 5'($urandom_range(31, 1)) : '0;
+        r.rf_wdata[s] = r.rf_we[s] ? $urandom() : '0;
+      end
+    end
+    r.csr     = random_csr();
+    r.next_pc = $urandom() & ~32'h1;
+    report[0] = r;
+    if (accepted) begin
+      for (int s = 0; s < 2; s++) if (r.rf_we[s]) exp_rf[r.rf_waddr[s]] = r.rf_wdata[s];
+      exp_csr = r.csr;
+      exp_pc  = r.next_pc;
+    end
+  endtask
+
+  // A report of this cycle that writes exactly the given registers (accepted: idle, no trigger).
+  task automatic write_regs(int unsigned r0, logic [31:0] v0, int unsigned r1, logic [31:0] v1);
+    dl_pkg::dl_backup_t r;
+    r             = '0;
+    r.rf_we       = 2'b11;
+    r.rf_waddr[0] = 5'(r0);
+    r.rf_waddr[1] = 5'(r1);
+    r.rf_wdata[0] = v0;
+    r.rf_wdata[1] = v1;
+    r.csr         = random_csr();
+    r.next_pc     = $urandom() & ~32'h1;
+    report[0]     = r;
+    exp_rf[r0]    = v0;
+    exp_rf[r1]    = v1;  // slot 1 wins when both name one register
+    exp_csr       = r.csr;
+    exp_pc        = r.next_pc;
+    @(posedge clk);
+    #1;
+  endtask
+
+  // One cycle: inputs change after the negative edge; the cycle's report is accepted unless the
+  // test says the cycle triggers or a sequence runs.
+  task automatic step(bit trigger = 1'b0);
+    drive_report(!frozen && !trigger && !mismatch[0]);
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic idle_cycles(int unsigned n);
+    repeat (n) step();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Register port
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic reg_access(bit we, logic [11:0] offset, logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    reg_req         = '0;
+    reg_req.offset  = offset;
+    reg_req.we      = we;
+    reg_req.be      = 4'hF;
+    reg_req.wdata   = wdata;
+    reg_req.src     = dl_pkg::RegSrcBits'(N);
+    reg_req_valid   = 1'b1;
+    do step(); while (!reg_req_ready);
+    reg_req_valid = 1'b0;
+    while (!reg_rsp_valid) step();
+    rdata = reg_rsp.rdata;
+    rpt.check(!reg_rsp.err, $sformatf("register %h: error response", offset));
+  endtask
+
+  task automatic reg_expect(logic [11:0] offset, logic [31:0] mask, logic [31:0] want,
+                            string what);
+    logic [31:0] d;
+    reg_access(1'b0, offset, '0, d);
+    rpt.check((d & mask) == (want & mask),
+              $sformatf("%s: register %h reads %h, expected %h (mask %h)", what, offset, d,
+                        want, mask));
+  endtask
+
+  task automatic reg_write(logic [11:0] offset, logic [31:0] wdata);
+    logic [31:0] d;
+    reg_access(1'b1, offset, wdata, d);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Backup-word upsets (hierarchical, as the verification plan's upsets into backup words)
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic flip_word(int unsigned word, int unsigned bit0, int unsigned bit1 = 99);
+    u_dut.gen_group[0].u_backup.words_q[word][bit0] =
+        !u_dut.gen_group[0].u_backup.words_q[word][bit0];
+    if (bit1 != 99) begin
+      u_dut.gen_group[0].u_backup.words_q[word][bit1] =
+          !u_dut.gen_group[0].u_backup.words_q[word][bit1];
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks of one sequence, cycle by cycle from its trigger cycle T (the test is in cycle T)
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic logic [N-1:0] members(bit triple);
+    logic [N-1:0] m;
+    m = '0;
+    if (triple) begin
+      for (int i = 0; i < 3; i++) m[dl_pkg::dl_triple_member(Cfg, 0, i)] = 1'b1;
+    end else begin
+      for (int i = 0; i < 2; i++) m[dl_pkg::dl_pair_member(Cfg, 0, i)] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  // Runs a sequence started by the trigger of this cycle; hold_from is the first held cycle,
+  // clear_at the clear cycle, counted from the trigger cycle. upset_csr: a CSR word is flipped
+  // in the first frozen cycle.
+  task automatic run_sequence(string what, bit triple, int unsigned hold_from,
+                              int unsigned clear_at, int unsigned csr_word = 0);
+    logic [N-1:0] mem;
+    mem = members(triple);
+    frozen = 1'b1;
+    for (int unsigned t = 1; t <= clear_at + RestoreBeats; t++) begin
+      // in cycle T + t
+      if (t == 1 && csr_word != 0) flip_word(csr_word, 17);
+      rpt.check(rec_hold[0] == ((t >= hold_from) && (t <= clear_at + RestoreBeats)),
+                $sformatf("%s: cycle T+%0d hold %b", what, t, rec_hold[0]));
+      rpt.check(rec_busy[0], $sformatf("%s: cycle T+%0d not busy", what, t));
+      rpt.check(rec_clear[0] == (t == clear_at),
+                $sformatf("%s: cycle T+%0d clear %b", what, t, rec_clear[0]));
+      if (t > clear_at) begin
+        int unsigned k;
+        k = t - clear_at - 1;
+        rpt.check(restore_valid == mem,
+                  $sformatf("%s: beat %0d restore_valid %b, expected %b", what, k, restore_valid,
+                            mem));
+        for (int c = 0; c < N; c++) begin
+          if (!mem[c]) continue;
+          rpt.check(restore[c].rf_we[0] && restore[c].rf_waddr[0] == 5'(2 * k + 1)
+                    && restore[c].rf_wdata[0] == exp_rf[2*k+1],
+                    $sformatf("%s: beat %0d core %0d x%0d = %h, expected %h", what, k, c,
+                              restore[c].rf_waddr[0], restore[c].rf_wdata[0], exp_rf[2*k+1]));
+          if (k < RestoreBeats - 1) begin
+            rpt.check(restore[c].rf_we[1] && restore[c].rf_waddr[1] == 5'(2 * k + 2)
+                      && restore[c].rf_wdata[1] == exp_rf[2*k+2],
+                      $sformatf("%s: beat %0d core %0d x%0d = %h, expected %h", what, k, c,
+                                restore[c].rf_waddr[1], restore[c].rf_wdata[1],
+                                exp_rf[2*k+2]));
+          end else begin
+            rpt.check(!restore[c].rf_we[1], $sformatf("%s: last beat writes two words", what));
+          end
+          rpt.check(restore[c].csr_we == (k == 0) && restore[c].pc_we == (k == 0),
+                    $sformatf("%s: beat %0d CSR/PC write enables %b %b", what, k,
+                              restore[c].csr_we, restore[c].pc_we));
+          if (k == 0) begin
+            rpt.check(restore[c].csr == exp_csr && restore[c].pc == exp_pc,
+                      $sformatf("%s: core %0d CSR state or PC (%h, expected %h) differ", what, c,
+                                restore[c].pc, exp_pc));
+          end
+        end
+        rpt.check(group_release[0] == (k == RestoreBeats - 1),
+                  $sformatf("%s: beat %0d release %b", what, k, group_release[0]));
+      end else begin
+        rpt.check(restore_valid == '0 && !group_release[0],
+                  $sformatf("%s: cycle T+%0d restore or release before the restore", what, t));
+      end
+      step();
+    end
+    frozen = 1'b0;
+    rpt.check(!rec_busy[0] && !rec_hold[0] && restore_valid == '0,
+              $sformatf("%s: not idle after the release", what));
+  endtask
+
+  task automatic expect_events(string what, dl_pkg::dl_fault_e want[$]);
+    rpt.check(events.size() == want.size(),
+              $sformatf("%s: %0d recovery events, expected %0d", what, events.size(),
+                        want.size()));
+    for (int i = 0; i < want.size() && i < events.size(); i++) begin
+      rpt.check(events[i] == want[i],
+                $sformatf("%s: event %0d code %0d, expected %0d", what, i, events[i], want[i]));
+    end
+    events.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------------------------
+
+  // A data access of the group in this cycle; returns the cycle's grant and forwarded flag.
+  task automatic access(logic [31:0] addr, bit we, output bit gnt, output bit fwd);
+    grp_req_valid[0] = 1'b1;
+    grp_req[0]       = '0;
+    grp_req[0].addr  = addr;
+    grp_req[0].we    = we;
+    grp_req[0].be    = 4'hF;
+    grp_req[0].wdata = addr ^ 32'hA5A5_0000;
+    #1;
+    gnt = grp_gnt[0];
+    fwd = rtr_req_valid[0];
+    step();
+    grp_req_valid[0] = 1'b0;
+    grp_req[0]       = '0;
+  endtask
+
+  initial begin
+    automatic dl_pkg::dl_fault_e want[$];
+    automatic bit gnt;
+    automatic bit fwd;
+    automatic logic [31:0] first_rsp;
+    automatic int unsigned rf_word;
+    cyc           = 0;
+    forwarded     = 0;
+    rsp_salt      = '0;
+    rst_n         = 1'b0;
+    group_mode    = '{default: dl_hmr_pkg::HmrIndependent};
+    core_helper   = '0;
+    mismatch      = '0;
+    nomajority    = '0;
+    sync_req      = '0;
+    sp_write      = '0;
+    sp_write_zero = '0;
+    report        = '0;
+    slot_sleep    = '0;
+    grp_req_valid = '0;
+    grp_req       = '0;
+    grp_cancel    = '0;
+    reg_req_valid = 1'b0;
+    reg_req       = '0;
+    frozen        = 1'b0;
+    drive_writes  = 1'b1;
+    for (int r = 0; r < 32; r++) exp_rf[r] = '0;
+    exp_csr = '0;
+    exp_pc  = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    reg_expect(OffId, '1, RecIdValue, "ID");
+    reg_expect(OffConfig, '1, {4'h0, 4'(CheckBeats), 3'h0, 5'(CheckLanes), 8'(BackupWords),
+                               4'(Cfg.ReplayEntries), 4'(G)}, "CONFIG");
+    // Every register written at least once (invalid words restore as 0 otherwise).
+    for (int r = 1; r < 32; r += 2) write_regs(r, $urandom(), (r < 31) ? r + 1 : r, $urandom());
+    idle_cycles(20);
+
+    // (1) pair: mismatch, corrected register and CSR words
+    group_mode[0] = dl_hmr_pkg::HmrDual;
+    idle_cycles(10);
+    drive_writes = 1'b0;
+    idle_cycles(3);
+    rf_word = $urandom_range(RfWords - 1);
+    flip_word(rf_word, $urandom_range(CodeBits - 1));
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    run_sequence("pair", 1'b0, 1, 7, CsrWord0 + 20);
+    drive_writes = 1'b1;
+    want = '{dl_pkg::FaultBackupCorr};
+    expect_events("pair", want);
+    reg_expect(OffCorrCount0, '1, 32'd2, "CORR_COUNT after the pair");
+    reg_expect(OffGroupCause0, 32'h0001_001F, 32'h0001_0000 | 32'(dl_pkg::FaultDualMismatch),
+               "GROUP_CAUSE after the pair");
+    reg_expect(OffStatus, 32'h0000_0101, 32'h0000_0001, "STATUS after the pair");
+    reg_write(OffStatus, 32'h1);
+    reg_write(OffCorrCount0, 32'h0);
+    reg_expect(OffCorrCount0, '1, 32'd0, "CORR_COUNT cleared");
+
+    // (2) pair: uncorrectable register word, held until the split
+    idle_cycles(10);
+    drive_writes = 1'b0;
+    idle_cycles(3);
+    flip_word(5, 3, 30);
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    frozen = 1'b1;
+    for (int t = 1; t <= 30; t++) begin
+      rpt.check(rec_hold[0] && !rec_clear[0] && restore_valid == '0,
+                $sformatf("uncorrectable pair: cycle T+%0d hold %b clear %b restore %b", t,
+                          rec_hold[0], rec_clear[0], restore_valid));
+      step();
+    end
+    rpt.check(rec_held[0] && rec_busy[0] && !group_release[0], "uncorrectable pair not held");
+    reg_expect(OffGroupState0, 32'h7, 32'(RecHeld), "GROUP_STATE of the held pair");
+    reg_expect(OffUncorrCount0, '1, 32'd1, "UNCORR_COUNT");
+    reg_expect(OffStatus, 32'h0000_0100, 32'h0000_0100, "STATUS.UNCORR");
+    want = '{dl_pkg::FaultBackupUncorr};
+    expect_events("uncorrectable pair", want);
+    group_mode[0] = dl_hmr_pkg::HmrIndependent;
+    step();
+    frozen = 1'b0;
+    rpt.check(!rec_held[0] && !rec_hold[0] && !rec_busy[0], "held pair not left by its split");
+    // independent again: reports are accepted; x6 (word 5) is written again
+    drive_writes = 1'b1;
+    write_regs(6, 32'h600D_0006, 6, 32'h600D_0006);
+    reg_write(OffStatus, 32'h100);
+    reg_write(OffUncorrCount0, 32'h0);
+    idle_cycles(10);
+
+    // (3) triple: one outvoted member, held only after the check
+    group_mode[0] = dl_hmr_pkg::HmrTriple;
+    idle_cycles(10);
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    run_sequence("triple", 1'b1, 7, 8);
+    want.delete();
+    expect_events("triple", want);
+    reg_expect(OffGroupCause0, 32'h0002_001F, 32'h0002_0000 | 32'(dl_pkg::FaultTripleOutvote),
+               "GROUP_CAUSE after the triple");
+
+    // (4) triple: uncorrectable word, software recovery
+    idle_cycles(10);
+    drive_writes = 1'b0;
+    idle_cycles(3);
+    flip_word(9, 0, 1);
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    for (int t = 1; t <= 20; t++) begin
+      rpt.check(!rec_hold[0] && !rec_clear[0],
+                $sformatf("software recovery: cycle T+%0d held or cleared", t));
+      rpt.check(sw_irq[0] == (t >= 7),
+                $sformatf("software recovery: cycle T+%0d interrupt %b", t, sw_irq[0]));
+      // the set is frozen while it is checked, and takes the voted reports again afterwards
+      frozen = t < 7;
+      step();
+    end
+    reg_expect(OffGroupState0, 32'h0001_0007, 32'h0001_0000 | 32'(RecSwWait),
+               "GROUP_STATE in software recovery");
+    sp_write[0] = 1'b1;
+    step();
+    sp_write[0] = 1'b0;
+    step();
+    rpt.check(!sw_irq[0], "software recovery: interrupt after the SP write");
+    idle_cycles(5);
+    rpt.check(!rec_clear[0], "software recovery: cleared before the group sleeps");
+    slot_sleep[0] = 1'b1;
+    step();
+    slot_sleep[0] = 1'b0;
+    rpt.check(rec_clear[0] && rec_hold[0], "software recovery: no clear with hold once asleep");
+    step();
+    rpt.check(!rec_clear[0] && !rec_hold[0],
+              "software recovery: clear or hold longer than a cycle");
+    idle_cycles(10);
+    rpt.check(rec_busy[0] && !group_release[0], "software recovery ended before SP was zeroed");
+    sp_write[0]      = 1'b1;
+    sp_write_zero[0] = 1'b1;
+    step();
+    sp_write[0]      = 1'b0;
+    sp_write_zero[0] = 1'b0;
+    begin
+      automatic int unsigned rel = 0;
+      for (int t = 0; t < 3; t++) begin
+        if (group_release[0]) rel++;
+        step();
+      end
+      rpt.check(rel == 1, $sformatf("software recovery: %0d release cycles", rel));
+    end
+    rpt.check(!rec_busy[0], "software recovery: not idle after SP was zeroed");
+    want = '{dl_pkg::FaultBackupUncorr};
+    expect_events("software recovery", want);
+    reg_write(OffStatus, 32'h101);
+    drive_writes = 1'b1;
+    // x10 (word 9), whose word is still uncorrectable, is written again
+    write_regs(10, 32'h600D_000A, 10, 32'h600D_000A);
+    idle_cycles(10);
+
+    // (5) replay: a pair rolls back over one logged store
+    group_mode[0] = dl_hmr_pkg::HmrDual;
+    idle_cycles(5);
+    access(32'h1000_0040, 1'b1, gnt, fwd);
+    rpt.check(gnt && fwd, "replay: first access not forwarded");
+    first_rsp = 32'h1000_0041;
+    step();  // its response
+    rsp_salt = 32'h100;  // a forwarded answer from here on differs from the logged one
+    reg_expect(OffGroupState0, 32'hF00, 32'h100, "GROUP_STATE: one log entry");
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    run_sequence("replay", 1'b0, 1, 7);
+    rpt.check(irq_mask[0], "replay: interrupts not masked while replaying");
+    forwarded = 0;
+    access(32'h1000_0040, 1'b1, gnt, fwd);
+    rpt.check(gnt && !fwd, "replay: re-executed access not granted at once or forwarded");
+    rpt.check(grp_rsp_valid[0] && grp_rsp[0].rdata == first_rsp && !grp_rsp[0].err,
+              $sformatf("replay: answer %b %h, expected the logged %h", grp_rsp_valid[0],
+                        grp_rsp[0].rdata, first_rsp));
+    rpt.check(!irq_mask[0], "replay: interrupts still masked after the replay");
+    access(32'h1000_0044, 1'b0, gnt, fwd);
+    rpt.check(gnt && fwd, "replay: access after the replay not forwarded");
+    rpt.check(grp_rsp_valid[0] && grp_rsp[0].rdata == 32'h1000_0145,
+              "replay: forwarded answer after the replay wrong");
+    want.delete();
+    expect_events("replay", want);
+    // (6) retire: both entries leave with reports carrying mem_retire
+    reg_expect(OffGroupState0, 32'hF00, 32'h200, "GROUP_STATE: two log entries");
+    report[0].mem_retire = 1'b1;
+    @(posedge clk);
+    #1;
+    @(posedge clk);
+    #1;
+    report[0].mem_retire = 1'b0;
+    idle_cycles(3);
+    reg_expect(OffGroupState0, 32'hF00, 32'h000, "GROUP_STATE: log empty after the retires");
+
+    // (5b) a re-executed access that differs from its entry: FaultReplay, restart
+    access(32'h1000_0080, 1'b0, gnt, fwd);
+    step();
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    run_sequence("replay fault", 1'b0, 1, 7);
+    access(32'h1000_0084, 1'b0, gnt, fwd);  // differs from the logged 0x...80
+    rpt.check(gnt && !fwd, "replay fault: differing access forwarded");
+    frozen = 1'b1;
+    step();  // the fault flop, then the trigger in idle
+    begin
+      automatic bit restarted = 1'b0;
+      for (int t = 0; t < 4; t++) begin
+        if (rec_busy[0]) restarted = 1'b1;
+        step();
+      end
+      rpt.check(restarted, "replay fault: no restart");
+    end
+    while (rec_busy[0]) step();
+    frozen = 1'b0;
+    want = '{dl_pkg::FaultReplay};
+    expect_events("replay fault", want);
+    reg_expect(OffGroupCause0, 32'h1F, 32'(dl_pkg::FaultReplay),
+               "GROUP_CAUSE after a replay fault");
+    access(32'h1000_0080, 1'b0, gnt, fwd);
+    rpt.check(gnt && !fwd && grp_rsp_valid[0] && grp_rsp[0].rdata == 32'h1000_0181,
+              "replay fault: matching re-executed access not answered from the log");
+
+    idle_cycles(5);
+    rpt.summary();
+    dl_common_tb_pkg::dl_tb_report::finish_all();
+  end
+
+  initial begin
+    #(MaxCycles * 10);
+    dl_common_tb_pkg::dl_tb_report::timeout("simulation did not end");
+  end
+
+endmodule
