@@ -88,6 +88,11 @@ top_upset_triple_bm         by default (POLICY.DEFER_TRIPLE = 0) it is now re-sy
                             commits after its backup, which the test's Spike comparison and
                             redundancy-unit model do not expect. The test predates the recovery
                             unit and needs its new expectations.
+top_regs,                   The register walk expects page 0x2 (recovery) to answer DECERR: the
+top_regs_bm                 scoreboard's present pages (``PagesPresent``) and the cluster model
+                            (``dv/model``) have no recovery page yet, which the recovery unit now
+                            answers. The model needs the recovery page's register map
+                            (*Rapid recovery unit*, Registers).
 ==========================  =====================================================================
 
 Targets missed or not yet measured

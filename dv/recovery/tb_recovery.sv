@@ -125,18 +125,37 @@ module tb_recovery #(
   always @(posedge clk) cyc <= cyc + 1;
 
   // ---------------------------------------------------------------------------------------------
-  // The router side: grants every request at once, answers it in the next cycle with the
-  // request's address plus one (so that a forwarded response can be told from a logged one).
+  // The router side: grants every request at once, answers it rsp_delay cycles after the next
+  // one, in order, with the request's address plus one plus rsp_salt (so that a forwarded
+  // response can be told from a logged one).
   // ---------------------------------------------------------------------------------------------
 
   int unsigned forwarded;
   logic [31:0] rsp_salt;
+  int unsigned rsp_delay;
+  int unsigned rsp_due [$];
+  logic [31:0] rsp_data[$];
   assign rtr_gnt = rtr_req_valid;
   always @(posedge clk) begin
-    rtr_rsp_valid[0] <= rtr_req_valid[0];
-    rtr_rsp[0].rdata <= rtr_req[0].addr + 32'd1 + rsp_salt;
-    rtr_rsp[0].err   <= 1'b0;
-    if (rtr_req_valid[0]) forwarded++;
+    rtr_rsp_valid[0] <= 1'b0;
+    if (rst_n && rtr_req_valid[0]) begin
+      forwarded++;
+      rsp_due.push_back(cyc + 1 + rsp_delay);
+      rsp_data.push_back(rtr_req[0].addr + 32'd1 + rsp_salt);
+    end
+    // cyc is the cycle ending at this edge: an answer due in the next cycle leaves now
+    if (rst_n && rsp_due.size() != 0 && rsp_due[0] <= cyc + 1) begin
+      rtr_rsp_valid[0] <= 1'b1;
+      rtr_rsp[0].rdata <= rsp_data[0];
+      rtr_rsp[0].err   <= 1'b0;
+      void'(rsp_due.pop_front());
+      void'(rsp_data.pop_front());
+    end
+  end
+
+  // The redundancy unit ends its lock request at the release or at the failure of the lock.
+  always @(posedge clk) begin
+    if (group_release[0] || sync_fail[0]) sync_req[0] <= 1'b0;
   end
 
   for (genvar g = 1; g < G; g++) begin : gen_idle_slots
@@ -416,6 +435,7 @@ module tb_recovery #(
     for (int r = 1; r < 32; r += 2) write_regs(r, $urandom(), (r < 31) ? r + 1 : r, $urandom());
     idle_cycles(20);
 
+    $display("[%0d] sequence (%s)", cyc, "1");
     // (1) pair: mismatch, corrected register and CSR words
     group_mode[0] = dl_hmr_pkg::HmrDual;
     idle_cycles(10);
@@ -438,6 +458,7 @@ module tb_recovery #(
     reg_write(OffCorrCount0, 32'h0);
     reg_expect(OffCorrCount0, '1, 32'd0, "CORR_COUNT cleared");
 
+    $display("[%0d] sequence (%s)", cyc, "2");
     // (2) pair: uncorrectable register word, held until the split
     idle_cycles(10);
     drive_writes = 1'b0;
@@ -470,6 +491,7 @@ module tb_recovery #(
     reg_write(OffUncorrCount0, 32'h0);
     idle_cycles(10);
 
+    $display("[%0d] sequence (%s)", cyc, "3");
     // (3) triple: one outvoted member, held only after the check
     group_mode[0] = dl_hmr_pkg::HmrTriple;
     idle_cycles(10);
@@ -482,6 +504,7 @@ module tb_recovery #(
     reg_expect(OffGroupCause0, 32'h0002_001F, 32'h0002_0000 | 32'(dl_pkg::FaultTripleOutvote),
                "GROUP_CAUSE after the triple");
 
+    $display("[%0d] sequence (%s)", cyc, "4");
     // (4) triple: uncorrectable word, software recovery
     idle_cycles(10);
     drive_writes = 1'b0;
@@ -539,6 +562,7 @@ module tb_recovery #(
     write_regs(10, 32'h600D_000A, 10, 32'h600D_000A);
     idle_cycles(10);
 
+    $display("[%0d] sequence (%s)", cyc, "5");
     // (5) replay: a pair rolls back over one logged store
     group_mode[0] = dl_hmr_pkg::HmrDual;
     idle_cycles(5);
@@ -566,6 +590,7 @@ module tb_recovery #(
               "replay: forwarded answer after the replay wrong");
     want.delete();
     expect_events("replay", want);
+    $display("[%0d] sequence (%s)", cyc, "6");
     // (6) retire: both entries leave with reports carrying mem_retire
     reg_expect(OffGroupState0, 32'hF00, 32'h200, "GROUP_STATE: two log entries");
     report[0].mem_retire = 1'b1;
@@ -577,6 +602,7 @@ module tb_recovery #(
     idle_cycles(3);
     reg_expect(OffGroupState0, 32'hF00, 32'h000, "GROUP_STATE: log empty after the retires");
 
+    $display("[%0d] sequence (%s)", cyc, "5b");
     // (5b) a re-executed access that differs from its entry: FaultReplay, restart
     access(32'h1000_0080, 1'b0, gnt, fwd);
     step();
@@ -605,6 +631,150 @@ module tb_recovery #(
     access(32'h1000_0080, 1'b0, gnt, fwd);
     rpt.check(gnt && !fwd && grp_rsp_valid[0] && grp_rsp[0].rdata == 32'h1000_0181,
               "replay fault: matching re-executed access not answered from the log");
+
+    // the logged load of (5b) leaves the log
+    report[0].mem_retire = 1'b1;
+    @(posedge clk);
+    #1;
+    report[0].mem_retire = 1'b0;
+    idle_cycles(3);
+    reg_expect(OffGroupState0, 32'hF10, 32'h000, "GROUP_STATE: log empty before the lock");
+
+    $display("[%0d] sequence (%s)", cyc, "7");
+    // (7) lock sequence: the state of the main core into both members
+    sync_req[0] = 1'b1;
+    step(1'b1);
+    run_sequence("lock", 1'b0, 1, 7);
+    rpt.check(!sync_req[0], "lock: request not ended by the release");
+    reg_expect(OffGroupCause0, 32'h1F, 32'h10, "GROUP_CAUSE after a lock");
+    want.delete();
+    expect_events("lock", want);
+
+    $display("[%0d] sequence (%s)", cyc, "7b");
+    // (7b) lock with an uncorrectable word: sync_fail, no clear, idle
+    idle_cycles(5);
+    drive_writes = 1'b0;
+    idle_cycles(3);
+    flip_word(20, 4, 5);
+    sync_req[0] = 1'b1;
+    step(1'b1);
+    frozen = 1'b1;
+    begin
+      automatic int unsigned fails = 0;
+      for (int t = 1; t <= 12; t++) begin
+        rpt.check(!rec_clear[0] && restore_valid == '0, "failed lock: cleared or restored");
+        if (sync_fail[0]) begin
+          fails++;
+          rpt.check(t == 7, $sformatf("failed lock: sync_fail in cycle T+%0d, expected T+7", t));
+        end
+        if (t >= 8) rpt.check(!rec_busy[0] && !rec_hold[0], "failed lock: not idle");
+        step();
+      end
+      rpt.check(fails == 1, $sformatf("failed lock: %0d sync_fail pulses", fails));
+    end
+    frozen = 1'b0;
+    want = '{dl_pkg::FaultBackupUncorr};
+    expect_events("failed lock", want);
+    drive_writes = 1'b1;
+    write_regs(21, 32'h600D_0015, 21, 32'h600D_0015);
+    reg_write(OffStatus, 32'h101);
+
+    $display("[%0d] sequence (%s)", cyc, "8");
+    // (8) a second mismatch in restore beat 5 restarts from the frozen set; the fourth of them
+    // ends held
+    idle_cycles(5);
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    frozen = 1'b1;
+    for (int r = 0; r <= MaxRestarts; r++) begin
+      while (!(restore_valid != '0 && restore[0].pc_we)) step();  // restore beat 0
+      repeat (5) step();
+      rpt.check(restore_valid != '0 && rec_hold[0] && !restore[0].pc_we,
+                $sformatf("restart %0d: not restoring in beat 5", r));
+      mismatch[0] = 1'b1;
+      step();
+      mismatch[0] = 1'b0;
+      if (r < MaxRestarts) begin
+        rpt.check(rec_busy[0] && rec_hold[0] && restore_valid == '0 && !rec_held[0],
+                  $sformatf("restart %0d: not draining again", r));
+      end
+      if (r == 0) begin
+        reg_expect(OffGroupState0, 32'h3007, 32'h1000 | 32'(RecDrain), "GROUP_STATE: restart");
+      end
+    end
+    step();
+    rpt.check(rec_held[0] && rec_hold[0] && restore_valid == '0,
+              "restart limit: group not held after the fourth second mismatch");
+    want = '{dl_pkg::FaultRecoveryAgain, dl_pkg::FaultRecoveryAgain,
+             dl_pkg::FaultRecoveryAgain, dl_pkg::FaultRecoveryAgain};
+    expect_events("restarts", want);
+    group_mode[0] = dl_hmr_pkg::HmrIndependent;
+    step();
+    frozen = 1'b0;
+    rpt.check(!rec_busy[0] && !rec_held[0], "restart limit: not left by the split");
+
+    $display("[%0d] sequence (%s)", cyc, "9");
+    // (9) drain: an access outstanding for 12 cycles at the mismatch; the withdraw is high
+    // while the held group drains and the clear waits for the response
+    group_mode[0] = dl_hmr_pkg::HmrDual;
+    idle_cycles(5);
+    rsp_delay = 12;
+    rsp_salt  = 32'h200;
+    access(32'h1020_0010, 1'b0, gnt, fwd);  // granted in cycle T - 1
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    frozen = 1'b1;
+    begin
+      automatic int unsigned clear_t = 0;
+      automatic int unsigned rsp_t   = 0;
+      for (int t = 1; t <= 40 && clear_t == 0; t++) begin
+        if (grp_rsp_valid[0]) rsp_t = t;
+        if (rec_clear[0]) clear_t = t;
+        // the withdraw is high in every held cycle of the drain, and falls with the clear
+        rpt.check(rec_withdraw[0] == (clear_t == 0) && rec_withdraw[N-1:1] == '0,
+                  $sformatf("drain: cycle T+%0d withdraw %b", t, rec_withdraw));
+        step();
+      end
+      rpt.check(rsp_t == 12 && clear_t == 14,
+                $sformatf("drain: response in T+%0d, clear in T+%0d, expected T+12 and T+14",
+                          rsp_t, clear_t));
+    end
+    while (rec_busy[0]) step();
+    frozen    = 1'b0;
+    rsp_delay = 0;
+    // after the release the re-executed access is answered from the log, with its response
+    access(32'h1020_0010, 1'b0, gnt, fwd);
+    rpt.check(gnt && !fwd && grp_rsp_valid[0] && grp_rsp[0].rdata == 32'h1020_0211,
+              "drain: logged response not replayed");
+    report[0].mem_retire = 1'b1;
+    @(posedge clk);
+    #1;
+    report[0].mem_retire = 1'b0;
+    want.delete();
+    expect_events("drain", want);
+
+    $display("[%0d] sequence (%s)", cyc, "10");
+    // (10) a cancelled replay grant is answered and takes no entry
+    idle_cycles(5);
+    access(32'h1000_00C0, 1'b1, gnt, fwd);
+    step();
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    run_sequence("cancel", 1'b0, 1, 7);
+    grp_cancel[0] = 1'b1;
+    access(32'h1000_0FF0, 1'b0, gnt, fwd);  // an access cancelled by an older trap
+    grp_cancel[0] = 1'b0;
+    rpt.check(gnt && !fwd && grp_rsp_valid[0], "cancel: cancelled replay grant not answered");
+    rpt.check(irq_mask[0], "cancel: the cancelled grant ended the replay");
+    access(32'h1000_00C0, 1'b1, gnt, fwd);
+    rpt.check(gnt && !fwd && grp_rsp_valid[0] && grp_rsp[0].rdata == 32'h1000_02C1,
+              "cancel: logged access not answered after the cancelled one");
+    rpt.check(!irq_mask[0], "cancel: still replaying");
+    want.delete();
+    expect_events("cancel", want);
 
     idle_cycles(5);
     rpt.summary();

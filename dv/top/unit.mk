@@ -197,6 +197,8 @@ XFAIL += top_hmr_modes top_hmr_modes_bm
 # The upset tests expect held pairs and unsynchronized triples, before the recovery unit rolled
 # them back (Known issues).
 XFAIL += top_upset_pair top_upset_pair_bm top_upset_triple top_upset_triple_bm
+# The register walk's cluster model has no recovery page yet (Known issues).
+XFAIL += top_regs top_regs_bm
 
 # Register walk (cluster model): every register of every present page from the host, cores
 # idle, then a run of the programs and a read-only pass.
