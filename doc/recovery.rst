@@ -526,11 +526,16 @@ cycle 7 until SP[0] is written, one clear cycle with the hold once the group sle
 release when SP[0] is written 0); a rollback over a logged store (answered from the log with
 its first response, not forwarded, interrupts masked while replaying, the next access
 forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed access
-(FaultReplay, restart, then answered from the log). The bench was checked against two
-deliberate RTL faults (in-place correction disabled, replay answer taken from the router),
-which it reported. Not covered by it: lock sequences, restarts in the restore beats and the
-restart limit, RESYNC, DEFER_TRIPLE, the drain of outstanding accesses and withdraw, a full
-log, cancelled replay grants, the watchdog, helper cores' invalid words.
+(FaultReplay, restart, then answered from the log); a lock sequence (cause LOCK, the request
+ended by the release) and a lock whose check finds an uncorrectable word (one ``sync_fail_o``
+in cycle 7, no clear); second mismatches in restore beat 5 (restart from the drain with the
+restart count, the fourth one held, FaultRecoveryAgain each time); an access outstanding for 12
+cycles at the mismatch (withdraw high in every drain cycle, clear two cycles after the
+response, the response replayed after the rollback); a cancelled replay grant (answered, no
+entry consumed). The bench was checked against two deliberate RTL faults (in-place correction
+disabled, replay answer taken from the router), which it reported. Not covered by it: RESYNC,
+DEFER_TRIPLE, a full log, the watchdog, two members differing during a sequence, helper
+cores' invalid words, group slots other than 0.
 
 No repository test checks a recovery at the top level yet. The existing top-level tests were run; those
 that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
