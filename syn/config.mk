@@ -50,6 +50,16 @@ export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE       =
 export ABC_CLOCK_PERIOD_IN_PS = $(DL_ABC_PERIOD)
 
+# The cluster top keeps the hierarchy of its large modules: yosys maps each distinct module
+# once (the six cores share one module, so they cost one core's mapping) and flattens the small
+# ones into their parents. A flat run of the whole cluster did not finish abc's mapping on this
+# machine. The timing run reads the whole hierarchical netlist, so every path across a kept
+# boundary is timed as one path.
+ifeq ($(DL_UNIT),dl_cluster)
+  export SYNTH_HIERARCHICAL     = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 20000
+endif
+
 # Slow corner for synthesis and setup, fast corner for hold.
 export CORNER               = WC
 export CORNERS              = WC BC

@@ -83,6 +83,12 @@ if {![file exists $::env(SYN_STAT)]} {
 set fh [open $::env(SYN_STAT) r]
 set stat_text [read $fh]
 close $fh
+# A hierarchical synthesis reports every kept module and then the whole design under "design
+# hierarchy": the totals are taken from that part.
+set hier_at [string first "=== design hierarchy ===" $stat_text]
+if {$hier_at >= 0} {
+  set stat_text [string range $stat_text $hier_at end]
+}
 if {![regexp -line {^\s+(\d+)\s+([0-9.eE+-]+)\s+cells$} $stat_text -> cells cell_area]} {
   fail "no cell count in $::env(SYN_STAT)"
 }
