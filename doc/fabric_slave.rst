@@ -54,6 +54,8 @@ parameter          default                          meaning
 ``reg_req_t``      ``dl_pkg::dl_reg_req_t``         register request
 ``reg_rsp_t``      ``dl_pkg::dl_reg_rsp_t``         register response
 ``PagePresent``    ``16'h01FF``                     pages with a register target (as the crossbar)
+``WqPushPresent``  ``1'b0``                         the work-queue push page exists (else DECERR)
+``push_t``         ``dl_pkg::dl_wq_push_t``         push to ``dl_wq``
 =================  ===============================  ==============================================
 
 =========================  ====  ===========================  ==================================
@@ -77,6 +79,11 @@ port                       dir   type                         meaning
 ``reg_req_ready_i``        in    logic
 ``reg_rsp_valid_i``        in    logic                        response (valid only)
 ``reg_rsp_i``              in    reg_rsp_t
+``wq_push_valid_o``        out   logic                        push to ``dl_wq`` (valid/ready),
+``wq_push_o``              out   push_t                       from the W FIFO output
+``wq_push_ready_i``        in    logic
+``wq_push_rsp_valid_i``    in    logic                        the cycle after each push;
+``wq_push_rsp_err_i``      in    logic                        err: the descriptor was dropped
 =========================  ====  ===========================  ==================================
 
 The AXI types are declared by ``DL_CLUSTER_TYPEDEFS(Cfg)`` next to the instance; the channel
@@ -103,16 +110,25 @@ not decoded: the system interconnect selects the window):
 
 1. ``DECERR``: ``off`` is not in the scratchpad (``off < dl_spm_bytes(Cfg)``) and not in the
    peripheral range (``0x20_0000 <= off < 0x30_0000``); or the page ``off[19:12]`` is 16 or
-   more, has ``PagePresent = 0``, or is the per-core alias page 0xF (the slave port is not a
-   core). Holes take precedence over burst-type errors.
+   more (except the work-queue push page ``PageWqPush`` = 0x10 when ``WqPushPresent``), has
+   ``PagePresent = 0``, or is the per-core alias page 0xF (the slave port is not a core).
+   Holes take precedence over burst-type errors.
 2. ``SLVERR``: AxBURST is FIXED or WRAP (or reserved), or AxSIZE is more than 3 (wider than the
-   bus).
-3. Otherwise the burst is a scratchpad burst or a register burst.
+   bus), or the burst crosses a 4 KiB boundary (below), or it is a read of the push page.
+3. Otherwise the burst is a scratchpad burst, a register burst or (a write of the push page) a
+   push burst.
 
 An error burst performs no access; all its beats are answered (every R beat with the error, all
 W beats consumed, one B with the error). AxLOCK is ignored (no exclusive access; OKAY, never
-EXOKAY). A burst must not cross 4 KiB (AXI rule): the beat address increments in its low 12
-bits only and the region is decoded once per burst.
+EXOKAY).
+
+*4 KiB rule.* An AXI burst must not cross a 4 KiB boundary. The port checks it per burst: with
+``a = AxADDR[11:0]`` aligned down to ``2**AxSIZE``, the burst crosses when ``a + (AxLEN + 1) *
+2**AxSIZE > 4096`` (13-bit sum). Such a burst is an SLVERR burst: a read answers every beat with
+SLVERR and zero data, a write consumes all its W beats, writes nothing, pushes nothing and
+answers its B with SLVERR. Holes still take precedence (DECERR). A burst that does not cross
+keeps its beat addresses inside its page, so the beat address increments in its low 12 bits
+only and the region is decoded once per burst.
 
 Beats and lanes
   Beat address: the first beat uses AxADDR; beat *i + 1* uses beat *i*'s address aligned down
@@ -151,6 +167,32 @@ beat's (read) or the burst's (write) response SLVERR. While one engine is in a r
 register port: the two words of a 64-bit beat, for example a work-queue descriptor push, reach
 the target as two consecutive register writes from source ``C``, low word then high.
 
+Work-queue push path
+--------------------
+
+The push page (slave offset ``0x21_0000``, ``PageWqPush``; present when the parameter
+``WqPushPresent`` is 1, as in ``dl_cluster``) is write-only and not on the register bus
+(*Unit interfaces*, *Work-queue push port*). In a push burst every beat is one descriptor
+candidate:
+
+* the beat's byte mask (size, address, WSTRB) has all eight bytes: one push of ``WDATA`` into
+  queue ``addr[11:9]`` (``WqPushWindow`` = 512 bytes per queue; the beat's own address chooses
+  the queue, so a burst may run across windows) on ``wq_push_valid_o`` / ``wq_push_o``; the
+  beat issues (W popped) in the cycle ``wq_push_ready_i`` takes it;
+* otherwise (a narrow beat, missing strobes): no push; the beat issues at once and the burst's
+  B becomes SLVERR.
+
+``dl_wq`` answers every accepted push in the next cycle (``wq_push_rsp_valid_i``,
+``wq_push_rsp_err_i``: full, disabled or absent queue, the descriptor dropped); an err makes the
+burst's B SLVERR. The response is known one cycle after the beat issues, so it is folded into the
+burst's error flag, or, for the burst's last beat, into the B close stage below. Pushes flow at
+one beat per core cycle, bursts back to back. The push path drives ``dl_wq`` from the W FIFO
+output and the burst register without a register stage; ``dl_wq`` puts only its queue-full
+select and the RAM write enable behind it.
+
+Reads of the push page are SLVERR bursts. The push page never reaches the register bus or the
+lanes.
+
 Write engine (``dl_fabric_slv_wr``)
 -----------------------------------
 
@@ -166,9 +208,14 @@ Write engine (``dl_fabric_slv_wr``)
   the scratchpad never answers an error, so the burst is complete when its last beat is issued.
   Lane responses are ignored.
 * Register beats: the burst is complete when the response of its last word has arrived.
-* B: a completed burst's ``{id, resp}`` goes into a one-entry B register, and from there into
-  the B FIFO. The response is OKAY, or SLVERR if any register word answered err, or the error
-  of an error burst. A burst cannot complete while the B register is full.
+* Push beats: see *Work-queue push path*; the burst is complete when its last beat issues,
+  with the response of that beat's push still to come.
+* B: a completed burst's ``{id, resp}`` goes into a one-entry close stage, the next cycle into a
+  one-entry B register (when that is free), and from there into the B FIFO. The close stage
+  folds in the push response of a push burst's last beat, which arrives in the cycle after the
+  beat issued. The response is OKAY, or SLVERR if any register word answered err, any push was
+  dropped or any push beat lacked strobes, or the error of an error burst. A burst cannot
+  complete while the close stage is full and cannot move on.
 
 Read engine (``dl_fabric_slv_rd``)
 ----------------------------------
@@ -213,8 +260,8 @@ fabric clock and is not the bottleneck (500 MHz against 400 MHz).
 
 Latency (core cycles, no contention, not counting the crossings): a burst taken from the AW or
 AR FIFO at edge *t* requests the lanes of its first beat in cycle *t + 1*; a write is performed
-at edge *t + 1* (a read-modify-write at *t + 2*), and the burst's B enters the B register at the
-edge of its last beat's grant; a read beat granted in cycle *t + 1* is emitted in *t + 2* and
+at edge *t + 1* (a read-modify-write at *t + 2*), and the burst's B enters the close stage at
+the edge of its last beat's grant and the B register one edge later; a read beat granted in cycle *t + 1* is emitted in *t + 2* and
 reaches the R FIFO at the earliest in *t + 3*. Each crossing adds two to three cycles of the
 receiving clock.
 

@@ -15,11 +15,11 @@ page   target                 register map
 0x2    recovery               not yet built
 0x3    event unit             not yet built
 0x4    interrupt controller   not yet built
-0x5    work queues            not yet built
+0x5    work queues            below; semantics in *Work-queue dispatcher*
 0x6    DMA                    not yet built
 0x7    fabric regulators      *Fabric master*, section Registers
 0x8    scratchpad counters    *Interconnect*, section Registers
-0xF    per-core alias         event unit 0x000, work-queue pop 0x400, interrupt
+0xF    per-core alias         event unit 0x000, work-queue pop block 0x400, interrupt
                               claim 0x800, each the requesting core's own registers
 =====  =====================  =======================================================
 
@@ -49,10 +49,56 @@ offset  name             access  reset        fields
 0x024   CORE_CLASS       RW      all 1        [2i+1:2i] QoS class of core slot i
 0x028   AXQOS_MAP        RW      all 1        [2q+1:2q] class of a slave-port access with AxQOS q
 0x030   IRQ_STATUS       RW1C    0            sticky host interrupt sources; write 1 clears.
-                                              [0] redundancy unit (its host interrupt); the
-                                              other bits read 0 until the work queues, DMA
-                                              and recovery unit exist
+                                              [0] redundancy unit (its host interrupt); [2]
+                                              work queues; the other bits read 0 until the
+                                              DMA and recovery unit exist
 0x034   IRQ_ENABLE       RW      0            irq_host_o = OR of (status AND enable), registered
 0x038   IRQ_SET          WO      0            write 1 sets status bits (software test)
 0x040   BOOT_ADDR[i]     RW      8000_0000    boot address of core i, i < cores, at 0x040 + 4i
 ======  ===============  ======  ===========  ==================================================
+
+Work queues (page 0x5)
+----------------------
+
+Module ``dl_wq``. The push page of the slave port (offset 0x21_0000, not on the register bus)
+takes descriptors: queue ``q`` at 0x21_0000 + 0x200 * q, one 64-bit beat with all strobes per
+descriptor (*Unit interfaces*, *Work-queue push port*). Pop semantics, dispatch, watermarks and
+latencies: *Work-queue dispatcher*. A write takes effect at the edge of its acceptance; ``q`` is
+a queue index (< queues), ``c`` a core index (< cores).
+
+=============  ===========  ======  ===========  ===============================================
+offset         name         access  reset        fields
+=============  ===========  ======  ===========  ===============================================
+0x000          WQ_ID        RO      444C_5751    "DLWQ"
+0x004          WQ_CONFIG    RO      build        [3:0] queues, [11:8] log2 depth, [15:12]
+                                                 classes, [19:16] cores
+0x008          WQ_OVERFLOW  RW1C    0            bit q: OVERFLOW of queue q; write 1 clears
+0x00C          WQ_IRQ       RO      0            bit q: queue q drives the host interrupt
+0x010          WQ_NONEMPTY  RO      0            bit q: queue q is not empty
+0x014          WQ_WAITING   RO      0            [7:0] bit c: core c has a waiting pop; [15:8]
+                                                 bit c: it is parked
+0x100 + 0x20q  QCFG         RW      00FF_0102    [0] EN, [5:4] CLASS, [15:8] WEIGHT, [23:16]
+                                                 AFFINITY (bit c: core c), [24] HIGH_IE, [25]
+                                                 LOW_IE
+0x104 + 0x20q  QMARK        RW      see right    [15:0] HIGH (reset QueueDepth), [31:16] LOW
+                                                 (reset 0)
+0x108 + 0x20q  QSTATUS      RW1C    0            [15:0] OCCUPANCY (RO), [16] OVERFLOW, [17]
+                                                 HIGH, [18] LOW (sticky, write 1 clears), [19]
+                                                 FULL (RO)
+0x10C + 0x20q  QPUSHED      RO      0            descriptors stored
+0x110 + 0x20q  QPOPPED      RO      0            descriptors popped
+0x114 + 0x20q  QDROPPED     RO      0            pushes dropped (full or disabled)
+0x118 + 0x20q  QCTRL        WO      0            [0] FLUSH, [1] clear the three counters
+0x400 + 0x80c  POP          RO      -            blocking pop (side effect)
+0x404 + 0x80c  TRYPOP       RO      -            try-pop (side effect if a descriptor)
+0x408 + 0x80c  POP_HI       RO      0            high word of the last descriptor popped
+0x40C + 0x80c  POP_STATUS   RO      0            [2:0] RESULT: 0 NONE, 1 DESC, 2 EMPTY, 3
+                                                 RETRY, 4 ERROR; [10:8] QUEUE
+0x420 + 0x80c  QPOP[q]      RO      -            at + 4q: blocking pop from queue q only
+0x440 + 0x80c  QTRYPOP[q]   RO      -            at + 4q: try-pop from queue q only
+=============  ===========  ======  ===========  ===============================================
+
+Through the alias page (sub-window 0x400, core view 0x1020_F400) offsets 0x00 to 0x7F are the
+requesting core's pop block. A pop read answered without a descriptor returns 0xFFFF_FFFF (the
+empty or retry value); POP_STATUS tells them apart. Pop reads of another core's block, or from
+the slave port or the debug module, answer 0xFFFF_FFFF without side effect.

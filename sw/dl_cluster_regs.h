@@ -58,7 +58,7 @@
 #define DL_PAGE_RECOVERY        DL_U32(0x2) /* not built yet */
 #define DL_PAGE_EVENT           DL_U32(0x3) /* not built yet */
 #define DL_PAGE_IRQ_CTRL        DL_U32(0x4) /* not built yet */
-#define DL_PAGE_WQ              DL_U32(0x5) /* not built yet */
+#define DL_PAGE_WQ              DL_U32(0x5) /* work queues */
 #define DL_PAGE_DMA             DL_U32(0x6) /* not built yet */
 #define DL_PAGE_FABRIC          DL_U32(0x7) /* fabric regulators and counters */
 #define DL_PAGE_SPM             DL_U32(0x8) /* scratchpad counters */
@@ -334,6 +334,81 @@
 
 #define DL_SPM_GRANTS(c)                (DL_U32(0x010) + 8u * (c)) /* RO, saturates */
 #define DL_SPM_WAITS(c)                 (DL_U32(0x014) + 8u * (c)) /* RO, saturates */
+
+/* ------------------------------------------------------------------------------------------ */
+/* Work queues (page 0x5, dl_wq); pushes through the slave port's push page                   */
+/* Offsets without a register answer an error; writes to read-only registers are ignored.    */
+/* ------------------------------------------------------------------------------------------ */
+
+#define DL_SLV_WQ_PUSH_BASE             DL_U32(0x00210000) /* slave offset of the push page */
+#define DL_WQ_PUSH_WINDOW               DL_U32(0x200)      /* bytes per queue, 64-bit beats */
+#define DL_WQ_PUSH(q)                   (DL_SLV_WQ_PUSH_BASE + DL_WQ_PUSH_WINDOW * (q))
+#define DL_CORE_WQ_ALIAS                DL_U32(0x1020F400) /* own pop block, core view */
+
+#define DL_WQ_ID                        DL_U32(0x000) /* RO */
+#define DL_WQ_ID_VALUE                  DL_U32(0x444C5751) /* "DLWQ" */
+#define DL_WQ_CONFIG                    DL_U32(0x004) /* RO, value set by the build */
+#define DL_WQ_CONFIG_QUEUES_SHIFT       0
+#define DL_WQ_CONFIG_QUEUES_MASK        DL_U32(0x0000000F)
+#define DL_WQ_CONFIG_LOG2_DEPTH_SHIFT   8
+#define DL_WQ_CONFIG_LOG2_DEPTH_MASK    DL_U32(0x00000F00)
+#define DL_WQ_CONFIG_CLASSES_SHIFT      12
+#define DL_WQ_CONFIG_CLASSES_MASK       DL_U32(0x0000F000)
+#define DL_WQ_CONFIG_CORES_SHIFT        16
+#define DL_WQ_CONFIG_CORES_MASK         DL_U32(0x000F0000)
+#define DL_WQ_OVERFLOW                  DL_U32(0x008) /* RW1C, bit q */
+#define DL_WQ_IRQ                       DL_U32(0x00C) /* RO, bit q */
+#define DL_WQ_NONEMPTY                  DL_U32(0x010) /* RO, bit q */
+#define DL_WQ_WAITING                   DL_U32(0x014) /* RO, [7:0] waiting, [15:8] parked */
+
+#define DL_WQ_QCFG(q)                   (DL_U32(0x100) + 0x20u * (q)) /* RW */
+#define DL_WQ_QCFG_RESET                DL_U32(0x00FF0102) /* absent cores' bits read 0 */
+#define DL_WQ_QCFG_EN_MASK              DL_U32(0x00000001)
+#define DL_WQ_QCFG_CLASS_SHIFT          4
+#define DL_WQ_QCFG_CLASS_MASK           DL_U32(0x00000030)
+#define DL_WQ_QCFG_WEIGHT_SHIFT         8
+#define DL_WQ_QCFG_WEIGHT_MASK          DL_U32(0x0000FF00)
+#define DL_WQ_QCFG_AFFINITY_SHIFT       16
+#define DL_WQ_QCFG_AFFINITY_MASK        DL_U32(0x00FF0000)
+#define DL_WQ_QCFG_HIGH_IE_MASK         DL_U32(0x01000000)
+#define DL_WQ_QCFG_LOW_IE_MASK          DL_U32(0x02000000)
+#define DL_WQ_QMARK(q)                  (DL_U32(0x104) + 0x20u * (q)) /* RW */
+#define DL_WQ_QMARK_HIGH_SHIFT          0
+#define DL_WQ_QMARK_HIGH_MASK           DL_U32(0x0000FFFF) /* reset: queue depth */
+#define DL_WQ_QMARK_LOW_SHIFT           16
+#define DL_WQ_QMARK_LOW_MASK            DL_U32(0xFFFF0000) /* reset: 0 */
+#define DL_WQ_QSTATUS(q)                (DL_U32(0x108) + 0x20u * (q)) /* RW1C flags */
+#define DL_WQ_QSTATUS_OCC_SHIFT         0
+#define DL_WQ_QSTATUS_OCC_MASK          DL_U32(0x0000FFFF)
+#define DL_WQ_QSTATUS_OVERFLOW_MASK     DL_U32(0x00010000)
+#define DL_WQ_QSTATUS_HIGH_MASK         DL_U32(0x00020000)
+#define DL_WQ_QSTATUS_LOW_MASK          DL_U32(0x00040000)
+#define DL_WQ_QSTATUS_FULL_MASK         DL_U32(0x00080000)
+#define DL_WQ_QPUSHED(q)                (DL_U32(0x10C) + 0x20u * (q)) /* RO, wraps */
+#define DL_WQ_QPOPPED(q)                (DL_U32(0x110) + 0x20u * (q)) /* RO, wraps */
+#define DL_WQ_QDROPPED(q)               (DL_U32(0x114) + 0x20u * (q)) /* RO, wraps */
+#define DL_WQ_QCTRL(q)                  (DL_U32(0x118) + 0x20u * (q)) /* WO */
+#define DL_WQ_QCTRL_FLUSH_MASK          DL_U32(0x00000001)
+#define DL_WQ_QCTRL_CLEAR_MASK          DL_U32(0x00000002)
+
+/* Pop block of core c: page offset DL_WQ_POP_BLOCK(c), or DL_CORE_WQ_ALIAS for the own core. */
+#define DL_WQ_POP_BLOCK(c)              (DL_U32(0x400) + 0x80u * (c))
+#define DL_WQ_POP                       DL_U32(0x00) /* RO, blocking pop: low word */
+#define DL_WQ_TRYPOP                    DL_U32(0x04) /* RO, try-pop: low word */
+#define DL_WQ_POP_HI                    DL_U32(0x08) /* RO, high word of the last descriptor */
+#define DL_WQ_POP_STATUS                DL_U32(0x0C) /* RO */
+#define DL_WQ_POP_STATUS_RESULT_SHIFT   0
+#define DL_WQ_POP_STATUS_RESULT_MASK    DL_U32(0x00000007)
+#define DL_WQ_POP_STATUS_QUEUE_SHIFT    8
+#define DL_WQ_POP_STATUS_QUEUE_MASK     DL_U32(0x00000700)
+#define DL_WQ_POP_RESULT_NONE           DL_U32(0)
+#define DL_WQ_POP_RESULT_DESC           DL_U32(1)
+#define DL_WQ_POP_RESULT_EMPTY          DL_U32(2)
+#define DL_WQ_POP_RESULT_RETRY          DL_U32(3)
+#define DL_WQ_POP_RESULT_ERROR          DL_U32(4)
+#define DL_WQ_QPOP(q)                   (DL_U32(0x20) + 4u * (q)) /* RO, blocking, queue q */
+#define DL_WQ_QTRYPOP(q)                (DL_U32(0x40) + 4u * (q)) /* RO, try-pop, queue q */
+#define DL_WQ_EMPTY_VALUE               DL_U32(0xFFFFFFFF) /* then read POP_STATUS */
 
 /* ------------------------------------------------------------------------------------------ */
 /* Field access                                                                               */
