@@ -24,7 +24,12 @@ module dl_fabric_slv_lint #(
   reg_req_page_o,
   reg_req_ready_i,
   reg_rsp_valid_i,
-  reg_rsp_i
+  reg_rsp_i,
+  wq_push_valid_o,
+  wq_push_o,
+  wq_push_ready_i,
+  wq_push_rsp_valid_i,
+  wq_push_rsp_err_i
 );
 
   `DL_CLUSTER_TYPEDEFS(Cfg)
@@ -48,36 +53,47 @@ module dl_fabric_slv_lint #(
   input logic reg_req_ready_i;
   input logic reg_rsp_valid_i;
   input dl_pkg::dl_reg_rsp_t reg_rsp_i;
+  output logic wq_push_valid_o;
+  output dl_pkg::dl_wq_push_t wq_push_o;
+  input logic wq_push_ready_i;
+  input logic wq_push_rsp_valid_i;
+  input logic wq_push_rsp_err_i;
 
   dl_fabric_slv #(
-    .Cfg       (Cfg),
-    .aw_chan_t (dl_slv_aw_chan_t),
-    .w_chan_t  (dl_slv_w_chan_t),
-    .b_chan_t  (dl_slv_b_chan_t),
-    .ar_chan_t (dl_slv_ar_chan_t),
-    .r_chan_t  (dl_slv_r_chan_t),
-    .slv_req_t (dl_slv_req_t),
-    .slv_resp_t(dl_slv_resp_t)
+    .Cfg          (Cfg),
+    .aw_chan_t    (dl_slv_aw_chan_t),
+    .w_chan_t     (dl_slv_w_chan_t),
+    .b_chan_t     (dl_slv_b_chan_t),
+    .ar_chan_t    (dl_slv_ar_chan_t),
+    .r_chan_t     (dl_slv_r_chan_t),
+    .slv_req_t    (dl_slv_req_t),
+    .slv_resp_t   (dl_slv_resp_t),
+    .WqPushPresent(1'b1)
   ) u_dut (
-    .clk_fabric_i     (clk_fabric_i),
-    .rst_fabric_ni    (rst_fabric_ni),
-    .slv_req_i        (slv_req_i),
-    .slv_resp_o       (slv_resp_o),
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .axqos_class_map_i(axqos_class_map_i),
-    .lane_req_valid_o (lane_req_valid_o),
-    .lane_req_o       (lane_req_o),
-    .lane_gnt_i       (lane_gnt_i),
-    .lane_cancel_o    (lane_cancel_o),
-    .lane_rsp_valid_i (lane_rsp_valid_i),
-    .lane_rsp_i       (lane_rsp_i),
-    .reg_req_valid_o  (reg_req_valid_o),
-    .reg_req_o        (reg_req_o),
-    .reg_req_page_o   (reg_req_page_o),
-    .reg_req_ready_i  (reg_req_ready_i),
-    .reg_rsp_valid_i  (reg_rsp_valid_i),
-    .reg_rsp_i        (reg_rsp_i)
+    .clk_fabric_i       (clk_fabric_i),
+    .rst_fabric_ni      (rst_fabric_ni),
+    .slv_req_i          (slv_req_i),
+    .slv_resp_o         (slv_resp_o),
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .axqos_class_map_i  (axqos_class_map_i),
+    .lane_req_valid_o   (lane_req_valid_o),
+    .lane_req_o         (lane_req_o),
+    .lane_gnt_i         (lane_gnt_i),
+    .lane_cancel_o      (lane_cancel_o),
+    .lane_rsp_valid_i   (lane_rsp_valid_i),
+    .lane_rsp_i         (lane_rsp_i),
+    .reg_req_valid_o    (reg_req_valid_o),
+    .reg_req_o          (reg_req_o),
+    .reg_req_page_o     (reg_req_page_o),
+    .reg_req_ready_i    (reg_req_ready_i),
+    .reg_rsp_valid_i    (reg_rsp_valid_i),
+    .reg_rsp_i          (reg_rsp_i),
+    .wq_push_valid_o    (wq_push_valid_o),
+    .wq_push_o          (wq_push_o),
+    .wq_push_ready_i    (wq_push_ready_i),
+    .wq_push_rsp_valid_i(wq_push_rsp_valid_i),
+    .wq_push_rsp_err_i  (wq_push_rsp_err_i)
   );
 
 endmodule

@@ -68,6 +68,9 @@ module tb_slave_port #(
   assign cif.lane_rsp_valid = cif.use_spm ? spm_rsp_valid[NumPorts-1-:2] : cif.model_rsp_valid;
   assign cif.lane_rsp       = cif.use_spm ? spm_rsp[NumPorts-1-:2] : cif.model_rsp;
 
+  logic                unused_wq_push_valid;
+  dl_pkg::dl_wq_push_t unused_wq_push;
+
   dl_fabric_slv #(
     .Cfg       (Cfg),
     .aw_chan_t (dl_slv_aw_chan_t),
@@ -96,8 +99,14 @@ module tb_slave_port #(
     .reg_req_o        (cif.reg_req),
     .reg_req_page_o   (cif.reg_req_page),
     .reg_req_ready_i  (cif.reg_req_ready),
-    .reg_rsp_valid_i  (cif.reg_rsp_valid),
-    .reg_rsp_i        (cif.reg_rsp)
+    .reg_rsp_valid_i    (cif.reg_rsp_valid),
+    .reg_rsp_i          (cif.reg_rsp),
+    // No push page here (WqPushPresent = 0, the page answers DECERR): the push port is idle.
+    .wq_push_valid_o    (unused_wq_push_valid),
+    .wq_push_o          (unused_wq_push),
+    .wq_push_ready_i    (1'b1),
+    .wq_push_rsp_valid_i(1'b0),
+    .wq_push_rsp_err_i  (1'b0)
   );
 
   // The real scratchpad on the lanes (+use_spm=1): slave lanes are its last two ports.

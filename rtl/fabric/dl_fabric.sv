@@ -3,30 +3,33 @@
 // of the core slots and the debug module onto the master port, with ID remap, token-bucket AxQOS
 // regulators and per-class counters (register page PageFabric). The slave half (dl_fabric_slv)
 // splits slave-port bursts into word accesses on two scratchpad lanes or the register path
-// (requester NumCores). No logic of its own: the two halves share only the clocks and resets.
+// (requester NumCores) and passes work-queue pushes to dl_wq (wq_push_*, push page when
+// WqPushPresent). No logic of its own: the two halves share only the clocks and resets.
 // Handshakes and latencies are those of the two halves (fabric master and fabric slave port
 // documents). The AXI channel structs are declared here from Cfg with DL_CLUSTER_TYPEDEFS; the
 // port structs must be the ones that macro declares for the same Cfg (checked by width).
 `include "dl_typedef.svh"
 
 module dl_fabric #(
-  parameter  dl_pkg::dl_cfg_t        Cfg         = dl_pkg::DlCfgFlowOffload,
-  parameter  type                    slv_req_t   = logic,
-  parameter  type                    slv_resp_t  = logic,
-  parameter  type                    mst_req_t   = logic,
-  parameter  type                    mst_resp_t  = logic,
-  parameter  type                    src_req_t   = logic,
-  parameter  type                    src_resp_t  = logic,
-  parameter  type                    data_req_t  = dl_pkg::dl_data_req_t,
-  parameter  type                    data_rsp_t  = dl_pkg::dl_data_rsp_t,
-  parameter  type                    spm_req_t   = dl_pkg::dl_spm_req_t,
-  parameter  type                    spm_rsp_t   = dl_pkg::dl_spm_rsp_t,
-  parameter  type                    reg_req_t   = dl_pkg::dl_reg_req_t,
-  parameter  type                    reg_rsp_t   = dl_pkg::dl_reg_rsp_t,
-  parameter  logic            [15:0] PagePresent = 16'h01FF,
-  localparam int unsigned            ClsBits     = dl_pkg::ClassBits,
-  localparam int unsigned            UpperBits   = Cfg.AxiAddrBits - 31,
-  localparam int unsigned            PageIdxBits = $bits(dl_pkg::dl_page_e)
+  parameter  dl_pkg::dl_cfg_t        Cfg           = dl_pkg::DlCfgFlowOffload,
+  parameter  type                    slv_req_t     = logic,
+  parameter  type                    slv_resp_t    = logic,
+  parameter  type                    mst_req_t     = logic,
+  parameter  type                    mst_resp_t    = logic,
+  parameter  type                    src_req_t     = logic,
+  parameter  type                    src_resp_t    = logic,
+  parameter  type                    data_req_t    = dl_pkg::dl_data_req_t,
+  parameter  type                    data_rsp_t    = dl_pkg::dl_data_rsp_t,
+  parameter  type                    spm_req_t     = dl_pkg::dl_spm_req_t,
+  parameter  type                    spm_rsp_t     = dl_pkg::dl_spm_rsp_t,
+  parameter  type                    reg_req_t     = dl_pkg::dl_reg_req_t,
+  parameter  type                    reg_rsp_t     = dl_pkg::dl_reg_rsp_t,
+  parameter  type                    push_t        = dl_pkg::dl_wq_push_t,
+  parameter  logic            [15:0] PagePresent   = 16'h01FF,
+  parameter  bit                     WqPushPresent = 1'b0,
+  localparam int unsigned            ClsBits       = dl_pkg::ClassBits,
+  localparam int unsigned            UpperBits     = Cfg.AxiAddrBits - 31,
+  localparam int unsigned            PageIdxBits   = $bits(dl_pkg::dl_page_e)
 ) (
   // clk_core domain: clock and reset
   input  logic                                         clk_i,
@@ -82,7 +85,13 @@ module dl_fabric #(
   output logic      [    PageIdxBits-1:0]              slv_reg_req_page_o,
   input  logic                                         slv_reg_req_ready_i,
   input  logic                                         slv_reg_rsp_valid_i,
-  input  reg_rsp_t                                     slv_reg_rsp_i
+  input  reg_rsp_t                                     slv_reg_rsp_i,
+  // slave half: work-queue push port (valid/ready, response the cycle after each push)
+  output logic                                         wq_push_valid_o,
+  output push_t                                        wq_push_o,
+  input  logic                                         wq_push_ready_i,
+  input  logic                                         wq_push_rsp_valid_i,
+  input  logic                                         wq_push_rsp_err_i
 );
 
   `DL_CLUSTER_TYPEDEFS(Cfg)
@@ -172,39 +181,46 @@ module dl_fabric #(
   // ---------------------------------------------------------------------------------------------
 
   dl_fabric_slv #(
-    .Cfg        (Cfg),
-    .aw_chan_t  (dl_slv_aw_chan_t),
-    .w_chan_t   (dl_slv_w_chan_t),
-    .b_chan_t   (dl_slv_b_chan_t),
-    .ar_chan_t  (dl_slv_ar_chan_t),
-    .r_chan_t   (dl_slv_r_chan_t),
-    .slv_req_t  (slv_req_t),
-    .slv_resp_t (slv_resp_t),
-    .spm_req_t  (spm_req_t),
-    .spm_rsp_t  (spm_rsp_t),
-    .reg_req_t  (reg_req_t),
-    .reg_rsp_t  (reg_rsp_t),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .aw_chan_t    (dl_slv_aw_chan_t),
+    .w_chan_t     (dl_slv_w_chan_t),
+    .b_chan_t     (dl_slv_b_chan_t),
+    .ar_chan_t    (dl_slv_ar_chan_t),
+    .r_chan_t     (dl_slv_r_chan_t),
+    .slv_req_t    (slv_req_t),
+    .slv_resp_t   (slv_resp_t),
+    .spm_req_t    (spm_req_t),
+    .spm_rsp_t    (spm_rsp_t),
+    .reg_req_t    (reg_req_t),
+    .reg_rsp_t    (reg_rsp_t),
+    .push_t       (push_t),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(WqPushPresent)
   ) u_slv (
-    .clk_fabric_i     (clk_fabric_i),
-    .rst_fabric_ni    (rst_fabric_ni),
-    .slv_req_i        (slv_req_i),
-    .slv_resp_o       (slv_resp_o),
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .axqos_class_map_i(axqos_class_map_i),
-    .lane_req_valid_o (lane_req_valid_o),
-    .lane_req_o       (lane_req_o),
-    .lane_gnt_i       (lane_gnt_i),
-    .lane_cancel_o    (lane_cancel_o),
-    .lane_rsp_valid_i (lane_rsp_valid_i),
-    .lane_rsp_i       (lane_rsp_i),
-    .reg_req_valid_o  (slv_reg_req_valid_o),
-    .reg_req_o        (slv_reg_req_o),
-    .reg_req_page_o   (slv_reg_req_page_o),
-    .reg_req_ready_i  (slv_reg_req_ready_i),
-    .reg_rsp_valid_i  (slv_reg_rsp_valid_i),
-    .reg_rsp_i        (slv_reg_rsp_i)
+    .clk_fabric_i       (clk_fabric_i),
+    .rst_fabric_ni      (rst_fabric_ni),
+    .slv_req_i          (slv_req_i),
+    .slv_resp_o         (slv_resp_o),
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .axqos_class_map_i  (axqos_class_map_i),
+    .lane_req_valid_o   (lane_req_valid_o),
+    .lane_req_o         (lane_req_o),
+    .lane_gnt_i         (lane_gnt_i),
+    .lane_cancel_o      (lane_cancel_o),
+    .lane_rsp_valid_i   (lane_rsp_valid_i),
+    .lane_rsp_i         (lane_rsp_i),
+    .reg_req_valid_o    (slv_reg_req_valid_o),
+    .reg_req_o          (slv_reg_req_o),
+    .reg_req_page_o     (slv_reg_req_page_o),
+    .reg_req_ready_i    (slv_reg_req_ready_i),
+    .reg_rsp_valid_i    (slv_reg_rsp_valid_i),
+    .reg_rsp_i          (slv_reg_rsp_i),
+    .wq_push_valid_o    (wq_push_valid_o),
+    .wq_push_o          (wq_push_o),
+    .wq_push_ready_i    (wq_push_ready_i),
+    .wq_push_rsp_valid_i(wq_push_rsp_valid_i),
+    .wq_push_rsp_err_i  (wq_push_rsp_err_i)
   );
 
 endmodule

@@ -8,23 +8,28 @@
 // order of the address handshakes, so in order per ID. Reads and writes run in parallel.
 // Lanes: dl_spm_req_t valid/gnt (cancel tied 0), response the cycle after the grant, class from
 // axqos_class_map_i[AxQOS]. Register path: valid/ready, response valid, src = NumCores.
-// Throughput: one 64-bit beat per core cycle on scratchpad bursts without bank conflicts.
+// Work-queue push page (WqPushPresent): each full beat of a write burst is one push to dl_wq
+// (valid/ready, response the next cycle); reads of it and narrow beats SLVERR. A burst that
+// crosses a 4 KiB boundary is answered SLVERR and performs no access.
+// Throughput: one 64-bit beat per core cycle on scratchpad and push bursts without conflicts.
 // The microarchitecture is in the fabric slave port document.
 module dl_fabric_slv #(
-  parameter  dl_pkg::dl_cfg_t        Cfg         = dl_pkg::DlCfgFlowOffload,
-  parameter  type                    aw_chan_t   = logic,
-  parameter  type                    w_chan_t    = logic,
-  parameter  type                    b_chan_t    = logic,
-  parameter  type                    ar_chan_t   = logic,
-  parameter  type                    r_chan_t    = logic,
-  parameter  type                    slv_req_t   = logic,
-  parameter  type                    slv_resp_t  = logic,
-  parameter  type                    spm_req_t   = dl_pkg::dl_spm_req_t,
-  parameter  type                    spm_rsp_t   = dl_pkg::dl_spm_rsp_t,
-  parameter  type                    reg_req_t   = dl_pkg::dl_reg_req_t,
-  parameter  type                    reg_rsp_t   = dl_pkg::dl_reg_rsp_t,
-  parameter  logic            [15:0] PagePresent = 16'h01FF,
-  localparam int unsigned            ClsBits     = dl_pkg::ClassBits
+  parameter  dl_pkg::dl_cfg_t        Cfg           = dl_pkg::DlCfgFlowOffload,
+  parameter  type                    aw_chan_t     = logic,
+  parameter  type                    w_chan_t      = logic,
+  parameter  type                    b_chan_t      = logic,
+  parameter  type                    ar_chan_t     = logic,
+  parameter  type                    r_chan_t      = logic,
+  parameter  type                    slv_req_t     = logic,
+  parameter  type                    slv_resp_t    = logic,
+  parameter  type                    spm_req_t     = dl_pkg::dl_spm_req_t,
+  parameter  type                    spm_rsp_t     = dl_pkg::dl_spm_rsp_t,
+  parameter  type                    reg_req_t     = dl_pkg::dl_reg_req_t,
+  parameter  type                    reg_rsp_t     = dl_pkg::dl_reg_rsp_t,
+  parameter  type                    push_t        = dl_pkg::dl_wq_push_t,
+  parameter  logic            [15:0] PagePresent   = 16'h01FF,
+  parameter  bit                     WqPushPresent = 1'b0,
+  localparam int unsigned            ClsBits       = dl_pkg::ClassBits
 ) (
   // AXI4 slave port, clk_fabric domain
   input  logic                          clk_fabric_i,
@@ -49,7 +54,13 @@ module dl_fabric_slv #(
   output logic      [ 7:0]              reg_req_page_o,
   input  logic                          reg_req_ready_i,
   input  logic                          reg_rsp_valid_i,
-  input  reg_rsp_t                      reg_rsp_i
+  input  reg_rsp_t                      reg_rsp_i,
+  // work-queue push port (valid/ready, response the cycle after each push)
+  output logic                          wq_push_valid_o,
+  output push_t                         wq_push_o,
+  input  logic                          wq_push_ready_i,
+  input  logic                          wq_push_rsp_valid_i,
+  input  logic                          wq_push_rsp_err_i
 );
 
   if (!dl_pkg::dl_cfg_valid(Cfg)) begin : gen_cfg_check
@@ -136,48 +147,56 @@ module dl_fabric_slv #(
   logic           rd_reg_beat_end;
 
   dl_fabric_slv_wr #(
-    .Cfg        (Cfg),
-    .aw_chan_t  (aw_chan_t),
-    .w_chan_t   (w_chan_t),
-    .b_chan_t   (b_chan_t),
-    .spm_req_t  (spm_req_t),
-    .reg_req_t  (reg_req_t),
-    .reg_rsp_t  (reg_rsp_t),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .aw_chan_t    (aw_chan_t),
+    .w_chan_t     (w_chan_t),
+    .b_chan_t     (b_chan_t),
+    .spm_req_t    (spm_req_t),
+    .reg_req_t    (reg_req_t),
+    .reg_rsp_t    (reg_rsp_t),
+    .push_t       (push_t),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(WqPushPresent)
   ) u_wr (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .axqos_class_map_i(axqos_class_map_i),
-    .aw_valid_i       (aw_valid),
-    .aw_i             (aw),
-    .aw_ready_o       (aw_ready),
-    .w_valid_i        (w_valid),
-    .w_i              (w),
-    .w_ready_o        (w_ready),
-    .b_valid_o        (b_valid),
-    .b_o              (b),
-    .b_ready_i        (b_ready),
-    .lane_req_valid_o (wr_lane_req_valid),
-    .lane_req_o       (wr_lane_req),
-    .lane_gnt_i       (wr_lane_gnt),
-    .reg_req_valid_o  (wr_reg_req_valid),
-    .reg_req_o        (wr_reg_req),
-    .reg_req_page_o   (wr_reg_req_page),
-    .reg_req_ready_i  (wr_reg_req_ready),
-    .reg_rsp_valid_i  (wr_reg_rsp_valid),
-    .reg_rsp_i        (reg_rsp_i),
-    .reg_beat_end_o   (wr_reg_beat_end)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .axqos_class_map_i  (axqos_class_map_i),
+    .aw_valid_i         (aw_valid),
+    .aw_i               (aw),
+    .aw_ready_o         (aw_ready),
+    .w_valid_i          (w_valid),
+    .w_i                (w),
+    .w_ready_o          (w_ready),
+    .b_valid_o          (b_valid),
+    .b_o                (b),
+    .b_ready_i          (b_ready),
+    .lane_req_valid_o   (wr_lane_req_valid),
+    .lane_req_o         (wr_lane_req),
+    .lane_gnt_i         (wr_lane_gnt),
+    .reg_req_valid_o    (wr_reg_req_valid),
+    .reg_req_o          (wr_reg_req),
+    .reg_req_page_o     (wr_reg_req_page),
+    .reg_req_ready_i    (wr_reg_req_ready),
+    .reg_rsp_valid_i    (wr_reg_rsp_valid),
+    .reg_rsp_i          (reg_rsp_i),
+    .reg_beat_end_o     (wr_reg_beat_end),
+    .wq_push_valid_o    (wq_push_valid_o),
+    .wq_push_o          (wq_push_o),
+    .wq_push_ready_i    (wq_push_ready_i),
+    .wq_push_rsp_valid_i(wq_push_rsp_valid_i),
+    .wq_push_rsp_err_i  (wq_push_rsp_err_i)
   );
 
   dl_fabric_slv_rd #(
-    .Cfg        (Cfg),
-    .ar_chan_t  (ar_chan_t),
-    .r_chan_t   (r_chan_t),
-    .spm_req_t  (spm_req_t),
-    .spm_rsp_t  (spm_rsp_t),
-    .reg_req_t  (reg_req_t),
-    .reg_rsp_t  (reg_rsp_t),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .ar_chan_t    (ar_chan_t),
+    .r_chan_t     (r_chan_t),
+    .spm_req_t    (spm_req_t),
+    .spm_rsp_t    (spm_rsp_t),
+    .reg_req_t    (reg_req_t),
+    .reg_rsp_t    (reg_rsp_t),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(WqPushPresent)
   ) u_rd (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

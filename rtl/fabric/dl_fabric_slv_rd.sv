@@ -10,15 +10,16 @@
 // cannot be stalled. Responses leave in burst and beat order.
 // reg_beat_end_o pulses when a register beat finishes, so the port sharing can rotate.
 module dl_fabric_slv_rd #(
-  parameter  dl_pkg::dl_cfg_t        Cfg         = dl_pkg::DlCfgFlowOffload,
-  parameter  type                    ar_chan_t   = logic,
-  parameter  type                    r_chan_t    = logic,
-  parameter  type                    spm_req_t   = dl_pkg::dl_spm_req_t,
-  parameter  type                    spm_rsp_t   = dl_pkg::dl_spm_rsp_t,
-  parameter  type                    reg_req_t   = dl_pkg::dl_reg_req_t,
-  parameter  type                    reg_rsp_t   = dl_pkg::dl_reg_rsp_t,
-  parameter  logic            [15:0] PagePresent = 16'h01FF,
-  localparam int unsigned            ClsBits     = dl_pkg::ClassBits
+  parameter  dl_pkg::dl_cfg_t        Cfg           = dl_pkg::DlCfgFlowOffload,
+  parameter  type                    ar_chan_t     = logic,
+  parameter  type                    r_chan_t      = logic,
+  parameter  type                    spm_req_t     = dl_pkg::dl_spm_req_t,
+  parameter  type                    spm_rsp_t     = dl_pkg::dl_spm_rsp_t,
+  parameter  type                    reg_req_t     = dl_pkg::dl_reg_req_t,
+  parameter  type                    reg_rsp_t     = dl_pkg::dl_reg_rsp_t,
+  parameter  logic            [15:0] PagePresent   = 16'h01FF,
+  parameter  bit                     WqPushPresent = 1'b0,
+  localparam int unsigned            ClsBits       = dl_pkg::ClassBits
 ) (
   // clock and reset
   input  logic                         clk_i,
@@ -77,13 +78,17 @@ module dl_fabric_slv_rd #(
   slv_kind_e                      ar_kind;
   logic                           ar_take;
 
+  // A read of the push page is an SLVERR burst.
   dl_fabric_slv_decode #(
-    .Cfg        (Cfg),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(WqPushPresent)
   ) u_decode (
     .addr_i (ar_i.addr),
     .burst_i(ar_i.burst),
     .size_i (ar_i.size),
+    .len_i  (ar_i.len),
+    .write_i(1'b0),
     .kind_o (ar_kind)
   );
 

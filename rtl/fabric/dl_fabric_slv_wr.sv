@@ -4,20 +4,27 @@
 // two lanes (valid/gnt; a lane granted before its partner waits for it), register bursts as
 // register writes one word at a time, low word first, each waiting for its response; error
 // bursts consume their W beats without access. The W beat is popped when its beat issues.
-// B: one per burst into a one-entry register, then the B FIFO; a scratchpad burst completes when
-// its last beat issues (the bank writes at the grant), a register burst when the last word's
-// response has arrived (SLVERR if any word answered err).
+// Push bursts (the work-queue push page): a beat with all eight bytes is one push to dl_wq
+// (valid/ready, queue addr[11:9]), issued at the handshake; a narrow beat issues at once without
+// a push. dl_wq answers each push in the next cycle; an err, or a narrow beat, makes the B SLVERR.
+// B: one per burst into a one-entry close stage (which folds in the response of a push burst's
+// last push), the next cycle into a one-entry B register, then the B FIFO; a scratchpad burst
+// completes when its last beat issues (the bank writes at the grant), a register burst when the
+// last word's response has arrived (SLVERR if any word answered err), a push burst when its last
+// beat issues. Error bursts (holes, FIXED, WRAP, 4 KiB crossing) write nothing.
 // reg_beat_end_o pulses when a register beat finishes, so the port sharing can rotate.
 module dl_fabric_slv_wr #(
-  parameter  dl_pkg::dl_cfg_t        Cfg         = dl_pkg::DlCfgFlowOffload,
-  parameter  type                    aw_chan_t   = logic,
-  parameter  type                    w_chan_t    = logic,
-  parameter  type                    b_chan_t    = logic,
-  parameter  type                    spm_req_t   = dl_pkg::dl_spm_req_t,
-  parameter  type                    reg_req_t   = dl_pkg::dl_reg_req_t,
-  parameter  type                    reg_rsp_t   = dl_pkg::dl_reg_rsp_t,
-  parameter  logic            [15:0] PagePresent = 16'h01FF,
-  localparam int unsigned            ClsBits     = dl_pkg::ClassBits
+  parameter  dl_pkg::dl_cfg_t        Cfg           = dl_pkg::DlCfgFlowOffload,
+  parameter  type                    aw_chan_t     = logic,
+  parameter  type                    w_chan_t      = logic,
+  parameter  type                    b_chan_t      = logic,
+  parameter  type                    spm_req_t     = dl_pkg::dl_spm_req_t,
+  parameter  type                    reg_req_t     = dl_pkg::dl_reg_req_t,
+  parameter  type                    reg_rsp_t     = dl_pkg::dl_reg_rsp_t,
+  parameter  type                    push_t        = dl_pkg::dl_wq_push_t,
+  parameter  logic            [15:0] PagePresent   = 16'h01FF,
+  parameter  bit                     WqPushPresent = 1'b0,
+  localparam int unsigned            ClsBits       = dl_pkg::ClassBits
 ) (
   // clock and reset
   input  logic                         clk_i,
@@ -45,7 +52,13 @@ module dl_fabric_slv_wr #(
   input  logic                         reg_req_ready_i,
   input  logic                         reg_rsp_valid_i,
   input  reg_rsp_t                     reg_rsp_i,
-  output logic                         reg_beat_end_o
+  output logic                         reg_beat_end_o,
+  // work-queue push port (valid/ready, response the cycle after each push)
+  output logic                         wq_push_valid_o,
+  output push_t                        wq_push_o,
+  input  logic                         wq_push_ready_i,
+  input  logic                         wq_push_rsp_valid_i,
+  input  logic                         wq_push_rsp_err_i
 );
 
   if (!dl_pkg::dl_cfg_valid(Cfg)) begin : gen_cfg_check
@@ -77,12 +90,15 @@ module dl_fabric_slv_wr #(
   logic                           aw_take;
 
   dl_fabric_slv_decode #(
-    .Cfg        (Cfg),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(WqPushPresent)
   ) u_decode (
     .addr_i (aw_i.addr),
     .burst_i(aw_i.burst),
     .size_i (aw_i.size),
+    .len_i  (aw_i.len),
+    .write_i(1'b1),
     .kind_o (aw_kind)
   );
 
@@ -97,6 +113,7 @@ module dl_fabric_slv_wr #(
   logic        is_last;
   logic        beat_issue;
   logic        b_free;
+  logic        close_free;  // the close stage can take a completed burst this cycle
 
   dl_fabric_slv_beat u_beat (
     .addr_i     (addr_lo_q),
@@ -117,7 +134,7 @@ module dl_fabric_slv_wr #(
 
   assign spm_beat = act_q && (kind_q == KindSpm) && w_valid_i;
   assign spm_issue = spm_beat && ((need & ~(lane_done_q | lane_gnt_i)) == 2'b00)
-                  && (!is_last || b_free);
+                  && (!is_last || close_free);
 
   always_comb begin : proc_lane_req
     for (int unsigned l = 0; l < 2; l++) begin
@@ -136,7 +153,7 @@ module dl_fabric_slv_wr #(
   logic err_issue;
 
   assign err_issue = act_q && ((kind_q == KindDecErr) || (kind_q == KindSlvErr)) && w_valid_i
-                  && (!is_last || b_free);
+                  && (!is_last || close_free);
 
   // Register beat: one word at a time, each waiting for its response.
   logic [1:0] reg_done_q;
@@ -153,7 +170,7 @@ module dl_fabric_slv_wr #(
   assign reg_req_valid_o = reg_beat && (words_left != 2'b00) && !reg_wait_q;
   assign reg_handshake = reg_req_valid_o && reg_req_ready_i;
   assign reg_issue       = reg_beat && (words_left == 2'b00) && (!reg_wait_q || reg_rsp_valid_i)
-                        && (!is_last || b_free);
+                        && (!is_last || close_free);
   assign reg_beat_end_o = reg_issue;
   assign reg_req_page_o = addr_hi_q[7:0];
 
@@ -167,7 +184,33 @@ module dl_fabric_slv_wr #(
     reg_req_o.try_only = 1'b1;
   end
 
-  assign beat_issue = spm_issue || err_issue || reg_issue;
+  // Push beat: a full beat is one push, issued at the push handshake; a narrow one issues at
+  // once without a push (an error of the burst).
+  logic push_beat;
+  logic push_full;
+  logic push_issue;
+  logic push_narrow;
+
+  assign push_beat       = act_q && (kind_q == KindPush) && w_valid_i && (!is_last || close_free);
+  assign push_full       = (wr_mask == 8'hFF);
+  assign wq_push_valid_o = push_beat && push_full;
+  assign push_issue      = push_beat && (!push_full || wq_push_ready_i);
+  assign push_narrow     = push_beat && !push_full;
+
+  always_comb begin : proc_push
+    wq_push_o           = '0;
+    wq_push_o.queue_idx = addr_lo_q[11:9];
+    wq_push_o.data      = w_i.data;
+  end
+
+  // The push response of cycle t belongs to the beat issued in t - 1: to the close stage if that
+  // was the burst's last beat, else to the burst still running.
+  logic close_push_q;  // the close stage waits for its last push's response (this cycle)
+  logic push_rsp_err_burst;
+
+  assign push_rsp_err_burst = wq_push_rsp_valid_i && wq_push_rsp_err_i && !close_push_q;
+
+  assign beat_issue = spm_issue || err_issue || reg_issue || push_issue;
   assign w_ready_o  = beat_issue;
   assign aw_ready_o = !act_q || (beat_issue && is_last);
   assign aw_take    = aw_valid_i && aw_ready_o;
@@ -176,23 +219,60 @@ module dl_fabric_slv_wr #(
   // B response
   // ---------------------------------------------------------------------------------------------
 
-  logic    [1:0] burst_resp;
-  b_chan_t       b_q;
-  logic          b_valid_q;
+  logic    [               1:0] burst_resp;
+  logic                         close_valid_q;
+  logic    [$bits(aw_i.id)-1:0] close_id_q;
+  logic    [               1:0] close_resp_q;
+  logic    [               1:0] close_resp;  // with the last push's response folded in
+  logic                         burst_close;
+  logic                         b_load;
+  b_chan_t                      b_q;
+  logic                         b_valid_q;
 
   always_comb begin : proc_burst_resp
     case (kind_q)
       KindDecErr: burst_resp = RespDec;
       KindSlvErr: burst_resp = RespSlv;
       KindReg: burst_resp = (reg_err_q || (reg_rsp_valid_i && reg_rsp_i.err)) ? RespSlv : RespOkay;
+      KindPush: burst_resp = (reg_err_q || push_narrow || push_rsp_err_burst) ? RespSlv : RespOkay;
       default: burst_resp = RespOkay;
     endcase
+  end
+
+  assign burst_close = beat_issue && is_last;
+  assign close_resp  = (close_push_q && wq_push_rsp_err_i) ? RespSlv : close_resp_q;
+  assign b_load      = close_valid_q && b_free;
+  assign close_free  = !close_valid_q || b_free;
+
+  // Close stage: a completed burst waits here one cycle at least, so that the response of its
+  // last push (one cycle after the beat) is in its B.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_close_valid
+    if (!rst_ni) begin
+      close_valid_q <= 1'b0;
+      close_push_q  <= 1'b0;
+    end else begin
+      if (burst_close) begin
+        close_valid_q <= 1'b1;
+      end else if (b_load) begin
+        close_valid_q <= 1'b0;
+      end
+      close_push_q <= burst_close && push_issue && push_full;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_close_data
+    if (burst_close) begin
+      close_id_q   <= id_q;
+      close_resp_q <= burst_resp;
+    end else if (close_valid_q) begin
+      close_resp_q <= close_resp;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_b_valid
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
-    end else if (beat_issue && is_last) begin
+    end else if (b_load) begin
       b_valid_q <= 1'b1;
     end else if (b_ready_i) begin
       b_valid_q <= 1'b0;
@@ -200,10 +280,10 @@ module dl_fabric_slv_wr #(
   end
 
   always_ff @(posedge clk_i) begin : proc_b_data
-    if (beat_issue && is_last) begin
+    if (b_load) begin
       b_q      <= '0;
-      b_q.id   <= id_q;
-      b_q.resp <= burst_resp;
+      b_q.id   <= close_id_q;
+      b_q.resp <= close_resp;
     end
   end
 
@@ -240,7 +320,7 @@ module dl_fabric_slv_wr #(
       end
       if (aw_take) begin
         reg_err_q <= 1'b0;
-      end else if (reg_rsp_valid_i && reg_rsp_i.err) begin
+      end else if ((reg_rsp_valid_i && reg_rsp_i.err) || push_narrow || push_rsp_err_burst) begin
         reg_err_q <= 1'b1;
       end
     end
@@ -295,6 +375,23 @@ module dl_fabric_slv_wr #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_gnt_i & ~lane_req_valid_o) == '0)
   else $error("dl_fabric_slv_wr: lane grant without request");
+
+  // dl_wq answers every push exactly one cycle after it (the close stage relies on it).
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_push_rsp_valid_i == $past(
+    wq_push_valid_o && wq_push_ready_i
+  ))
+  else $error("dl_fabric_slv_wr: push response not one cycle after its push");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_rsp_err_burst |-> act_q)
+  else $error("dl_fabric_slv_wr: push response without a running burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_close |-> close_free)
+  else $error("dl_fabric_slv_wr: burst completed into a full close stage");
+
+  if (!WqPushPresent) begin : gen_no_push
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !wq_push_valid_o)
+    else $error("dl_fabric_slv_wr: push without a push page");
+  end
 `endif
 
 endmodule
