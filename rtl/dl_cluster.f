@@ -1,6 +1,6 @@
 // dl_cluster and everything it instantiates, for simulation and lint. The unit lists
 // rtl/icache/icache.f, rtl/interconnect/interconnect.f, rtl/fabric/fabric_mst.f,
-// rtl/fabric/fabric_slv.f and rtl/hmr/hmr.f each read the package and common-cell lists
+// rtl/fabric/fabric_slv.f, rtl/hmr/hmr.f and rtl/wq/wq.f each read the package and common-cell lists
 // themselves, so they cannot be nested here without declaring those packages twice; their
 // sources are listed below in the same order. Synthesis drops the memory-macro models
 // (rtl/common/tech/).
@@ -42,4 +42,10 @@ rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
 rtl/hmr/dl_hmr.sv
+rtl/wq/dl_wq_pkg.sv
+rtl/wq/dl_wq_regs.sv
+rtl/wq/dl_wq_store.sv
+rtl/wq/dl_wq_dispatch.sv
+rtl/wq/dl_wq_rsp.sv
+rtl/wq/dl_wq.sv
 -f rtl/top/top.f

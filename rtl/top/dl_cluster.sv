@@ -6,8 +6,10 @@
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
 // flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
+// dl_wq takes pushes from the slave port and pops from the register bus; its park flags gate
+// the clocks of cores that wait for work.
 // Units not yet built are tied off: recovery (no restore, no release of a held pair), event
-// unit (core interrupts 0), work queues, DMA (its scratchpad and fabric ports idle) and debug
+// unit (core interrupts 0), DMA (its scratchpad and fabric ports idle) and debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
@@ -96,14 +98,16 @@ module dl_cluster #(
   // Indices of the register targets that exist.
   localparam logic [TgtBits-1:0] TgtCtrl = TgtBits'(PageClusterCtrl);
   localparam logic [TgtBits-1:0] TgtHmr = TgtBits'(PageHmr);
+  localparam logic [TgtBits-1:0] TgtWq = TgtBits'(PageWq);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
   // Register pages with a target: cluster control, redundancy unit, fabric regulators,
-  // scratchpad counters. The others (recovery, event unit, interrupt controller, work queues,
+  // scratchpad counters, work queues. The others (recovery, event unit, interrupt controller,
   // DMA) answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
+                                              | (NumPages'(1) << TgtWq)
                                               | (NumPages'(1) << TgtFabric)
                                               | (NumPages'(1) << TgtSpm);
   // Host interrupt sources of cluster control (IRQ_STATUS bits).
@@ -231,7 +235,8 @@ module dl_cluster #(
   logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
   dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
-  // The alias flag serves the event unit, work queues and interrupt controller, not yet built.
+  // The alias flag of the pages other than the work queues' serves the event unit and the
+  // interrupt controller, not yet built.
   logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
   logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
@@ -249,6 +254,41 @@ module dl_cluster #(
   // L1 refill burst source
   dl_src_req_t                                                    refill_req;
   dl_src_resp_t                                                   refill_rsp;
+
+  // Work-queue dispatcher: park and withdraw of blocking reads, push port, events, interrupt
+  logic                      [   NumRegSrcs-1:0]                  event_park;
+  logic                      [   NumRegSrcs-1:0]                  wq_park;
+  // verilator lint_off UNUSEDSIGNAL
+  // Requesters that are not core slots never park (the vector is indexed like the requesters).
+  logic                      [   NumRegSrcs-1:0]                  reg_park;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      [   NumRegSrcs-1:0]                  reg_withdraw;
+  logic                      [     NumCores-1:0]                  slot_clock_en;
+  logic                      [     NumCores-1:0]                  rec_withdraw;
+  logic                                                           wq_push_valid;
+  dl_wq_push_t                                                    wq_push;
+  logic                                                           wq_push_ready;
+  logic                                                           wq_push_rsp_valid;
+  logic                                                           wq_push_rsp_err;
+  // verilator lint_off UNUSEDSIGNAL
+  // The event lines go to the event unit, not yet built.
+  logic                      [Cfg.NumQueues-1:0]                  wq_event;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                           wq_irq_host;
+
+  // until dl_event is wired
+  assign event_park = '0;
+  // until dl_recovery is wired
+  assign rec_withdraw = '0;
+
+  // Park flags of every blocking target, ORed. A blocking read parked at a register target
+  // closes the slot's clock gate like a sleep; a pending wake opens it and withdraws the read.
+  assign reg_park = event_park | wq_park;
+
+  for (genvar c = 0; c < NumCores; c++) begin : gen_slot_clock_en
+    assign slot_clock_en[c] = (!slot_out[c].sleep && !reg_park[c]) || slot_out[c].wake
+                           || !rst_core_n;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Cores (gated clock) and core slots (dl_l0, dl_data_router, slot-side inputs)
@@ -330,7 +370,7 @@ module dl_cluster #(
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
     // latch's timing. Interrupts and debug requests stay 0 until the event unit and the debug
     // module exist.
-    assign slot_in[c].clock_en          = !slot_out[c].sleep || slot_out[c].wake || !rst_core_n;
+    assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
@@ -587,14 +627,57 @@ module dl_cluster #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Work-queue dispatcher (page PageWq, the alias sub-window and the slave port's push page)
+  // ---------------------------------------------------------------------------------------------
+
+  // A parked read of a core slot is withdrawn while the recovery unit drains the slot's group or
+  // an enabled interrupt or debug request of the slot's (logical) core is pending; the other
+  // requesters never park. In a group the main slot carries the group's accesses, so the group
+  // pops, parks and is withdrawn as its main core.
+  for (genvar s = 0; s < NumRegSrcs; s++) begin : gen_withdraw
+    if (s < NumCores) begin : gen_core
+      assign reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake;
+    end else begin : gen_other
+      assign reg_withdraw[s] = 1'b0;
+    end
+  end
+
+  dl_wq #(
+    .Cfg      (Cfg),
+    .reg_req_t(dl_reg_req_t),
+    .reg_rsp_t(dl_reg_rsp_t),
+    .push_t   (dl_wq_push_t)
+  ) u_wq (
+    .clk_i           (clk_core_i),
+    .rst_ni          (rst_core_n),
+    .reg_req_valid_i (reg_tgt_req_valid[TgtWq]),
+    .reg_req_ready_o (reg_tgt_req_ready[TgtWq]),
+    .reg_req_i       (reg_tgt_req[TgtWq]),
+    .reg_req_alias_i (reg_tgt_req_alias[TgtWq]),
+    .reg_rsp_valid_o (reg_tgt_rsp_valid[TgtWq]),
+    .reg_rsp_ready_i (reg_tgt_rsp_ready[TgtWq]),
+    .reg_rsp_o       (reg_tgt_rsp[TgtWq]),
+    .withdraw_i      (reg_withdraw),
+    .park_o          (wq_park),
+    .push_valid_i    (wq_push_valid),
+    .push_i          (wq_push),
+    .push_ready_o    (wq_push_ready),
+    .push_rsp_valid_o(wq_push_rsp_valid),
+    .push_rsp_err_o  (wq_push_rsp_err),
+    .event_o         (wq_event),
+    .irq_host_o      (wq_irq_host)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's; the work-queue watermarks and overflow, DMA errors and
-  // recovery faults come from units not yet built.
+  // Host interrupt sources: dl_hmr's and the work queues' (watermarks, overflow); DMA errors
+  // and recovery faults come from units not yet built.
   always_comb begin : proc_irq_source
     ctrl_irq_source            = '0;
     ctrl_irq_source[IrqSrcHmr] = hmr_irq_host;
+    ctrl_irq_source[HostIrqWq] = wq_irq_host;
   end
 
   dl_cluster_ctrl #(
@@ -645,14 +728,15 @@ module dl_cluster #(
   end
 
   dl_fabric #(
-    .Cfg        (Cfg),
-    .slv_req_t  (axi_slv_req_t),
-    .slv_resp_t (axi_slv_resp_t),
-    .mst_req_t  (axi_mst_req_t),
-    .mst_resp_t (axi_mst_resp_t),
-    .src_req_t  (dl_src_req_t),
-    .src_resp_t (dl_src_resp_t),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .slv_req_t    (axi_slv_req_t),
+    .slv_resp_t   (axi_slv_resp_t),
+    .mst_req_t    (axi_mst_req_t),
+    .mst_resp_t   (axi_mst_resp_t),
+    .src_req_t    (dl_src_req_t),
+    .src_resp_t   (dl_src_resp_t),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(1'b1)
   ) u_fabric (
     .clk_i              (clk_core_i),
     .rst_ni             (rst_core_n),
@@ -695,7 +779,12 @@ module dl_cluster #(
     .slv_reg_req_page_o (reg_src_req_page[RegSrcSlave]),
     .slv_reg_req_ready_i(reg_src_req_ready[RegSrcSlave]),
     .slv_reg_rsp_valid_i(reg_src_rsp_valid[RegSrcSlave]),
-    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave])
+    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave]),
+    .wq_push_valid_o    (wq_push_valid),
+    .wq_push_o          (wq_push),
+    .wq_push_ready_i    (wq_push_ready),
+    .wq_push_rsp_valid_i(wq_push_rsp_valid),
+    .wq_push_rsp_err_i  (wq_push_rsp_err)
   );
 
   // ---------------------------------------------------------------------------------------------
