@@ -1,6 +1,7 @@
 // slv_cfg: knobs of a slave-port test, from plusargs: bursts, direction mix, the AXI agent's
 // gaps and ready rates, the lane model's grant rate and stalls, the register model's ready rate
-// and latency, and the scratchpad address range the random bursts use.
+// and latency, the scratchpad address range the random bursts use, and the share of bursts drawn
+// at a 4 KiB boundary.
 class slv_cfg;
   dl_pkg::dl_cfg_t cfg;
   string       test       = "random";
@@ -12,6 +13,7 @@ class slv_cfg;
   int unsigned reg_pct    = 12;      // register bursts
   int unsigned hole_pct   = 6;       // DECERR bursts
   int unsigned type_pct   = 5;       // SLVERR bursts (FIXED, WRAP, reserved, AxSIZE > 3)
+  int unsigned cross_pct  = 0;       // bursts at a 4 KiB boundary, most of them crossing it
   int unsigned gap_pct    = 20;      // AW/W/AR idle cycles
   int unsigned ready_pct  = 70;      // B and R ready
   int unsigned gnt_pct    = 70;      // lane grant per cycle
@@ -41,6 +43,7 @@ class slv_cfg;
     void'($value$plusargs("reg_pct=%d", reg_pct));
     void'($value$plusargs("hole_pct=%d", hole_pct));
     void'($value$plusargs("type_pct=%d", type_pct));
+    void'($value$plusargs("cross_pct=%d", cross_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gnt_pct=%d", gnt_pct));

@@ -1,7 +1,8 @@
 // slv_ref: the slave port's behaviour as the fabric slave port document states it, for the
 // scoreboard: burst decode (holes and pages without a target DECERR, taking precedence over
-// FIXED/WRAP/reserved bursts and AxSIZE above 3, which are SLVERR), beat byte masks and lane
-// words, and the register model's fixed answers (which offsets answer err, initial contents).
+// FIXED/WRAP/reserved bursts, AxSIZE above 3 and bursts that cross a 4 KiB boundary, which are
+// SLVERR), beat byte masks and lane words, and the register model's fixed answers (which offsets
+// answer err, initial contents).
 class slv_ref;
   typedef enum int unsigned {
     KindSpm,
@@ -37,10 +38,18 @@ class slv_ref;
     end else begin
       return KindDecErr;
     end
-    if ((t.burst != 2'b01) || (t.size > 3)) begin
+    if ((t.burst != 2'b01) || (t.size > 3) || crosses_4k(t)) begin
       return KindSlvErr;
     end
     return (off < dl_pkg::dl_spm_bytes(cfg)) ? KindSpm : KindReg;
+  endfunction
+
+  // 4 KiB rule: the first address aligned down to the beat size plus the burst's bytes passes
+  // the end of the first address's 4 KiB page.
+  static function bit crosses_4k(dl_axi_master_pkg::dl_axi_master_txn t);
+    int unsigned first;
+    first = int'(t.addr[11:0]) & ~((1 << t.size) - 1);
+    return first + ((int'(t.len) + 1) << t.size) > 4096;
   endfunction
 
   static function string kind_name(kind_e k);

@@ -3,7 +3,9 @@
 // (present pages, some offsets that answer err), holes (DECERR: past the scratchpad, past the
 // peripheral range, pages without a target, the alias page, with any burst type) and SLVERR
 // bursts (FIXED, WRAP, reserved, AxSIZE above 3), random IDs, AxQOS and undecoded address bits
-// 39:24. Bursts never cross 4 KiB. A listener of the agent, it keeps the 8-byte granules of open
+// 39:24. Bursts cross a 4 KiB boundary only when drawn to (cross_pct: scratchpad, register and
+// hole bursts that cross it, some that end exactly at it). A listener of the agent, it keeps the
+// 8-byte granules of open
 // bursts so that a read never overlaps an open write or a write an open read: every expected
 // read value is then the image after all earlier writes.
 class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
@@ -229,6 +231,44 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
     return t;
   endfunction
 
+  // A burst that starts near the end of a 4 KiB page of the scratchpad, of a register page or
+  // of a hole: mostly one that crosses into the next page (SLVERR, or DECERR for a hole), else
+  // one that ends exactly at the boundary (an ordinary burst).
+  function txn_t gen_cross(bit is_write);
+    txn_t        t;
+    int unsigned off;
+    int unsigned first;
+    int unsigned room;
+    int unsigned spm;
+    int unsigned page;
+    spm = dl_pkg::dl_spm_bytes(tcfg.cfg);
+    t   = base_txn(is_write);
+    t.size = pick_size();
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4: off = $urandom_range(spm / 4096 - 1) << 12;
+      5, 6, 7: begin
+        do begin
+          page = $urandom_range(14);
+        end while (!rf.page_present[page]);
+        off = 32'h20_0000 | (page << 12);
+      end
+      default: off = 32'h20_0000 | ($urandom_range(255, 16) << 12);   // a hole
+    endcase
+    // the first beat 1 to 64 bytes before the page end, aligned or not
+    off   = off | (12'hFFF - 12'($urandom_range(63)));
+    if (chance(50)) off &= ~((1 << t.size) - 1);
+    first = off & ~((1 << t.size) - 1);
+    room  = (4096 - (first & 12'hFFF)) >> t.size;   // beats up to the page end, 1 to 64
+    if (chance(20)) begin
+      t.len = room - 1;                             // ends exactly at the boundary
+    end else begin
+      t.len = room + $urandom_range(chance(70) ? 3 : 255 - room, 0);
+    end
+    t.addr = with_upper(off);
+    fill_data(t);
+    return t;
+  endfunction
+
   // A random burst that does not conflict with open ones, or null after a few tries.
   function txn_t next();
     txn_t        t;
@@ -237,7 +277,8 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
     for (int unsigned tries = 0; tries < 8; tries++) begin
       is_write = chance(tcfg.write_pct);
       r        = $urandom_range(99);
-      if (r < tcfg.hole_pct) t = gen_hole(is_write);
+      if (chance(tcfg.cross_pct)) t = gen_cross(is_write);
+      else if (r < tcfg.hole_pct) t = gen_hole(is_write);
       else if (r < tcfg.hole_pct + tcfg.type_pct) t = gen_type_err(is_write);
       else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.reg_pct) t = gen_reg(is_write);
       else t = gen_spm(is_write);

@@ -33,7 +33,8 @@ $(SLAVE_DV_BASE)/port_p%/Vtb_slave_port: $(SLAVE_PORT_DEPS)
 
 # test name: preset, plusargs
 SLAVE_PORT_TESTS := random random_bp random_spm random_slow_fabric random_fast_fabric errors \
-                    reset perf_write perf_read random_bm random_bm_spm
+                    reset perf_write perf_read random_bm random_bm_spm cross4k cross4k_bp \
+                    cross4k_bm
 SLAVE_P_random             := 0
 SLAVE_ARGS_random          := +test=random +seed=101 +bursts=3000
 # heavy backpressure on every channel: AW/W/AR gaps, B/R ready, lane grants, register ready,
@@ -69,7 +70,16 @@ SLAVE_P_random_bm          := 1
 SLAVE_ARGS_random_bm       := +test=random +seed=110 +bursts=2000 +resets=2
 SLAVE_P_random_bm_spm      := 1
 SLAVE_ARGS_random_bm_spm   := +test=random +seed=111 +bursts=1500 +use_spm=1
-
+# 4 KiB rule: a quarter of the bursts start near a 4 KiB boundary of the scratchpad, a register
+# page or a hole; most cross it (SLVERR on every beat, nothing written; DECERR for a hole), some
+# end exactly at it. With backpressure, and at board-mgmt, whose scratchpad is one page.
+SLAVE_P_cross4k            := 0
+SLAVE_ARGS_cross4k         := +test=random +seed=112 +bursts=2000 +cross_pct=25
+SLAVE_P_cross4k_bp         := 0
+SLAVE_ARGS_cross4k_bp      := +test=random +seed=113 +bursts=1500 +cross_pct=25 +gap_pct=50 \
+                              +ready_pct=25 +gnt_pct=30 +stall_pct=6 +reg_ready_pct=30
+SLAVE_P_cross4k_bm         := 1
+SLAVE_ARGS_cross4k_bm      := +test=random +seed=114 +bursts=1500 +cross_pct=25
 
 # `make test` runs each test in its own make: the build is made under a lock, so that tests
 # sharing a binary build it once.

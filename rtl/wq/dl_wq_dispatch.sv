@@ -106,6 +106,9 @@ module dl_wq_dispatch #(
   logic [NumCores-1:0][QueueIdxBits-1:0] dir_queue_q;
   qvec_t [NumCores-1:0] mask_q;
   logic [NumCores-1:0] park_q;
+  // Withdraw was high when the pop was accepted: its first decision answers RETRY if it takes
+  // no descriptor, even if withdraw has fallen since.
+  logic [NumCores-1:0] accept_withdraw_q;
 
   // ---------------------------------------------------------------------------------------------
   // Eligible queues and the core choice
@@ -270,7 +273,7 @@ module dl_wq_dispatch #(
   logic [NumCores-1:0] new_req;
 
   assign not_chosen  = wait_q & ~core_gnt;
-  assign ans_retry   = not_chosen & ~try_q & withdraw_i;
+  assign ans_retry   = not_chosen & ~try_q & (withdraw_i | accept_withdraw_q);
   assign ans_error   = not_chosen & ~ans_retry & dir_bad;
   assign ans_empty   = not_chosen & ~ans_retry & ~ans_error & try_q & ~has_eligible;
   assign stays       = not_chosen & ~ans_retry & ~ans_error & ~ans_empty;
@@ -286,11 +289,13 @@ module dl_wq_dispatch #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_wait_state
     if (!rst_ni) begin
-      wait_q <= '0;
-      park_q <= '0;
+      wait_q            <= '0;
+      park_q            <= '0;
+      accept_withdraw_q <= '0;
     end else begin
-      wait_q <= stays | new_req;
-      park_q <= stays & ~try_q;
+      wait_q            <= stays | new_req;
+      park_q            <= stays & ~try_q;
+      accept_withdraw_q <= new_req & withdraw_i;
     end
   end
 

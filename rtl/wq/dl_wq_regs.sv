@@ -74,6 +74,7 @@ module dl_wq_regs #(
 
   localparam int unsigned QIdxLsb = QueueStrideBits;  // queue index: offset[7:5]
   localparam logic [7:0] AffinityReset = 8'((1 << NumCores) - 1);
+  localparam logic [MaxQueues-1:0] QueuePresent = MaxQueues'((1 << NumQ) - 1);
 
   // ---------------------------------------------------------------------------------------------
   // Decode
@@ -344,7 +345,13 @@ module dl_wq_regs #(
 
   assign pop_to_dispatch = req_valid_i && !req_i.we && is_pop && owner
                         && (req_i.src < SrcBits'(NumCores));
-  assign offset_ok = page_hit || queue_ok || pop_hi_hit || pop_status_hit || is_pop;
+  // QPOP and QTRYPOP of an absent queue are offsets without a register, except for the block's
+  // own core, whose directed pop the dispatcher answers ERROR (with POP_STATUS).
+  logic pop_queue_absent;
+
+  assign pop_queue_absent = is_directed && !QueuePresent[pop_queue];
+  assign offset_ok = page_hit || queue_ok || pop_hi_hit || pop_status_hit
+                  || (is_pop && (!pop_queue_absent || pop_to_dispatch));
 
   always_comb begin : proc_pop_req
     pop_req_o           = '0;
