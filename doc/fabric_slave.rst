@@ -275,8 +275,11 @@ first, from source ``C``), register errors (SLVERR), holes, pages without a targ
 alias page (DECERR), FIXED and WRAP bursts (SLVERR), with the real ``dl_spm`` and
 ``dl_periph_xbar``. A 256-beat burst took 262 core cycles to write and 263 to read, AXI side
 unthrottled. The unit test bench with its AXI master agent (dv/slave, *Slave port test plan*)
-came later and covers reset under traffic, back-pressure on every channel and interleaved IDs;
-its results are in that plan and in ``make test``.
+came later and covers reset under traffic, back-pressure on every channel and interleaved IDs,
+the 4 KiB rule (``slave_cross4k``, ``slave_cross4k_bp``, ``slave_cross4k_bm``) and the push path
+against a push model (``slave_push``, ``slave_push_bp``, ``slave_push_bm``; throughput
+``make perf_slave_push``: 1.000 pushes per core cycle); its results are in that plan and in
+``make test``. The push path into the real ``dl_wq`` runs only at the top level.
 
 Assertions
 ----------
@@ -285,4 +288,6 @@ AXI rules on the port (valid and payload stable until ready, on both the manager
 as checks of the environment, and the port's own B and R); lane requests stable while waiting
 only where the protocol allows change (the lanes are valid/gnt and may change); no lane grant
 without request; a lane response only one cycle after a grant; no push into a full FIFO; one
-outstanding register access; WLAST on the last beat only; at most one emission per cycle.
+outstanding register access; WLAST on the last beat only; at most one emission per cycle; a
+work-queue push response exactly one cycle after each push, never without a running burst; no
+burst completed into a full close stage; no push without the push page.

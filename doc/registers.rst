@@ -77,7 +77,7 @@ offset         name         access  reset        fields
 0x010          WQ_NONEMPTY  RO      0            bit q: queue q is not empty
 0x014          WQ_WAITING   RO      0            [7:0] bit c: core c has a waiting pop; [15:8]
                                                  bit c: it is parked
-0x100 + 0x20q  QCFG         RW      00FF_0102    [0] EN, [5:4] CLASS, [15:8] WEIGHT, [23:16]
+0x100 + 0x20q  QCFG         RW      see below    [0] EN, [5:4] CLASS, [15:8] WEIGHT, [23:16]
                                                  AFFINITY (bit c: core c), [24] HIGH_IE, [25]
                                                  LOW_IE
 0x104 + 0x20q  QMARK        RW      see right    [15:0] HIGH (reset QueueDepth), [31:16] LOW
@@ -97,6 +97,12 @@ offset         name         access  reset        fields
 0x420 + 0x80c  QPOP[q]      RO      -            at + 4q: blocking pop from queue q only
 0x440 + 0x80c  QTRYPOP[q]   RO      -            at + 4q: try-pop from queue q only
 =============  ===========  ======  ===========  ===============================================
+
+QCFG resets to EN 0, CLASS 1, WEIGHT 1 and the AFFINITY bits of every core present:
+``003F_0110`` at flow-offload, ``0007_0110`` at board-mgmt. Offsets of queues ``q >=`` queues
+and of pop blocks ``c >=`` cores answer err, and so do QPOP and QTRYPOP of an absent queue
+(a directed pop of a queue that does not exist when read by the block's own core: ERROR in
+POP_STATUS).
 
 Through the alias page (sub-window 0x400, core view 0x1020_F400) offsets 0x00 to 0x7F are the
 requesting core's pop block. A pop read answered without a descriptor returns 0xFFFF_FFFF (the

@@ -21,8 +21,10 @@ are ``make perf_slave_write`` and ``make perf_slave_read``. Tests are registered
 crossbar and cluster control benches; ``+bench=`` selects one). All are Verilator ``--binary
 --timing`` builds with assertions on, random initial state (``--x-initial unique``,
 ``+verilator+rand+reset+2``), a fixed seed per test and a watchdog; each prints ``PASS`` or
-``FAIL: <reason>`` and exits non-zero on failure. The 19 tests take about 2 minutes 10 seconds
-from a clean build with ``JOBS=2`` (measured; the four builds take most of it).
+``FAIL: <reason>`` and exits non-zero on failure. The 19 tests that came before the 4 KiB and
+push tests took about 2 minutes 10 seconds from a clean build with ``JOBS=2`` (measured; the
+four builds take most of it); the seven added since run in a few seconds each (not re-timed
+as a whole).
 
 Test benches
 ------------
@@ -42,11 +44,16 @@ AXI4 master agent (``dv/agents/axi_master/``)
   (random grants and multi-cycle stalls standing for bank conflicts, response the cycle after
   the grant with the old word) or a real ``dl_spm`` on its last two ports (``+use_spm=1``),
   and a register-target model (random ready, optionally ready while busy, random response
-  latency, offsets 0xF00 to 0xFFF answer err). The scoreboard predicts from each address
+  latency, offsets 0xF00 to 0xFFF answer err), and a push model on the work-queue push port
+  (random ready, every accepted push answered in the next cycle, a share of them with err as
+  a dropped descriptor; the port is built with the push page, ``WqPushPresent = 1``, as in
+  ``dl_cluster``). The scoreboard predicts from each address
   handshake, in order per direction, every lane access (address ``SpmBase`` + byte offset,
   byte enables from the beat mask and WSTRB, data, class ``AxQOS`` map, ``AmoNone``) and
   every register access (page, offset, byte enables, data, ``src = NumCores``,
-  ``try_only = 1``, low word first), the B response or each R beat's response and data
+  ``try_only = 1``, low word first), every push (one per beat with all eight bytes written:
+  queue ``addr[11:9]``, the beat's 64 bits), the B response (SLVERR for a push burst with a
+  narrow beat or a dropped push, and for a burst that crosses a 4 KiB boundary) or each R beat's response and data
   (needed lanes the whole word, other lanes zero, error beats zero), and keeps the memory
   image. The generator keeps reads and writes of open bursts apart by 8-byte granule so that
   every expected read value is defined. Clock periods are plusargs.
@@ -128,6 +135,26 @@ slave_cctrl                    every register's reset value, RW with all-ones, z
                                source pulses, resets
 slave_cctrl_bm                 board-mgmt configuration values, 9 interrupt sources
 slave_cctrl_ro_write           as slave_cctrl, also writing the RO registers: **fails** (below)
+slave_cross4k                  4 KiB rule: a quarter of the bursts start 1 to 64 bytes before a
+                               4 KiB boundary of the scratchpad, of a register page, of the push
+                               page or of a hole, any AxSIZE, aligned or not; four in five cross
+                               it (SLVERR on every R beat with zero data, one SLVERR B, no lane,
+                               register or push access, memory unchanged; DECERR for a hole),
+                               one in five ends exactly at it (an ordinary burst)
+slave_cross4k_bp               the same under heavy backpressure
+slave_cross4k_bm               board-mgmt, whose scratchpad is one 4 KiB page: a scratchpad
+                               burst that crosses runs past the scratchpad and is SLVERR
+slave_push                     a third of the bursts to the push page mixed with every other
+                               kind: full 64-bit beats (one push each, the queue from each
+                               beat's own address, bursts across queue windows), narrow or
+                               unaligned beats and missing strobes (no push, B SLVERR), reads
+                               (SLVERR), pushes dropped by the push model (B SLVERR), push
+                               payload held until ready
+slave_push_bp                  push port ready 20 %, 30 % of pushes dropped, backpressure on
+                               every channel, 4 resets under traffic
+slave_push_bm                  board-mgmt
+slave_perf_push                4 back-to-back 256-beat push bursts, push port always ready:
+                               fails below 0.9 pushes per core cycle
 =============================  ================================================================
 
 Measured results
@@ -135,9 +162,11 @@ Measured results
 
 At clk_fabric 500 MHz and clk_core 400 MHz with ``dl_spm`` on the lanes, 1,024 beats:
 
-* write: 1.000 64-bit beats per core cycle at the lanes (lane-0 grants over their span), 0.993
-  end to end (from queueing the bursts to the last B);
+* write: 1.000 64-bit beats per core cycle at the lanes (lane-0 grants over their span), 0.991
+  end to end (from queueing the bursts to the last B, which passes the close stage);
 * read: 1.000 beats per core cycle at the lanes, 0.992 end to end (to the last R beat).
+* push (``make perf_slave_push``): 1.000 pushes per core cycle at the push port (pushes over
+  their span), 0.992 end to end (to the last B).
 
 Failing test
 ------------

@@ -71,11 +71,18 @@ instance                        count     connections
                                           ``dl_spm``, fabric upper address bits, L1 invalidate, host
                                           interrupt
 ``u_fabric``                    one       ``dl_fabric``: AXI master and slave halves with their
-                                          clock crossings, regulator page ``PageFabric``
+                                          clock crossings, regulator page ``PageFabric``; the slave
+                                          half's push page (``WqPushPresent``) drives ``wq_push*``
+``u_wq``                        one       ``dl_wq`` on page ``PageWq`` and the alias sub-window:
+                                          pushes from ``dl_fabric`` (``wq_push*``), ``park_o`` into
+                                          ``wq_park``, ``withdraw_i`` from ``reg_withdraw``,
+                                          ``event_o`` into ``wq_event`` (unused until the event
+                                          unit exists), ``irq_host_o`` to host-interrupt source
+                                          ``HostIrqWq``
 ==============================  ========  ==========================================================
 
 ``N`` is ``Cfg.NumCores``. Register pages with a target (``PagePresent``): 0x0 cluster control,
-0x1 redundancy unit, 0x7 fabric regulators, 0x8 scratchpad counters. Every other page answers
+0x1 redundancy unit, 0x5 work queues, 0x7 fabric regulators, 0x8 scratchpad counters. Every other page answers
 err (an access fault to a core, DECERR to the slave port).
 
 Core slots and the redundancy unit
@@ -94,7 +101,8 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ================================  ==========================================================
 ``slot_in[s]`` field              source
 ================================  ==========================================================
-``clock_en``                      ``!slot_out[s].sleep || slot_out[s].wake || !rst_core_n``
+``clock_en``                      ``slot_clock_en[s]``: ``(!slot_out[s].sleep &&
+                                  !reg_park[s]) || slot_out[s].wake || !rst_core_n``
 ``hart_id``                       ``s``
 ``boot_addr``                     BOOT_ADDR[s] of cluster control
 ``fetch_enable``                  FETCH_EN bit ``s`` of cluster control
@@ -150,8 +158,9 @@ source  unit
 ======  ==================================================================================
 0       ``dl_hmr`` ``irq_host_o`` (a fault output set and its enable, or the fault log not
         empty and its enable; the unit's IRQ_ENABLE)
-1 - 31  0 until the work queues (watermarks, overflow), the DMA (channel errors) and the
-        recovery unit exist
+2       ``dl_wq`` ``irq_host_o`` (``HostIrqWq``: a sticky overflow, or a watermark flag
+        and its enable)
+1, 3-31 0 until the DMA (channel errors) and the recovery unit exist
 ======  ==================================================================================
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the
@@ -172,6 +181,12 @@ Clocks and resets
   bypasses both.
 * Each core has its own clock gate (``dl_clock_gate``, latch-based) on ``clk_core_i``, enabled by
   ``core_in[c].clock_en || core_hold[c] || core_clear[c]``; ``test_mode_i`` forces it on. The
+  slot-side enable is ``slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) ||
+  slot_out[s].wake || !rst_core_n``: ``reg_park`` is the OR of the blocking register targets'
+  park flags (today ``dl_wq``'s ``park_o``; the event unit's is 0 until it exists), so a core
+  whose blocking pop is parked sleeps gated until the pop is answered or withdrawn
+  (``reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake``, the recovery unit's term 0 until
+  it exists); *Unit interfaces*, *Blocking reads, park and withdraw*. The
   enable is open while the reset is asserted, so that a gate that powered up closed still gives
   the core its reset edges, and while the core is held or cleared, so that a core that slept
   when its group was held still takes its clear. All three terms are identical across the members
@@ -203,8 +218,6 @@ unit               tied off today                                     will drive
                                                                       ``group_mode``,
                                                                       ``core_helper``; pages
                                                                       0x3, 0x4, alias 0xF
-``dl_wq``          page 0x5 absent                                    its page; host-interrupt
-                                                                      sources of cluster control
 ``dl_dma``         the DMA word ports of ``dl_spm`` (ports            those ports and sources;
                    ``N .. N + DmaWordPorts - 1``) and the DMA burst   page 0x6; host-interrupt
                    sources of ``dl_fabric`` idle                      sources

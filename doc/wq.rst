@@ -50,8 +50,8 @@ parameter          default                      meaning
 =================  ===========================  =================================================
 
 Elaboration checks: ``dl_cfg_valid(Cfg)``; ``QueueDepth`` a power of two, at least 2 and at
-most 32768 (16-bit occupancy fields); ``NumQueues`` at most 8 (the push port's ``queue_idx``
-and the register map).
+most 32768 (16-bit occupancy fields); ``NumQueues`` from 2 to 8 (the push port's ``queue_idx``
+and the register map; both presets have at least two); at most 8 cores (pop blocks).
 
 =======================  ====  ==========================  ======================================
 port                     dir   type                        meaning
@@ -288,7 +288,7 @@ offset                  name         access  reset        fields
 0x010                   WQ_NONEMPTY  RO      0            bit q: occupancy of queue q above 0
 0x014                   WQ_WAITING   RO      0            bit c: core c has a waiting pop;
                                                           [15:8] bit c: it is parked
-0x100 + 0x20q           QCFG[q]      RW      00FF_0102    [0] EN; [5:4] CLASS (a value of
+0x100 + 0x20q           QCFG[q]      RW      see below    [0] EN; [5:4] CLASS (a value of
                                                           NumClasses or more is stored as
                                                           NumClasses - 1); [15:8] WEIGHT (0 acts
                                                           as 1); [23:16] AFFINITY, bit c: core c
@@ -313,15 +313,18 @@ offset                  name         access  reset        fields
 ======================  ===========  ======  ===========  =======================================
 
 The reset value of QCFG is EN = 0, CLASS = 1 (two classes and more), WEIGHT = 1, AFFINITY = all
-cores present, both interrupt enables 0: the host enables each queue it uses. QSTATUS[15:0]
+cores present, both interrupt enables 0: ``003F_0110`` at flow-offload, ``0007_0110`` at
+board-mgmt. The host enables each queue it uses. QSTATUS[15:0]
 counts a descriptor until it is popped; a flush in the same cycle as a pop of the same queue
 still delivers that pop's descriptor (the pop was decided first), and a push in the flush's
 cycle is stored after the flush (occupancy 1).
 
 Offsets of queues ``q >= NumQueues`` and pop blocks of cores ``c >= NumCores``, the reserved
 word 0x11C + 0x20q, offsets 0x018 to 0x0FF, 0x200 to 0x3FF, 0x800 and above, the unused words
-of a pop block (0x10 to 0x1C, QPOP/QTRYPOP of absent queues, 0x60 to 0x7C) answer err; the
-alias sub-window answers err at 0x080 and above.
+of a pop block (0x10 to 0x1C, 0x60 to 0x7C) answer err; the alias sub-window answers err at
+0x080 and above. QPOP and QTRYPOP of an absent queue answer err too: read by the block's own
+core they are a directed pop of a queue that does not exist (ERROR in POP_STATUS, as in the
+table of answers), read by anyone else plain offsets without a register.
 
 Errors
 ------

@@ -14,6 +14,9 @@ class slv_cfg;
   int unsigned hole_pct   = 6;       // DECERR bursts
   int unsigned type_pct   = 5;       // SLVERR bursts (FIXED, WRAP, reserved, AxSIZE > 3)
   int unsigned cross_pct  = 0;       // bursts at a 4 KiB boundary, most of them crossing it
+  int unsigned push_pct   = 0;       // bursts to the work-queue push page (when present)
+  int unsigned push_ready_pct = 70;  // push port ready per cycle
+  int unsigned push_err_pct = 10;    // pushes the push model answers with err (dropped)
   int unsigned gap_pct    = 20;      // AW/W/AR idle cycles
   int unsigned ready_pct  = 70;      // B and R ready
   int unsigned gnt_pct    = 70;      // lane grant per cycle
@@ -44,6 +47,9 @@ class slv_cfg;
     void'($value$plusargs("hole_pct=%d", hole_pct));
     void'($value$plusargs("type_pct=%d", type_pct));
     void'($value$plusargs("cross_pct=%d", cross_pct));
+    void'($value$plusargs("push_pct=%d", push_pct));
+    void'($value$plusargs("push_ready_pct=%d", push_ready_pct));
+    void'($value$plusargs("push_err_pct=%d", push_err_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gnt_pct=%d", gnt_pct));

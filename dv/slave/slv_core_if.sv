@@ -1,5 +1,5 @@
-// slv_core_if: the clk_core side of the slave port under test: its two scratchpad lanes and its
-// register requester port, the lane models' drive (grant enable, response), the AxQOS class map
+// slv_core_if: the clk_core side of the slave port under test: its two scratchpad lanes, its
+// register requester port and its work-queue push port, the lane models' drive (grant enable, response), the AxQOS class map
 // and both resets. The s_* copies are taken at every rising edge of clk_i: models read them after
 // the edge and drive the live signals for the next edge.
 interface slv_core_if (
@@ -27,6 +27,12 @@ interface slv_core_if (
   logic                       reg_req_ready;
   logic                       reg_rsp_valid;
   dl_pkg::dl_reg_rsp_t        reg_rsp;
+  // work-queue push port
+  logic                       push_valid;
+  dl_pkg::dl_wq_push_t        push;
+  logic                       push_ready;
+  logic                       push_rsp_valid;
+  logic                       push_rsp_err;
 
   // values at the last rising edge
   logic                       s_rst_n;
@@ -40,6 +46,9 @@ interface slv_core_if (
   dl_pkg::dl_reg_req_t        s_reg_req;
   logic [7:0]                 s_reg_req_page;
   logic                       s_reg_req_ready;
+  logic                       s_push_valid;
+  dl_pkg::dl_wq_push_t        s_push;
+  logic                       s_push_ready;
 
   always @(posedge clk_i) begin
     s_rst_n          <= rst_n;
@@ -53,5 +62,8 @@ interface slv_core_if (
     s_reg_req        <= reg_req;
     s_reg_req_page   <= reg_req_page;
     s_reg_req_ready  <= reg_req_ready;
+    s_push_valid     <= push_valid;
+    s_push           <= push;
+    s_push_ready     <= push_ready;
   end
 endinterface

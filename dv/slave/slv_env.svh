@@ -1,7 +1,7 @@
 // slv_env: the slave-port test environment: the AXI master agent on the fabric side, the lane
-// model and the register model on the core side, the scoreboard and the burst generator, both
-// listening to the agent. reset() asserts both resets together at an arbitrary time (traffic may
-// be in flight) and releases each at its own clock, in random order.
+// model, the register model and the push model on the core side, the scoreboard and the burst
+// generator, both listening to the agent. reset() asserts both resets together at an arbitrary
+// time (traffic may be in flight) and releases each at its own clock, in random order.
 class slv_env;
   typedef dl_axi_master_pkg::dl_axi_master_txn txn_t;
 
@@ -15,15 +15,16 @@ class slv_env;
   slv_seq                                seq;
   slv_lane_model                         lane;
   slv_reg_model                          regm;
+  slv_push_model                         pushm;
   logic [15:0][1:0]                      axqos_map;
   int unsigned                           resets;
 
   function new(slv_cfg tcfg, virtual dl_axi_if axi, virtual slv_core_if cif,
-               logic [15:0] page_present);
+               logic [15:0] page_present, bit push_present);
     this.tcfg = tcfg;
     this.axi  = axi;
     this.cif  = cif;
-    rf        = new(tcfg.cfg, page_present);
+    rf        = new(tcfg.cfg, page_present, push_present);
     acfg      = new();
     acfg.name        = "axi_master";
     acfg.data_bytes  = tcfg.cfg.SlvDataBits / 8;
@@ -42,6 +43,7 @@ class slv_env;
     seq       = new(tcfg, rf);
     lane      = new(cif, tcfg, sb);
     regm      = new(cif, tcfg, sb);
+    pushm     = new(cif, tcfg, sb);
     agent.add_listener(sb);
     agent.add_listener(seq);
     for (int q = 0; q < 16; q++) begin
@@ -60,6 +62,7 @@ class slv_env;
       agent.run();
       lane.run();
       regm.run();
+      pushm.run();
     join_none
   endtask
 
@@ -99,5 +102,6 @@ class slv_env;
              lane.wr_grants[0], lane.wr_grants[1], lane.rd_grants[0], lane.rd_grants[1],
              regm.accesses, $sformatf("%0d resets under traffic, %0d generator retries",
                                       resets, seq.retries));
+    $display("pushes: %0d, %0d of them answered dropped", pushm.pushes, pushm.dropped);
   endfunction
 endclass

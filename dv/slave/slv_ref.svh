@@ -1,22 +1,31 @@
 // slv_ref: the slave port's behaviour as the fabric slave port document states it, for the
 // scoreboard: burst decode (holes and pages without a target DECERR, taking precedence over
-// FIXED/WRAP/reserved bursts, AxSIZE above 3 and bursts that cross a 4 KiB boundary, which are
-// SLVERR), beat byte masks and lane words, and the register model's fixed answers (which offsets
-// answer err, initial contents).
+// FIXED/WRAP/reserved bursts, AxSIZE above 3, bursts that cross a 4 KiB boundary and reads of
+// the work-queue push page, which are SLVERR; writes of the push page are push bursts), beat
+// byte masks and lane words, and the register model's fixed answers (which offsets answer err,
+// initial contents).
 class slv_ref;
   typedef enum int unsigned {
     KindSpm,
     KindReg,
     KindDecErr,
-    KindSlvErr
+    KindSlvErr,
+    KindPush
   } kind_e;
 
   dl_pkg::dl_cfg_t cfg;
   logic [15:0]     page_present;
+  bit              push_present;   // the push page PageWqPush exists
 
-  function new(dl_pkg::dl_cfg_t cfg, logic [15:0] page_present);
+  function new(dl_pkg::dl_cfg_t cfg, logic [15:0] page_present, bit push_present);
     this.cfg          = cfg;
     this.page_present = page_present;
+    this.push_present = push_present;
+  endfunction
+
+  function bit is_push_page(int unsigned off);
+    return push_present && (off >= 32'h20_0000) && (off < 32'h30_0000)
+        && (((off >> 12) & 8'hFF) == dl_pkg::PageWqPush);
   endfunction
 
   // Window offset of an AXI address (bits 39:24 are not decoded).
@@ -32,15 +41,17 @@ class slv_ref;
       // scratchpad
     end else if ((off >= 32'h20_0000) && (off < 32'h30_0000)) begin
       page = (off >> 12) & 8'hFF;
-      if ((page >= 16) || !page_present[page] || (page == 8'h0F)) begin
+      if (!is_push_page(off) && ((page >= 16) || !page_present[page] || (page == 8'h0F))) begin
         return KindDecErr;
       end
     end else begin
       return KindDecErr;
     end
-    if ((t.burst != 2'b01) || (t.size > 3) || crosses_4k(t)) begin
+    if ((t.burst != 2'b01) || (t.size > 3) || crosses_4k(t) || (is_push_page(off) && !t.is_write))
+    begin
       return KindSlvErr;
     end
+    if (is_push_page(off)) return KindPush;
     return (off < dl_pkg::dl_spm_bytes(cfg)) ? KindSpm : KindReg;
   endfunction
 
@@ -57,6 +68,7 @@ class slv_ref;
       KindSpm:    return "scratchpad";
       KindReg:    return "register";
       KindDecErr: return "DECERR";
+      KindPush:   return "push";
       default:    return "SLVERR";
     endcase
   endfunction

@@ -1,8 +1,10 @@
 // slv_scoreboard: expected behaviour of the slave port, from the fabric slave port document. At
 // each address handshake it predicts, in order per direction, every lane access (address, byte
-// enables, data, class) and every register access (page, offset, byte enables, data), the B
-// response or each R beat's response and data, and applies writes to its memory image. The lane
-// and register models report each access they see and are checked against the prediction; each
+// enables, data, class), every register access (page, offset, byte enables, data) and every
+// work-queue push (queue, descriptor), the B response or each R beat's response and data, and
+// applies writes to its memory image. The lane, register and push models report each access
+// they see and are checked against the prediction (a push the push model drops makes its
+// burst's B SLVERR); each
 // completed burst is checked against its expected responses. A port reset makes the bytes of
 // lost writes unknown until resync() reads them back from the models.
 typedef class slv_lane_model;
@@ -23,13 +25,14 @@ class slv_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
   slv_lane_exp_t   lane_rd_q[2][$];
   slv_reg_exp_t    reg_wr_q[$];
   slv_reg_exp_t    reg_rd_q[$];
+  slv_push_exp_t   push_q[$];
   logic [1:0]      exp_bresp[int unsigned];
   logic [1:0]      exp_rresp[int unsigned][$];
   logic [63:0]     exp_rdata[int unsigned][$];
   logic [7:0]      exp_rchk[int unsigned][$];   // bytes of the beat that are compared
   slv_ref::kind_e  kind_of[int unsigned];
   // statistics: bursts per kind and direction, beats checked
-  int unsigned     n_kind[2][4];
+  int unsigned     n_kind[2][5];
   int unsigned     n_beats_checked;
   int unsigned     n_bytes_unknown;
 
@@ -72,6 +75,18 @@ class slv_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
     err = 1'b0;
     for (int unsigned i = 0; i < t.beats(); i++) begin
       a    = t.beat_addr(i);
+      // a push beat: one descriptor if all eight bytes are written, else an error of the burst
+      if ((k == slv_ref::KindPush) && t.is_write) begin
+        slv_push_exp_t pe;
+        if (slv_ref::beat_mask(t, i) == 8'hFF) begin
+          pe.queue_idx = 3'(slv_ref::window_off(a) >> 9);
+          pe.data      = t.wdata[i][63:0];
+          pe.serial    = t.serial;
+          push_q.push_back(pe);
+        end else begin
+          err = 1'b1;
+        end
+      end
       m    = ((k == slv_ref::KindSpm) || (k == slv_ref::KindReg)) ? slv_ref::beat_mask(t, i) : '0;
       base = slv_ref::window_off(a) & ~32'h7;
       data = '0;
@@ -139,6 +154,7 @@ class slv_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
         slv_ref::KindDecErr: exp_bresp[t.serial] = 2'b11;
         slv_ref::KindSlvErr: exp_bresp[t.serial] = 2'b10;
         slv_ref::KindReg:    exp_bresp[t.serial] = err ? 2'b10 : 2'b00;
+        slv_ref::KindPush:   exp_bresp[t.serial] = err ? 2'b10 : 2'b00;
         default:             exp_bresp[t.serial] = 2'b00;
       endcase
     end
@@ -211,6 +227,7 @@ class slv_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
     end
     reg_wr_q.delete();
     reg_rd_q.delete();
+    push_q.delete();
   endfunction
 
   function void resync(slv_lane_model lane, slv_reg_model regm);
@@ -262,6 +279,24 @@ class slv_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
                         got, e.page, e.offset, e.be, e.wdata, tcfg.cfg.NumCores, e.serial));
   endfunction
 
+  // One push seen at its handshake; err: the push model drops it (the burst's B is SLVERR).
+  function void push_seen(dl_pkg::dl_wq_push_t push, bit err);
+    slv_push_exp_t e;
+    string         got;
+    got = $sformatf("push queue %0d data %h", push.queue_idx, push.data);
+    if (push_q.size() == 0) begin
+      rpt.error({"unexpected ", got});
+      return;
+    end
+    e = push_q.pop_front();
+    rpt.check((push.queue_idx == e.queue_idx) && (push.data == e.data),
+              $sformatf("%s; expected queue %0d data %h (#%0d)", got, e.queue_idx, e.data,
+                        e.serial));
+    if (err && exp_bresp.exists(e.serial)) begin
+      exp_bresp[e.serial] = 2'b10;
+    end
+  endfunction
+
   // End of test: nothing predicted is left, and the models hold the expected image (the lane
   // model's only when compare_models; with dl_spm the test reads the image back).
   function void final_check(slv_lane_model lane, slv_reg_model regm, bit compare_models);
@@ -276,6 +311,7 @@ class slv_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
                                               reg_wr_q.size()));
     rpt.check(reg_rd_q.size() == 0, $sformatf("%0d predicted register reads not seen",
                                               reg_rd_q.size()));
+    rpt.check(push_q.size() == 0, $sformatf("%0d predicted pushes not seen", push_q.size()));
     rpt.check(kind_of.size() == 0, $sformatf("%0d bursts never completed", kind_of.size()));
     begin
       mism = 0;
@@ -300,8 +336,9 @@ class slv_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
   endfunction
 
   function void summary();
-    $display("scoreboard: writes spm %0d reg %0d decerr %0d slverr %0d; reads spm %0d reg %0d %s",
-             n_kind[1][0], n_kind[1][1], n_kind[1][2], n_kind[1][3], n_kind[0][0], n_kind[0][1],
+    $display("scoreboard: writes spm %0d reg %0d push %0d decerr %0d slverr %0d; %s %s",
+             n_kind[1][0], n_kind[1][1], n_kind[1][4], n_kind[1][2], n_kind[1][3],
+             $sformatf("reads spm %0d reg %0d", n_kind[0][0], n_kind[0][1]),
              $sformatf("decerr %0d slverr %0d; %0d read beats checked", n_kind[0][2],
                        n_kind[0][3], n_beats_checked));
   endfunction

@@ -3,8 +3,10 @@
 // (present pages, some offsets that answer err), holes (DECERR: past the scratchpad, past the
 // peripheral range, pages without a target, the alias page, with any burst type) and SLVERR
 // bursts (FIXED, WRAP, reserved, AxSIZE above 3), random IDs, AxQOS and undecoded address bits
-// 39:24. Bursts cross a 4 KiB boundary only when drawn to (cross_pct: scratchpad, register and
-// hole bursts that cross it, some that end exactly at it). A listener of the agent, it keeps the
+// 39:24; with push_pct, bursts to the work-queue push page (mostly full-strobe 64-bit writes,
+// some narrow, unaligned or with missing strobes, some reads). Bursts cross a 4 KiB boundary
+// only when drawn to (cross_pct: scratchpad, register, push-page and hole bursts that cross it,
+// some that end exactly at it). A listener of the agent, it keeps the
 // 8-byte granules of open
 // bursts so that a read never overlaps an open write or a write an open read: every expected
 // read value is then the image after all earlier writes.
@@ -245,7 +247,8 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
     t   = base_txn(is_write);
     t.size = pick_size();
     case ($urandom_range(9))
-      0, 1, 2, 3, 4: off = $urandom_range(spm / 4096 - 1) << 12;
+      0, 1, 2, 3: off = $urandom_range(spm / 4096 - 1) << 12;
+      4: off = 32'h20_0000 | (int'(dl_pkg::PageWqPush) << 12);   // the push page
       5, 6, 7: begin
         do begin
           page = $urandom_range(14);
@@ -269,6 +272,25 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
     return t;
   endfunction
 
+  // A burst to the work-queue push page: mostly writes of full-strobe aligned 64-bit beats that
+  // may run across the queues' windows.
+  function txn_t gen_push();
+    txn_t        t;
+    int unsigned off;
+    t      = base_txn(chance(90));
+    off    = 32'h20_0000 | (int'(dl_pkg::PageWqPush) << 12) | $urandom_range(12'hFFF);
+    if (chance(85)) begin
+      t.size = 3;
+      off &= ~7;
+    end else begin
+      t.size = pick_size();
+    end
+    t.len  = fit_len(off, t.size, pick_len(31));
+    t.addr = with_upper(off);
+    fill_data(t);
+    return t;
+  endfunction
+
   // A random burst that does not conflict with open ones, or null after a few tries.
   function txn_t next();
     txn_t        t;
@@ -278,6 +300,7 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
       is_write = chance(tcfg.write_pct);
       r        = $urandom_range(99);
       if (chance(tcfg.cross_pct)) t = gen_cross(is_write);
+      else if (chance(tcfg.push_pct)) t = gen_push();
       else if (r < tcfg.hole_pct) t = gen_hole(is_write);
       else if (r < tcfg.hole_pct + tcfg.type_pct) t = gen_type_err(is_write);
       else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.reg_pct) t = gen_reg(is_write);

@@ -1,5 +1,5 @@
 // slv_tb_pkg: classes of the slave-port test bench (tb_slave_port): configuration, reference
-// decode, lane and register models, scoreboard, burst generator, environment and tests.
+// decode, lane, register and push models, scoreboard, burst generator, environment and tests.
 package slv_tb_pkg;
   // A lane access the scoreboard expects, in order per lane and direction.
   typedef struct {
@@ -22,11 +22,19 @@ package slv_tb_pkg;
     int unsigned serial;
   } slv_reg_exp_t;
 
+  // A push the scoreboard expects on the work-queue push port, in order.
+  typedef struct {
+    logic [2:0]  queue_idx;
+    logic [63:0] data;
+    int unsigned serial;
+  } slv_push_exp_t;
+
   `include "slv_cfg.svh"
   `include "slv_ref.svh"
   `include "slv_scoreboard.svh"
   `include "slv_lane_model.svh"
   `include "slv_reg_model.svh"
+  `include "slv_push_model.svh"
   `include "slv_seq.svh"
   `include "slv_env.svh"
   `include "slv_test_random.svh"

@@ -1,14 +1,15 @@
 // tb_slave_port: test bench of the AXI4 slave port dl_fabric_slv. The AXI master agent drives
 // the port in clk_fabric; in clk_core the two lanes go to the lane model or to a real dl_spm
-// (+use_spm=1, the lanes on its last two ports, the other ports idle) and the register path to
-// the register model. Clock periods from +core_ps and +fab_ps (400 and 500 MHz by default).
+// (+use_spm=1, the lanes on its last two ports, the other ports idle), the register path to
+// the register model and the work-queue push port to the push model. Clock periods from +core_ps and +fab_ps (400 and 500 MHz by default).
 // The test (+test=random or perf) and its knobs come from plusargs (slv_cfg); a watchdog ends
 // a run that does not finish.
 `include "dl_typedef.svh"
 
 module tb_slave_port #(
-  parameter int unsigned Preset      = 0,
-  parameter logic [15:0] PagePresent = 16'h01FF  // register pages with a target
+  parameter int unsigned Preset        = 0,
+  parameter logic [15:0] PagePresent   = 16'h01FF,  // register pages with a target
+  parameter bit          WqPushPresent = 1'b1       // the work-queue push page, as in dl_cluster
 );
   localparam dl_pkg::dl_cfg_t Cfg      = dl_pkg::dl_cfg_preset(Preset);
   localparam int unsigned     NumPorts = dl_pkg::dl_spm_ports(Cfg);
@@ -68,9 +69,6 @@ module tb_slave_port #(
   assign cif.lane_rsp_valid = cif.use_spm ? spm_rsp_valid[NumPorts-1-:2] : cif.model_rsp_valid;
   assign cif.lane_rsp       = cif.use_spm ? spm_rsp[NumPorts-1-:2] : cif.model_rsp;
 
-  logic                unused_wq_push_valid;
-  dl_pkg::dl_wq_push_t unused_wq_push;
-
   dl_fabric_slv #(
     .Cfg       (Cfg),
     .aw_chan_t (dl_slv_aw_chan_t),
@@ -80,7 +78,8 @@ module tb_slave_port #(
     .r_chan_t  (dl_slv_r_chan_t),
     .slv_req_t (dl_slv_req_t),
     .slv_resp_t(dl_slv_resp_t),
-    .PagePresent(PagePresent)
+    .PagePresent(PagePresent),
+    .WqPushPresent(WqPushPresent)
   ) u_dut (
     .clk_fabric_i     (clk_fab),
     .rst_fabric_ni    (cif.rst_fab_n),
@@ -101,12 +100,11 @@ module tb_slave_port #(
     .reg_req_ready_i  (cif.reg_req_ready),
     .reg_rsp_valid_i    (cif.reg_rsp_valid),
     .reg_rsp_i          (cif.reg_rsp),
-    // No push page here (WqPushPresent = 0, the page answers DECERR): the push port is idle.
-    .wq_push_valid_o    (unused_wq_push_valid),
-    .wq_push_o          (unused_wq_push),
-    .wq_push_ready_i    (1'b1),
-    .wq_push_rsp_valid_i(1'b0),
-    .wq_push_rsp_err_i  (1'b0)
+    .wq_push_valid_o    (cif.push_valid),
+    .wq_push_o          (cif.push),
+    .wq_push_ready_i    (cif.push_ready),
+    .wq_push_rsp_valid_i(cif.push_rsp_valid),
+    .wq_push_rsp_err_i  (cif.push_rsp_err)
   );
 
   // The real scratchpad on the lanes (+use_spm=1): slave lanes are its last two ports.
@@ -154,13 +152,15 @@ module tb_slave_port #(
     slv_tb_pkg::slv_env         env;
     slv_tb_pkg::slv_test_random t_random;
     slv_tb_pkg::slv_test_perf   t_perf;
+    string                      banner;
     tcfg = new(Cfg);
     void'($urandom(tcfg.seed));
-    $display({"tb_slave_port: Preset %0d, PagePresent %h, test %s, seed %0d, clk_core %0d ps, ",
-              "clk_fabric %0d ps%s"}, Preset, PagePresent, tcfg.test, tcfg.seed, tcfg.core_ps,
-             tcfg.fab_ps,
-             tcfg.use_spm ? ", lanes on dl_spm" : ", lanes on the lane model");
-    env = new(tcfg, axi, cif, PagePresent);
+    banner = {"tb_slave_port: Preset %0d, PagePresent %h, push page %0d, test %s, seed %0d, ",
+              "clk_core %0d ps, clk_fabric %0d ps%s"};
+    $display($sformatf(banner, Preset, PagePresent, WqPushPresent, tcfg.test, tcfg.seed,
+                       tcfg.core_ps, tcfg.fab_ps,
+                       tcfg.use_spm ? ", lanes on dl_spm" : ", lanes on the lane model"));
+    env = new(tcfg, axi, cif, PagePresent, WqPushPresent);
     env.start();
     fork
       begin

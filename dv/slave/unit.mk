@@ -34,7 +34,7 @@ $(SLAVE_DV_BASE)/port_p%/Vtb_slave_port: $(SLAVE_PORT_DEPS)
 # test name: preset, plusargs
 SLAVE_PORT_TESTS := random random_bp random_spm random_slow_fabric random_fast_fabric errors \
                     reset perf_write perf_read random_bm random_bm_spm cross4k cross4k_bp \
-                    cross4k_bm
+                    cross4k_bm push push_bp push_bm perf_push
 SLAVE_P_random             := 0
 SLAVE_ARGS_random          := +test=random +seed=101 +bursts=3000
 # heavy backpressure on every channel: AW/W/AR gaps, B/R ready, lane grants, register ready,
@@ -81,6 +81,22 @@ SLAVE_ARGS_cross4k_bp      := +test=random +seed=113 +bursts=1500 +cross_pct=25 
 SLAVE_P_cross4k_bm         := 1
 SLAVE_ARGS_cross4k_bm      := +test=random +seed=114 +bursts=1500 +cross_pct=25
 
+# Work-queue push page: a third of the bursts go to it (full 64-bit beats, narrow beats, missing
+# strobes, reads), mixed with the other kinds and with 4 KiB crossings; the push model drops a
+# tenth of the pushes. With backpressure and resets, and at board-mgmt.
+SLAVE_P_push               := 0
+SLAVE_ARGS_push            := +test=random +seed=115 +bursts=2000 +push_pct=33 +cross_pct=5
+SLAVE_P_push_bp            := 0
+SLAVE_ARGS_push_bp         := +test=random +seed=116 +bursts=1500 +push_pct=33 +gap_pct=50 \
+                              +ready_pct=25 +gnt_pct=30 +push_ready_pct=20 +push_err_pct=30 \
+                              +resets=4
+SLAVE_P_push_bm            := 1
+SLAVE_ARGS_push_bm         := +test=random +seed=117 +bursts=1500 +push_pct=33 +cross_pct=5
+# push throughput: back-to-back 256-beat push bursts, no gaps, push port always ready
+SLAVE_P_perf_push          := 0
+SLAVE_ARGS_perf_push       := $(SLAVE_PERF_ARGS) +seed=118 +perf_dir=push +push_ready_pct=100 \
+                              +push_err_pct=0 +gnt_pct=100 +stall_pct=0
+
 # `make test` runs each test in its own make: the build is made under a lock, so that tests
 # sharing a binary build it once.
 slave_build = @mkdir -p $(SLAVE_DV_BASE) && flock $(SLAVE_DV_BASE)/$(notdir $(patsubst %/,%,$(dir \
@@ -93,9 +109,10 @@ test_slave_$1:
 endef
 $(foreach t,$(SLAVE_PORT_TESTS),$(eval $(call slave_port_test_rule,$t)))
 
-.PHONY: perf_slave_write perf_slave_read
+.PHONY: perf_slave_write perf_slave_read perf_slave_push
 perf_slave_write: test_slave_perf_write
 perf_slave_read: test_slave_perf_read
+perf_slave_push: test_slave_perf_push
 
 # ---------------------------------------------------------------------------------------------
 # tb_slave_units: dl_data_router, dl_periph_xbar and dl_cluster_ctrl benches in one build,

@@ -43,7 +43,7 @@ module dl_fabric_slv_decode #(
   assign in_periph = (offset >= dl_pkg::SlvPeriphOffset) && ({1'b0, offset} < PeriphEnd);
   assign page      = offset[dl_pkg::PageBits+:8];
   assign page_ok   = (page < 8'd16) && (page != dl_pkg::PageCoreAlias) && PagePresent[page[3:0]];
-  assign push_page = WqPushPresent && (page == dl_pkg::PageWqPush);
+  assign push_page = WqPushPresent && in_periph && (page == dl_pkg::PageWqPush);
 
   // 4 KiB rule: the first beat's address aligned down to the beat size, plus the burst's bytes,
   // must not pass the end of the page. Only sizes up to the bus width reach this test.
