@@ -34,9 +34,8 @@ unit or feature     state, and the ports it will drive
                     verified: its reference model and top-level tests are being written from
                     *Work-queue dispatcher*; the designer's smoke runs (outside the
                     repository, not make targets) are the only simulation so far. Its event
-                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the register
-                    header and driver in ``sw/`` have no work-queue registers yet; not
-                    synthesized (not in ``SYN_UNITS``).
+                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
+                    ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
                     fabric master's DMA sources are idle. The DMA target is not measured.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's

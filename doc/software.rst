@@ -43,8 +43,10 @@ Two views of every address:
 ``<NAME>_MASK`` (the field's bits in place) and ``<NAME>_SHIFT``; indexed registers and fields
 are macros of the index (``DL_CTRL_BOOT_ADDR(i)``, ``DL_HMR_TRIPLE_MODE(k)``,
 ``DL_FAB_SRC_CTRL(i)``, ``DL_CTRL_CORE_CLASS_MASK(i)``); ``<NAME>_RESET`` is the documented reset
-value. Pages 0x2 to 0x6 (recovery, event unit, interrupt controller, work queues, DMA) have their
-page numbers only: those units are not built and their pages answer an error.
+value. The work queues' registers (page 0x5, the pop block and the slave port's push page) are
+in the header; the driver has no routines for them yet. Pages 0x2 to 0x4 and 0x6 (recovery,
+event unit, interrupt controller, DMA) have their page numbers only: those units are not built
+and their pages answer an error.
 
 Register driver
 ---------------

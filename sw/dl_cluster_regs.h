@@ -362,7 +362,7 @@
 #define DL_WQ_WAITING                   DL_U32(0x014) /* RO, [7:0] waiting, [15:8] parked */
 
 #define DL_WQ_QCFG(q)                   (DL_U32(0x100) + 0x20u * (q)) /* RW */
-#define DL_WQ_QCFG_RESET                DL_U32(0x00FF0102) /* absent cores' bits read 0 */
+#define DL_WQ_QCFG_RESET                DL_U32(0x00FF0110) /* absent cores' bits read 0 */
 #define DL_WQ_QCFG_EN_MASK              DL_U32(0x00000001)
 #define DL_WQ_QCFG_CLASS_SHIFT          4
 #define DL_WQ_QCFG_CLASS_MASK           DL_U32(0x00000030)

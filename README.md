@@ -8,8 +8,8 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
 cores into pairs and triples through the redundancy unit. The units not yet built (rollback
-recovery, event unit and interrupt controller, work queues, DMA, debug module), the tests that
-fail and the targets not yet met are listed in `doc/known_issues.rst`.
+recovery, event unit and interrupt controller, DMA, debug module), the tests that fail and the
+targets not yet met are listed in `doc/known_issues.rst`.
 
 ## Block diagram
 
@@ -35,7 +35,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
                                    |   shared L1   scratchpad    register     fabric
                                    |   (MSHRs)     (16 banks,    crossbar     (uncached)
                                    |               QoS, AMO)     (ctrl, redundancy, fabric,
-                                   |                              counters; queues*, DMA*)
+                                   |                              counters; queues, DMA*)
  fault_valid_o/fault_code_o, irq_host_o <-- registered, clk_core
 ```
 
@@ -115,6 +115,7 @@ targets are the specification's.
 | L0 miss served by the L1 / L1 miss at 1- and 20-cycle memory | (unit figure) | 5 / 7 and 26 cycles | `make perf_icache_miss` |
 | master port stream across the clock crossing, R and W | one beat per core cycle | 1.000 beat per core cycle | `make perf_fabric_stream` |
 | slave port into the scratchpad, write and read | one 64-bit beat per core cycle | 1.000 / 1.000 | `make perf_slave_write`, `make perf_slave_read` |
+| slave port into the work-queue push port (push model) | one 64-bit beat per core cycle | 1.000 | `make perf_slave_push` |
 | setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; nine others +169.0 to +1002.4 | `make synth-<unit>` |
 
 Synthesis and timing results per unit are in `doc/implementation.rst` (`make synth-<unit>`); the
