@@ -235,29 +235,39 @@ module dl_wq_dispatch #(
   assign pop_from  = prefix_or(pop_pick);
   assign pop_above = prefix_or(pop_pick << 1);
 
+  qvec_t [NumCls-1:0]      wrr_from_d;
+  logic  [NumCls-1:0][7:0] wrr_used_d;
+
+  always_comb begin : proc_wrr_next
+    for (int unsigned k = 0; k < NumCls; k++) begin
+      logic  at_ptr;
+      logic  turn_end;
+      qvec_t ptr_onehot;
+      ptr_onehot    = wrr_from_q[k] & ~(wrr_from_q[k] << 1);
+      at_ptr        = |(pop_pick & ptr_onehot);
+      turn_end      = at_ptr ? |(pop_pick & turn_end_at_ptr) : |(pop_pick & turn_end_new);
+      wrr_from_d[k] = wrr_from_q[k];
+      wrr_used_d[k] = wrr_used_q[k];
+      if (core_gnt_valid && pop_class[k]) begin
+        if (turn_end) begin
+          // Past the last queue the pointer wraps to queue 0 (all positions at or after it).
+          wrr_from_d[k] = (pop_above == '0) ? '1 : pop_above;
+          wrr_used_d[k] = '0;
+        end else begin
+          wrr_from_d[k] = pop_from;
+          wrr_used_d[k] = at_ptr ? (wrr_used_q[k] + 8'd1) : 8'd1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_wrr
     if (!rst_ni) begin
       wrr_from_q <= '1;
       wrr_used_q <= '0;
-    end else if (core_gnt_valid) begin
-      for (int unsigned k = 0; k < NumCls; k++) begin
-        if (pop_class[k]) begin
-          logic  at_ptr;
-          logic  turn_end;
-          qvec_t ptr_onehot;
-          ptr_onehot = wrr_from_q[k] & ~(wrr_from_q[k] << 1);
-          at_ptr     = |(pop_pick & ptr_onehot);
-          turn_end   = at_ptr ? |(pop_pick & turn_end_at_ptr) : |(pop_pick & turn_end_new);
-          if (turn_end) begin
-            // Past the last queue the pointer wraps to queue 0 (all positions at or after it).
-            wrr_from_q[k] <= (pop_above == '0) ? '1 : pop_above;
-            wrr_used_q[k] <= '0;
-          end else begin
-            wrr_from_q[k] <= pop_from;
-            wrr_used_q[k] <= at_ptr ? (wrr_used_q[k] + 8'd1) : 8'd1;
-          end
-        end
-      end
+    end else begin
+      wrr_from_q <= wrr_from_d;
+      wrr_used_q <= wrr_used_d;
     end
   end
 
