@@ -349,4 +349,22 @@ Verification status
 
 The queue and dispatcher reference model and the top-level tests are written from this
 document by the verification engineer. See the test plan for what runs; lint and elaboration
-at both presets are part of ``make lint`` and ``make elab``.
+at both presets are part of ``make lint`` and ``make elab``. The slave port's push path is
+tested against a push model in the slave-port unit tests (*Slave port test plan*); the cluster
+top-level tests that passed before ``dl_wq`` was wired (``top_smoke``, ``top_host``,
+``top_periph``, both presets) still pass with it, but none of them pushes or pops.
+
+Smoke runs outside the repository (the designer's, both presets, a few seeds; not make
+targets, so not part of the verification): directed register accesses (identification,
+reset values, offsets without a register), FIFO order with POP_HI and POP_STATUS, try-pop
+empty through the alias sub-window, a blocking pop that parks and is woken by a push, withdraw
+of a parked pop and of a pop accepted under withdraw, a directed pop of a disabled queue,
+pops of another core's block, overflow with its SLVERR push response, DROPPED, the host
+interrupt and its clear, flush, urgent class first, weights 3:1, affinity, six parked pops
+answered on six consecutive cycles after the pushes, six pops accepted back to back answered
+one per cycle, the event pulse on becoming non-empty; and a random run of six cores popping
+with every kind of pop under random withdraws, random pushes (to full, disabled and absent
+queues) and response backpressure, checking that every stored descriptor is popped exactly
+once, only by a core of its queue's affinity, in order per core and queue, with POP_HI and
+POP_STATUS, and that PUSHED, POPPED and DROPPED agree. Assertions were on; they found no
+failure.
