@@ -366,7 +366,10 @@ module dl_wq_regs #(
   assign imm_valid_o = req_valid_i && !pop_to_dispatch;
   assign imm_src_o = req_i.src;
   assign imm_err_o = !offset_ok;
-  assign imm_rdata_o = (!offset_ok || req_i.we) ? 32'd0 : (page_rdata | queue_rdata | pop_rdata);
+  // The page-level decode looks at the offset only: through the alias sub-window the same
+  // offsets are the pop block's, so its read data must not reach the answer there.
+  assign imm_rdata_o = (!offset_ok || req_i.we) ? 32'd0
+                     : ((page_hit ? page_rdata : 32'd0) | queue_rdata | pop_rdata);
 
   // Byte offsets inside a word select nothing.
   logic unused_offset_bits;
