@@ -49,10 +49,12 @@ unit top               contents
 ``dl_cluster_ctrl``    cluster control registers
 ``dl_core_alu``        the core's integer ALU (RV32I, Zba, Zbb), combinational (part of
                        ``dl_core``)
+``dl_wq``              work-queue dispatcher: queue state, descriptor RAM (two
+                       ``fakeregfile_128x64``), dispatch, answer buffers, registers
 =====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (recovery, event unit, work queues, DMA, debug module) are not in it.
+built yet (recovery, event unit, DMA, debug module) are not in it.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -208,12 +210,13 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_fabric_mst``     43,192   5,557     5,297   none                 -20.4     -42     3/8125
 ``dl_core_frontend``  28,813   3,748     3,990   none                 +701.3    0       0/5449
 ``dl_hmr``            76,620   6,983     584     none                 +294.0    0       0/13217
-``dl_fabric_slv``     11,738   1,608     2,137   none                 +1002.4   0       0/2554
+``dl_fabric_slv``     12,200   1,663     2,147   none                 +899.7    0       0/2634
 ``dl_periph_xbar``    10,423   1,236     441     none                 +305.4    0       0/1362
 ``dl_data_router``    547      69        79      none                 +749.9    0       0/329
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
+``dl_wq``             15,413   2,690     2,280   2 fakeregfile_128x64 +618.2    0       0/4226
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
@@ -232,6 +235,11 @@ Every figure in the table was produced by ``make BUILD=build_synth synth-<unit>`
 (``dl_data_router`` and ``dl_core_alu`` by ``make BUILD=build_synth synth SYN_UNITS="..."``,
 which runs the same target; ``dl_hmr``'s timing by ``make BUILD=build_synth sta-dl_hmr`` on the
 netlist of its ``synth-dl_hmr``); the report of each is ``build_synth/syn/<unit>/report.txt``.
+``dl_wq`` and ``dl_fabric_slv`` (rerun after its work-queue push path and 4 KiB rule) were
+measured by ``make BUILD=build-wq synth-dl_wq`` and ``synth-dl_fabric_slv`` on 2026-12-19
+(about 3 minutes and 1 minute on the shared machine). ``dl_wq``'s worst path is a push from
+its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-register path,
+the dispatch decision into the weighted round-robin state, has 1,349.3 ps.
 
 Critical paths
 ~~~~~~~~~~~~~~
