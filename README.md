@@ -55,6 +55,11 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   slot's inputs fanned out to every member in the same cycle, bitwise majority voters for
   triples, checkers that block every output of a pair in a mismatch cycle, fault log, fault
   outputs per group and the host interrupt.
+- Work-queue dispatcher: queues of 64-bit descriptors in a register-file RAM, pushed through the
+  slave port at one beat per core cycle, popped by blocking loads that park the core with its
+  clock gated (withdrawn by a pending interrupt) or by try-pops; dispatch by class (urgent
+  strict), weighted round-robin and affinity, one pop per cycle; watermark events, overflow and
+  the host interrupt.
 - Software view in `sw/`: register header, a small host driver, boot and split-lock routines.
 
 ## Configurations
