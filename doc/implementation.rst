@@ -216,7 +216,7 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
-``dl_wq``             15,413   2,690     2,280   2 fakeregfile_128x64 +618.2    0       0/4226
+``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
@@ -237,7 +237,7 @@ which runs the same target; ``dl_hmr``'s timing by ``make BUILD=build_synth sta-
 netlist of its ``synth-dl_hmr``); the report of each is ``build_synth/syn/<unit>/report.txt``.
 ``dl_wq`` and ``dl_fabric_slv`` (rerun after its work-queue push path and 4 KiB rule) were
 measured by ``make BUILD=build-wq synth-dl_wq`` and ``synth-dl_fabric_slv`` on 2026-12-19
-(about 3 minutes and 1 minute on the shared machine). ``dl_wq``'s worst path is a push from
+(about 3 minutes and 1 minute on the shared machine); ``dl_wq`` has two ``fakeregfile_128x64``. ``dl_wq``'s worst path is a push from
 its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-register path,
 the dispatch decision into the weighted round-robin state, has 1,349.3 ps.
 

@@ -66,7 +66,13 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-(none at the time of writing; ``make test`` prints the current list)
+top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
+                            which does not have the work queues yet: it expects DECERR from page
+                            0x5 and from the push page 0x10, where ``dl_wq`` now answers (its ID
+                            at 0x5000, SLVERR for a read of the push page). Both passed before
+                            ``dl_wq`` was wired; they pass again once the model has the
+                            work-queue page and the push page (being written from
+                            *Work-queue dispatcher*).
 ==========================  =====================================================================
 
 Targets missed or not yet measured

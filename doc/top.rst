@@ -160,7 +160,7 @@ source  unit
         empty and its enable; the unit's IRQ_ENABLE)
 2       ``dl_wq`` ``irq_host_o`` (``HostIrqWq``: a sticky overflow, or a watermark flag
         and its enable)
-1, 3-31 0 until the DMA (channel errors) and the recovery unit exist
+other   0 until the DMA (channel errors) and the recovery unit exist
 ======  ==================================================================================
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the

@@ -22,19 +22,19 @@ File list ``rtl/wq/wq.f`` (includes ``rtl/pkg/pkg.f`` and ``rtl/common/common.f`
 Files
 -----
 
-=================  ==============================================================================
-module             function
-=================  ==============================================================================
-``dl_wq_pkg``      register offsets, field positions, pop result codes, the empty value
-``dl_wq``          top: the four parts below, ``req_ready_o`` and the alias decode
-``dl_wq_regs``     register decode: per-queue configuration, status and control, the pop
-                   registers' read, pop requests to the dispatcher, answers of plain accesses
-``dl_wq_store``    queue state (head, tail, occupancy, flags), the descriptor RAM, the push
-                   path, counters, watermarks, events, overflow and the host interrupt
-``dl_wq_dispatch`` waiting pops per core, the choice of core and queue, withdraw, park, the
-                   per-core pop registers
-``dl_wq_rsp``      one answer buffer per requester and the response port (round-robin)
-=================  ==============================================================================
+==================  =============================================================================
+module              function
+==================  =============================================================================
+``dl_wq_pkg``       register offsets, field positions, pop result codes, the empty value
+``dl_wq``           top: the four parts below, ``req_ready_o`` and the alias decode
+``dl_wq_regs``      register decode: per-queue configuration, status and control, the pop
+                    registers' read, pop requests to the dispatcher, answers of plain accesses
+``dl_wq_store``     queue state (head, tail, occupancy, flags), the descriptor RAM, the push
+                    path, counters, watermarks, events, overflow and the host interrupt
+``dl_wq_dispatch``  waiting pops per core, the choice of core and queue, withdraw, park, the
+                    per-core pop registers
+``dl_wq_rsp``       one answer buffer per requester and the response port (round-robin)
+==================  =============================================================================
 
 Parameters and ports
 --------------------
@@ -154,16 +154,16 @@ group pops as its main logical core and its affinity bit is the main core's.
 
 *Answers* (the low word is the response's ``rdata``):
 
-==============================  ==============  ====  =========================================
-case                            rdata           err   POP_STATUS / POP_HI
-==============================  ==============  ====  =========================================
-descriptor taken from queue q   low word        0     RESULT = DESC, QUEUE = q; POP_HI = high
-try-pop, nothing eligible       ``0xFFFF_FFFF`` 0     RESULT = EMPTY
-blocking pop withdrawn          ``0xFFFF_FFFF`` 0     RESULT = RETRY
-directed pop of a queue that    0               1     RESULT = ERROR, QUEUE = q
+==============================  ===============  ====  ========================================
+case                            rdata            err   POP_STATUS / POP_HI
+==============================  ===============  ====  ========================================
+descriptor taken from queue q   low word         0     RESULT = DESC, QUEUE = q; POP_HI = high
+try-pop, nothing eligible       ``0xFFFF_FFFF``  0     RESULT = EMPTY
+blocking pop withdrawn          ``0xFFFF_FFFF``  0     RESULT = RETRY
+directed pop of a queue that    0                1     RESULT = ERROR, QUEUE = q
 does not exist, is disabled or
 whose affinity lacks the core
-==============================  ==============  ====  =========================================
+==============================  ===============  ====  ========================================
 
 The empty value equals ``RegRetryValue``. A low word other than ``0xFFFF_FFFF`` is always a
 descriptor; when the low word is ``0xFFFF_FFFF`` software reads POP_STATUS to tell a descriptor
@@ -306,8 +306,8 @@ offset                  name         access  reset        fields
 0x118 + 0x20q           QCTRL[q]     WO      0            write [0] = 1: FLUSH (head moves to
                                                           tail, occupancy 0; counters kept);
                                                           [1] = 1: clear PUSHED, POPPED, DROPPED
-0x400 + 0x80c           pop block c  see above            POP, TRYPOP, POP_HI, POP_STATUS,
-                                                          QPOP[q], QTRYPOP[q]
+0x400 + 0x80c           pop block c  RO      -            POP, TRYPOP, POP_HI, POP_STATUS,
+                                                          QPOP[q], QTRYPOP[q] (see above)
 0x40C + 0x80c           POP_STATUS   RO      0            [2:0] RESULT: 0 NONE, 1 DESC, 2 EMPTY,
                                                           3 RETRY, 4 ERROR; [10:8] QUEUE
 ======================  ===========  ======  ===========  =======================================
