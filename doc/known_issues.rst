@@ -29,15 +29,22 @@ unit or feature     state, and the ports it will drive
                     masked during the replay, so the replay watchdog fires and, after the
                     restarts, the group ends held; a triple whose check finds an
                     uncorrectable word after it was held (two members differed, or a
-                    restart) ends held, without the software path; ``rec_withdraw`` has no
-                    parking target to act on until the event unit and work queues exist.
+                    restart) ends held, without the software path; the drain's withdraw of
+                    a parked read has been run only in the unit test (no top-level test parks
+                    a pop in a group that recovers).
 ``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
                     the 64-line interrupt controller. Today every core's interrupt inputs are 0;
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
                     interrupt-controller pages answer err. WFI therefore sleeps until reset in
                     the cluster (the core's own tests drive its interrupt inputs).
-``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
-                    slave port); no blocking pop exists.
+``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
+                    page, park into the slot clock gates, withdraw from the slot's wake, host
+                    interrupt source 2). Lint and elaboration clean at both presets. Not yet
+                    verified: its reference model and top-level tests are being written from
+                    *Work-queue dispatcher*; the designer's smoke runs (outside the
+                    repository, not make targets) are the only simulation so far. Its event
+                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
+                    ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
                     fabric master's DMA sources are idle. The DMA target is not measured.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
@@ -88,11 +95,15 @@ top_upset_triple_bm         by default (POLICY.DEFER_TRIPLE = 0) it is now re-sy
                             commits after its backup, which the test's Spike comparison and
                             redundancy-unit model do not expect. The test predates the recovery
                             unit and needs its new expectations.
-top_regs,                   The register walk expects page 0x2 (recovery) to answer DECERR: the
-top_regs_bm                 scoreboard's present pages (``PagesPresent``) and the cluster model
-                            (``dv/model``) have no recovery page yet, which the recovery unit now
-                            answers. The model needs the recovery page's register map
-                            (*Rapid recovery unit*, Registers).
+top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
+                            which does not have the work queues nor the recovery unit yet: it
+                            expects DECERR from page 0x5 and from the push page 0x10, where
+                            ``dl_wq`` now answers (its ID at 0x5000, SLVERR for a read of the
+                            push page), and from page 0x2, where ``dl_recovery`` answers (the
+                            scoreboard's ``PagesPresent`` lacks it too). Both passed before those
+                            units were wired; they pass again once the model has the work-queue
+                            page, the push page (being written from *Work-queue dispatcher*)
+                            and the recovery page (*Rapid recovery unit*, Registers).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -154,9 +165,13 @@ Weaknesses
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
-* Slave port: the register path takes about five core cycles per word. A burst that crosses a
-  4 KiB boundary (an AXI violation by the master) is not rejected: its beat addresses wrap inside
-  the first 4 KiB page.
+* Slave port: the register path takes about five core cycles per word.
+* Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
+  urgent queue holds back every other class for as long as it stays non-empty (as specified;
+  there is no urgent-grant limit as in the scratchpad). With several answers buffered in one
+  cycle (withdraws of several cores, empty try-pops, a descriptor) they leave one per cycle, so
+  the last withdraw answer can exceed the protocol's two-cycle bound by up to ``NumRegSrcs - 1``
+  cycles. The pop and push counters wrap at 2**32.
 * The Spike platform of the core tests fixes the scratchpad at 128 KiB, also at board-mgmt.
 * Instruction cache: an L1 refill is an INCR burst from beat 0, so a fetch that misses in the L1
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at

@@ -497,8 +497,9 @@ Integration in the cluster
 * ``rec_sw_irq[c]`` enters the slot's platform interrupt bit ``IrqPlatRecovery`` directly until
   the event unit exists, and ``rec_irq_mask[c]`` masks the slot's interrupts while its log
   replays (the debug module's halt request is to be masked the same way once it exists);
-* ``rec_withdraw`` is for the withdraw input of the parking targets (event unit, work queues),
-  which do not exist yet.
+* ``rec_withdraw`` enters ``reg_withdraw`` (``rec_withdraw[s] | slot_out[s].wake`` for core
+  slots), the withdraw input of every parking target: today ``dl_wq`` (blocking pop); the event
+  unit's barrier and event waits once it exists.
 
 ``dl_hmr``'s recovery inputs (``rec_hold_i``, ``rec_clear_i``, ``rec_busy_i``, ``rec_held_i``,
 ``sync_fail_i``, ``group_release_i``, ``rec_event_valid_i``, ``rec_event_i``) and its outputs

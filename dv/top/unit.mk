@@ -197,13 +197,14 @@ XFAIL += top_hmr_modes top_hmr_modes_bm
 # The upset tests expect held pairs and unsynchronized triples, before the recovery unit rolled
 # them back (Known issues).
 XFAIL += top_upset_pair top_upset_pair_bm top_upset_triple top_upset_triple_bm
-# The register walk's cluster model has no recovery page yet (Known issues).
-XFAIL += top_regs top_regs_bm
 
 # Register walk (cluster model): every register of every present page from the host, cores
 # idle, then a run of the programs and a read-only pass.
 $(eval $(call top_test,regs,0,+test=regs +seed=7 +cycles=600000))
 $(eval $(call top_test,regs_bm,1,+test=regs +seed=8 +cycles=600000))
+# The cluster model does not yet have the work-queue page, the slave port's push page or the
+# recovery page (doc/known_issues.rst).
+XFAIL += top_regs top_regs_bm
 
 # Grouped fetches on a shared L1 miss: every core runs top_shared_miss.S, whose shared code
 # section is linked at one address in core 0's window for every core (the same bytes in every
