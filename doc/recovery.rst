@@ -112,14 +112,14 @@ the last ones whose report was checked (cycle ``t - 1``). Every data access that
 (granted, not cancelled at the main slot) and whose instruction was not among those commits has
 a replay-log entry that no accepted ``mem_retire`` has retired: an entry is retired exactly by the
 accepted report that carries the instruction's commit (or trap). The restored state plus the log
-is therefore exactly the state before those accesses plus their responses. With the core report
-of today (combinational: the report of cycle ``t`` describes the commits of cycle ``t``, and
-``mem_retire`` is 0), the same holds with every index one lower, except that ``mem_retire`` is not
-there; ``dl_recovery`` then derives it (parameter ``RetireOnResponse`` = 1, set by ``dl_cluster``
-until the core drives ``mem_retire``): the retire of the report of cycle ``t`` is "the oldest
-logged entry received its response in cycle ``t``". That is exact for this core, whose
-instruction with a granted, uncancelled access leaves WB in its response cycle (WB stalls only
-for an outstanding response or ``hold_i``).
+is therefore exactly the state before those accesses plus their responses. With a combinational
+report (the report of cycle ``t`` describes the commits of cycle ``t``, and ``mem_retire`` is
+0, as the core had it before its report was registered), the same holds with every index one lower, except that ``mem_retire`` is not
+there; ``dl_recovery`` can then derive it (parameter ``RetireOnResponse`` = 1): the retire of
+the report of cycle ``t`` is "the oldest logged entry received its response in cycle ``t``".
+That is exact for such a core, whose instruction with a granted, uncancelled access leaves WB in
+its response cycle (WB stalls only for an outstanding response or ``hold_i``). ``dl_cluster``
+sets ``RetireOnResponse`` = 0: the core registers its report and drives ``mem_retire``.
 
 Check with in-place correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
