@@ -7,9 +7,9 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
-cores into pairs and triples through the redundancy unit. The units not yet built (rollback
-recovery, event unit and interrupt controller, DMA, debug module), the tests that fail and the
-targets not yet met are listed in `doc/known_issues.rst`.
+cores into pairs and triples through the redundancy unit, which the rapid recovery unit rolls
+back after a mismatch. The units not yet built (event unit and interrupt controller, DMA, debug
+module), the tests that fail and the targets not yet met are listed in `doc/known_issues.rst`.
 
 ## Block diagram
 
@@ -26,7 +26,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
                                    |
                                    |   redundancy unit (grouping, fan-out, voters, checkers,
                                    |                    fault log; split-lock FSMs*)
-                                   |   recovery* (SECDED backups, rollback, replay log)
+                                   |   recovery (SECDED backups, rollback, replay log)
                                    |      |       |       |       |       |       |
                                    |    core0   core1   core2   core3   core4   core5
                                    |   (IF AL ID EX MEM WB, dual issue)
@@ -55,6 +55,12 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   slot's inputs fanned out to every member in the same cycle, bitwise majority voters for
   triples, checkers that block every output of a pair in a mismatch cycle, fault log, fault
   outputs per group and the host interrupt.
+- Rapid recovery: a SECDED backup set of each main core's registers, next PC and machine CSRs,
+  written from the checked or voted report and corrected in place when checked; a replay log
+  per group on the main slot's data port, so that no access is performed twice after a
+  rollback; hold, drain, check, clear, parallel restore and release of a mismatching group,
+  restarts on a second mismatch, software re-synchronization of a triple with an uncorrectable
+  backup word, the split-lock lock sequence.
 - Work-queue dispatcher: queues of 64-bit descriptors in a register-file RAM, pushed through the
   slave port at one beat per core cycle, popped by blocking loads that park the core with its
   clock gated (withdrawn by a pending interrupt) or by try-pops; dispatch by class (urgent
@@ -110,7 +116,7 @@ targets are the specification's.
 | same run: bank-conflict stall cycles | < 8 % of cycles | 2.20 % | `make perf_top_matmul` |
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
-| rapid recovery, mismatch to resumed fetch | <= 30 cycles | not measured: recovery unit not built | |
+| rapid recovery, mismatch to resumed fetch | <= 30 cycles | not measured: no make target yet | |
 | 64 KiB 2D DMA copy, 120-cycle memory latency | >= 3.5 words per core cycle | not measured: DMA not built | |
 | independent to triple with software save / back | <= 450 / <= 200 cycles | not measured: split-lock state machines not built | |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
