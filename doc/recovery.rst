@@ -534,8 +534,11 @@ restart count, the fourth one held, FaultRecoveryAgain each time); an access out
 cycles at the mismatch (withdraw high in every drain cycle, clear two cycles after the
 response, the response replayed after the rollback); a cancelled replay grant (answered, no
 entry consumed). The bench was checked against two deliberate RTL faults (in-place correction
-disabled, replay answer taken from the router), which it reported. Not covered by it: RESYNC,
-DEFER_TRIPLE, a full log, the watchdog, two members differing during a sequence, helper
+disabled, replay answer taken from the router), which it reported. Also covered: with
+DEFER_TRIPLE an outvoted member starts nothing and its reports are taken, two members without a
+majority start a sequence held from the next cycle; RESYNC re-synchronizes an idle triple like
+an outvote (cause 0); a full log holds the fifth access ungranted until a retire has been
+written. Not covered by it: the watchdog, two members differing during a sequence, helper
 cores' invalid words, group slots other than 0.
 
 No repository test checks a recovery at the top level yet. The existing top-level tests were run; those

@@ -14,7 +14,10 @@
 // group sleeps, release when SP[0] is written 0; (5) replay: a logged access re-executed after
 // the rollback is granted at once, answered from the log with its first response and not
 // forwarded, then a new access is forwarded; a differing re-executed access is FaultReplay and
-// restarts the sequence; (6) retire by mem_retire.
+// restarts the sequence; (6) retire by mem_retire; (7) lock sequence, and a lock that finds an
+// uncorrectable word; (8) second mismatches in restore beat 5 up to the held group; (9) the
+// drain of an outstanding access with the withdraw; (10) a cancelled replay grant;
+// (11) DEFER_TRIPLE; (12) RESYNC; (13) a full log.
 module tb_recovery #(
   parameter int unsigned Preset = 0
 );
@@ -185,6 +188,8 @@ module tb_recovery #(
   logic [31:0]                  exp_pc;
   bit                           frozen;  // a sequence runs: no report is accepted
   bit                           drive_writes;  // random register writes in the reports
+  bit                           defer;  // POLICY.DEFER_TRIPLE as the bench wrote it
+  bit                           retire;  // mem_retire of the reports step() drives
 
   function automatic dl_pkg::dl_csr_state_t random_csr();
     logic [dl_pkg::CsrStateBits-1:0] v;
@@ -203,9 +208,10 @@ module tb_recovery #(
         r.rf_wdata[s] = r.rf_we[s] ? $urandom() : '0;
       end
     end
-    r.csr     = random_csr();
-    r.next_pc = $urandom() & ~32'h1;
-    report[0] = r;
+    r.csr        = random_csr();
+    r.next_pc    = $urandom() & ~32'h1;
+    r.mem_retire = retire;
+    report[0]    = r;
     if (accepted) begin
       for (int s = 0; s < 2; s++) if (r.rf_we[s]) exp_rf[r.rf_waddr[s]] = r.rf_wdata[s];
       exp_csr = r.csr;
@@ -236,7 +242,9 @@ module tb_recovery #(
   // One cycle: inputs change after the negative edge; the cycle's report is accepted unless the
   // test says the cycle triggers or a sequence runs.
   task automatic step(bit trigger = 1'b0);
-    drive_report(!frozen && !trigger && !mismatch[0]);
+    // a mismatch blocks the report unless a triple defers its outvoted member
+    drive_report(!frozen && !trigger && !nomajority[0]
+                 && !(mismatch[0] && !(defer && group_mode[0] == dl_hmr_pkg::HmrTriple)));
     @(posedge clk);
     #1;
   endtask
@@ -423,6 +431,8 @@ module tb_recovery #(
     reg_req       = '0;
     frozen        = 1'b0;
     drive_writes  = 1'b1;
+    defer         = 1'b0;
+    retire        = 1'b0;
     for (int r = 0; r < 32; r++) exp_rf[r] = '0;
     exp_csr = '0;
     exp_pc  = '0;
@@ -775,6 +785,64 @@ module tb_recovery #(
     rpt.check(!irq_mask[0], "cancel: still replaying");
     want.delete();
     expect_events("cancel", want);
+
+    // the logged store of (10) leaves the log
+    report[0].mem_retire = 1'b1;
+    @(posedge clk);
+    #1;
+    report[0].mem_retire = 1'b0;
+
+    $display("[%0d] sequence (%s)", cyc, "11");
+    // (11) DEFER_TRIPLE: one outvoted member starts nothing; two members without majority do,
+    // held from the next cycle
+    group_mode[0] = dl_hmr_pkg::HmrTriple;
+    reg_write(OffPolicy, 32'h1);
+    defer = 1'b1;
+    idle_cycles(3);
+    mismatch[0] = 1'b1;
+    idle_cycles(20);  // the voted reports are accepted while the member stays outvoted
+    rpt.check(!rec_busy[0] && !rec_hold[0], "deferred triple: sequence started");
+    nomajority[0] = 1'b1;
+    step(1'b1);
+    mismatch[0]   = 1'b0;
+    nomajority[0] = 1'b0;
+    run_sequence("no majority", 1'b1, 1, 7);
+    reg_write(OffPolicy, 32'h0);
+    defer = 1'b0;
+
+    $display("[%0d] sequence (%s)", cyc, "12");
+    // (12) RESYNC: a software request re-synchronizes the idle triple like an outvote
+    idle_cycles(5);
+    reg_write(OffResync, 32'h1);  // returns in the cycle after the acceptance: the trigger
+    step(1'b1);
+    run_sequence("resync", 1'b1, 7, 8);
+    reg_expect(OffGroupCause0, 32'h1F, 32'h0, "GROUP_CAUSE after RESYNC");
+    want.delete();
+    expect_events("resync", want);
+
+    $display("[%0d] sequence (%s)", cyc, "13");
+    // (13) full log: the fifth access without a retire waits ungranted until an entry retires
+    group_mode[0] = dl_hmr_pkg::HmrDual;
+    idle_cycles(3);
+    for (int i = 0; i < Cfg.ReplayEntries; i++) begin
+      access(32'h1000_0100 + 32'(4 * i), 1'b0, gnt, fwd);
+      rpt.check(gnt && fwd, $sformatf("full log: access %0d not forwarded", i));
+    end
+    access(32'h1000_0200, 1'b0, gnt, fwd);
+    rpt.check(!gnt && !fwd, "full log: access granted into a full log");
+    retire = 1'b1;
+    access(32'h1000_0200, 1'b0, gnt, fwd);  // the retire is taken at the end of this cycle
+    retire = 1'b0;
+    rpt.check(!gnt && !fwd, "full log: granted in the retire's report cycle");
+    access(32'h1000_0200, 1'b0, gnt, fwd);  // written into the set: one entry free
+    rpt.check(!gnt, "full log: granted before the retired entry left");
+    access(32'h1000_0200, 1'b0, gnt, fwd);
+    rpt.check(gnt && fwd, "full log: access not granted after a retire");
+    retire = 1'b1;
+    idle_cycles(Cfg.ReplayEntries);
+    retire = 1'b0;
+    idle_cycles(3);
+    reg_expect(OffGroupState0, 32'hF00, 32'h0, "full log: not empty after the retires");
 
     idle_cycles(5);
     rpt.summary();
