@@ -51,10 +51,12 @@ unit top               contents
                        ``dl_core``)
 ``dl_wq``              work-queue dispatcher: queue state, descriptor RAM (two
                        ``fakeregfile_128x64``), dispatch, answer buffers, registers
+``dl_recovery``        rapid recovery unit: backup sets in flops with their encoders and check
+                       decoders, replay logs, sequence controllers, registers
 =====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (recovery, event unit, DMA, debug module) are not in it.
+built yet (event unit, DMA, debug module) are not in it.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -217,6 +219,7 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
+``dl_recovery``       151,762  19,657    16,548  none                 +518.0    0       0/27570
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
@@ -239,7 +242,14 @@ netlist of its ``synth-dl_hmr``); the report of each is ``build_synth/syn/<unit>
 measured by ``make BUILD=build-wq synth-dl_wq`` and ``synth-dl_fabric_slv`` on 2026-12-19
 (about 3 minutes and 1 minute on the shared machine); ``dl_wq`` has two ``fakeregfile_128x64``. ``dl_wq``'s worst path is a push from
 its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-register path,
-the dispatch decision into the weighted round-robin state, has 1,349.3 ps.
+the dispatch decision into the weighted round-robin state, has 1,349.3 ps. ``dl_recovery`` was
+measured by ``make BUILD=build-recovery synth-dl_recovery`` on 2026-12-19 (10 minutes on the
+shared machine): worst path from the ``group_mode_i``
+port through the restore fan-out's membership select to ``group_release_o``, +518.0 ps; worst
+register-to-register path, a check beat through the beat select, a decoder and the count of
+corrected words into CORR_COUNT's saturating adder, +667.5 ps (35 levels). Most of its cells
+are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and
+16 check decoders each).
 
 Critical paths
 ~~~~~~~~~~~~~~

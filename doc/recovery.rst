@@ -541,7 +541,13 @@ an outvote (cause 0); a full log holds the fifth access ungranted until a retire
 written. Not covered by it: the watchdog, two members differing during a sequence, helper
 cores' invalid words, group slots other than 0.
 
-No repository test checks a recovery at the top level yet. The existing top-level tests were run; those
+No repository test checks a recovery at the top level yet.
+
+``make BUILD=build-recovery synth-dl_recovery`` (flow-offload, slow corner, before placement):
+151,762 cells, 19,657 um2, 16,548 flip-flops, worst setup slack +518.0 ps at 2.5 ns (input
+``group_mode_i`` to ``group_release_o``), worst register-to-register slack +667.5 ps (a check
+beat through a decoder and the corrected-word count into CORR_COUNT), no failing endpoint
+(*Implementation*, Results). The existing top-level tests were run; those
 that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
 now see it recovered (*Known issues*).
 
