@@ -25,13 +25,15 @@ unit or feature     state, and the ports it will drive
                     done: its directed test covers the sequences listed in *Rapid recovery
                     unit*, What was run, and no more; no top-level test of a recovery, so
                     the recovery-latency target is not measured. Weaknesses: a WFI of the
-                    re-executed stream before its last logged access sleeps with interrupts
-                    masked during the replay, so the replay watchdog fires and, after the
-                    restarts, the group ends held; a triple whose check finds an
-                    uncorrectable word after it was held (two members differed, or a
-                    restart) ends held, without the software path; the drain's withdraw of
-                    a parked read has been run only in the unit test (no top-level test parks
-                    a pop in a group that recovers).
+                    re-executed stream before its last logged access gets the slot's
+                    interrupts back, but if the interrupt that woke it the first time is no
+                    longer pending, or another one is taken first, the replay watchdog or a
+                    replay fault restarts the sequence and, after the restarts, the group
+                    ends held (not seen in a run: no test has such a stream); a triple whose
+                    check finds an uncorrectable word after it was held (two members
+                    differed, or a restart) ends held, without the software path; the
+                    drain's withdraw has been run only in the unit test, against a delayed
+                    response (no test parks a pop in a group that recovers).
 ``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
                     the 64-line interrupt controller. Today every core's interrupt inputs are 0;
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and

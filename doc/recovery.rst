@@ -199,7 +199,10 @@ is empty: the main core slept with every access committed and retired); *replayi
   retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
   ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``), so that the re-executed stream
-  reaches its logged accesses before any interrupt is taken; they are delivered after the replay;
+  reaches its logged accesses before any interrupt is taken; they are delivered after the replay,
+  and from the cycle after the main slot sleeps (``slot_sleep_i``) until the replay ends: a WFI
+  of the re-executed stream was left by an interrupt the first time, whose handler may have made
+  the logged accesses that follow;
 * a watchdog of ``ReplayTimeout = 1024`` cycles without a replay grant, counted only while the
   controller is idle and the group is not held, is a replay fault.
 
@@ -538,7 +541,8 @@ disabled, replay answer taken from the router), which it reported. Also covered:
 DEFER_TRIPLE an outvoted member starts nothing and its reports are taken, two members without a
 majority start a sequence held from the next cycle; RESYNC re-synchronizes an idle triple like
 an outvote (cause 0); a full log holds the fifth access ungranted until a retire has been
-written. Not covered by it: the watchdog, two members differing during a sequence, helper
+written; a group that sleeps while it replays gets its interrupts back until the replay ends.
+Not covered by it: the watchdog, two members differing during a sequence, helper
 cores' invalid words, group slots other than 0.
 
 No repository test checks a recovery at the top level yet.

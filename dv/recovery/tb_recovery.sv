@@ -17,7 +17,8 @@
 // restarts the sequence; (6) retire by mem_retire; (7) lock sequence, and a lock that finds an
 // uncorrectable word; (8) second mismatches in restore beat 5 up to the held group; (9) the
 // drain of an outstanding access with the withdraw; (10) a cancelled replay grant;
-// (11) DEFER_TRIPLE; (12) RESYNC; (13) a full log.
+// (11) DEFER_TRIPLE; (12) RESYNC; (13) a full log; (14) interrupts delivered again to a group
+// that sleeps while it replays.
 module tb_recovery #(
   parameter int unsigned Preset = 0
 );
@@ -843,6 +844,27 @@ module tb_recovery #(
     retire = 1'b0;
     idle_cycles(3);
     reg_expect(OffGroupState0, 32'hF00, 32'h0, "full log: not empty after the retires");
+
+    $display("[%0d] sequence (%s)", cyc, "14");
+    // (14) a group that sleeps in WFI while it replays gets its interrupts back
+    access(32'h1000_0300, 1'b0, gnt, fwd);
+    step();
+    mismatch[0] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    run_sequence("sleep in replay", 1'b0, 1, 7);
+    rpt.check(irq_mask[0], "sleep in replay: interrupts not masked");
+    slot_sleep[0] = 1'b1;
+    step();
+    slot_sleep[0] = 1'b0;
+    rpt.check(!irq_mask[0], "sleep in replay: interrupts still masked after the sleep");
+    idle_cycles(3);
+    rpt.check(!irq_mask[0], "sleep in replay: interrupts masked again before the replay ended");
+    access(32'h1000_0300, 1'b0, gnt, fwd);
+    rpt.check(gnt && !fwd && grp_rsp_valid[0], "sleep in replay: logged access not replayed");
+    retire = 1'b1;
+    step();
+    retire = 1'b0;
 
     idle_cycles(5);
     rpt.summary();

@@ -7,7 +7,8 @@
 // c; an independent core is never restored. Register target on page PageRecovery
 // (dl_recovery_regs). Fault events go to the redundancy unit's log.
 // RetireOnResponse: 1 while the core's report carries no mem_retire (the oldest logged entry is
-// retired by the report of its response cycle), 0 once it does.
+// retired by the report of its response cycle), 0 once it does. irq_mask_o masks a main slot's
+// interrupts while its log replays, except after the group slept in WFI during the replay.
 // Latency: data port interposition one 2:1 select by a flop per path; hold, clear, release,
 // withdraw and events from flops; restore data from the set's flops through two selects.
 // Register port: valid/ready, response one cycle after acceptance.
@@ -301,10 +302,21 @@ module dl_recovery #(
     end
 
     // Main slots only: withdraw while draining, interrupts masked while replaying, software
-    // recovery request to the main core.
+    // recovery request to the main core. A group that sleeps in WFI while it replays was woken
+    // by an interrupt the first time: from the cycle after it sleeps its interrupts are
+    // delivered again until the replay ends, so that it wakes and takes the interrupt whose
+    // handler made the logged accesses.
     if (c < GroupSlots) begin : gen_main_slot
+      logic unmask_q;
+      always_ff @(posedge clk_i or negedge rst_ni) begin : proc_unmask
+        if (!rst_ni) begin
+          unmask_q <= 1'b0;
+        end else begin
+          unmask_q <= replaying[c] && (unmask_q || slot_sleep_i[c]);
+        end
+      end
       assign rec_withdraw_o[c]    = withdraw[c];
-      assign irq_mask_o[c]        = replaying[c];
+      assign irq_mask_o[c]        = replaying[c] && !unmask_q;
       assign sw_recovery_irq_o[c] = sw_irq[c];
     end else begin : gen_other_slot
       assign rec_withdraw_o[c]    = 1'b0;
