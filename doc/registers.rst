@@ -13,14 +13,15 @@ page   target                 register map
 0x0    cluster control        below
 0x1    redundancy unit        *Redundancy unit*, section Registers
 0x2    recovery               not yet built
-0x3    event unit             not yet built
-0x4    interrupt controller   not yet built
+0x3    event unit             *Event unit and interrupt controller*, section Registers
+0x4    interrupt controller   *Event unit and interrupt controller*, section Registers
 0x5    work queues            not yet built
 0x6    DMA                    not yet built
 0x7    fabric regulators      *Fabric master*, section Registers
 0x8    scratchpad counters    *Interconnect*, section Registers
 0xF    per-core alias         event unit 0x000, work-queue pop 0x400, interrupt
                               claim 0x800, each the requesting core's own registers
+                              (event and interrupt windows below)
 =====  =====================  =======================================================
 
 Cluster control (page 0x0)
@@ -56,3 +57,63 @@ offset  name             access  reset        fields
 0x038   IRQ_SET          WO      0            write 1 sets status bits (software test)
 0x040   BOOT_ADDR[i]     RW      8000_0000    boot address of core i, i < cores, at 0x040 + 4i
 ======  ===============  ======  ===========  ==================================================
+
+Event unit (page 0x3) and interrupt controller (page 0x4)
+---------------------------------------------------------
+
+Module ``dl_event``; the full description (timing, blocking reads, withdraw, claim validation) is
+in *Event unit and interrupt controller*, section Registers. A request executes in the cycle
+after it is accepted; writes take effect at the end of that cycle. ``N`` = cores, ``B`` =
+barriers. Blocking registers answer 0xFFFF_FFFF (``RegRetryValue``) when a parked read is
+withdrawn or when read without blocking and not satisfied.
+
+Page 0x3, event unit:
+
+======================  ==============  ==========  =========  =====================================
+offset                  name            access      reset      fields
+======================  ==============  ==========  =========  =====================================
+0x000                   EV_INFO         RO          build      [3:0] cores, [7:4] barriers,
+                                                               [15:8] event lines (0x20)
+0x004                   EV_TRIGGER      WO          0          [7:0] software event lines, [23:16]
+                                                               logical cores that receive them
+0x010                   MTIME_LO        RW          0          mtime[31:0], counts every clk_core
+                                                               cycle
+0x014                   MTIME_HI        RW          0          mtime[63:32]
+0x100 + 0x10 b          BAR_MASK[b]     RW          0          [N-1:0] participant logical cores
+0x104 + 0x10 b          BAR_ARRIVED[b]  RO          0          [N-1:0] cores waiting at barrier b
+0x108 + 0x10 b          BAR_WAIT[b]     RO, blocks  0          arrive and wait; 0 on release
+0x200 + 0x20 c          EV_MASK[c]      RW          0          event mask of logical core c
+0x204 + 0x20 c          EV_BUFFER[c]    RO          0          events received, not consumed
+0x208 + 0x20 c          EV_CLEAR[c]     WO          0          write 1: clear buffer bits
+0x20C + 0x20 c          EV_WAIT[c]      RO, blocks  0          buffer AND mask, consumed; blocks
+                                                               only for core c itself
+0x210 + 0x20 c          MSIP[c]         RW          0          [0] software interrupt of core c
+0x214 + 0x20 c          MTIMECMP_LO[c]  RW          FFFF_FFFF  mtimecmp[c][31:0]
+0x218 + 0x20 c          MTIMECMP_HI[c]  RW          FFFF_FFFF  mtimecmp[c][63:32]
+======================  ==============  ==========  =========  =====================================
+
+Page 0x4, interrupt controller (targets are logical cores, ``t < N``; lines ``l < 64``):
+
+======================  ===============  ======  =====  ==========================================
+offset                  name             access  reset  fields
+======================  ===============  ======  =====  ==========================================
+0x000                   IC_INFO          RO      build  [7:0] lines (0x40), [11:8] priority levels
+                                                        (8), [15:12] targets
+0x080                   IC_PENDING_LO    RO      0      pending lines 0 .. 31
+0x084                   IC_PENDING_HI    RO      0      pending lines 32 .. 63
+0x088                   IC_CLAIMED_LO    RO      0      claimed lines 0 .. 31
+0x08C                   IC_CLAIMED_HI    RO      0      claimed lines 32 .. 63
+0x100 + 4 l             IC_PRIORITY[l]   RW      0      [2:0] priority, 0 never interrupts
+0x200 + 0x20 t          IC_ENABLE_LO[t]  RW      0      line enables 0 .. 31 of target t
+0x204 + 0x20 t          IC_ENABLE_HI[t]  RW      0      line enables 32 .. 63
+0x208 + 0x20 t          IC_THRESHOLD[t]  RW      0      [2:0] interrupt when priority > threshold
+0x20C + 0x20 t          IC_CLAIM[t]      RW      0      read claims: [31] valid, [5:0] line, 0 if
+                                                        none; write [5:0] completes that line
+0x210 + 0x20 t          IC_TOP[t]        RO      0      [31] valid, [10:8] priority, [5:0] line
+======================  ===============  ======  =====  ==========================================
+
+Alias page windows (cores only, the requesting core's own registers): event window 0x000
+(EV_MASK 0x000, EV_BUFFER 0x004, EV_CLEAR 0x008, EV_WAIT 0x00C, MSIP 0x010, MTIMECMP_LO 0x014,
+MTIMECMP_HI 0x018; barriers at 0x100 + 0x10 b as on page 0x3); interrupt window 0x800
+(IC_ENABLE_LO 0x800, IC_ENABLE_HI 0x804, IC_THRESHOLD 0x808, IC_CLAIM 0x80C, IC_TOP 0x810).
+Other offsets of both windows answer err.
