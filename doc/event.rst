@@ -326,8 +326,8 @@ eligible: invalid). The search is a binary tree of 63 compare-select nodes (3-bi
 stage 1 masks the 64 lines and runs three levels (64 to 8 candidates) into a register; stage 2
 runs the remaining three levels (8 to 1) and compares the winner's priority with
 ``THRESHOLD[t]`` into the ``TOP[t]`` and ``external`` registers. ``TOP[t]`` and
-``irq_o[t].external`` in cycle ``n + 2`` reflect the gateway, enable, priority and threshold
-registers of cycle ``n``. ``external`` is ``TOP[t]`` valid and its priority greater than
+``irq_o[t].external`` in cycle ``n + 2`` reflect the gateway, enable and priority registers of
+cycle ``n`` and the threshold of cycle ``n + 1``. ``external`` is ``TOP[t]`` valid and its priority greater than
 ``THRESHOLD[t]``. Each target has its own tree (six at flow-offload, three at board-mgmt).
 
 Claim. A read of ``CLAIM`` of target ``t`` (own target through the alias page, or target ``t``'s
