@@ -36,7 +36,8 @@ module dl_event_lint #(
   input  logic                [  Cfg.NumQueues-1:0] wq_event_i,
   input  logic                [     GroupSlots-1:0] group_event_i,
   // core interrupts
-  output dl_pkg::dl_irq_t     [       NumCores-1:0] irq_o
+  output dl_pkg::dl_irq_t     [       NumCores-1:0] irq_o,
+  output logic                                      irq_host_o
 );
 
   dl_event #(
@@ -67,6 +68,7 @@ module dl_event_lint #(
     .dma_event_i,
     .wq_event_i,
     .group_event_i,
-    .irq_o
+    .irq_o,
+    .irq_host_o
   );
 endmodule

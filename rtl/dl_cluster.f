@@ -42,4 +42,12 @@ rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
 rtl/hmr/dl_hmr.sv
+// rtl/event/event.f, likewise
+rtl/event/dl_event_pkg.sv
+rtl/event/dl_event_timer.sv
+rtl/event/dl_event_rsp.sv
+rtl/event/dl_event_page.sv
+rtl/event/dl_event_plic_tree.sv
+rtl/event/dl_event_plic.sv
+rtl/event/dl_event.sv
 -f rtl/top/top.f

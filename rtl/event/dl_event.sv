@@ -7,7 +7,8 @@
 // Core interrupts irq_o[s] of core slot s, every field a flop: software (msip), timer,
 // external (controller target s), platform bits helper, recovery (registered one cycle) and
 // event (buffer AND mask not zero). Targets are logical cores; a helper's outputs keep their
-// state while its group exists and its parked read is withdrawn (core_helper_i).
+// state while its group exists and its parked read is withdrawn (core_helper_i). irq_host_o:
+// the host's event buffer AND mask is not zero (registered).
 // Handshakes: both target ports request valid/ready and response valid/ready (the event page
 // answers requesters in any order, the controller in order); park_o / withdraw_i per the
 // blocking-read protocol of the unit interfaces document.
@@ -56,7 +57,9 @@ module dl_event #(
   input  logic     [  Cfg.NumQueues-1:0] wq_event_i,
   input  logic     [     GroupSlots-1:0] group_event_i,
   // interrupts of the core slots
-  output irq_t     [       NumCores-1:0] irq_o
+  output irq_t     [       NumCores-1:0] irq_o,
+  // interrupt to the host (cluster control source HostIrqEvent)
+  output logic                           irq_host_o
 );
 
   if (!dl_pkg::dl_cfg_valid(Cfg)) begin : gen_cfg_check
@@ -96,7 +99,8 @@ module dl_event #(
     .group_event_i(group_event_i),
     .msip_o       (msip),
     .timer_irq_o  (timer_irq),
-    .event_irq_o  (event_irq)
+    .event_irq_o  (event_irq),
+    .irq_host_o   (irq_host_o)
   );
 
   // ---------------------------------------------------------------------------------------------

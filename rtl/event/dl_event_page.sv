@@ -11,7 +11,8 @@
 // core_helper_i[c] is 1 (satisfaction wins a tie).
 // Response valid/ready, any order across requesters: an immediate answer is ready in a + 2, a
 // parked read answered in cycle r is ready in r + 2. Event lines: one-cycle pulses into every
-// logical core's buffer; event_irq_o[c] = |(buffer & mask), registered.
+// logical core's buffer and the host's; event_irq_o[c] = |(buffer & mask) and irq_host_o =
+// |(host buffer & host mask), registered.
 module dl_event_page #(
   parameter  dl_pkg::dl_cfg_t Cfg        = dl_pkg::DlCfgFlowOffload,
   parameter  type             req_t      = dl_pkg::dl_reg_req_t,
@@ -43,7 +44,8 @@ module dl_event_page #(
   // interrupts, registered
   output logic [       NumCores-1:0] msip_o,
   output logic [       NumCores-1:0] timer_irq_o,
-  output logic [       NumCores-1:0] event_irq_o
+  output logic [       NumCores-1:0] event_irq_o,
+  output logic                       irq_host_o
 );
 
   import dl_event_pkg::*;
@@ -135,6 +137,7 @@ module dl_event_page #(
     logic [ BarIdxBits-1:0] bar_idx;
     logic [CoreIdxBits-1:0] core_idx;
     logic                   core_ok;
+    logic                   bar_ok;
     logic                   we;
     offset = req_q.offset[11:2];
     we = req_q.we;
@@ -152,18 +155,23 @@ module dl_event_page #(
     // Global registers (page only).
     if (!alias_q && (offset[11:8] == 4'h0)) begin
       case (global_word)
-        OffEvInfo[7:0]:    op = access (EvOpReadInfo, 1'b1, 1'b0, we);
-        OffEvTrigger[7:0]: op = access (EvOpTrigger, 1'b0, 1'b1, we);
-        OffMtimeLo[7:0]:   op = EvOpMtime;
+        OffEvInfo[7:0]:       op = access (EvOpReadInfo, 1'b1, 1'b0, we);
+        OffEvTrigger[7:0]:    op = access (EvOpTrigger, 1'b0, 1'b1, we);
+        OffMtimeLo[7:0]:      op = EvOpMtime;
         OffMtimeHi[7:0]: begin
           op      = EvOpMtime;
           half_hi = 1'b1;
         end
-        default:           op = EvOpError;
+        OffEvHostMask[7:0]:   op = EvOpHostMask;
+        OffEvHostBuffer[7:0]: op = access (EvOpHostBuffer, 1'b1, 1'b0, we);
+        OffEvHostClear[7:0]:  op = access (EvOpHostClear, 1'b0, 1'b1, we);
+        default:              op = EvOpError;
       endcase
     end
     // Barriers: the same offsets on the page and in the alias window.
-    if ((offset[11:8] == OffBarBase[11:8]) && (offset[7] == 1'b0) && (32'(bar_idx) < NumBarriers)) begin
+    bar_ok = (offset[11:8] == OffBarBase[11:8]) && (offset[7] == 1'b0)
+           && (32'(bar_idx) < NumBarriers);
+    if (bar_ok) begin
       for (int unsigned b = 0; b < NumBarriers; b++) begin
         bar_sel[b] = (bar_idx == BarIdxBits'(b));
       end
@@ -387,15 +395,21 @@ module dl_event_page #(
   // Event buffer updates: pulses in, consumption by waits, clears
   // ---------------------------------------------------------------------------------------------
 
-  always_comb begin : proc_ev_next
-    ev_vec_t sw_lines;
+  ev_vec_t sw_lines;
+  logic    sw_trigger;
+
+  assign sw_trigger = do_write && (op == EvOpTrigger);
+
+  always_comb begin : proc_sw_lines
     sw_lines = '0;
     sw_lines[dl_event_pkg::SwEventLines-1:0] =
       req_q.wdata[TrigLinesLsb+:SwEventLines] & wmask[TrigLinesLsb+:SwEventLines];
+  end
+
+  always_comb begin : proc_ev_next
     for (int unsigned c = 0; c < NumCores; c++) begin
       pulses[c] = hw_lines;
-      if (do_write && (op == EvOpTrigger) && req_q.wdata[TrigCoresLsb+c]
-          && wmask[TrigCoresLsb+c]) begin
+      if (sw_trigger && req_q.wdata[TrigCoresLsb+c] && wmask[TrigCoresLsb+c]) begin
         pulses[c] |= sw_lines;
       end
       consumed[c] = satisfy_ev[c] ? ev_value[c] : '0;
@@ -423,6 +437,38 @@ module dl_event_page #(
   end
 
   assign event_irq_o = event_irq_q;
+
+  // Host event buffer: the same hardware lines, the software lines of a trigger with the host
+  // bit; cleared only by EV_HOST_CLEAR (the host has no blocking wait).
+  ev_vec_t host_mask_q;
+  ev_vec_t host_buf_q;
+  ev_vec_t host_pulses;
+  ev_vec_t host_cleared;
+  logic    host_irq_q;
+
+  always_comb begin : proc_host_next
+    host_pulses = hw_lines;
+    if (sw_trigger && req_q.wdata[TrigHostBit] && wmask[TrigHostBit]) begin
+      host_pulses |= sw_lines;
+    end
+    host_cleared = (do_write && (op == EvOpHostClear)) ? (req_q.wdata & wmask) : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_host_state
+    if (!rst_ni) begin
+      host_mask_q <= '0;
+      host_buf_q  <= '0;
+      host_irq_q  <= 1'b0;
+    end else begin
+      host_buf_q <= (host_buf_q & ~host_cleared) | host_pulses;
+      host_irq_q <= ((host_buf_q & host_mask_q) != '0);
+      if (do_write && (op == EvOpHostMask)) begin
+        host_mask_q <= (host_mask_q & ~wmask) | (req_q.wdata & wmask);
+      end
+    end
+  end
+
+  assign irq_host_o = host_irq_q;
 
   // ---------------------------------------------------------------------------------------------
   // Timer and software interrupts
@@ -474,8 +520,10 @@ module dl_event_page #(
   always_comb begin : proc_read
     read_data = '0;
     case (op)
-      EvOpReadInfo: read_data = {16'h0, 8'(NumEvLines), 4'(NumBarriers), 4'(NumCores)};
-      EvOpMtime:    read_data = half_hi ? mtime[63:32] : mtime[31:0];
+      EvOpReadInfo:   read_data = {16'h0, 8'(NumEvLines), 4'(NumBarriers), 4'(NumCores)};
+      EvOpMtime:      read_data = half_hi ? mtime[63:32] : mtime[31:0];
+      EvOpHostMask:   read_data = host_mask_q;
+      EvOpHostBuffer: read_data = host_buf_q;
       EvOpBarMask, EvOpBarArrived: begin
         for (int unsigned b = 0; b < NumBarriers; b++) begin
           if (bar_sel[b]) begin
@@ -495,7 +543,7 @@ module dl_event_page #(
           end
         end
       end
-      default:      read_data = '0;
+      default:        read_data = '0;
     endcase
   end
 
@@ -539,8 +587,10 @@ module dl_event_page #(
 
 `ifndef SYNTHESIS
   // The requester of an executing request has no response waiting and no parked read.
+  logic src_parked;
+  assign src_parked = src_is_core && ((parked_q & src_core) != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   exec_q |-> ((rsp_busy & src_onehot) == '0) && !(src_is_core && |(parked_q & src_core)))
+                   exec_q |-> ((rsp_busy & src_onehot) == '0) && !src_parked)
   else $error("dl_event_page: request from a requester with an access outstanding");
   // A read parks only a core slot that is not parked, and a resolved read leaves the park state.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (park_new & parked_q) == '0)
@@ -561,6 +611,8 @@ module dl_event_page #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) ev_buf_q[c][31] == 1'b0)
     else $error("dl_event_page: reserved event line set in core %0d's buffer", c);
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_buf_q[31] == 1'b0)
+  else $error("dl_event_page: reserved event line set in the host's buffer");
 `endif
 
 endmodule

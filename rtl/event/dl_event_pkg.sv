@@ -21,6 +21,9 @@ package dl_event_pkg;
   localparam logic [11:0] OffEvTrigger = 12'h004;
   localparam logic [11:0] OffMtimeLo = 12'h010;
   localparam logic [11:0] OffMtimeHi = 12'h014;
+  localparam logic [11:0] OffEvHostMask = 12'h020;
+  localparam logic [11:0] OffEvHostBuffer = 12'h024;
+  localparam logic [11:0] OffEvHostClear = 12'h028;
   // Barrier b: base + 0x10 b, registers at +0x0 mask, +0x4 arrived, +0x8 wait.
   localparam logic [11:0] OffBarBase = 12'h100;
   localparam int unsigned BarStrideBits = 4;
@@ -41,6 +44,7 @@ package dl_event_pkg;
   // EV_TRIGGER fields.
   localparam int unsigned TrigLinesLsb = 0;
   localparam int unsigned TrigCoresLsb = 16;
+  localparam int unsigned TrigHostBit = 24;  // the host's event buffer gets the lines too
 
   // ---------------------------------------------------------------------------------------------
   // Page PageIrqCtrl
@@ -68,7 +72,7 @@ package dl_event_pkg;
   // Event page: decoded operation of the executing request
   // ---------------------------------------------------------------------------------------------
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     EvOpNone,        // no request executes
     EvOpError,       // offset without a register
     EvOpIgnore,      // write to a read-only register, or a read of a write-only one (reads 0)
@@ -83,7 +87,10 @@ package dl_event_pkg;
     EvOpEvClear,     // write EV_CLEAR
     EvOpEvWait,      // read EV_WAIT
     EvOpMsip,        // read or write MSIP
-    EvOpMtimecmp     // read or write MTIMECMP_LO / MTIMECMP_HI
+    EvOpMtimecmp,    // read or write MTIMECMP_LO / MTIMECMP_HI
+    EvOpHostMask,    // read or write EV_HOST_MASK
+    EvOpHostBuffer,  // read EV_HOST_BUFFER
+    EvOpHostClear    // write EV_HOST_CLEAR
   } ev_op_e;
 
 endpackage

@@ -1,13 +1,14 @@
 // dl_cluster: the Dunlin-CC cluster top level. Per core a dl_core (its clock gated while its
-// logical core sleeps); dl_hmr between every core and its core slot (dl_l0, dl_data_router,
-// clock-gate enable, hart ID, boot address, fetch enable); shared dl_l1, dl_spm, dl_periph_xbar,
-// dl_cluster_ctrl and dl_fabric (AXI master and slave halves with their clock crossings).
+// logical core sleeps or has a parked blocking read); dl_hmr between every core and its core
+// slot (dl_l0, dl_data_router, clock-gate enable, hart ID, boot address, fetch enable); shared
+// dl_l1, dl_spm, dl_periph_xbar, dl_cluster_ctrl, dl_event (core interrupts, barriers, events,
+// interrupt controller) and dl_fabric (AXI master and slave halves with their clock crossings).
 // Clocks: clk_core_i for everything except the port front-ends, clk_fabric_i for the AXI and
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
 // flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
-// Units not yet built are tied off: recovery (no restore, no release of a held pair), event
-// unit (core interrupts 0), work queues, DMA (its scratchpad and fabric ports idle) and debug
+// Units not yet built are tied off: recovery (no restore, no release of a held pair, no
+// withdraw), work queues, DMA (its scratchpad and fabric ports idle, no events) and debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
@@ -98,14 +99,18 @@ module dl_cluster #(
   localparam logic [TgtBits-1:0] TgtHmr = TgtBits'(PageHmr);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
+  localparam logic [TgtBits-1:0] TgtEvent = TgtBits'(PageEvent);
+  localparam logic [TgtBits-1:0] TgtIrqCtrl = TgtBits'(PageIrqCtrl);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
-  // Register pages with a target: cluster control, redundancy unit, fabric regulators,
-  // scratchpad counters. The others (recovery, event unit, interrupt controller, work queues,
-  // DMA) answer err until their units exist.
+  // Register pages with a target: cluster control, redundancy unit, event unit, interrupt
+  // controller, fabric regulators, scratchpad counters. The others (recovery, work queues, DMA)
+  // answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
                                               | (NumPages'(1) << TgtFabric)
-                                              | (NumPages'(1) << TgtSpm);
+                                              | (NumPages'(1) << TgtSpm)
+                                              | (NumPages'(1) << TgtEvent)
+                                              | (NumPages'(1) << TgtIrqCtrl);
   // Host interrupt sources of cluster control (IRQ_STATUS bits).
   localparam int unsigned NumIrqSources = 32;
   localparam int unsigned IrqSrcHmr = 0;  // dl_hmr: fault output or fault log
@@ -135,10 +140,8 @@ module dl_cluster #(
   // Interrupt lines: two-flop synchronizers into clk_core
   // ---------------------------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The synchronized lines feed the event unit's interrupt controller, not yet built.
+  // The synchronized lines feed the event unit's interrupt controller.
   logic [Cfg.NumIrqLines-1:0] irq_sync;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar l = 0; l < Cfg.NumIrqLines; l++) begin : gen_irq_sync
     dl_sync #(
@@ -151,6 +154,41 @@ module dl_cluster #(
       .q_o   (irq_sync[l])
     );
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Signals of the event unit and interrupt controller
+  // ---------------------------------------------------------------------------------------------
+
+  // Core interrupts, park and withdraw of blocking reads, slot clock enables, interrupt and
+  // event sources of the other units, host interrupt source.
+  dl_irq_t [NumCores-1:0] event_irq;
+  logic [NumRegSrcs-1:0] event_park;
+  logic [NumRegSrcs-1:0] wq_park;
+  logic [NumRegSrcs-1:0] reg_park;
+  logic [NumRegSrcs-1:0] reg_withdraw;
+  logic [NumCores-1:0] rec_withdraw;
+  logic [NumCores-1:0] slot_clock_en;
+  logic [NumCores-1:0] hmr_helper_irq;
+  logic [NumCores-1:0] rec_sw_irq;
+  logic [NumGroupSlots-1:0] hmr_group_event;
+  logic [Cfg.DmaChannels-1:0] dma_event;
+  logic [Cfg.NumQueues-1:0] wq_event;
+  logic event_irq_host;
+
+  // until dl_wq is wired
+  assign wq_park = '0;
+  // until dl_recovery is wired
+  assign rec_withdraw = '0;
+  // until dl_recovery is wired
+  assign rec_sw_irq = '0;
+  // until the split-lock state machines of dl_hmr are wired
+  assign hmr_helper_irq = '0;
+  // until the split-lock state machines of dl_hmr are wired
+  assign hmr_group_event = '0;
+  // until dl_dma is wired
+  assign dma_event = '0;
+  // until dl_wq is wired
+  assign wq_event = '0;
 
   // ---------------------------------------------------------------------------------------------
   // Signals between the units
@@ -231,7 +269,7 @@ module dl_cluster #(
   logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
   dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
-  // The alias flag serves the event unit, work queues and interrupt controller, not yet built.
+  // The alias flag serves the event unit, interrupt controller and work queues (not yet built).
   logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
   logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
@@ -249,6 +287,75 @@ module dl_cluster #(
   // L1 refill burst source
   dl_src_req_t                                                    refill_req;
   dl_src_resp_t                                                   refill_rsp;
+
+  // ---------------------------------------------------------------------------------------------
+  // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
+  // ---------------------------------------------------------------------------------------------
+
+  // Blocking reads: the OR of the blocking targets' park flags (registers) gates a core slot's
+  // clock like WFI; a park flag falls at least a cycle before the read's response leaves its
+  // target, so the clock runs again before the response reaches the core. A pending enabled
+  // interrupt or debug request of the slot's logical core (wake) and the recovery unit's drain
+  // withdraw its parked read; wake also opens the gate, so the split-lock helper interrupt wakes
+  // a helper-to-be in WFI, at a barrier or in an event wait. The other requesters never park
+  // and are never withdrawn.
+  assign reg_park = event_park | wq_park;
+
+  always_comb begin : proc_withdraw
+    reg_withdraw = '0;
+    for (int unsigned s = 0; s < NumCores; s++) begin
+      reg_withdraw[s] = rec_withdraw[s] || slot_out[s].wake;
+    end
+  end
+
+  // Slot clock-gate enable; open in reset (see the slot-side inputs below). dl_hmr fans the main
+  // slot's enable out to every member of a group.
+  always_comb begin : proc_slot_clock_en
+    for (int unsigned s = 0; s < NumCores; s++) begin
+      slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake || !rst_core_n;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Park flags of the requesters that are not core slots: always 0 (asserted in dl_event).
+  logic unused_reg_park;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_reg_park = ^reg_park[NumRegSrcs-1:NumCores];
+
+  dl_event #(
+    .Cfg      (Cfg),
+    .reg_req_t(dl_reg_req_t),
+    .reg_rsp_t(dl_reg_rsp_t),
+    .irq_t    (dl_irq_t)
+  ) u_event (
+    .clk_i            (clk_core_i),
+    .rst_ni           (rst_core_n),
+    .ev_req_valid_i   (reg_tgt_req_valid[TgtEvent]),
+    .ev_req_ready_o   (reg_tgt_req_ready[TgtEvent]),
+    .ev_req_i         (reg_tgt_req[TgtEvent]),
+    .ev_req_alias_i   (reg_tgt_req_alias[TgtEvent]),
+    .ev_rsp_valid_o   (reg_tgt_rsp_valid[TgtEvent]),
+    .ev_rsp_ready_i   (reg_tgt_rsp_ready[TgtEvent]),
+    .ev_rsp_o         (reg_tgt_rsp[TgtEvent]),
+    .ic_req_valid_i   (reg_tgt_req_valid[TgtIrqCtrl]),
+    .ic_req_ready_o   (reg_tgt_req_ready[TgtIrqCtrl]),
+    .ic_req_i         (reg_tgt_req[TgtIrqCtrl]),
+    .ic_req_alias_i   (reg_tgt_req_alias[TgtIrqCtrl]),
+    .ic_rsp_valid_o   (reg_tgt_rsp_valid[TgtIrqCtrl]),
+    .ic_rsp_ready_i   (reg_tgt_rsp_ready[TgtIrqCtrl]),
+    .ic_rsp_o         (reg_tgt_rsp[TgtIrqCtrl]),
+    .park_o           (event_park),
+    .withdraw_i       (reg_withdraw),
+    .core_helper_i    (core_helper),
+    .irq_i            (irq_sync),
+    .helper_irq_i     (hmr_helper_irq),
+    .sw_recovery_irq_i(rec_sw_irq),
+    .dma_event_i      (dma_event),
+    .wq_event_i       (wq_event),
+    .group_event_i    (hmr_group_event),
+    .irq_o            (event_irq),
+    .irq_host_o       (event_irq_host)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Cores (gated clock) and core slots (dl_l0, dl_data_router, slot-side inputs)
@@ -328,13 +435,13 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. Interrupts and debug requests stay 0 until the event unit and the debug
-    // module exist.
-    assign slot_in[c].clock_en          = !slot_out[c].sleep || slot_out[c].wake || !rst_core_n;
+    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en, with the
+    // event unit). Debug requests stay 0 until the debug module exists.
+    assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
-    assign slot_in[c].irq               = '0;
+    assign slot_in[c].irq               = event_irq[c];
     assign slot_in[c].debug_halt_req    = 1'b0;
     assign slot_in[c].debug_resume_req  = 1'b0;
     assign slot_in[c].dbg_reg_req_valid = 1'b0;
@@ -590,11 +697,12 @@ module dl_cluster #(
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's; the work-queue watermarks and overflow, DMA errors and
-  // recovery faults come from units not yet built.
+  // Host interrupt sources: dl_hmr's and the event unit's; the work-queue watermarks and
+  // overflow, DMA errors and recovery faults come from units not yet built.
   always_comb begin : proc_irq_source
-    ctrl_irq_source            = '0;
-    ctrl_irq_source[IrqSrcHmr] = hmr_irq_host;
+    ctrl_irq_source               = '0;
+    ctrl_irq_source[IrqSrcHmr]    = hmr_irq_host;
+    ctrl_irq_source[HostIrqEvent] = event_irq_host;
   end
 
   dl_cluster_ctrl #(
