@@ -87,11 +87,13 @@ port                        dir   type                    meaning
 ``group_event_i``           in    logic [G]               pulse: mode change or recovery of group g
 *core interrupts*
 ``irq_o``                   out   irq_t [N]               interrupt inputs of core slot s, all flops
+*host interrupt*
+``irq_host_o``              out   logic                   host event buffer AND mask is not zero
+                                                          (flop); source ``HostIrqEvent``
 ==========================  ====  ======================  ===========================================
 
 ``park_o`` and ``withdraw_i`` have one bit per register requester; only the core-slot bits
-(``s < N``) can be 1 in ``park_o``. The unit has no host-interrupt output: no host-targeted use
-is specified, so the cluster drives ``HostIrqEvent`` with 0.
+(``s < N``) can be 1 in ``park_o``.
 
 Addressing: logical cores and slots
 -----------------------------------
@@ -150,7 +152,8 @@ Latencies (cycle ``t`` is the first cycle the named input is 1):
 * software interrupt: a write of MSIP executed in cycle ``e`` sets ``irq_o[s].software`` in
   ``e + 1``.
 * event: an event line pulse in cycle ``t`` is in the event buffer in ``t + 1`` and in
-  ``irq_o[s].platform[IrqPlatEvent]`` in ``t + 2``.
+  ``irq_o[s].platform[IrqPlatEvent]`` in ``t + 2``; likewise in the host's buffer in ``t + 1``
+  and in ``irq_host_o`` in ``t + 2``.
 
 Register access pipeline
 ------------------------
@@ -288,6 +291,18 @@ event is returned by one read only. Event to wait response: a pulse in cycle ``t
 buffer in ``t + 1``, the parked wait is answered in ``t + 1``, ``park_o`` falls in ``t + 2``,
 the response is ready in ``t + 3``.
 
+Host event buffer
+~~~~~~~~~~~~~~~~~
+
+The host has an event buffer ``EV_HOST_BUFFER`` and mask ``EV_HOST_MASK`` of its own, so that
+firmware can notify the host (a doorbell) and the host can be interrupted by the hardware event
+lines. It receives the hardware lines 8 .. 23 like every core's buffer and the software lines of
+an ``EV_TRIGGER`` write with bit 24 set; ``EV_HOST_CLEAR`` (write 1) clears bits, in the same
+cycle rule as a core's buffer (a pulse in the cycle of a clear stays). Nothing else consumes it:
+the host has no blocking wait. ``irq_host_o`` is ``(EV_HOST_BUFFER & EV_HOST_MASK) != 0``,
+registered; it drives cluster control's source ``HostIrqEvent`` (bit 4 of ``IRQ_STATUS``, sticky
+there): the host clears the buffer bits first, then the status bit.
+
 Timer and software interrupts (``dl_event_timer``)
 --------------------------------------------------
 
@@ -374,7 +389,9 @@ leaves per cycle and only from a ready register; ``park_o`` is 0 for requesters 
 slots and never 1 in a cycle where that requester's response is ready; a barrier's arrival set is
 a subset of the core slots; an answered parked read clears its park state; the claimed line's
 pending flag was set; ``pending`` and ``claimed`` are never both set; the round-robin grant is
-one-hot.
+one-hot; the decoded barrier, core, target and priority selects are one-hot or empty; a waiting
+interrupt-controller request holds its payload; reserved event lines are never set in a core's
+or the host's buffer; the interrupt outputs are known out of reset.
 
 Registers
 ---------
@@ -388,9 +405,13 @@ offset                  name                access  reset      fields
 0x000                   EV_INFO             RO      build      [3:0] cores, [7:4] barriers,
                                                                [15:8] event lines (0x20)
 0x004                   EV_TRIGGER          WO      0          [7:0] software event lines, [23:16]
-                                                               logical cores whose buffers get them
+                                                               logical cores whose buffers get them,
+                                                               [24] the host's buffer gets them
 0x010                   MTIME_LO            RW      0          ``mtime[31:0]``
 0x014                   MTIME_HI            RW      0          ``mtime[63:32]``
+0x020                   EV_HOST_MASK        RW      0          event mask of the host
+0x024                   EV_HOST_BUFFER      RO      0          events received for the host
+0x028                   EV_HOST_CLEAR       WO      0          write 1: clear those host buffer bits
 0x100 + 0x10 b          BAR_MASK[b]         RW      0          [N-1:0] participants (logical cores),
                                                                b < B; other bits read 0
 0x104 + 0x10 b          BAR_ARRIVED[b]      RO      0          [N-1:0] cores waiting at barrier b
@@ -449,12 +470,26 @@ Integration in the cluster
 
 ``u_event`` in ``dl_cluster`` (*Cluster top level*): targets ``PageEvent`` and ``PageIrqCtrl`` of
 ``dl_periph_xbar`` (with their alias flags); ``irq_o`` into ``event_irq``, which drives
-``slot_in[s].irq``; ``park_o`` into ``event_park``, ORed into ``reg_park``; ``withdraw_i`` from
-``reg_withdraw`` (``rec_withdraw[s] || slot_out[s].wake`` for core slots, 0 for the others);
-``core_helper_i`` from ``dl_hmr``; ``irq_i`` from ``irq_sync``. The slot clock-gate enable is
-``(!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake || !rst_core_n``. The helper and
-recovery interrupts, the group, DMA and queue events come from units merged separately and are 0
-until then.
+``slot_in[s].irq``, so that the redundancy unit's fan-out gives every member of a group the main
+slot's interrupts in the same cycle; ``park_o`` into ``event_park``, ORed with ``wq_park`` into
+``reg_park``; ``withdraw_i`` from ``reg_withdraw`` (``rec_withdraw[s] || slot_out[s].wake`` for
+core slots, 0 for the others); ``core_helper_i`` from ``dl_hmr``; ``irq_i`` from ``irq_sync``;
+``irq_host_o`` into ``event_irq_host``, cluster control's source ``HostIrqEvent``. The slot
+clock-gate enable is ``(!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake ||
+!rst_core_n``; the redundancy unit fans the main slot's enable out to the members. The helper
+interrupt ``hmr_helper_irq``, the software-recovery interrupt ``rec_sw_irq``, the group events
+``hmr_group_event``, ``dma_event``, ``wq_event``, ``wq_park`` and ``rec_withdraw`` come from
+units merged separately and are tied to 0 in ``dl_cluster`` until then.
+
+Wake of a sleeping core. The core's ``wake`` output is its pending interrupts AND ``mie``
+(``mstatus.MIE`` does not matter, as for WFI). A core in WFI wakes through the clock-gate enable.
+A core parked at a barrier or in an event wait is woken by the same ``wake``: it withdraws the
+parked read (retry value) and opens the gate, and the core takes the interrupt once the load has
+completed (if ``mstatus.MIE`` allows). For the split-lock entry, software of every core that can
+become a helper keeps ``mie[16]`` (``IrqPlatHelper``) set, so that the helper interrupt reaches it
+in WFI, at a barrier or in an event wait. A core whose enabled interrupt is pending while
+``mstatus.MIE`` is 0 gets the retry value from every blocking read at once, so it cannot arrive
+at a barrier until it clears the source or its ``mie`` bit.
 
 Deviations from the shared protocol
 -----------------------------------
@@ -469,4 +504,5 @@ register per requester.
 Not built
 ---------
 
-No host-targeted event or interrupt (``HostIrqEvent`` is 0). No prescaler for ``mtime``.
+No prescaler for ``mtime``. No unit test bench (the unit is verified at the top level, by its
+own tests written from this document).

@@ -256,8 +256,8 @@ addressed to the group's main core reaches every member in the same cycle.
 
 Host interrupt sources (``irq_source_i`` bits of ``dl_cluster_ctrl``, constants ``HostIrq*``):
 0 ``dl_hmr``, 1 ``dl_recovery``, 2 ``dl_wq`` (watermark or overflow), 3 ``dl_dma`` (descriptor
-error or completion, where enabled), 4 ``dl_event`` (reserved for a host-targeted event); each
-is a level from its unit.
+error or completion, where enabled), 4 ``dl_event`` (its host event buffer AND mask is not
+zero); each is a level from its unit.
 
 Work-queue push port
 --------------------

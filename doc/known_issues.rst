@@ -23,11 +23,17 @@ unit or feature     state, and the ports it will drive
                     *Redundancy unit*), a triple runs on with the outvoted core unsynchronized
                     (and is held when a second member differs).
                     The recovery-latency target is therefore not measured.
-``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
-                    the 64-line interrupt controller. Today every core's interrupt inputs are 0;
-                    ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
-                    interrupt-controller pages answer err. WFI therefore sleeps until reset in
-                    the cluster (the core's own tests drive its interrupt inputs).
+``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
+                    interrupts, park and withdraw, host source 4). Its inputs from units not
+                    yet built are 0: helper and software-recovery interrupts, group, DMA and
+                    queue events, ``wq_park``, ``rec_withdraw``. Not done: no unit test bench;
+                    its top-level tests and its pages in the cluster model are written
+                    separately from the specification and have not landed, so nothing yet
+                    checks barriers, event waits, withdraw, the timer, the interrupt
+                    controller or the host event buffer, and ``top_regs`` skips pages 0x3 and
+                    0x4 (neither walked nor probed as holes). The parked participants of a
+                    barrier wake in the same cycle but their responses leave one per cycle
+                    (*Event unit*, Deviations). No ``mtime`` prescaler.
 ``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
                     slave port); no blocking pop exists.
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
@@ -138,13 +144,20 @@ Weaknesses
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
-  the cores, not writes, and not the per-core alias page (its event unit is not built);
+  the cores, not writes, and not the per-core alias page;
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's
   ports (reached by hierarchical references), and its fetches that hit a line under refill are
   few (4 at flow-offload) and counted, not checked. The upset tests force one whole output
   bundle for a cycle and one register-file bit; sleep and wake in lockstep, debug handshakes
   and the release input are not exercised, and no top-level test holds a triple on purpose (two
   differing members), so the boundary model's check of that case has not fired yet.
+* Event unit (design review): withdraw follows the core's ``wake``, which ignores
+  ``mstatus.MIE``; a core whose enabled interrupt is pending while ``mstatus.MIE`` is 0 gets the
+  retry value from every blocking read at once and cannot arrive at a barrier until it clears
+  the source or its ``mie`` bit. A ``BAR_MASK`` write that leaves a barrier's effective mask
+  empty does not release its parked arrivals (completion needs a non-empty mask); they wait for
+  a wake or a new mask. A helper's read parked when its group forms is answered with the retry
+  value to the helper's idle slot, which no core reads.
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a

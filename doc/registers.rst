@@ -50,7 +50,8 @@ offset  name             access  reset        fields
 0x024   CORE_CLASS       RW      all 1        [2i+1:2i] QoS class of core slot i
 0x028   AXQOS_MAP        RW      all 1        [2q+1:2q] class of a slave-port access with AxQOS q
 0x030   IRQ_STATUS       RW1C    0            sticky host interrupt sources; write 1 clears.
-                                              [0] redundancy unit (its host interrupt); the
+                                              [0] redundancy unit (its host interrupt), [4]
+                                              event unit (host event buffer AND mask); the
                                               other bits read 0 until the work queues, DMA
                                               and recovery unit exist
 0x034   IRQ_ENABLE       RW      0            irq_host_o = OR of (status AND enable), registered
@@ -75,10 +76,15 @@ offset                  name            access      reset      fields
 0x000                   EV_INFO         RO          build      [3:0] cores, [7:4] barriers,
                                                                [15:8] event lines (0x20)
 0x004                   EV_TRIGGER      WO          0          [7:0] software event lines, [23:16]
-                                                               logical cores that receive them
+                                                               logical cores that receive them,
+                                                               [24] the host's buffer receives them
 0x010                   MTIME_LO        RW          0          mtime[31:0], counts every clk_core
                                                                cycle
 0x014                   MTIME_HI        RW          0          mtime[63:32]
+0x020                   EV_HOST_MASK    RW          0          event mask of the host; buffer AND
+                                                               mask raises source 4 of IRQ_STATUS
+0x024                   EV_HOST_BUFFER  RO          0          events received for the host
+0x028                   EV_HOST_CLEAR   WO          0          write 1: clear host buffer bits
 0x100 + 0x10 b          BAR_MASK[b]     RW          0          [N-1:0] participant logical cores
 0x104 + 0x10 b          BAR_ARRIVED[b]  RO          0          [N-1:0] cores waiting at barrier b
 0x108 + 0x10 b          BAR_WAIT[b]     RO, blocks  0          arrive and wait; 0 on release

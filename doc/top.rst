@@ -94,11 +94,12 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ================================  ==========================================================
 ``slot_in[s]`` field              source
 ================================  ==========================================================
-``clock_en``                      ``!slot_out[s].sleep || slot_out[s].wake || !rst_core_n``
+``clock_en``                      ``slot_clock_en[s]`` = ``(!slot_out[s].sleep &&
+                                  !reg_park[s]) || slot_out[s].wake || !rst_core_n``
 ``hart_id``                       ``s``
 ``boot_addr``                     BOOT_ADDR[s] of cluster control
 ``fetch_enable``                  FETCH_EN bit ``s`` of cluster control
-``irq``                           0 (event unit not built)
+``irq``                           ``event_irq[s]`` (``dl_event`` ``irq_o[s]``, flops)
 debug requests and register port  0: ``debug_halt_req``, ``debug_resume_req``,
                                   ``dbg_reg_req_valid``, ``dbg_reg_req`` (debug module not
                                   built)
@@ -150,7 +151,8 @@ source  unit
 ======  ==================================================================================
 0       ``dl_hmr`` ``irq_host_o`` (a fault output set and its enable, or the fault log not
         empty and its enable; the unit's IRQ_ENABLE)
-1 - 31  0 until the work queues (watermarks, overflow), the DMA (channel errors) and the
+4       ``dl_event`` ``irq_host_o`` (the host event buffer AND its mask is not zero)
+other   0 until the work queues (watermarks, overflow), the DMA (channel errors) and the
         recovery unit exist
 ======  ==================================================================================
 
@@ -181,7 +183,7 @@ Clocks and resets
   state and crosses ``dl_hmr``'s voter or the pair's main-core path and the fan-out select, a
   few gates; hold and clear come from flops.
 * ``irq_i`` enters through ``dl_sync`` two-flop synchronizers (``gen_irq_sync``); the
-  synchronized lines go nowhere until the event unit exists.
+  synchronized lines ``irq_sync`` feed the event unit's interrupt controller.
 * Every other unit takes ``clk_core_i`` and ``rst_core_n``.
 
 Units not built yet: tie-offs and the ports they will drive
@@ -198,11 +200,9 @@ unit               tied off today                                     will drive
                                                                       ``group_mode``; page 0x2;
                                                                       its reservation clears
                                                                       ORed into ``resv_clear``
-``dl_event``       ``slot_in[s].irq`` = 0; ``irq_sync`` unused; the   ``slot_in[s].irq``; reads
-                   alias flag of the register targets unused          ``irq_sync``,
-                                                                      ``group_mode``,
-                                                                      ``core_helper``; pages
-                                                                      0x3, 0x4, alias 0xF
+``dl_event``       built; its inputs from units not yet built         (built)
+                   (helper and recovery interrupts, group, DMA and
+                   queue events, ``wq_park``, ``rec_withdraw``) = 0
 ``dl_wq``          page 0x5 absent                                    its page; host-interrupt
                                                                       sources of cluster control
 ``dl_dma``         the DMA word ports of ``dl_spm`` (ports            those ports and sources;

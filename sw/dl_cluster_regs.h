@@ -8,12 +8,14 @@
  *     that window.
  * Each register target occupies one 4 KiB page of the peripheral window. Registers are 32 bits
  * wide and little-endian. Only the targets that exist in the RTL today have a register map here:
- * cluster control (page 0x0), the redundancy unit (0x1), the fabric regulators and counters
- * (0x7) and the scratchpad counters (0x8). Pages 0x2 to 0x6 are reserved for units that are not
- * built yet; an access there answers an error.
+ * cluster control (page 0x0), the redundancy unit (0x1), the event unit (0x3), the interrupt
+ * controller (0x4), the fabric regulators and counters (0x7), the scratchpad counters (0x8) and
+ * the event and interrupt windows of the alias page (0xF). Pages 0x2, 0x5 and 0x6 are reserved
+ * for units that are not built yet; an access there answers an error.
  *
- * Sources: the project documents Registers, Redundancy unit (section Registers), Fabric master
- * (section Registers) and Interconnect (section Registers). Field macros come in pairs:
+ * Sources: the project documents Registers, Redundancy unit (section Registers), Event unit and
+ * interrupt controller (section Registers), Fabric master (section Registers) and Interconnect
+ * (section Registers). Field macros come in pairs:
  * <NAME>_SHIFT (bit position of the field's lowest bit) and <NAME>_MASK (the field's bits in
  * place). <NAME>_RESET is the documented reset value.
  *
@@ -56,8 +58,8 @@
 #define DL_PAGE_CLUSTER_CTRL    DL_U32(0x0)
 #define DL_PAGE_HMR             DL_U32(0x1) /* redundancy unit */
 #define DL_PAGE_RECOVERY        DL_U32(0x2) /* not built yet */
-#define DL_PAGE_EVENT           DL_U32(0x3) /* not built yet */
-#define DL_PAGE_IRQ_CTRL        DL_U32(0x4) /* not built yet */
+#define DL_PAGE_EVENT           DL_U32(0x3) /* event unit */
+#define DL_PAGE_IRQ_CTRL        DL_U32(0x4) /* interrupt controller */
 #define DL_PAGE_WQ              DL_U32(0x5) /* not built yet */
 #define DL_PAGE_DMA             DL_U32(0x6) /* not built yet */
 #define DL_PAGE_FABRIC          DL_U32(0x7) /* fabric regulators and counters */
@@ -67,7 +69,7 @@
 /* Base address of a page, from the peripheral window base of either view. */
 #define DL_PAGE_ADDR(periph_base, page) ((periph_base) + (page) * DL_PAGE_BYTES)
 
-/* Sub-windows of the per-core alias page (their targets are not built yet). */
+/* Sub-windows of the per-core alias page (the work-queue target is not built yet). */
 #define DL_ALIAS_EVENT_OFFSET   DL_U32(0x000)
 #define DL_ALIAS_WQ_OFFSET      DL_U32(0x400)
 #define DL_ALIAS_IRQ_OFFSET     DL_U32(0x800)
@@ -75,6 +77,8 @@
 /* Page bases in the core view. */
 #define DL_CORE_CTRL_BASE       DL_U32(0x10200000)
 #define DL_CORE_HMR_BASE        DL_U32(0x10201000)
+#define DL_CORE_EVENT_BASE      DL_U32(0x10203000)
+#define DL_CORE_IRQ_CTRL_BASE   DL_U32(0x10204000)
 #define DL_CORE_FABRIC_REGS_BASE DL_U32(0x10207000)
 #define DL_CORE_SPM_REGS_BASE   DL_U32(0x10208000)
 #define DL_CORE_ALIAS_BASE      DL_U32(0x1020F000)
@@ -82,6 +86,8 @@
 /* Page bases in the slave-port view. */
 #define DL_SLV_CTRL_BASE        DL_U32(0x00200000)
 #define DL_SLV_HMR_BASE         DL_U32(0x00201000)
+#define DL_SLV_EVENT_BASE       DL_U32(0x00203000)
+#define DL_SLV_IRQ_CTRL_BASE    DL_U32(0x00204000)
 #define DL_SLV_FABRIC_REGS_BASE DL_U32(0x00207000)
 #define DL_SLV_SPM_REGS_BASE    DL_U32(0x00208000)
 
@@ -334,6 +340,95 @@
 
 #define DL_SPM_GRANTS(c)                (DL_U32(0x010) + 8u * (c)) /* RO, saturates */
 #define DL_SPM_WAITS(c)                 (DL_U32(0x014) + 8u * (c)) /* RO, saturates */
+
+/* ------------------------------------------------------------------------------------------ */
+/* Event unit (page 0x3, dl_event_page)                                                       */
+/* Offsets without a register answer an error; writes to read-only registers are ignored.    */
+/* BAR_WAIT and EV_WAIT block a core that reads them (its own EV_WAIT) until released; they  */
+/* answer DL_EV_RETRY when the wait is withdrawn (an enabled interrupt is pending) or when    */
+/* read without blocking and not satisfied: software reads again.                            */
+/* ------------------------------------------------------------------------------------------ */
+
+#define DL_EV_RETRY                     DL_U32(0xFFFFFFFF)
+
+#define DL_EV_INFO                      DL_U32(0x000) /* RO, value set by the build */
+#define DL_EV_INFO_CORES_SHIFT          0
+#define DL_EV_INFO_CORES_MASK           DL_U32(0x0000000F)
+#define DL_EV_INFO_BARRIERS_SHIFT       4
+#define DL_EV_INFO_BARRIERS_MASK        DL_U32(0x000000F0)
+#define DL_EV_INFO_LINES_SHIFT          8
+#define DL_EV_INFO_LINES_MASK           DL_U32(0x0000FF00)
+
+#define DL_EV_TRIGGER                   DL_U32(0x004) /* WO, reads 0 */
+#define DL_EV_TRIGGER_LINES_SHIFT       0 /* software event lines 0 .. 7 */
+#define DL_EV_TRIGGER_LINES_MASK        DL_U32(0x000000FF)
+#define DL_EV_TRIGGER_CORES_SHIFT       16 /* logical cores whose buffers receive them */
+#define DL_EV_TRIGGER_CORES_MASK        DL_U32(0x00FF0000)
+#define DL_EV_TRIGGER_HOST_MASK         DL_U32(0x01000000) /* the host's buffer receives them */
+
+#define DL_EV_MTIME_LO                  DL_U32(0x010) /* RW, counts every clk_core cycle */
+#define DL_EV_MTIME_HI                  DL_U32(0x014) /* RW */
+
+#define DL_EV_HOST_MASK                 DL_U32(0x020) /* RW: buffer AND mask raises IRQ 4 */
+#define DL_EV_HOST_BUFFER               DL_U32(0x024) /* RO */
+#define DL_EV_HOST_CLEAR                DL_U32(0x028) /* WO, write 1 clears buffer bits */
+
+#define DL_EV_BAR_MASK(b)               (DL_U32(0x100) + 0x10u * (b)) /* RW, participant cores */
+#define DL_EV_BAR_ARRIVED(b)            (DL_U32(0x104) + 0x10u * (b)) /* RO */
+#define DL_EV_BAR_WAIT(b)               (DL_U32(0x108) + 0x10u * (b)) /* RO, blocks: 0 */
+
+#define DL_EV_CORE_BLOCK(c)             (DL_U32(0x200) + 0x20u * (c)) /* logical core c */
+#define DL_EV_MASK_OFF                  DL_U32(0x00) /* RW */
+#define DL_EV_BUFFER_OFF                DL_U32(0x04) /* RO */
+#define DL_EV_CLEAR_OFF                 DL_U32(0x08) /* WO, write 1 clears buffer bits */
+#define DL_EV_WAIT_OFF                  DL_U32(0x0C) /* RO, blocks: buffer AND mask, consumed */
+#define DL_EV_MSIP_OFF                  DL_U32(0x10) /* RW, bit 0 */
+#define DL_EV_MTIMECMP_LO_OFF           DL_U32(0x14) /* RW, reset FFFF_FFFF */
+#define DL_EV_MTIMECMP_HI_OFF           DL_U32(0x18) /* RW, reset FFFF_FFFF */
+
+/* Event lines (bit numbers of the buffers and masks). */
+#define DL_EV_LINE_SOFTWARE(i)          (i)        /* i < 8 */
+#define DL_EV_LINE_DMA(ch)              (8u + (ch)) /* descriptor ended */
+#define DL_EV_LINE_WQ(q)                (12u + (q)) /* non-empty or high watermark */
+#define DL_EV_LINE_GROUP(g)             (20u + (g)) /* mode change or recovery ended */
+
+/* Platform interrupt bits of mip / mie. */
+#define DL_IRQ_PLAT_HELPER_BIT          16 /* split-lock helper interrupt */
+#define DL_IRQ_PLAT_RECOVERY_BIT        17 /* software re-synchronization */
+#define DL_IRQ_PLAT_EVENT_BIT           18 /* own event buffer AND mask not zero */
+
+/* ------------------------------------------------------------------------------------------ */
+/* Interrupt controller (page 0x4, dl_event_plic)                                             */
+/* ------------------------------------------------------------------------------------------ */
+
+#define DL_IC_INFO                      DL_U32(0x000) /* RO, value set by the build */
+#define DL_IC_INFO_LINES_SHIFT          0
+#define DL_IC_INFO_LINES_MASK           DL_U32(0x000000FF)
+#define DL_IC_INFO_PRIOS_SHIFT          8
+#define DL_IC_INFO_PRIOS_MASK           DL_U32(0x00000F00)
+#define DL_IC_INFO_TARGETS_SHIFT        12
+#define DL_IC_INFO_TARGETS_MASK         DL_U32(0x0000F000)
+
+#define DL_IC_PENDING_LO                DL_U32(0x080) /* RO */
+#define DL_IC_PENDING_HI                DL_U32(0x084) /* RO */
+#define DL_IC_CLAIMED_LO                DL_U32(0x088) /* RO */
+#define DL_IC_CLAIMED_HI                DL_U32(0x08C) /* RO */
+#define DL_IC_PRIORITY(l)               (DL_U32(0x100) + 4u * (l)) /* RW, [2:0], 0 never */
+
+#define DL_IC_TARGET_BLOCK(t)           (DL_U32(0x200) + 0x20u * (t)) /* logical core t */
+#define DL_IC_ENABLE_LO_OFF             DL_U32(0x00) /* RW, lines 0 .. 31 */
+#define DL_IC_ENABLE_HI_OFF             DL_U32(0x04) /* RW, lines 32 .. 63 */
+#define DL_IC_THRESHOLD_OFF             DL_U32(0x08) /* RW, [2:0] */
+#define DL_IC_CLAIM_OFF                 DL_U32(0x0C) /* read claims, write [5:0] completes */
+#define DL_IC_TOP_OFF                   DL_U32(0x10) /* RO, no side effect */
+#define DL_IC_CLAIM_VALID_MASK          DL_U32(0x80000000)
+#define DL_IC_CLAIM_LINE_MASK           DL_U32(0x0000003F)
+#define DL_IC_TOP_PRIO_SHIFT            8
+#define DL_IC_TOP_PRIO_MASK             DL_U32(0x00000700)
+
+/* Alias page (cores only): the requesting core's own blocks, offsets from DL_CORE_ALIAS_BASE.
+ * Event window: DL_ALIAS_EVENT_OFFSET + DL_EV_*_OFF, barriers at DL_EV_BAR_*(b) as on page 0x3;
+ * interrupt window: DL_ALIAS_IRQ_OFFSET + DL_IC_*_OFF. */
 
 /* ------------------------------------------------------------------------------------------ */
 /* Field access                                                                               */

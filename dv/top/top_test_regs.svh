@@ -133,6 +133,8 @@ class top_test_regs extends top_test_base;
     logic [ 1:0] resp;
     for (int page = 0; page < 16; page++) begin
       if (dl_cluster_model_page_present(model, page)) continue;
+      // The event unit's pages have a target but no page in the cluster model yet.
+      if (page inside {int'(dl_pkg::PageEvent), int'(dl_pkg::PageIrqCtrl)}) continue;
       rd(page, 12'h000);
       wr(page, 12'h004, 32'h1);
     end

@@ -592,6 +592,15 @@ module dl_event_page #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    exec_q |-> ((rsp_busy & src_onehot) == '0) && !src_parked)
   else $error("dl_event_page: request from a requester with an access outstanding");
+  // The decoded selects are one-hot or empty; a request parks at most one core slot.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    bar_sel
+  ) && $onehot0(
+    core_sel
+  ) && $onehot0(
+    park_new
+  ))
+  else $error("dl_event_page: barrier, core or park select not one-hot");
   // A read parks only a core slot that is not parked, and a resolved read leaves the park state.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (park_new & parked_q) == '0)
   else $error("dl_event_page: second parked read of one core slot");

@@ -347,6 +347,17 @@ module dl_event_plic #(
   assign unused_bits = ^{req_q.try_only, req_q.offset[1:0]};
 
 `ifndef SYNTHESIS
+  // A request that waits holds its payload (register-bus handshake).
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+    req_i
+  ) && $stable(
+    req_alias_i
+  ))
+  else $error("dl_event_plic: request changed before it was accepted");
+  // The decoded selects are one-hot or empty.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(tgt_sel) && $onehot0(prio_sel))
+  else $error("dl_event_plic: target or priority select not one-hot");
   // A response holds until it is taken.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(

@@ -8,7 +8,7 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
 cores into pairs and triples through the redundancy unit. The units not yet built (rollback
-recovery, event unit and interrupt controller, work queues, DMA, debug module), the tests that
+recovery, work queues, DMA, debug module), the tests that
 fail and the targets not yet met are listed in `doc/known_issues.rst`.
 
 ## Block diagram
@@ -22,7 +22,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
  APB4 debug --> CDC handshake -----+--> debug module*  (halt, resume, registers, bus master)
  AXI4 master <-- async FIFOs <-----+--- arbiter, ID remap, QoS regulators, class counters
                                    |      ^ L1 refills  ^ DMA*  ^ uncached  ^ debug*
- irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller*
+ irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller
                                    |
                                    |   redundancy unit (grouping, fan-out, voters, checkers,
                                    |                    fault log; split-lock FSMs*)
@@ -55,6 +55,11 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   slot's inputs fanned out to every member in the same cycle, bitwise majority voters for
   triples, checkers that block every output of a pair in a mismatch cycle, fault log, fault
   outputs per group and the host interrupt.
+- Event unit and interrupt controller: hardware barriers and per-core event buffers with
+  blocking waits that gate the waiting core's clock, machine timer and inter-core software
+  interrupts, a 64-line interrupt controller with eight priority levels, claim and complete and
+  a pipelined search per core, all addressed by logical core, so that a group receives them as
+  one.
 - Software view in `sw/`: register header, a small host driver, boot and split-lock routines.
 
 ## Configurations
