@@ -49,10 +49,12 @@ unit top               contents
 ``dl_cluster_ctrl``    cluster control registers
 ``dl_core_alu``        the core's integer ALU (RV32I, Zba, Zbb), combinational (part of
                        ``dl_core``)
+``dl_event``           event unit and interrupt controller: event page (barriers, event buffers,
+                       parked reads, timer), interrupt controller with its search per target
 =====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (recovery, event unit, work queues, DMA, debug module) are not in it.
+built yet (recovery, work queues, DMA, debug module) are not in it.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -214,13 +216,14 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
+``dl_event``          21,875   2,858     2,548   none                 +851.4    0       0/4772
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of
 synthesis and 7 min 37 s of timing, ``dl_periph_xbar`` 1 min 24 s, ``dl_l0`` 1 min 7 s,
 ``dl_fabric_slv`` 55 s, ``dl_cluster_ctrl`` 32 s, ``dl_data_router`` 23 s, ``dl_core_alu``
-about 30 s.
+about 30 s, ``dl_event`` 1 min 17 s.
 
 The RTL changed while the units were run, and a change made after a unit's run is not in its
 figures: for ``dl_hmr`` the later changes to ``dl_hmr``, ``dl_hmr_regs``, ``dl_hmr_fault_log``,
@@ -232,6 +235,8 @@ Every figure in the table was produced by ``make BUILD=build_synth synth-<unit>`
 (``dl_data_router`` and ``dl_core_alu`` by ``make BUILD=build_synth synth SYN_UNITS="..."``,
 which runs the same target; ``dl_hmr``'s timing by ``make BUILD=build_synth sta-dl_hmr`` on the
 netlist of its ``synth-dl_hmr``); the report of each is ``build_synth/syn/<unit>/report.txt``.
+``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
+same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -289,6 +294,15 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   +749.9 ps (address decode to ``spm_req_valid_o``), +542.3 ps (``l1_rsp_i`` -> ``fetch_rsp_o``,
   the refill bypass to the core), +925.3 ps (``rsp_ready_i`` -> ``req_ready_o``); all through
   paths.
+
+``dl_event``
+  +851.4 ps, ``ic_rsp_ready_i`` -> ``ic_req_ready_o`` (the interrupt controller's request ready
+  when its response register empties in the same cycle), 3 levels, a through path. Input to
+  register +1003.3 ps (``core_helper_i`` -> the parked-read resolution -> the park state, 14
+  levels), register to output +1023.7 ps (the response round-robin -> ``ev_rsp_o``), register
+  to register +1556.4 ps, 18 levels (the event page's request register -> decode -> barrier
+  completion -> park state). The interrupt controller's two search stages are not among the
+  worst paths.
 
 ``dl_core_alu``
   +169.0 ps, a one-hot select of ``ctrl_i`` (the decoded operation) -> ``result_o``, 16 levels,

@@ -27,7 +27,7 @@ SYN_THREADS ?= 2
 # time, so it is timed unit by unit. dl_core_frontend and dl_core_alu are parts of dl_core,
 # timed alone as well so that their own budgets are visible.
 SYN_UNITS ?= dl_core dl_spm dl_l1 dl_fabric_mst dl_core_frontend dl_hmr dl_fabric_slv \
-             dl_periph_xbar dl_data_router dl_l0 dl_cluster_ctrl dl_core_alu
+             dl_periph_xbar dl_data_router dl_l0 dl_cluster_ctrl dl_core_alu dl_event
 
 syn_sources = $(or $(SYN_SOURCES_$1),$(LINT_FILES_$1_lint)) lint/$1_lint.sv
 # abc maps for the unit's fastest clock: clk_fabric (2000 ps) where the unit has it.

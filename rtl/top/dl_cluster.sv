@@ -12,7 +12,8 @@
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
-// them except the slot's clock-gate enable. Microarchitecture: the top-level document.
+// them except the slot's clock-gate enable and the withdraw of blocking reads. Microarchitecture:
+// the top-level document.
 `include "dl_typedef.svh"
 
 module dl_cluster #(

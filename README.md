@@ -120,7 +120,7 @@ targets are the specification's.
 | L0 miss served by the L1 / L1 miss at 1- and 20-cycle memory | (unit figure) | 5 / 7 and 26 cycles | `make perf_icache_miss` |
 | master port stream across the clock crossing, R and W | one beat per core cycle | 1.000 beat per core cycle | `make perf_fabric_stream` |
 | slave port into the scratchpad, write and read | one 64-bit beat per core cycle | 1.000 / 1.000 | `make perf_slave_write`, `make perf_slave_read` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; nine others +169.0 to +1002.4 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; ten others +169.0 to +1002.4 | `make synth-<unit>` |
 
 Synthesis and timing results per unit are in `doc/implementation.rst` (`make synth-<unit>`); the
 clock targets (clk_core 400 MHz, clk_fabric 500 MHz) are not yet met by every unit and no layout
