@@ -215,7 +215,10 @@ parked (it is not separate state: an arrival is a parked read). Its effective ma
 BAR_MASK[b] & ~core_helper``. In every cycle, with ``A`` the arrival set including the read that
 executes in this cycle (if it is an arrival at ``b``):
 
-  barrier ``b`` *completes* when ``E[b] != 0`` and ``E[b] & ~A == 0``.
+  barrier ``b`` *completes* when ``A != 0`` and ``E[b] & ~A == 0``.
+
+(An arrival is always a core of ``E[b]``, so with ``E[b] != 0`` this is "every effective
+participant has arrived"; a write that leaves ``E[b]`` empty releases the parked arrivals.)
 
 On completion every core in ``A`` is answered with ``rdata = 0`` in that cycle (the executing
 read at once, ready in ``e + 1``; the parked reads ready in ``e + 2``, all their ``park_o`` bits

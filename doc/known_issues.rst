@@ -154,10 +154,8 @@ Weaknesses
 * Event unit (design review): withdraw follows the core's ``wake``, which ignores
   ``mstatus.MIE``; a core whose enabled interrupt is pending while ``mstatus.MIE`` is 0 gets the
   retry value from every blocking read at once and cannot arrive at a barrier until it clears
-  the source or its ``mie`` bit. A ``BAR_MASK`` write that leaves a barrier's effective mask
-  empty does not release its parked arrivals (completion needs a non-empty mask); they wait for
-  a wake or a new mask. A helper's read parked when its group forms is answered with the retry
-  value to the helper's idle slot, which no core reads.
+  the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
+  the retry value to the helper's idle slot, which no core reads.
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a

@@ -250,7 +250,8 @@ module dl_event_page #(
         arrived[b][c] = parked_q[c] && park_bar_q[c] && (park_idx_q[c] == BarIdxBits'(b));
       end
       arrived_all[b] = arrived[b] | (bar_sel[b] ? new_arrival : '0);
-      complete[b]    = (eff_mask[b] != '0) && ((eff_mask[b] & ~arrived_all[b]) == '0);
+      // An empty effective mask (after a mask write) releases the arrivals that are parked.
+      complete[b]    = (arrived_all[b] != '0) && ((eff_mask[b] & ~arrived_all[b]) == '0);
     end
   end
 
