@@ -27,9 +27,11 @@ elaboration wrapper ``lint/dl_event_lint.sv``, registered in ``dv/event/unit.mk`
 module                   function
 =======================  ==========================================================================
 ``dl_event_pkg``         register offsets and fields of both pages, claim and info encodings
-``dl_event``             top: the two page targets, the core interrupt outputs (registered)
+``dl_event``             top: the two page targets, the core interrupt outputs (registered) and
+                         the host interrupt
 ``dl_event_page``        target of page ``PageEvent``: request register, decode (page and alias
-                         window), barriers, event buffers and masks, parked reads, withdraw
+                         window), barriers, event buffers and masks (the host's too), parked
+                         reads, withdraw
 ``dl_event_rsp``         per-requester response registers of the event page and the round-robin
                          choice of the one response that leaves per cycle
 ``dl_event_timer``       ``mtime``, ``mtimecmp`` and ``msip`` per core; timer and software

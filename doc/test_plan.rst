@@ -126,6 +126,17 @@ the pair is held, fault log, fault output and host
 interrupt
 Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm)
 GROUP_STATUS
+Event unit: barriers (arrive and wait, every           not yet written (the event unit's
+participant released, clock gated while parked),       top-level tests and its pages in the
+event buffers, masks and waits, software events,       cluster model, written separately from
+withdraw by a wake and by a helper, timer and          *Event unit and interrupt controller*;
+software interrupts, the host event buffer and its     until then top_regs skips pages 0x3 and
+host interrupt, the alias windows                      0x4)
+Interrupt controller: lines from ``irq_i`` to the      not yet written (as above)
+cores' external interrupt, priorities, enables,
+thresholds, claim and complete, a group's main core
+interrupted with every member in the same cycle, a
+helper's interrupt delivered once it is independent
 Top-level functional coverage (host access kinds and   every top_* run, merged by
 responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
 =====================================================  ========================================
