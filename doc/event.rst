@@ -483,7 +483,10 @@ slot's interrupts in the same cycle; ``park_o`` into ``event_park``, ORed with `
 core slots, 0 for the others); ``core_helper_i`` from ``dl_hmr``; ``irq_i`` from ``irq_sync``;
 ``irq_host_o`` into ``event_irq_host``, cluster control's source ``HostIrqEvent``. The slot
 clock-gate enable is ``(!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake ||
-!rst_core_n``; the redundancy unit fans the main slot's enable out to the members. The helper
+slot_fetch_busy[s] || !rst_core_n``, where ``slot_fetch_busy[s]`` holds the clock while the
+slot's fetch port has a request, a kill or an unanswered fetch (the front end of a stalled core
+keeps fetching until its buffer is full, and a gated core would lose that acceptance or
+response); the redundancy unit fans the main slot's enable out to the members. The helper
 interrupt ``hmr_helper_irq``, the software-recovery interrupt ``rec_sw_irq``, the group events
 ``hmr_group_event``, ``dma_event``, ``wq_event``, ``wq_park`` and ``rec_withdraw`` come from
 units merged separately and are tied to 0 in ``dl_cluster`` until then.

@@ -186,8 +186,11 @@ target holds a parked read of requester ``s`` whose response will not be valid i
 the next. A target that decides to answer a parked read therefore clears ``park_o[s]`` at least
 one cycle before the response leaves it (a registered response after the clear satisfies this).
 ``dl_cluster`` ORs the targets' park vectors into ``reg_park[s]`` and gates core slot ``s``'s
-clock with it: the slot's clock-gate enable becomes ``(!sleep && !reg_park[s]) || wake`` (open
-in reset, as today). A parked core therefore sleeps with its clock gated through the clock-gate
+clock with it: the slot's clock-gate enable becomes ``(!sleep && !reg_park[s]) || wake ||
+fetch_busy[s]`` (open in reset, as today), where ``fetch_busy[s]`` is 1 while the slot's fetch
+port has a request or a kill or the L0 owes it a response: a stalled core's front end keeps
+fetching until its buffer is full, and neither an acceptance nor a response may fall in a
+gated cycle. A parked core therefore sleeps with its clock gated through the clock-gate
 wrapper and the existing sleep and wake handshake; its clock runs again in the cycle ``park``
 falls, before the response reaches it. In a group the enable of the main slot fans out to every
 member (redundancy unit), so the members sleep and wake in the same cycle.

@@ -95,7 +95,12 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ``slot_in[s]`` field              source
 ================================  ==========================================================
 ``clock_en``                      ``slot_clock_en[s]`` = ``(!slot_out[s].sleep &&
-                                  !reg_park[s]) || slot_out[s].wake || !rst_core_n``
+                                  !reg_park[s]) || slot_out[s].wake ||
+                                  slot_fetch_busy[s] || !rst_core_n``; ``slot_fetch_busy[s]``
+                                  is the slot's fetch request or kill, or a fetch that the L0
+                                  accepted and has not answered (``slot_fetch_pending_q``):
+                                  a core that sleeps or parks with its front end still
+                                  fetching keeps its clock until the fetch buffer is full
 ``hart_id``                       ``s``
 ``boot_addr``                     BOOT_ADDR[s] of cluster control
 ``fetch_enable``                  FETCH_EN bit ``s`` of cluster control

@@ -169,6 +169,8 @@ module dl_cluster #(
   logic [NumRegSrcs-1:0] reg_withdraw;
   logic [NumCores-1:0] rec_withdraw;
   logic [NumCores-1:0] slot_clock_en;
+  logic [NumCores-1:0] slot_fetch_pending_q;
+  logic [NumCores-1:0] slot_fetch_busy;
   logic [NumCores-1:0] hmr_helper_irq;
   logic [NumCores-1:0] rec_sw_irq;
   logic [NumGroupSlots-1:0] hmr_group_event;
@@ -309,11 +311,27 @@ module dl_cluster #(
     end
   end
 
-  // Slot clock-gate enable; open in reset (see the slot-side inputs below). dl_hmr fans the main
-  // slot's enable out to every member of a group.
+  // A slot's fetch port is busy while its core presents a request or a kill, or while the L0
+  // owes it the response of an accepted request (the L0 answers one request at a time): a core
+  // that goes to sleep or parks keeps fetching until its fetch buffer is full, and a gated
+  // clock in such a cycle would lose the acceptance or the response.
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_slot_fetch_pending
+    if (!rst_core_n) begin
+      slot_fetch_pending_q <= '0;
+    end else begin
+      slot_fetch_pending_q <= (fetch_req_valid & fetch_req_ready)
+                            | (slot_fetch_pending_q & ~fetch_rsp_valid & ~fetch_kill);
+    end
+  end
+
+  assign slot_fetch_busy = fetch_req_valid | fetch_kill | slot_fetch_pending_q;
+
+  // Slot clock-gate enable; open in reset (see the slot-side inputs below) and while the slot's
+  // fetch port is busy. dl_hmr fans the main slot's enable out to every member of a group.
   always_comb begin : proc_slot_clock_en
     for (int unsigned s = 0; s < NumCores; s++) begin
-      slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake || !rst_core_n;
+      slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake
+                      || slot_fetch_busy[s] || !rst_core_n;
     end
   end
 
@@ -872,6 +890,10 @@ module dl_cluster #(
     assign gate_terms = {gen_slot[c].sleep, gen_slot[c].wake, core_in[c].clock_en};
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n) !$isunknown(gate_terms))
     else $error("dl_cluster: core %0d sleep, wake or clock enable unknown out of reset", c);
+    // The L0 answers only a fetch it accepted and has not answered or killed.
+    assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
+                     fetch_rsp_valid[c] |-> slot_fetch_pending_q[c])
+    else $error("dl_cluster: fetch response to slot %0d without a pending fetch", c);
     // A helper's slot is idle: nothing enters its L0 or leaves its data router.
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
                      core_helper[c] |-> !fetch_req_valid[c] && !fetch_kill[c] && !icache_flush[c]
