@@ -68,6 +68,21 @@ module dl_event #(
   if ($bits(irq_t) != $bits(dl_pkg::dl_irq_t)) begin : gen_type_check
     $fatal(1, "dl_event: irq_t must have the fields of dl_pkg::dl_irq_t");
   end
+  if (($bits(
+      reg_req_t
+    ) != $bits(
+      dl_pkg::dl_reg_req_t
+    )) || ($bits(
+      reg_rsp_t
+    ) != $bits(
+      dl_pkg::dl_reg_rsp_t
+    ))) begin : gen_reg_type_check
+    $fatal(1, "dl_event: reg_req_t and reg_rsp_t must be the register-bus structs of dl_pkg");
+  end
+  if ((Cfg.NumIrqLines != dl_event_pkg::NumLines)
+      || (Cfg.NumIrqPrio != (1 << dl_event_pkg::PrioBits))) begin : gen_irq_check
+    $fatal(1, "dl_event: built for 64 interrupt lines and eight priority levels");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Page PageEvent
