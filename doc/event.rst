@@ -1,5 +1,5 @@
 Event unit and interrupt controller (``dl_event``) microarchitecture
-===================================================================
+====================================================================
 
 ``dl_event`` gives the cores of the cluster their interrupt inputs and their synchronization
 primitives: a platform interrupt controller for the 64 external lines, the machine timer, the
@@ -80,7 +80,7 @@ port                        dir   type                    meaning
 ``withdraw_i``              in    logic [S]               withdraw the parked read of s (level)
 *group state*
 ``core_helper_i``           in    logic [N]               core c is a helper in a group (``dl_hmr``)
-*interrupt and event sources*
+*sources*
 ``irq_i``                   in    logic [64]              external lines, synchronized, level
 ``helper_irq_i``            in    logic [N]               split-lock helper interrupt of core c
 ``sw_recovery_irq_i``       in    logic [N]               software re-synchronization of core c
@@ -90,8 +90,7 @@ port                        dir   type                    meaning
 *core interrupts*
 ``irq_o``                   out   irq_t [N]               interrupt inputs of core slot s, all flops
 *host interrupt*
-``irq_host_o``              out   logic                   host event buffer AND mask is not zero
-                                                          (flop); source ``HostIrqEvent``
+``irq_host_o``              out   logic                   host buffer AND mask not zero (flop)
 ==========================  ====  ======================  ===========================================
 
 ``park_o`` and ``withdraw_i`` have one bit per register requester; only the core-slot bits
@@ -121,21 +120,21 @@ it is delivered when the core is independent again. The unit does three things f
 Interrupt outputs
 -----------------
 
-``irq_o[s]`` is the ``dl_irq_t`` of core slot ``s``, every field from a flop of this unit (the core's
-interrupt inputs are timing critical, see *Core*, Timing):
+``irq_o[s]`` is the ``dl_irq_t`` of core slot ``s``, every field from a flop of this unit (the
+core's interrupt inputs are timing critical, see *Core*, Timing):
 
-=========================  ==========================================================================
-field                      source
-=========================  ==========================================================================
-``software``               ``msip[s]`` (MSIP register of logical core ``s``)
-``timer``                  ``mtime >= mtimecmp[s]``, 64-bit unsigned compare, registered
-``external``               the interrupt-controller target ``s`` presents a line whose priority is
-                           above ``THRESHOLD[s]`` (search result, registered)
-``platform[IrqPlatHelper]``    ``helper_irq_i[s]``, registered
-``platform[IrqPlatRecovery]``  ``sw_recovery_irq_i[s]``, registered
-``platform[IrqPlatEvent]``     ``(EV_BUFFER[s] & EV_MASK[s]) != 0``, registered
-other ``platform`` bits    0
-=========================  ==========================================================================
+==============================  =====================================================================
+field                           source
+==============================  =====================================================================
+``software``                    ``msip[s]`` (MSIP register of logical core ``s``)
+``timer``                       ``mtime >= mtimecmp[s]``, 64-bit unsigned compare, registered
+``external``                    the interrupt-controller target ``s`` presents a line whose priority
+                                is above ``THRESHOLD[s]`` (search result, registered)
+``platform[IrqPlatHelper]``     ``helper_irq_i[s]``, registered
+``platform[IrqPlatRecovery]``   ``sw_recovery_irq_i[s]``, registered
+``platform[IrqPlatEvent]``      ``(EV_BUFFER[s] & EV_MASK[s]) != 0``, registered
+other ``platform`` bits         0
+==============================  =====================================================================
 
 The helper interrupt wakes a helper-to-be that sleeps in WFI (its ``wake`` opens the clock gate)
 or that waits at a barrier or for an event: ``withdraw_i`` of its slot includes the slot's
@@ -347,8 +346,9 @@ stage 1 masks the 64 lines and runs three levels (64 to 8 candidates) into a reg
 runs the remaining three levels (8 to 1) and compares the winner's priority with
 ``THRESHOLD[t]`` into the ``TOP[t]`` and ``external`` registers. ``TOP[t]`` and
 ``irq_o[t].external`` in cycle ``n + 2`` reflect the gateway, enable and priority registers of
-cycle ``n`` and the threshold of cycle ``n + 1``. ``external`` is ``TOP[t]`` valid and its priority greater than
-``THRESHOLD[t]``. Each target has its own tree (six at flow-offload, three at board-mgmt).
+cycle ``n`` and the threshold of cycle ``n + 1``. ``external`` is ``TOP[t]`` valid and its
+priority greater than ``THRESHOLD[t]``. Each target has its own tree (six at flow-offload,
+three at board-mgmt).
 
 Claim. A read of ``CLAIM`` of target ``t`` (own target through the alias page, or target ``t``'s
 block of the page) executed in cycle ``e`` takes line ``l`` = ``TOP[t]`` (the registered search

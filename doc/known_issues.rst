@@ -66,7 +66,7 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-(none at the time of writing; ``make test`` prints the current list)
+(none)                      none at the time of writing; ``make test`` prints the current list
 ==========================  =====================================================================
 
 Targets missed or not yet measured
