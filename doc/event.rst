@@ -383,8 +383,8 @@ cycle holds the claim validation: a ``N``-to-1 select of ``TOP`` and of the enab
 select of pending, enable and priority, and the one-hot clear of the claimed line, about twenty
 gate levels. The search stages hold three compare-select levels each; the 64-bit timer compare is
 alone in its cycle. ``make synth-dl_event`` (flow-offload, slow corner, before placement)
-meets the 2.5 ns clock with +851.4 ps worst slack; the worst register-to-register path (+1,556.4
-ps, 18 levels) runs from the event page's request register through the decode and the barrier
+meets the 2.5 ns clock with +851.4 ps worst slack; the worst register-to-register path (+1,537.7
+ps, 19 levels) runs from the event page's request register through the decode and the barrier
 completion into the park state (*Implementation*, Results).
 
 Assertions

@@ -216,7 +216,7 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
-``dl_event``          21,875   2,858     2,548   none                 +851.4    0       0/4772
+``dl_event``          21,437   2,816     2,548   none                 +851.4    0       0/4772
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
@@ -298,9 +298,9 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 ``dl_event``
   +851.4 ps, ``ic_rsp_ready_i`` -> ``ic_req_ready_o`` (the interrupt controller's request ready
   when its response register empties in the same cycle), 3 levels, a through path. Input to
-  register +1003.3 ps (``core_helper_i`` -> the parked-read resolution -> the park state, 14
-  levels), register to output +1023.7 ps (the response round-robin -> ``ev_rsp_o``), register
-  to register +1556.4 ps, 18 levels (the event page's request register -> decode -> barrier
+  register +940.4 ps (``core_helper_i`` -> the parked-read resolution -> the park state, 18
+  levels), register to output +1041.5 ps (the response round-robin -> ``ev_rsp_o``), register
+  to register +1537.7 ps, 19 levels (the event page's request register -> decode -> barrier
   completion -> park state). The interrupt controller's two search stages are not among the
   worst paths.
 
