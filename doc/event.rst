@@ -488,8 +488,9 @@ slot's fetch port has a request, a kill or an unanswered fetch (the front end of
 keeps fetching until its buffer is full, and a gated core would lose that acceptance or
 response); the redundancy unit fans the main slot's enable out to the members. The helper
 interrupt ``hmr_helper_irq``, the software-recovery interrupt ``rec_sw_irq``, the group events
-``hmr_group_event``, ``dma_event``, ``wq_event``, ``wq_park`` and ``rec_withdraw`` come from
-units merged separately and are tied to 0 in ``dl_cluster`` until then.
+``hmr_group_event``, ``dma_event`` and ``rec_withdraw`` come from units merged separately and
+are tied to 0 in ``dl_cluster`` until then; the work queues' ``wq_event`` and ``wq_park`` are
+wired.
 
 Wake of a sleeping core. The core's ``wake`` output is its pending interrupts AND ``mie``
 (``mstatus.MIE`` does not matter, as for WFI). A core in WFI wakes through the clock-gate enable.

@@ -24,18 +24,25 @@ unit or feature     state, and the ports it will drive
                     (and is held when a second member differs).
                     The recovery-latency target is therefore not measured.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
-                    interrupts, park and withdraw, host source 4). Its inputs from units not
-                    yet built are 0: helper and software-recovery interrupts, group, DMA and
-                    queue events, ``wq_park``, ``rec_withdraw``. Not done: no unit test bench;
-                    its top-level tests and its pages in the cluster model are written
-                    separately from the specification and have not landed, so nothing yet
-                    checks barriers, event waits, withdraw, the timer, the interrupt
-                    controller or the host event buffer, and ``top_regs`` skips pages 0x3 and
-                    0x4 (neither walked nor probed as holes). The parked participants of a
-                    barrier wake in the same cycle but their responses leave one per cycle
-                    (*Event unit*, Deviations). No ``mtime`` prescaler.
-``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
-                    slave port); no blocking pop exists.
+                    interrupts, park and withdraw, host source 4, the work queues' event
+                    lines). Its inputs from units not yet built are 0: helper and
+                    software-recovery interrupts, group and DMA events, ``rec_withdraw``. Not
+                    done: no unit test bench; its top-level tests and its pages in the cluster
+                    model are written separately from the specification and have not landed,
+                    so nothing in the repository yet checks barriers, event waits, withdraw,
+                    the timer, the interrupt controller or the host event buffer (the
+                    designer's runs outside the repository, not make targets, are the only
+                    simulation so far), and ``top_regs`` fails on pages 0x3 and 0x4 (below).
+                    The parked participants of a barrier wake in the same cycle but their
+                    responses leave one per cycle (*Event unit*, Deviations). No ``mtime``
+                    prescaler.
+``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
+                    page, park into the slot clock gates, withdraw from the slot's wake, host
+                    interrupt source 2). Lint and elaboration clean at both presets. Not yet
+                    verified: its reference model and top-level tests are being written from
+                    *Work-queue dispatcher*; the designer's smoke runs (outside the
+                    repository, not make targets) are the only simulation so far. The driver in
+                    ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
                     fabric master's DMA sources are idle. The DMA target is not measured.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
@@ -52,8 +59,6 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     it); a held pair emits no fetch kill, so its L0 may still answer fetches
                     accepted before the hold. The mode-switch targets (independent to triple
                     450 cycles, back 200) are not measured.
-Core                ``tcontrol``, trigger chaining and ``dcsr.stopcount`` are not implemented
-                    (the debug subset does not need them; they read 0).
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -66,7 +71,14 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-(none)                      none at the time of writing; ``make test`` prints the current list
+top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
+                            which does not have the work queues and the event unit yet: it
+                            expects DECERR from pages 0x3, 0x4, 0x5 and from the push page 0x10,
+                            where ``dl_event`` and ``dl_wq`` now answer (EV_INFO at 0x3000,
+                            IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
+                            of the push page). Both passed before the two units were wired; they
+                            pass again once the model has those pages (being written from
+                            *Work-queue dispatcher* and *Event unit and interrupt controller*).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -85,7 +97,7 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); ten other
+                                                request to its same-cycle ready); eleven other
                                                 unit tops pass (*Implementation*, Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
@@ -119,14 +131,17 @@ Weaknesses
 * Core: byte and halfword loads have a two-cycle load-use distance (word loads, AMOs, LR and SC
   one cycle), for timing. A CSR write to either half of a 64-bit counter cancels the whole
   counter's increment in that cycle.
-* Core: a 32-bit instruction that straddles a PMP granule is checked on its first halfword
-  only. Debug register accesses take two cycles (the interface allows any latency).
+* Core: debug register accesses take two cycles (the interface allows any latency).
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
-* Slave port: the register path takes about five core cycles per word. A burst that crosses a
-  4 KiB boundary (an AXI violation by the master) is not rejected: its beat addresses wrap inside
-  the first 4 KiB page.
+* Slave port: the register path takes about five core cycles per word.
+* Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
+  urgent queue holds back every other class for as long as it stays non-empty (as specified;
+  there is no urgent-grant limit as in the scratchpad). With several answers buffered in one
+  cycle (withdraws of several cores, empty try-pops, a descriptor) they leave one per cycle, so
+  the last withdraw answer can exceed the protocol's two-cycle bound by up to ``NumRegSrcs - 1``
+  cycles. The pop and push counters wrap at 2**32.
 * The Spike platform of the core tests fixes the scratchpad at 128 KiB, also at board-mgmt.
 * Instruction cache: an L1 refill is an INCR burst from beat 0, so a fetch that misses in the L1
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
@@ -138,9 +153,7 @@ Weaknesses
   registers, whose offsets are not specified yet. The driver has run only against the register
   model of ``dv/sw/driver_check.c``, and its check that a group's members are not fetching reads
   FETCH_EN only (fetch enable is sticky in the core).
-* Top-level measurement: the matmul's bank-conflict stall figure comes from the core's own
-  grant-wait counter (the cycle and instruction counts are checked against the test bench, the
-  stall count is not); the counter-reading routine and the fence.i handshake routine are left out
+* Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine are left out
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from

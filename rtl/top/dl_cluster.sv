@@ -7,8 +7,10 @@
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
 // flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
+// dl_wq takes pushes from the slave port and pops from the register bus; its park flags gate
+// the clocks of cores that wait for work.
 // Units not yet built are tied off: recovery (no restore, no release of a held pair, no
-// withdraw), work queues, DMA (its scratchpad and fabric ports idle, no events) and debug
+// withdraw), DMA (its scratchpad and fabric ports idle, no events) and debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
@@ -98,16 +100,18 @@ module dl_cluster #(
   // Indices of the register targets that exist.
   localparam logic [TgtBits-1:0] TgtCtrl = TgtBits'(PageClusterCtrl);
   localparam logic [TgtBits-1:0] TgtHmr = TgtBits'(PageHmr);
+  localparam logic [TgtBits-1:0] TgtWq = TgtBits'(PageWq);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
   localparam logic [TgtBits-1:0] TgtEvent = TgtBits'(PageEvent);
   localparam logic [TgtBits-1:0] TgtIrqCtrl = TgtBits'(PageIrqCtrl);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
-  // Register pages with a target: cluster control, redundancy unit, event unit, interrupt
-  // controller, fabric regulators, scratchpad counters. The others (recovery, work queues, DMA)
-  // answer err until their units exist.
+  // Register pages with a target: cluster control, redundancy unit, fabric regulators,
+  // scratchpad counters, work queues, event unit, interrupt controller. The others (recovery,
+  // DMA) answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
+                                              | (NumPages'(1) << TgtWq)
                                               | (NumPages'(1) << TgtFabric)
                                               | (NumPages'(1) << TgtSpm)
                                               | (NumPages'(1) << TgtEvent)
@@ -160,28 +164,17 @@ module dl_cluster #(
   // Signals of the event unit and interrupt controller
   // ---------------------------------------------------------------------------------------------
 
-  // Core interrupts, park and withdraw of blocking reads, slot clock enables, interrupt and
-  // event sources of the other units, host interrupt source.
+  // Core interrupts, fetch-port state of the slot clock enables, interrupt and event sources of
+  // the other units, host interrupt source (park and withdraw: with the work queues' signals).
   dl_irq_t [NumCores-1:0] event_irq;
-  logic [NumRegSrcs-1:0] event_park;
-  logic [NumRegSrcs-1:0] wq_park;
-  logic [NumRegSrcs-1:0] reg_park;
-  logic [NumRegSrcs-1:0] reg_withdraw;
-  logic [NumCores-1:0] rec_withdraw;
-  logic [NumCores-1:0] slot_clock_en;
   logic [NumCores-1:0] slot_fetch_pending_q;
   logic [NumCores-1:0] slot_fetch_busy;
   logic [NumCores-1:0] hmr_helper_irq;
   logic [NumCores-1:0] rec_sw_irq;
   logic [NumGroupSlots-1:0] hmr_group_event;
   logic [Cfg.DmaChannels-1:0] dma_event;
-  logic [Cfg.NumQueues-1:0] wq_event;
   logic event_irq_host;
 
-  // until dl_wq is wired
-  assign wq_park = '0;
-  // until dl_recovery is wired
-  assign rec_withdraw = '0;
   // until dl_recovery is wired
   assign rec_sw_irq = '0;
   // until the split-lock state machines of dl_hmr are wired
@@ -190,8 +183,6 @@ module dl_cluster #(
   assign hmr_group_event = '0;
   // until dl_dma is wired
   assign dma_event = '0;
-  // until dl_wq is wired
-  assign wq_event = '0;
 
   // ---------------------------------------------------------------------------------------------
   // Signals between the units
@@ -272,7 +263,8 @@ module dl_cluster #(
   logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
   dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
-  // The alias flag serves the event unit, interrupt controller and work queues (not yet built).
+  // The alias flag serves the work queues, the event unit and the interrupt controller; the
+  // other pages never receive an alias request.
   logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
   logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
@@ -291,25 +283,30 @@ module dl_cluster #(
   dl_src_req_t                                                    refill_req;
   dl_src_resp_t                                                   refill_rsp;
 
-  // ---------------------------------------------------------------------------------------------
-  // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
-  // ---------------------------------------------------------------------------------------------
+  // Work-queue dispatcher: park and withdraw of blocking reads, push port, events, interrupt
+  logic                      [   NumRegSrcs-1:0]                  event_park;
+  logic                      [   NumRegSrcs-1:0]                  wq_park;
+  // verilator lint_off UNUSEDSIGNAL
+  // Requesters that are not core slots never park (the vector is indexed like the requesters).
+  logic                      [   NumRegSrcs-1:0]                  reg_park;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      [   NumRegSrcs-1:0]                  reg_withdraw;
+  logic                      [     NumCores-1:0]                  slot_clock_en;
+  logic                      [     NumCores-1:0]                  rec_withdraw;
+  logic                                                           wq_push_valid;
+  dl_wq_push_t                                                    wq_push;
+  logic                                                           wq_push_ready;
+  logic                                                           wq_push_rsp_valid;
+  logic                                                           wq_push_rsp_err;
+  logic                      [Cfg.NumQueues-1:0]                  wq_event;
+  logic                                                           wq_irq_host;
 
-  // Blocking reads: the OR of the blocking targets' park flags (registers) gates a core slot's
-  // clock like WFI; a park flag falls at least a cycle before the read's response leaves its
-  // target, so the clock runs again before the response reaches the core. A pending enabled
-  // interrupt or debug request of the slot's logical core (wake) and the recovery unit's drain
-  // withdraw its parked read; wake also opens the gate, so the split-lock helper interrupt wakes
-  // a helper-to-be in WFI, at a barrier or in an event wait. The other requesters never park
-  // and are never withdrawn.
+  // until dl_recovery is wired
+  assign rec_withdraw = '0;
+
+  // Park flags of every blocking target, ORed. A blocking read parked at a register target
+  // closes the slot's clock gate like a sleep; a pending wake opens it and withdraws the read.
   assign reg_park = event_park | wq_park;
-
-  always_comb begin : proc_withdraw
-    reg_withdraw = '0;
-    for (int unsigned s = 0; s < NumCores; s++) begin
-      reg_withdraw[s] = rec_withdraw[s] || slot_out[s].wake;
-    end
-  end
 
   // A slot's fetch port is busy while its core presents a request or a kill, or while the L0
   // owes it the response of an accepted request (the L0 answers one request at a time): a core
@@ -326,21 +323,19 @@ module dl_cluster #(
 
   assign slot_fetch_busy = fetch_req_valid | fetch_kill | slot_fetch_pending_q;
 
-  // Slot clock-gate enable; open in reset (see the slot-side inputs below) and while the slot's
-  // fetch port is busy. dl_hmr fans the main slot's enable out to every member of a group.
-  always_comb begin : proc_slot_clock_en
-    for (int unsigned s = 0; s < NumCores; s++) begin
-      slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake
-                      || slot_fetch_busy[s] || !rst_core_n;
-    end
+  // The slot clock-gate enable is open in reset (see the slot-side inputs below) and while the
+  // slot's fetch port is busy; dl_hmr fans the main slot's enable out to every member of a group.
+  for (genvar c = 0; c < NumCores; c++) begin : gen_slot_clock_en
+    assign slot_clock_en[c] = (!slot_out[c].sleep && !reg_park[c]) || slot_out[c].wake
+                           || slot_fetch_busy[c] || !rst_core_n;
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Park flags of the requesters that are not core slots: always 0 (asserted in dl_event).
-  logic unused_reg_park;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_reg_park = ^reg_park[NumRegSrcs-1:NumCores];
+  // ---------------------------------------------------------------------------------------------
+  // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
+  // ---------------------------------------------------------------------------------------------
 
+  // The split-lock helper interrupt reaches a helper-to-be through irq_o of its slot: its wake
+  // opens the clock gate in WFI and withdraws a read parked at a barrier or in an event wait.
   dl_event #(
     .Cfg      (Cfg),
     .reg_req_t(dl_reg_req_t),
@@ -454,8 +449,8 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en, with the
-    // event unit). Debug requests stay 0 until the debug module exists.
+    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). Debug
+    // requests stay 0 until the debug module exists.
     assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
@@ -713,14 +708,57 @@ module dl_cluster #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Work-queue dispatcher (page PageWq, the alias sub-window and the slave port's push page)
+  // ---------------------------------------------------------------------------------------------
+
+  // A parked read of a core slot is withdrawn while the recovery unit drains the slot's group or
+  // an enabled interrupt or debug request of the slot's (logical) core is pending; the other
+  // requesters never park. In a group the main slot carries the group's accesses, so the group
+  // pops, parks and is withdrawn as its main core.
+  for (genvar s = 0; s < NumRegSrcs; s++) begin : gen_withdraw
+    if (s < NumCores) begin : gen_core
+      assign reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake;
+    end else begin : gen_other
+      assign reg_withdraw[s] = 1'b0;
+    end
+  end
+
+  dl_wq #(
+    .Cfg      (Cfg),
+    .reg_req_t(dl_reg_req_t),
+    .reg_rsp_t(dl_reg_rsp_t),
+    .push_t   (dl_wq_push_t)
+  ) u_wq (
+    .clk_i           (clk_core_i),
+    .rst_ni          (rst_core_n),
+    .reg_req_valid_i (reg_tgt_req_valid[TgtWq]),
+    .reg_req_ready_o (reg_tgt_req_ready[TgtWq]),
+    .reg_req_i       (reg_tgt_req[TgtWq]),
+    .reg_req_alias_i (reg_tgt_req_alias[TgtWq]),
+    .reg_rsp_valid_o (reg_tgt_rsp_valid[TgtWq]),
+    .reg_rsp_ready_i (reg_tgt_rsp_ready[TgtWq]),
+    .reg_rsp_o       (reg_tgt_rsp[TgtWq]),
+    .withdraw_i      (reg_withdraw),
+    .park_o          (wq_park),
+    .push_valid_i    (wq_push_valid),
+    .push_i          (wq_push),
+    .push_ready_o    (wq_push_ready),
+    .push_rsp_valid_o(wq_push_rsp_valid),
+    .push_rsp_err_o  (wq_push_rsp_err),
+    .event_o         (wq_event),
+    .irq_host_o      (wq_irq_host)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's and the event unit's; the work-queue watermarks and
-  // overflow, DMA errors and recovery faults come from units not yet built.
+  // Host interrupt sources: dl_hmr's, the work queues' (watermarks, overflow) and the event
+  // unit's (host event buffer); DMA errors and recovery faults come from units not yet built.
   always_comb begin : proc_irq_source
     ctrl_irq_source               = '0;
     ctrl_irq_source[IrqSrcHmr]    = hmr_irq_host;
+    ctrl_irq_source[HostIrqWq]    = wq_irq_host;
     ctrl_irq_source[HostIrqEvent] = event_irq_host;
   end
 
@@ -772,14 +810,15 @@ module dl_cluster #(
   end
 
   dl_fabric #(
-    .Cfg        (Cfg),
-    .slv_req_t  (axi_slv_req_t),
-    .slv_resp_t (axi_slv_resp_t),
-    .mst_req_t  (axi_mst_req_t),
-    .mst_resp_t (axi_mst_resp_t),
-    .src_req_t  (dl_src_req_t),
-    .src_resp_t (dl_src_resp_t),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .slv_req_t    (axi_slv_req_t),
+    .slv_resp_t   (axi_slv_resp_t),
+    .mst_req_t    (axi_mst_req_t),
+    .mst_resp_t   (axi_mst_resp_t),
+    .src_req_t    (dl_src_req_t),
+    .src_resp_t   (dl_src_resp_t),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(1'b1)
   ) u_fabric (
     .clk_i              (clk_core_i),
     .rst_ni             (rst_core_n),
@@ -822,7 +861,12 @@ module dl_cluster #(
     .slv_reg_req_page_o (reg_src_req_page[RegSrcSlave]),
     .slv_reg_req_ready_i(reg_src_req_ready[RegSrcSlave]),
     .slv_reg_rsp_valid_i(reg_src_rsp_valid[RegSrcSlave]),
-    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave])
+    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave]),
+    .wq_push_valid_o    (wq_push_valid),
+    .wq_push_o          (wq_push),
+    .wq_push_ready_i    (wq_push_ready),
+    .wq_push_rsp_valid_i(wq_push_rsp_valid),
+    .wq_push_rsp_err_i  (wq_push_rsp_err)
   );
 
   // ---------------------------------------------------------------------------------------------
