@@ -515,5 +515,21 @@ register per requester.
 Not built
 ---------
 
-No prescaler for ``mtime``. No unit test bench (the unit is verified at the top level, by its
-own tests written from this document).
+No prescaler for ``mtime``. No unit test bench: the unit is to be verified at the top level by
+its own tests and its pages in the cluster model, written from this document; they have not
+landed yet.
+
+What has been run
+-----------------
+
+* ``make lint-dl_event_lint.0 lint-dl_event_lint.1 elab-dl_event_lint.0 elab-dl_event_lint.1``
+  and the same for ``dl_cluster_lint``: clean.
+* ``make synth-dl_event``: meets timing (*Implementation*, Results).
+* Every top-level test of the other units passes with the unit wired at both presets
+  (``top_regs`` and ``top_regs_bm`` stand as expected failures until the cluster model has
+  pages 0x3 to 0x5, see the known-issues list); they check that the unit's reset state changes
+  nothing for them (no interrupt, no park).
+* Nothing in the repository yet exercises the unit's own functions. The designer ran a register
+  sequence on the unit alone and a program on the cluster (every core parked at a barrier with
+  its clock gated, a chain of event waits through the alias page, a read withdrawn by a timer
+  interrupt) outside the repository; these are not make targets and are no verification.
