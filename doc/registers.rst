@@ -16,7 +16,7 @@ page   target                 register map
 0x3    event unit             not yet built
 0x4    interrupt controller   not yet built
 0x5    work queues            not yet built
-0x6    DMA                    not yet built
+0x6    DMA                    *DMA*, section Registers
 0x7    fabric regulators      *Fabric master*, section Registers
 0x8    scratchpad counters    *Interconnect*, section Registers
 0xF    per-core alias         event unit 0x000, work-queue pop 0x400, interrupt

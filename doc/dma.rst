@@ -1,0 +1,463 @@
+DMA (``dl_dma``) microarchitecture
+==================================
+
+``dl_dma`` moves data between the fabric (AXI master port) and the scratchpad, in either
+direction, and from one place to another in the same region. Software writes descriptors through
+the register page ``PageDma`` into one descriptor FIFO per channel; each descriptor is a 1D or 2D
+transfer at any byte alignment of source and destination, and ends with one entry in the
+channel's completion FIFO, one pulse on the channel's event line and, where enabled, the host
+interrupt. The requirements' *DMA* unit and the architecture's *DMA and fabric* section are the
+source of this document; the unit boundaries are those of *Unit interfaces* (Fabric source
+ports, Scratchpad, Register bus, Event lines and host interrupt sources).
+
+.. contents::
+   :local:
+
+Summary
+-------
+
+* ``Cfg.DmaChannels`` channels (4 flow-offload, 1 board-mgmt), each a fabric burst source of
+  ``dl_fabric`` (source index ``1 + ch``) and a user of the shared DMA word ports of ``dl_spm``
+  (``Cfg.DmaWordPorts``: 4 flow-offload, 2 board-mgmt, one 32-bit word each per cycle).
+* A *beat* is ``BeatBytes = Cfg.MstDataBits / 8`` bytes (16 flow-offload, 8 board-mgmt). The
+  configuration check makes ``DmaWordPorts * 4 = BeatBytes``, so one beat-aligned beat of the
+  scratchpad is one word on each DMA word port: both sides of the datapath move one beat per
+  core cycle.
+* Per channel: descriptor FIFO (4 entries), completion FIFO (8 entries), up to
+  ``Cfg.DmaBursts`` read bursts in flight (8 / 2) with a reorder buffer of ``DmaBursts x 16``
+  beats, up to ``Cfg.DmaBursts`` write bursts in flight, a realigning datapath, a QoS class for
+  its scratchpad requests, and a token bucket (its fabric source regulator, *QoS class and token
+  bucket*).
+* One descriptor is active per channel at a time; inside it, row generation, burst issue,
+  response handling, realignment and writes run as a pipeline with credits and FIFOs, and every
+  row of a 2D transfer overlaps the others.
+
+Files and modules
+-----------------
+
+File list: ``rtl/dma/dma.f`` (reads ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``; simulation and
+lint add ``rtl/common/tech_models.f``). Lint wrapper: ``lint/dl_dma_lint.sv``; make fragment
+``dv/dma/unit.mk`` (it includes the unit tests of ``dv/dma/tests.mk`` where present).
+
+=====================  ===========================================================================
+module                 function
+=====================  ===========================================================================
+``dl_dma_pkg``         descriptor, row and status types, register offsets, status codes
+``dl_dma``             top: register target, channels, scratchpad port engine, host interrupt
+``dl_dma_regs``        register target: staging registers per requester, push, channel control,
+                       status, completion FIFO head and pop
+``dl_dma_chan``        one channel: descriptor and completion FIFOs, channel state (run, drain,
+                       stop, abort, discard), completion, wiring of its pipeline
+``dl_dma_rowgen``      rows of the active descriptor: addresses, region checks, beat counts,
+                       shift and strobes of each row
+``dl_dma_rd``          read side: bursts of each row (16 beats, 4 KiB, row end), burst-slot
+                       allocation, AXI AR, scratchpad read beats, R error detection
+``dl_dma_buf``         reorder buffer: one 16-beat region per burst slot, in-order read-out
+``dl_dma_realign``     realigner: source beats to destination beats with byte strobes, burst
+                       boundaries of the destination
+``dl_dma_wr``          write side: AW and W of fabric destinations (B counting, errors), the
+                       scratchpad write-beat FIFO
+``dl_dma_spm``         scratchpad port engine, shared by the channels: one beat per cycle onto the
+                       word ports, per-port request FIFOs, response routing, read-beat assembly
+=====================  ===========================================================================
+
+Ports of ``dl_dma``
+-------------------
+
+Parameters: ``Cfg`` (``dl_pkg::dl_cfg_t``); ``src_req_t`` / ``src_resp_t`` (the ``dl_src_req_t``
+/ ``dl_src_resp_t`` of ``DL_CLUSTER_TYPEDEFS(Cfg)``, checked by width); ``spm_req_t`` /
+``spm_rsp_t`` (``dl_pkg::dl_spm_req_t`` / ``dl_spm_rsp_t``); ``reg_req_t`` / ``reg_rsp_t``
+(``dl_pkg::dl_reg_req_t`` / ``dl_reg_rsp_t``). ``UpperBits = Cfg.AxiAddrBits - 31``.
+
+==========================  ====  ===========================  ======================================
+port                        dir   type                         meaning
+==========================  ====  ===========================  ======================================
+``clk_i``                   in    logic                        clk_core
+``rst_ni``                  in    logic                        asynchronous reset, active low
+*register target (page PageDma)*
+``reg_req_valid_i``         in    logic                        request valid/ready
+``reg_req_ready_o``         out   logic
+``reg_req_i``               in    reg_req_t
+``reg_rsp_valid_o``         out   logic                        response valid/ready, the cycle
+``reg_rsp_ready_i``         in    logic                        after acceptance at the earliest
+``reg_rsp_o``               out   reg_rsp_t
+*fabric burst sources*
+``fabric_upper_bits_i``     in    [UpperBits-1:0]              AXI address bits 39..31 of fabric
+                                                               accesses (cluster control)
+``fab_req_o``               out   src_req_t [DmaChannels]      channel ``ch``'s AXI source
+``fab_rsp_i``               in    src_resp_t [DmaChannels]
+*scratchpad DMA word ports*
+``spm_req_valid_o``         out   [DmaWordPorts-1:0]           request (valid/gnt), from registers
+``spm_req_o``               out   spm_req_t [DmaWordPorts]
+``spm_gnt_i``               in    [DmaWordPorts-1:0]           combinational grant
+``spm_cancel_o``            out   [DmaWordPorts-1:0]           always 0
+``spm_rsp_valid_i``         in    [DmaWordPorts-1:0]           the cycle after each grant
+``spm_rsp_i``               in    spm_rsp_t [DmaWordPorts]
+*events and interrupt*
+``event_o``                 out   [DmaChannels-1:0]            one-cycle pulse per completion entry
+                                                               (event line ``EvLineDma0 + ch``)
+``irq_host_o``              out   logic                        host interrupt source
+                                                               ``HostIrqDma`` (level, registered)
+==========================  ====  ===========================  ======================================
+
+Fabric source rules kept by every channel (fabric-master document, Sources): INCR bursts of at
+most 16 beats, full beat size (``size = log2(BeatBytes)``), beat-aligned addresses, never across
+4 KiB; local read IDs 0 .. ``DmaBursts - 1`` (the burst slot), local write ID 0; ``qos``,
+``lock``, ``region``, ``user`` 0; ``cache`` ``4'b0010`` (normal non-cacheable), ``prot`` 0;
+``r_ready`` and ``b_ready`` always 1 (room for every read beat is reserved before its AR is
+sent); AR and AW valid and payload come from registers and hold until ready; an AW is sent only
+when every W beat of its burst is already buffered, so W never stalls the fabric's W order. The
+AXI address is ``{fabric_upper_bits_i, addr[30:0]}`` of the core-view address.
+
+Scratchpad port rules: request valid and payload come from registers (the head of a per-port
+FIFO); an ungranted request stays; ``spm_cancel_o = 0``; ``spm_req_o.req.amo = AmoNone``; reads
+have ``be = 4'hF``; ``qos_class`` is the class of the channel the word belongs to; the
+scratchpad uses ``addr[SpmAddrBits-1:0]``. Word port ``p`` carries word ``p`` of every beat
+(address bits ``[log2(BeatBytes)-1:2] = p``).
+
+Descriptor
+----------
+
+A descriptor is the contents of the pushing requester's staging registers at the push:
+
+==============  ======  ===================================================================
+field           bits    meaning
+==============  ======  ===================================================================
+``SRC``         32      core-view byte address of the first source byte (any alignment)
+``DST``         32      core-view byte address of the first destination byte (any alignment)
+``ROW_BYTES``   24      bytes per row, 1 .. 2^24 - 1
+``ROWS``        16      rows, 1 .. 65,535 (1 is a 1D transfer; the strides are then unused)
+``SRC_STRIDE``  32      byte distance between the first bytes of two consecutive source rows
+``DST_STRIDE``  32      the same at the destination
+``TAG``         16      written with the push (PUSH.TAG), returned in the completion entry
+==============  ======  ===================================================================
+
+Row ``r`` (``0 <= r < ROWS``) copies ``ROW_BYTES`` bytes from ``SRC + r * SRC_STRIDE`` to
+``DST + r * DST_STRIDE``, address arithmetic modulo 2^32 (a stride of ``2^32 - k`` steps down
+by ``k``). Rows are transferred in order of their reads; writes of different rows may complete
+in any order; overlapping source and destination ranges give unspecified destination data.
+
+Regions and direction. The region of an address is ``dl_pkg::dl_decode_region``. The source
+kind of a descriptor is the region of row 0's first source byte, the destination kind that of
+row 0's first destination byte: each is *fabric* or *scratchpad*, so the four directions are
+fabric to scratchpad, scratchpad to fabric, scratchpad to scratchpad and fabric to fabric. A row
+is *legal* when its first and last source bytes lie in the source kind's region and its first
+and last destination bytes lie in the destination kind's region. The first illegal row ends
+the descriptor: rows before it are transferred in full, nothing of it or after it is read or
+written, and the status is READ_ERROR (source side illegal) or WRITE_ERROR (destination side
+illegal; the source side is checked first) with the REGION flag. A hole or a peripheral address
+is therefore never accessed. Fabric addresses become ``{fabric_upper_bits_i, addr[30:0]}``.
+
+Registers (page ``PageDma``, 0x1020_6000)
+-----------------------------------------
+
+Module ``dl_dma_regs``. Request valid/ready, one access at a time: the response is valid the
+cycle after acceptance and held until ``reg_rsp_ready_i``; ``reg_req_ready_o`` is low while a
+response waits. A write takes effect in the cycle after it is accepted. Offsets without a
+register answer err; writes to read-only registers are ignored; write-only registers read 0;
+``try_only`` is ignored (nothing blocks). Staging registers honour the byte enables; PUSH, CMD
+and DONE_POP act on a write with byte 0 enabled (``be[0]``) and ignore other writes.
+
+The staging registers exist once per register-bus requester (``src`` of the request: each core
+slot, the slave-port path, the debug module); each requester reads and writes its own, so cores
+and the host build descriptors concurrently without a lock. A push copies the pushing
+requester's staging registers (which keep their values) into the channel's descriptor FIFO.
+
+==================  ============  ======  ===========  ==============================================
+offset              name          access  reset        fields
+==================  ============  ======  ===========  ==============================================
+0x000               INFO          RO      build        [3:0] channels, [7:4] bursts in flight per
+                                                       channel, [11:8] word ports, [15:12]
+                                                       descriptor FIFO depth, [19:16] completion
+                                                       FIFO depth, [23:20] log2 beat bytes
+0x010               SRC           RW      0            staging: source address
+0x014               DST           RW      0            staging: destination address
+0x018               ROW_BYTES     RW      0            staging: [23:0] bytes per row
+0x01C               ROWS          RW      0            staging: [15:0] rows
+0x020               SRC_STRIDE    RW      0            staging: source row stride
+0x024               DST_STRIDE    RW      0            staging: destination row stride
+0x100 + 0x20 ch     CH_CTRL       RW      0000_0001    [1:0] CLASS: QoS class of the channel's
+                                                       scratchpad requests; [8] IRQ_DONE_EN; [9]
+                                                       IRQ_ERR_EN
+0x104 + 0x20 ch     CH_PUSH       WO      0            write: push a descriptor, [15:0] TAG
+0x108 + 0x20 ch     CH_CMD        WO      0            write 1: [0] ABORT, [1] RESTART, [2]
+                                                       CLEAR_FLAGS (clears ERROR and PUSH_REFUSED)
+0x10C + 0x20 ch     CH_STATUS     RO      0004_0000    [0] ACTIVE: a descriptor is being
+                                                       transferred or drained; [1] STOPPED; [2]
+                                                       ABORTING; [3] ERROR (sticky): a descriptor
+                                                       ended READ_ERROR or WRITE_ERROR; [4]
+                                                       PUSH_REFUSED (sticky); [11:8] QUEUED:
+                                                       descriptors in the FIFO; [15:12] DONE_COUNT:
+                                                       completion entries waiting; [19:16]
+                                                       CREDITS: pushes that would be accepted now
+                                                       (ignoring ABORTING)
+0x110 + 0x20 ch     CH_DONE_HEAD  RO      0            oldest completion entry, not removed:
+                                                       [2:0] STATUS (0 when the FIFO is empty),
+                                                       [3] REGION, [31:16] TAG
+0x114 + 0x20 ch     CH_DONE_POP   WO      0            write: remove the oldest entry (ignored
+                                                       when empty)
+==================  ============  ======  ===========  ==============================================
+
+``ch < DmaChannels``; channel blocks of absent channels answer err, and so do the unused
+offsets inside a block (0x118 .. 0x11C) and between the staging registers and 0x100.
+
+A push (CH_PUSH with ``be[0]``) is *refused* when the channel is ABORTING, when its descriptor
+FIFO is full, when it has no credit, or when the staging ROW_BYTES or ROWS is 0: a refused push
+queues nothing, answers ``err = 1`` (an access fault to a core, SLVERR to the host) and sets
+PUSH_REFUSED. Credits: a channel has ``DoneDepth = 8`` credits; a push takes one and a
+CH_DONE_POP of an entry returns one, so every queued, active or completed-but-unread descriptor
+holds one. Therefore the completion FIFO can never overflow, even when an abort ends every
+queued descriptor at once. CREDITS reads ``min(credits, free descriptor FIFO entries)``.
+
+Completion status codes (CH_DONE_HEAD.STATUS, ``dl_dma_pkg::dma_status_e``):
+
+=====  ===============  ================================================================
+code   name             meaning
+=====  ===============  ================================================================
+0      NONE             the completion FIFO is empty (never written as an entry)
+1      OK               every byte of every row was written
+2      READ_ERROR       an R beat answered SLVERR or DECERR, a scratchpad read answered
+                        ``err``, or a row's source range was illegal (REGION = 1)
+3      WRITE_ERROR      a B response answered SLVERR or DECERR, a scratchpad write
+                        answered ``err``, or a row's destination range was illegal
+                        (REGION = 1)
+4      ABORTED          ended by CH_CMD.ABORT
+=====  ===============  ================================================================
+
+Software view: build the descriptor in the staging registers, check CH_STATUS.CREDITS (or
+count), write CH_PUSH with a tag, then wait for the event line ``EvLineDma0 + ch`` or poll
+CH_STATUS.DONE_COUNT, read CH_DONE_HEAD and write CH_DONE_POP. The register offsets are in
+``sw/dl_cluster_regs.h`` (``DL_DMA_*``).
+
+Channel states and completion
+-----------------------------
+
+==============  ===============================================================================
+state           behaviour
+==============  ===============================================================================
+``Idle``        no active descriptor; the head of the descriptor FIFO, if any, is popped into
+                the active registers in the next cycle and the channel enters ``Run``
+``Run``         the pipeline transfers the active descriptor
+``Drain``       issue is stopped (error or abort); the channel waits until nothing of it is
+                outstanding anywhere: no AR or AW waiting for ready, no read burst without its
+                last R beat, no write burst without its B, no scratchpad word in the port
+                engine or waiting for its response
+``Done``        one cycle: the completion entry is written, ``event_o[ch]`` pulses in the next
+                cycle, and every channel FIFO, counter, buffer pointer and the realigner are
+                flushed
+``Stopped``     after a READ_ERROR or WRITE_ERROR: queued descriptors stay; RESTART returns
+                to ``Idle``, ABORT enters ``Discard``
+``Discard``     abort: each descriptor in the FIFO is popped and gets an ABORTED entry, one per
+                cycle (each with its own event pulse), then ``Idle`` and ABORTING clears
+==============  ===============================================================================
+
+A descriptor in ``Run`` completes (``Done`` with OK) when the row generator has produced every
+row, every produced row has been realigned to its last destination beat, every destination beat
+has been handed to the write side, every AXI write burst has its B response and every scratchpad
+write has its response. A read or write error, or an illegal row, ends it with that status: on
+an error response issue stops at once and the channel goes through ``Drain``; an illegal row
+stops the row generator and the descriptor completes when the rows before it are done.
+After ``Done`` with an error status the channel enters ``Stopped``; with OK or ABORTED it
+enters ``Idle`` (or ``Discard`` while an abort is pending).
+
+Issue points that stop in ``Drain``: new rows, new read bursts (AR or scratchpad read beats),
+buffer read-out into the realigner, new AW, new scratchpad write beats into the port engine.
+What is already committed completes: an AR or AW whose valid is raised is held until its ready
+(AXI rule), the W beats of every sent AW follow (they are buffered before the AW is sent), and
+scratchpad words already in the port engine are granted and answered. Their responses are
+counted, then discarded with the buffered data at the flush. So **no response is lost and no
+response of a descriptor arrives after the channel has moved on**: the flush and the next
+descriptor come only after every count is zero. Read data of an ended descriptor is never
+written to its destination after its completion entry.
+
+Abort (CH_CMD.ABORT): ABORTING is set; in ``Run`` the channel drains and the active descriptor
+ends ABORTED (READ_ERROR or WRITE_ERROR instead if an error was seen before the drain ended);
+then ``Discard`` gives every queued descriptor ABORTED; in ``Stopped`` or ``Idle`` it goes
+straight to ``Discard``. Pushes are refused while ABORTING. When ABORTING clears, the channel
+is ``Idle``, with empty FIFOs except the completion entries, and reusable. An abort written
+while ABORTING is ignored. Destination bytes of an aborted or failed descriptor are unspecified
+(any subset of the bytes may have been written, each with its correct value).
+
+Error precedence inside one descriptor: the first event wins (the first error response, the
+first illegal row, or the abort).
+
+Host interrupt: ``irq_host_o`` (registered) is the OR over the channels of ``(IRQ_DONE_EN and
+DONE_COUNT != 0) or (IRQ_ERR_EN and ERROR)``. Cluster control makes it sticky in IRQ_STATUS bit
+``HostIrqDma``.
+
+Pipeline
+--------
+
+::
+
+   CH_PUSH -> desc FIFO -> active desc -> dl_dma_rowgen -+-> rd row FIFO -> dl_dma_rd --+--> AR ---> fabric
+                                                         |                  (slots)      +--> spm read beats -> dl_dma_spm
+                                                         +-> realign row FIFO            |
+   fabric R ------------------------------+---> dl_dma_buf (reorder, DmaBursts x 16 beats)
+   dl_dma_spm assembled read beats -------+        | in order
+                                                   v
+                                   dl_dma_realign (shift, strobes, burst marks)
+                                                   v
+                                   dl_dma_wr --+--> AW FIFO / W FIFO (16 beats) -> AW, W -> fabric; B
+                                               +--> spm write-beat FIFO -> dl_dma_spm -> word ports
+
+Row generator (``dl_dma_rowgen``). One row per cycle while both row FIFOs have room. From the
+registered start addresses of row ``r`` (``SRC + r * SRC_STRIDE`` and the destination's, kept
+by adding the stride per row) it computes, with ``B = BeatBytes``, ``so = src mod B``, ``do =
+dst mod B``, ``N = ROW_BYTES``:
+
+* source beats ``Ks = (so + N + B - 1) / B`` starting at the beat-aligned source address;
+* destination beats ``Kd = (do + N + B - 1) / B`` starting at the beat-aligned destination;
+* ``shift = (so - do) mod B`` and ``lead = (so < do)``;
+* the first strobe (bytes ``>= do`` of destination beat 0) and the last strobe (bytes
+  ``<= (do + N - 1) mod B`` of destination beat ``Kd - 1``);
+* the region checks of the first and last bytes (an adder for ``addr + N - 1``, then the region
+  compare: fabric is ``addr[31]``, scratchpad ``addr[31:SpmAddrBits] == SpmBase[31:SpmAddrBits]``).
+
+Divisions by ``B`` are shifts. The row goes to the read-side row FIFO (4 entries: beat address,
+``Ks``) and to the realigner's row FIFO (``DmaBursts + 2`` entries, so that short rows do not
+limit the bursts in flight).
+
+Read side (``dl_dma_rd``). The bursts of a row: ``len = min(16, beats to the next 4 KiB
+boundary, beats left in the row)``, one per cycle while a burst slot is free. Slots are used
+in order (a ring of ``DmaBursts``); a slot is free again when its last beat has left the
+reorder buffer, so each burst's read data has its place before the AR is sent, and the channel
+always takes R. A fabric source sends the burst as an AR with local ID = slot. A scratchpad
+source sends it to its scratchpad read sequencer, which offers one read beat per cycle to the
+port engine (beat address, slot, beat index). R beats write the reorder buffer at ``{ID,
+beats received for that ID}``; ``resp[1]`` (SLVERR, DECERR) on any beat is a read error. Reads
+outstanding: ARs sent and not yet answered by their last beat.
+
+Reorder buffer (``dl_dma_buf``). ``DmaBursts x 16`` beats of ``MstDataBits`` in a
+``dl_ram_1r1w`` (flow-offload 128 x 128 bits = 16 Kibit, two ``fakeregfile_128x64`` tiles;
+board-mgmt 32 x 64 bits = 2 Kibit, flops). Per slot a register holds its length and a counter
+its received beats. The read-out takes the slots in allocation order: the beat at the read
+pointer is available when its slot's received count exceeds its index (a compare of registers);
+one RAM read per cycle while the 4-entry output FIFO has room for it counting the read in
+flight, so the read-out sustains one beat per cycle.
+
+Realigner (``dl_dma_realign``). For each row it takes ``Ks`` source beats in order and emits
+``Kd`` destination beats. Step ``i`` (``0 <= i < Kd + 1 - lead``) consumes source beat ``i``
+when ``i < Ks`` (otherwise it is the flush step of the row's tail and consumes nothing); with
+``hold`` the previous source beat, it forms ``({cur, hold} >> 8 * shift)[8B-1:0]``, which is
+destination beat ``k = i - 1 + lead``, emitted unless ``lead = 0`` and ``i = 0``. Strobes: all
+bytes, ANDed with the first strobe on ``k = 0`` and the last strobe on ``k = Kd - 1``. So every
+destination beat is whole except the first and the last of a row, and the scratchpad sees
+sub-word writes only at row edges. For fabric destinations it also marks the bursts of the
+destination: on the first beat of a burst ``len = min(16, beats to the next 4 KiB boundary,
+beats left in the row)`` and the last beat of each burst. The shifter is a byte multiplexer of
+``2B`` to ``B`` bytes, registered at the realigner's output, one beat per cycle.
+
+Write side (``dl_dma_wr``). Fabric destination: the first beat of a burst pushes ``{addr, len}``
+into the AW FIFO (4 entries), every beat goes into the W FIFO (16 beats, flops); an AW is sent
+when the W FIFO holds all beats of its burst not yet claimed by an earlier AW and fewer than
+``DmaBursts`` write bursts await their B; W beats are sent only for sent AWs. B ``resp[1]`` is a
+write error. Scratchpad destination: beats go into a 2-entry FIFO to the port engine with their
+beat address and strobes.
+
+Scratchpad port engine (``dl_dma_spm``). Each cycle it accepts one beat from one channel: a
+write beat (from a write-side FIFO) or a read beat (from a read sequencer), round-robin among
+the requesting channels, urgent-class channels (CLASS 0) first. A beat is accepted only while
+every word-port FIFO has room and, for a read, while fewer than ``RdBeats = 8`` read beats are
+in the engine. A write beat puts a word op into the FIFO of each port whose word has a strobe
+(``be`` = the word's four strobes); a read beat puts a read op into every port's FIFO and its
+tag (channel, slot, beat) into the read tag FIFO. Each port presents the head of its 4-entry
+FIFO to the scratchpad and pops it on ``spm_gnt_i``; the grant's channel and kind are
+registered for the response of the next cycle. Write responses are counted per channel; read
+responses go into the port's read-data FIFO (``RdBeats`` words); when every port's read-data
+FIFO and the tag FIFO hold an entry, the beat is assembled and written into its channel's reorder
+buffer. Because each port's ops and the read beats keep one order, the ports' read data always
+belong to the same beat. ``err`` of a response is a read or write error of its channel. Per
+channel the engine keeps the count of its words and read beats inside, and reports the channel
+idle when both are zero.
+
+Beats of one channel can run ahead on one port and lag on another when a bank is busy; the port
+FIFOs absorb such conflicts without stopping the other ports.
+
+QoS class and token bucket
+--------------------------
+
+Class: CH_CTRL.CLASS is the ``qos_class`` of every scratchpad word of the channel (reads and
+writes); the per-bank arbiter of ``dl_spm`` serves it (class 0 urgent). The port engine also
+takes urgent channels' beats first.
+
+Token bucket: each channel is fabric source ``1 + ch``, and its token bucket is that source's
+regulator in ``dl_fabric`` (fabric-master document, Token-bucket regulators), programmed through
+page ``PageFabric``: SRC_CTRL / SRC_RATE / SRC_BUCKET at ``0x100 / 0x104 / 0x108 + 0x10 (1 +
+ch)``, level in SRC_TOKENS. The bucket counts the channel's AR and AW beats and sets AxQOS to
+QOS_IN while in profile and QOS_OUT otherwise; the DMA page does not duplicate these registers.
+A scratchpad-to-scratchpad transfer uses no fabric beats and is governed by its class only.
+
+Performance
+-----------
+
+Target (requirements, Performance targets): a 64 KiB 2D copy from fabric memory into the
+scratchpad with 120 fabric-cycle memory latency writes at least 3.5 words per core cycle, i.e.
+0.875 beats per core cycle at flow-offload (16-byte beats, 4 words each).
+
+Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
+
+* Round trip of one read burst, AR issue to first R beat at the channel: channel AR register
+  and fabric arbitration 1 core cycle; AR crossing about 3 fabric cycles (6 ns = 2.4 core
+  cycles); memory latency 120 fabric cycles (240 ns = 96 core cycles); R crossing about 3 core
+  cycles: about 103 core cycles, say ``L = 105`` with the R routing register.
+* A burst slot is busy from its AR to the read-out of its last beat: ``L + 16 + 3`` (buffer
+  read and output FIFO) = about 124 cycles for a 16-beat burst. With 8 slots per channel the read
+  side sustains ``8 x 16 / 124 = 1.03`` beats per cycle, more than the R channel's one beat per
+  core cycle, so the R channel is the limit and the slots never run dry (two slots of margin
+  against ``L`` up to about 140 cycles).
+* The rest of the pipeline moves one beat per cycle: buffer read-out (one RAM read per cycle with
+  a 4-entry output FIFO), realigner (one step per cycle), port engine (one beat per cycle onto
+  the four word ports, 4-entry port FIFOs), scratchpad (one word per port per cycle on four
+  different banks: the words of a beat are four consecutive word addresses).
+* 64 KiB is 4,096 beats when the rows are beat-aligned: about ``L + 4,096 + 10`` = 4,211 core
+  cycles from the push to the last write, 0.973 beats = **3.89 words per core cycle**, above the
+  3.5 target with no competing traffic. Each misaligned row adds one destination beat (two
+  sub-word edges) and at most one burst; with 256-byte rows the worst case is 17 beats per 16,
+  3.66 words per cycle.
+* One active descriptor per channel: between two descriptors of one channel the pipeline empties
+  (about ``L`` cycles); the target is one descriptor. Other channels fill such gaps.
+
+Other directions (estimates, not measured): scratchpad to fabric about 0.85 beat per cycle (the
+16-beat W FIFO lets an AW go only when its burst is buffered: about 3 cycles of gap per
+16-beat burst); scratchpad to scratchpad 0.5 beat per cycle (reads and writes share the word
+ports); fabric to fabric as scratchpad to fabric.
+
+Timing
+------
+
+Every output to another unit comes from a register: ``fab_req_o`` AR and AW (valid and payload),
+W from the W FIFO head, ``spm_req_*`` from the port FIFO heads, ``event_o``, ``irq_host_o``, and
+the register response. Inputs used late in a cycle: ``spm_gnt_i`` only pops the port FIFO and
+loads the response tag; ``ar_ready`` / ``aw_ready`` / ``w_ready`` only advance the issue
+registers. The longest internal paths: the row generator's ``addr + N - 1`` adder followed by the
+region compare (one 32-bit add and an equality compare into the row FIFO), and the realigner's
+byte multiplexer (16:1 per byte, from the output FIFO of the buffer and the ``hold`` register).
+Nothing has been synthesized yet.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions (``ifndef SYNTHESIS``): AR and AW within 16 beats and
+one 4 KiB page, INCR, stable until ready; W stable until ready, W only for sent AWs, ``w.last``
+exactly on each burst's last beat; R only for an allocated slot and never beyond its length; B
+only with a write burst outstanding; scratchpad requests stable until granted, responses exactly
+one cycle after a grant; the port engine's read data FIFOs and tag FIFO never overflow and their
+heads agree; credit counters never under- or overflow; the completion FIFO is never pushed when
+full; one-hot arbiter grants; no state other than ``Idle`` takes a new descriptor.
+
+Verification hooks
+------------------
+
+``dl_dma`` is self-contained with the ports above: a unit bench drives the register port, models
+the fabric (AXI memory with latency and error injection) and the scratchpad ports (grant
+backpressure, response one cycle after grant). The C++ DMA model follows the *Descriptor*,
+*Registers* and *Channel states and completion* sections: the destination image after an OK
+descriptor, the status and tag of every completion entry in order, one event pulse per entry,
+the refused pushes. What the model does not fix (the order of writes inside a descriptor, the
+destination bytes of a failed or aborted one) is not checked.
+
+What was run
+------------
+
+See the DMA entry of *Known issues* and the final sections of this document once the RTL lands.
