@@ -278,8 +278,9 @@ is ``Idle``, with empty FIFOs except the completion entries, and reusable. An ab
 while ABORTING is ignored. Destination bytes of an aborted or failed descriptor are unspecified
 (any subset of the bytes may have been written, each with its correct value).
 
-Error precedence inside one descriptor: the first event wins (the first error response, the
-first illegal row, or the abort).
+Status precedence inside one descriptor: READ_ERROR or WRITE_ERROR when an error was seen
+before its ``Done`` (the first error decides between the two; in one cycle a read error comes
+first), otherwise ABORTED when an abort was accepted before its ``Done``, otherwise OK.
 
 Host interrupt: ``irq_host_o`` (registered) is the OR over the channels of ``(IRQ_DONE_EN and
 DONE_COUNT != 0) or (IRQ_ERR_EN and ERROR)``. Cluster control makes it sticky in IRQ_STATUS bit
