@@ -119,8 +119,9 @@ module dl_dma_wr #(
   logic w_hs;
   logic [WCntW-1:0] w_usage;
   logic [$clog2(AwFifoDepth+1)-1:0] aw_usage;
-  logic [WCntW-1:0] unclaimed_q;  // beats in the W FIFO not covered by a sent AW
+  logic [WCntW-1:0] unclaimed_q;  // beats in the W FIFO not covered by a raised or sent AW
   logic [WCntW-1:0] claimed_q;  // beats of sent AWs not yet sent on W
+  logic [WCntW-1:0] aw_beats;  // beats of the raised AW
   logic [BurstCntW-1:0] writes_out_q;  // AWs sent without their B
   logic aw_q;
   aw_entry_t aw_reg_q;
@@ -128,6 +129,7 @@ module dl_dma_wr #(
   logic [WCntW-1:0] head_beats;
 
   assign head_beats = WCntW'(aw_head.len) + WCntW'(1);
+  assign aw_beats = WCntW'(aw_reg_q.len) + WCntW'(1);
   assign aw_hs = aw_q && aw_ready_i;
   assign aw_pop     = aw_head_valid && !stop_i && (unclaimed_q >= head_beats) &&
                       ((writes_out_q + BurstCntW'(aw_q)) < BurstCntW'(Bursts)) &&
@@ -186,7 +188,7 @@ module dl_dma_wr #(
         claimed_q   <= '0;
       end else begin
         unclaimed_q <= unclaimed_q + WCntW'(w_push) - (aw_pop ? head_beats : '0);
-        claimed_q   <= claimed_q + (aw_pop ? head_beats : '0) - WCntW'(w_hs);
+        claimed_q   <= claimed_q + (aw_hs ? aw_beats : '0) - WCntW'(w_hs);
       end
     end
   end
@@ -270,7 +272,7 @@ module dl_dma_wr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> writes_out_q != '0);
   claims_cover_fifo :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(unclaimed_q) + 32'(claimed_q) == 32'(w_usage));
+    32'(unclaimed_q) + 32'(aw_q ? aw_beats : '0) + 32'(claimed_q) == 32'(w_usage));
   writes_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) writes_out_q <= BurstCntW'(Bursts));
   no_flush_owed :
