@@ -1,8 +1,8 @@
 // dl_cluster and everything it instantiates, for simulation and lint. The unit lists
 // rtl/icache/icache.f, rtl/interconnect/interconnect.f, rtl/fabric/fabric_mst.f,
-// rtl/fabric/fabric_slv.f and rtl/hmr/hmr.f each read the package and common-cell lists
-// themselves, so they cannot be nested here without declaring those packages twice; their
-// sources are listed below in the same order. Synthesis drops the memory-macro models
+// rtl/fabric/fabric_slv.f, rtl/hmr/hmr.f and rtl/dma/dma.f each read the package and
+// common-cell lists themselves, so they cannot be nested here without declaring those packages
+// twice; their sources are listed below in the same order. Synthesis drops the memory-macro models
 // (rtl/common/tech/).
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
@@ -42,4 +42,14 @@ rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
 rtl/hmr/dl_hmr.sv
+rtl/dma/dl_dma_pkg.sv
+rtl/dma/dl_dma_rowgen.sv
+rtl/dma/dl_dma_rd.sv
+rtl/dma/dl_dma_buf.sv
+rtl/dma/dl_dma_realign.sv
+rtl/dma/dl_dma_wr.sv
+rtl/dma/dl_dma_chan.sv
+rtl/dma/dl_dma_spm.sv
+rtl/dma/dl_dma_regs.sv
+rtl/dma/dl_dma.sv
 -f rtl/top/top.f

@@ -1,13 +1,13 @@
 // dl_cluster: the Dunlin-CC cluster top level. Per core a dl_core (its clock gated while its
 // logical core sleeps); dl_hmr between every core and its core slot (dl_l0, dl_data_router,
 // clock-gate enable, hart ID, boot address, fetch enable); shared dl_l1, dl_spm, dl_periph_xbar,
-// dl_cluster_ctrl and dl_fabric (AXI master and slave halves with their clock crossings).
+// dl_cluster_ctrl, dl_dma and dl_fabric (AXI master and slave halves with their clock crossings).
 // Clocks: clk_core_i for everything except the port front-ends, clk_fabric_i for the AXI and
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
 // flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
 // Units not yet built are tied off: recovery (no restore, no release of a held pair), event
-// unit (core interrupts 0), work queues, DMA (its scratchpad and fabric ports idle) and debug
+// unit (core interrupts 0), work queues and debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
@@ -98,17 +98,20 @@ module dl_cluster #(
   localparam logic [TgtBits-1:0] TgtHmr = TgtBits'(PageHmr);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
+  localparam logic [TgtBits-1:0] TgtDma = TgtBits'(PageDma);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
   // Register pages with a target: cluster control, redundancy unit, fabric regulators,
-  // scratchpad counters. The others (recovery, event unit, interrupt controller, work queues,
-  // DMA) answer err until their units exist.
+  // scratchpad counters, DMA. The others (recovery, event unit, interrupt controller, work
+  // queues) answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
                                               | (NumPages'(1) << TgtFabric)
-                                              | (NumPages'(1) << TgtSpm);
+                                              | (NumPages'(1) << TgtSpm)
+                                              | (NumPages'(1) << TgtDma);
   // Host interrupt sources of cluster control (IRQ_STATUS bits).
   localparam int unsigned NumIrqSources = 32;
   localparam int unsigned IrqSrcHmr = 0;  // dl_hmr: fault output or fault log
+  localparam int unsigned IrqSrcDma = HostIrqDma;  // dl_dma: completion or error, where enabled
 
   // ---------------------------------------------------------------------------------------------
   // Resets: one synchronizer per domain (asynchronous assert, synchronous deassert)
@@ -494,18 +497,6 @@ module dl_cluster #(
   // Scratchpad
   // ---------------------------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  // DMA word ports: their grants and responses go to the DMA unit, not yet built.
-  logic [Cfg.DmaWordPorts-1:0] unused_dma_spm;
-  // verilator lint_on UNUSEDSIGNAL
-
-  for (genvar d = 0; d < Cfg.DmaWordPorts; d++) begin : gen_dma_spm_idle
-    assign spm_req_valid[SpmDma0+d] = 1'b0;
-    assign spm_req[SpmDma0+d] = '0;
-    assign spm_cancel[SpmDma0+d] = 1'b0;
-    assign unused_dma_spm[d] = ^{spm_gnt[SpmDma0+d], spm_rsp_valid[SpmDma0+d], spm_rsp[SpmDma0+d]};
-  end
-
   dl_spm #(
     .Cfg(Cfg)
   ) u_spm (
@@ -590,11 +581,15 @@ module dl_cluster #(
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's; the work-queue watermarks and overflow, DMA errors and
+  // DMA unit's host interrupt source (dl_dma is instantiated below).
+  logic dma_irq_host;
+
+  // Host interrupt sources: dl_hmr's and dl_dma's; the work-queue watermarks and overflow and
   // recovery faults come from units not yet built.
   always_comb begin : proc_irq_source
     ctrl_irq_source            = '0;
     ctrl_irq_source[IrqSrcHmr] = hmr_irq_host;
+    ctrl_irq_source[IrqSrcDma] = dma_irq_host;
   end
 
   dl_cluster_ctrl #(
@@ -627,22 +622,13 @@ module dl_cluster #(
   // ---------------------------------------------------------------------------------------------
 
   dl_src_req_t  [Cfg.DmaChannels-1:0] dma_fab_req;
-  // verilator lint_off UNUSEDSIGNAL
-  // Responses to the DMA channels and the debug module's word source, neither built yet.
   dl_src_resp_t [Cfg.DmaChannels-1:0] dma_fab_rsp;
+  // verilator lint_off UNUSEDSIGNAL
+  // Responses to the debug module's word source, not built yet.
   logic                               dbg_fab_gnt;
   logic                               dbg_fab_rsp_valid;
   dl_data_rsp_t                       dbg_fab_rsp;
   // verilator lint_on UNUSEDSIGNAL
-
-  // Idle DMA burst sources: no address, always ready for responses (none can come).
-  always_comb begin : proc_dma_fab_idle
-    for (int unsigned ch = 0; ch < Cfg.DmaChannels; ch++) begin
-      dma_fab_req[ch]         = '0;
-      dma_fab_req[ch].b_ready = 1'b1;
-      dma_fab_req[ch].r_ready = 1'b1;
-    end
-  end
 
   dl_fabric #(
     .Cfg        (Cfg),
@@ -699,6 +685,46 @@ module dl_cluster #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // DMA unit (page PageDma): fabric burst sources 1 .. DmaChannels, scratchpad DMA word ports,
+  // completion events and host interrupt source
+  // ---------------------------------------------------------------------------------------------
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Completion events: into dl_event, not yet built.
+  logic [Cfg.DmaChannels-1:0] dma_event;
+  // verilator lint_on UNUSEDSIGNAL
+
+  dl_dma #(
+    .Cfg       (Cfg),
+    .src_req_t (dl_src_req_t),
+    .src_resp_t(dl_src_resp_t),
+    .spm_req_t (dl_spm_req_t),
+    .spm_rsp_t (dl_spm_rsp_t),
+    .reg_req_t (dl_reg_req_t),
+    .reg_rsp_t (dl_reg_rsp_t)
+  ) u_dma (
+    .clk_i              (clk_core_i),
+    .rst_ni             (rst_core_n),
+    .reg_req_valid_i    (reg_tgt_req_valid[TgtDma]),
+    .reg_req_ready_o    (reg_tgt_req_ready[TgtDma]),
+    .reg_req_i          (reg_tgt_req[TgtDma]),
+    .reg_rsp_valid_o    (reg_tgt_rsp_valid[TgtDma]),
+    .reg_rsp_ready_i    (reg_tgt_rsp_ready[TgtDma]),
+    .reg_rsp_o          (reg_tgt_rsp[TgtDma]),
+    .fabric_upper_bits_i(ctrl_fabric_upper_bits),
+    .fab_req_o          (dma_fab_req),
+    .fab_rsp_i          (dma_fab_rsp),
+    .spm_req_valid_o    (spm_req_valid[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_req_o          (spm_req[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_gnt_i          (spm_gnt[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_cancel_o       (spm_cancel[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_rsp_valid_i    (spm_rsp_valid[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_rsp_i          (spm_rsp[SpmDma0+:Cfg.DmaWordPorts]),
+    .event_o            (dma_event),
+    .irq_host_o         (dma_irq_host)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Debug port (APB4, clk_fabric): until the debug module exists, every access completes at
   // once with PSLVERR. The response is registered in clk_fabric: it is set in the setup phase
   // (PSEL without PENABLE), so the access phase that follows completes in its first cycle.
@@ -737,11 +763,6 @@ module dl_cluster #(
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-
-  // The DMA scratchpad ports are idle: the scratchpad never grants or answers them.
-  assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
-                   spm_gnt[SpmDma0+:Cfg.DmaWordPorts] == '0)
-  else $error("dl_cluster: grant on an idle DMA scratchpad port");
 
   // The debug requester and the reserved slave index never get a register response.
   assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
