@@ -36,8 +36,9 @@ Files and modules
 -----------------
 
 File list: ``rtl/dma/dma.f`` (reads ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``; simulation and
-lint add ``rtl/common/tech_models.f``). Lint wrapper: ``lint/dl_dma_lint.sv``; make fragment
-``dv/dma/unit.mk`` (it includes the unit tests of ``dv/dma/tests.mk`` where present).
+lint add ``rtl/common/tech_models.f``). Lint wrapper: ``lint/dl_dma_lint.sv``, registered by
+the make fragment ``dv/dma_lint/unit.mk``; the unit's tests have their own fragment under
+``dv/dma``.
 
 =====================  ===========================================================================
 module                 function
@@ -279,8 +280,11 @@ while ABORTING is ignored. Destination bytes of an aborted or failed descriptor 
 (any subset of the bytes may have been written, each with its correct value).
 
 Status precedence inside one descriptor: READ_ERROR or WRITE_ERROR when an error was seen
-before its ``Done`` (the first error decides between the two; in one cycle a read error comes
-first), otherwise ABORTED when an abort was accepted before its ``Done``, otherwise OK.
+before its ``Done``, otherwise ABORTED when an abort was accepted before its ``Done``, otherwise
+OK. Between errors, an error response (R, B or scratchpad ``err``) decides over an illegal row,
+because the row generator runs ahead of the responses of earlier rows; among error responses
+the first decides, and in one cycle a read error comes first. REGION is set only when the
+status comes from an illegal row.
 
 Host interrupt: ``irq_host_o`` (registered) is the OR over the channels of ``(IRQ_DONE_EN and
 DONE_COUNT != 0) or (IRQ_ERR_EN and ERROR)``. Cluster control makes it sticky in IRQ_STATUS bit
@@ -309,7 +313,8 @@ dst mod B``, ``N = ROW_BYTES``:
 
 * source beats ``Ks = (so + N + B - 1) / B`` starting at the beat-aligned source address;
 * destination beats ``Kd = (do + N + B - 1) / B`` starting at the beat-aligned destination;
-* ``shift = (so - do) mod B`` and ``lead = (so < do)``;
+* ``lead = (so <= do)`` and ``shift_m1 = (so - do - 1) mod B`` (the realigner's byte shift
+  less one, so that equal offsets need no extra step);
 * the first strobe (bytes ``>= do`` of destination beat 0) and the last strobe (bytes
   ``<= (do + N - 1) mod B`` of destination beat ``Kd - 1``);
 * the region checks of the first and last bytes (an adder for ``addr + N - 1``, then the region
@@ -340,19 +345,23 @@ flight, so the read-out sustains one beat per cycle.
 Realigner (``dl_dma_realign``). For each row it takes ``Ks`` source beats in order and emits
 ``Kd`` destination beats. Step ``i`` (``0 <= i < Kd + 1 - lead``) consumes source beat ``i``
 when ``i < Ks`` (otherwise it is the flush step of the row's tail and consumes nothing); with
-``hold`` the previous source beat, it forms ``({cur, hold} >> 8 * shift)[8B-1:0]``, which is
-destination beat ``k = i - 1 + lead``, emitted unless ``lead = 0`` and ``i = 0``. Strobes: all
+``hold`` the previous source beat, it forms ``({cur, hold} >> 8 * (shift_m1 + 1))[8B-1:0]``,
+which is destination beat ``k = i - 1 + lead``, emitted unless ``lead = 0`` and ``i = 0``. With
+equal offsets (``lead = 1``, a shift of ``B`` bytes) every destination beat is its source beat
+and a row takes ``Kd`` steps, so beat-aligned rows follow each other without a gap. Strobes: all
 bytes, ANDed with the first strobe on ``k = 0`` and the last strobe on ``k = Kd - 1``. So every
 destination beat is whole except the first and the last of a row, and the scratchpad sees
 sub-word writes only at row edges. For fabric destinations it also marks the bursts of the
 destination: on the first beat of a burst ``len = min(16, beats to the next 4 KiB boundary,
-beats left in the row)`` and the last beat of each burst. The shifter is a byte multiplexer of
-``2B`` to ``B`` bytes, registered at the realigner's output, one beat per cycle.
+beats left in the row)`` and the last beat of each burst. The shifter is a ``B``-to-1 byte
+multiplexer per output byte over ``{cur, hold}`` without hold's lowest byte, registered at the
+realigner's output, one beat per cycle.
 
 Write side (``dl_dma_wr``). Fabric destination: the first beat of a burst pushes ``{addr, len}``
 into the AW FIFO (4 entries), every beat goes into the W FIFO (16 beats, flops); an AW is sent
 when the W FIFO holds all beats of its burst not yet claimed by an earlier AW and fewer than
-``DmaBursts`` write bursts await their B; W beats are sent only for sent AWs. B ``resp[1]`` is a
+``DmaBursts`` write bursts await their B; the W beats of a burst are offered only after its
+AW handshake (the fabric master takes W in AW order). B ``resp[1]`` is a
 write error. Scratchpad destination: beats go into a 2-entry FIFO to the port engine with their
 beat address and strobes.
 
@@ -413,9 +422,15 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
   different banks: the words of a beat are four consecutive word addresses).
 * 64 KiB is 4,096 beats when the rows are beat-aligned: about ``L + 4,096 + 10`` = 4,211 core
   cycles from the push to the last write, 0.973 beats = **3.89 words per core cycle**, above the
-  3.5 target with no competing traffic. Each misaligned row adds one destination beat (two
-  sub-word edges) and at most one burst; with 256-byte rows the worst case is 17 beats per 16,
-  3.66 words per cycle.
+  3.5 target with no competing traffic.
+* Rows whose source is not beat-aligned: each row then spans one source beat more and, when
+  its beats do not fit whole bursts, needs one burst more. The read side is then limited by the
+  bursts in flight, not by the R channel: ``DmaBursts x`` (average beats per burst) ``/ (L +
+  16 + 3)``. A 2D copy of 256-byte rows from an unaligned source needs two bursts per row (16
+  beats and 1), 8.5 beats on average: ``8 x 8.5 / 124 = 0.55`` beat, about 2.2 words per core
+  cycle, below the target. Rows of 1 KiB (five bursts of 65 beats, 13 on average) give about
+  0.84 beat, 3.4 words per cycle. The limit is that of the configuration (eight bursts in
+  flight per channel, one AXI ID each); *Known issues* lists it.
 * One active descriptor per channel: between two descriptors of one channel the pipeline empties
   (about ``L`` cycles); the target is one descriptor. Other channels fill such gaps.
 

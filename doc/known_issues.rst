@@ -30,8 +30,12 @@ unit or feature     state, and the ports it will drive
                     the cluster (the core's own tests drive its interrupt inputs).
 ``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
                     slave port); no blocking pop exists.
-``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
-                    fabric master's DMA sources are idle. The DMA target is not measured.
+``dl_dma``          Built and wired at the top (page 0x6, the fabric master's DMA sources, the
+                    scratchpad's DMA word ports, host interrupt source 3). Its completion
+                    events (``dma_event``) go nowhere until ``dl_event`` exists. No unit test
+                    bench, reference model or throughput test is in the repository yet (*DMA*,
+                    What was run); only lint, elaboration and the existing top-level tests
+                    have run on it.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
@@ -70,7 +74,12 @@ Targets missed or not yet measured
 target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured (no throughput test yet). The
+                                                design arithmetic (*DMA*, Performance) gives
+                                                3.89 words per cycle for beat-aligned rows and
+                                                about 2.2 for 256-byte rows from an unaligned
+                                                source, where eight bursts in flight per
+                                                channel cannot cover the round trip.
 Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
 <= 200                                          built.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
@@ -172,3 +181,10 @@ Weaknesses
   benches.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
+* DMA (design review): one descriptor is active per channel, so between two descriptors of a
+  channel its pipeline empties (about one memory round trip); rows from an unaligned source are
+  limited by the eight bursts in flight per channel (*DMA*, Performance); the write side raises
+  an AW only when the W FIFO (16 beats) holds its whole burst, so a scratchpad-to-fabric copy
+  leaves gaps on W; the scratchpad port engine takes one beat per cycle for all channels
+  together, so a scratchpad-to-scratchpad copy runs at half a beat per cycle. ``dl_dma`` has not
+  been synthesized (no ``make synth-dl_dma`` figure).

@@ -49,9 +49,10 @@ offset  name             access  reset        fields
 0x024   CORE_CLASS       RW      all 1        [2i+1:2i] QoS class of core slot i
 0x028   AXQOS_MAP        RW      all 1        [2q+1:2q] class of a slave-port access with AxQOS q
 0x030   IRQ_STATUS       RW1C    0            sticky host interrupt sources; write 1 clears.
-                                              [0] redundancy unit (its host interrupt); the
-                                              other bits read 0 until the work queues, DMA
-                                              and recovery unit exist
+                                              [0] redundancy unit (its host interrupt), [3]
+                                              DMA (DMA document, Registers); the other bits
+                                              read 0 until the work queues and recovery unit
+                                              exist
 0x034   IRQ_ENABLE       RW      0            irq_host_o = OR of (status AND enable), registered
 0x038   IRQ_SET          WO      0            write 1 sets status bits (software test)
 0x040   BOOT_ADDR[i]     RW      8000_0000    boot address of core i, i < cores, at 0x040 + 4i

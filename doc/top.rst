@@ -60,7 +60,7 @@ instance                        count     connections
 ``u_l1``                        one       ``dl_l1``: every slot's L0, ``flush_i`` from every slot's
                                           ``icache_flush``, the refill burst source of ``dl_fabric``
 ``u_spm``                       one       ``dl_spm``: ports ``0 .. N-1`` core slots, then the DMA
-                                          word ports (idle), then slave lanes 0 and 1;
+                                          word ports (``u_dma``), then slave lanes 0 and 1;
                                           ``resv_clear_i`` from ``dl_hmr``; counter page ``PageSpm``
 ``u_periph_xbar``               one       ``dl_periph_xbar``: requesters ``0 .. N-1`` core slots,
                                           ``N`` slave-port register path, ``N + 1`` reserved (idle),
@@ -72,11 +72,15 @@ instance                        count     connections
                                           interrupt
 ``u_fabric``                    one       ``dl_fabric``: AXI master and slave halves with their
                                           clock crossings, regulator page ``PageFabric``
+``u_dma``                       one       ``dl_dma`` on page ``PageDma``: its channels are the DMA
+                                          burst sources of ``dl_fabric``, its word ports the DMA
+                                          ports of ``dl_spm``; ``dma_event`` (event lines, unused
+                                          until the event unit exists), ``dma_irq_host``
 ==============================  ========  ==========================================================
 
 ``N`` is ``Cfg.NumCores``. Register pages with a target (``PagePresent``): 0x0 cluster control,
-0x1 redundancy unit, 0x7 fabric regulators, 0x8 scratchpad counters. Every other page answers
-err (an access fault to a core, DECERR to the slave port).
+0x1 redundancy unit, 0x6 DMA, 0x7 fabric regulators, 0x8 scratchpad counters. Every other page
+answers err (an access fault to a core, DECERR to the slave port).
 
 Core slots and the redundancy unit
 ----------------------------------
@@ -150,8 +154,9 @@ source  unit
 ======  ==================================================================================
 0       ``dl_hmr`` ``irq_host_o`` (a fault output set and its enable, or the fault log not
         empty and its enable; the unit's IRQ_ENABLE)
-1 - 31  0 until the work queues (watermarks, overflow), the DMA (channel errors) and the
-        recovery unit exist
+3       ``dl_dma`` ``irq_host_o`` (``HostIrqDma``: a channel's completion entries or its
+        error flag, where the channel enables them)
+others  0 until the work queues (watermarks, overflow) and the recovery unit exist
 ======  ==================================================================================
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the
@@ -205,9 +210,6 @@ unit               tied off today                                     will drive
                                                                       0x3, 0x4, alias 0xF
 ``dl_wq``          page 0x5 absent                                    its page; host-interrupt
                                                                       sources of cluster control
-``dl_dma``         the DMA word ports of ``dl_spm`` (ports            those ports and sources;
-                   ``N .. N + DmaWordPorts - 1``) and the DMA burst   page 0x6; host-interrupt
-                   sources of ``dl_fabric`` idle                      sources
 ``dl_debug``       ``slot_in[s].debug_halt_req``,                     those fields, the
                    ``debug_resume_req``, ``dbg_reg_req_valid``,       register requester
                    ``dbg_reg_req`` = 0; ``slot_out[s].debug_halted``  ``N + 2``, the debug word
@@ -280,8 +282,7 @@ The group status as software sees it is GROUP_STATUS and PAIR_MODE / TRIPLE_MODE
 Assertions
 ----------
 
-At the end of ``dl_cluster`` (Verilator, ``--assert``): the DMA scratchpad ports are never
-granted; the idle register requesters and the idle debug word source never get a response; an
+At the end of ``dl_cluster`` (Verilator, ``--assert``): the idle register requesters and the idle debug word source never get a response; an
 APB access phase completes at once; every core's ``sleep``, ``wake`` and clock enable are known
 out of reset; a helper's slot is idle (no fetch, kill or flush into its L0, no scratchpad
 request from its data router). The units assert their own handshakes.

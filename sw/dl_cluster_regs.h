@@ -59,7 +59,7 @@
 #define DL_PAGE_EVENT           DL_U32(0x3) /* not built yet */
 #define DL_PAGE_IRQ_CTRL        DL_U32(0x4) /* not built yet */
 #define DL_PAGE_WQ              DL_U32(0x5) /* not built yet */
-#define DL_PAGE_DMA             DL_U32(0x6) /* not built yet */
+#define DL_PAGE_DMA             DL_U32(0x6) /* DMA channels */
 #define DL_PAGE_FABRIC          DL_U32(0x7) /* fabric regulators and counters */
 #define DL_PAGE_SPM             DL_U32(0x8) /* scratchpad counters */
 #define DL_PAGE_CORE_ALIAS      DL_U32(0xF) /* cores only: the requester's own registers */
@@ -260,6 +260,79 @@
 #define DL_FAULT_REPLAY          5 /* re-executed access did not match its replay-log entry */
 #define DL_FAULT_RECOVERY_AGAIN  6 /* second mismatch during recovery */
 #define DL_FAULT_MODE_REJECT     7 /* overlapping groups requested */
+
+/* ------------------------------------------------------------------------------------------ */
+/* DMA (page 0x6, dl_dma_regs)                                                                */
+/* Staging registers exist once per requester (each core slot, the slave port, the debug     */
+/* module); a push copies the pusher's own set. Offsets without a register answer an error.   */
+/* ------------------------------------------------------------------------------------------ */
+
+#define DL_DMA_INFO                     DL_U32(0x000) /* RO, value set by the build */
+#define DL_DMA_INFO_CHANNELS_SHIFT      0
+#define DL_DMA_INFO_CHANNELS_MASK       DL_U32(0x0000000F)
+#define DL_DMA_INFO_BURSTS_SHIFT        4 /* bursts in flight per channel */
+#define DL_DMA_INFO_BURSTS_MASK         DL_U32(0x000000F0)
+#define DL_DMA_INFO_PORTS_SHIFT         8 /* scratchpad word ports */
+#define DL_DMA_INFO_PORTS_MASK          DL_U32(0x00000F00)
+#define DL_DMA_INFO_DESC_DEPTH_SHIFT    12
+#define DL_DMA_INFO_DESC_DEPTH_MASK     DL_U32(0x0000F000)
+#define DL_DMA_INFO_DONE_DEPTH_SHIFT    16
+#define DL_DMA_INFO_DONE_DEPTH_MASK     DL_U32(0x000F0000)
+#define DL_DMA_INFO_BEAT_LOG2_SHIFT     20
+#define DL_DMA_INFO_BEAT_LOG2_MASK      DL_U32(0x00F00000)
+
+#define DL_DMA_SRC                      DL_U32(0x010) /* RW staging: source byte address */
+#define DL_DMA_DST                      DL_U32(0x014) /* RW staging: destination byte address */
+#define DL_DMA_ROW_BYTES                DL_U32(0x018) /* RW staging: [23:0] bytes per row */
+#define DL_DMA_ROW_BYTES_MASK           DL_U32(0x00FFFFFF)
+#define DL_DMA_ROWS                     DL_U32(0x01C) /* RW staging: [15:0] rows, 1 for 1D */
+#define DL_DMA_ROWS_MASK                DL_U32(0x0000FFFF)
+#define DL_DMA_SRC_STRIDE               DL_U32(0x020) /* RW staging: source row stride */
+#define DL_DMA_DST_STRIDE               DL_U32(0x024) /* RW staging: destination row stride */
+
+#define DL_DMA_CH_CTRL(ch)              (DL_U32(0x100) + 0x20u * (ch)) /* RW */
+#define DL_DMA_CH_CTRL_CLASS_SHIFT      0 /* QoS class of the channel's scratchpad words */
+#define DL_DMA_CH_CTRL_CLASS_MASK       DL_U32(0x00000003)
+#define DL_DMA_CH_CTRL_IRQ_DONE_MASK    DL_U32(0x00000100)
+#define DL_DMA_CH_CTRL_IRQ_ERR_MASK     DL_U32(0x00000200)
+#define DL_DMA_CH_CTRL_RESET            DL_U32(0x00000001)
+
+#define DL_DMA_CH_PUSH(ch)              (DL_U32(0x104) + 0x20u * (ch)) /* WO: [15:0] tag */
+#define DL_DMA_CH_PUSH_TAG_MASK         DL_U32(0x0000FFFF)
+
+#define DL_DMA_CH_CMD(ch)               (DL_U32(0x108) + 0x20u * (ch)) /* WO, write 1 */
+#define DL_DMA_CH_CMD_ABORT_MASK        DL_U32(0x00000001)
+#define DL_DMA_CH_CMD_RESTART_MASK      DL_U32(0x00000002)
+#define DL_DMA_CH_CMD_CLEAR_FLAGS_MASK  DL_U32(0x00000004)
+
+#define DL_DMA_CH_STATUS(ch)            (DL_U32(0x10C) + 0x20u * (ch)) /* RO */
+#define DL_DMA_CH_STATUS_ACTIVE_MASK    DL_U32(0x00000001)
+#define DL_DMA_CH_STATUS_STOPPED_MASK   DL_U32(0x00000002)
+#define DL_DMA_CH_STATUS_ABORTING_MASK  DL_U32(0x00000004)
+#define DL_DMA_CH_STATUS_ERROR_MASK     DL_U32(0x00000008) /* sticky */
+#define DL_DMA_CH_STATUS_REFUSED_MASK   DL_U32(0x00000010) /* sticky */
+#define DL_DMA_CH_STATUS_QUEUED_SHIFT   8
+#define DL_DMA_CH_STATUS_QUEUED_MASK    DL_U32(0x00000F00)
+#define DL_DMA_CH_STATUS_DONE_SHIFT     12 /* completion entries waiting */
+#define DL_DMA_CH_STATUS_DONE_MASK      DL_U32(0x0000F000)
+#define DL_DMA_CH_STATUS_CREDITS_SHIFT  16 /* pushes that would be accepted now */
+#define DL_DMA_CH_STATUS_CREDITS_MASK   DL_U32(0x000F0000)
+
+#define DL_DMA_CH_DONE_HEAD(ch)         (DL_U32(0x110) + 0x20u * (ch)) /* RO, oldest entry */
+#define DL_DMA_CH_DONE_STATUS_SHIFT     0
+#define DL_DMA_CH_DONE_STATUS_MASK      DL_U32(0x00000007)
+#define DL_DMA_CH_DONE_REGION_MASK      DL_U32(0x00000008) /* error from a row's address check */
+#define DL_DMA_CH_DONE_TAG_SHIFT        16
+#define DL_DMA_CH_DONE_TAG_MASK         DL_U32(0xFFFF0000)
+
+#define DL_DMA_CH_DONE_POP(ch)          (DL_U32(0x114) + 0x20u * (ch)) /* WO: remove the oldest */
+
+/* Completion status codes (CH_DONE_HEAD.STATUS). */
+#define DL_DMA_STATUS_NONE              0 /* completion FIFO empty */
+#define DL_DMA_STATUS_OK                1
+#define DL_DMA_STATUS_READ_ERROR        2
+#define DL_DMA_STATUS_WRITE_ERROR       3
+#define DL_DMA_STATUS_ABORTED           4
 
 /* ------------------------------------------------------------------------------------------ */
 /* Fabric regulators and counters (page 0x7, dl_fabric_mst_regs)                              */
