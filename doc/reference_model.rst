@@ -98,6 +98,8 @@ file                           content
 ``hmr_page.h/.cc``             ``HmrPage``: page 0x1 over ``HmrGroups`` and ``FaultLog``
 ``fabric_page.h/.cc``          ``FabricPage``: page 0x7
 ``spm_counter_page.h/.cc``     ``SpmCounterPage``: page 0x8
+``cluster_dma_page.h/.cc``     ``DmaPage``: page 0x6, registers only (no transfers): staging,
+                               channel control, refused pushes, idle status
 ``spm_image.h/.cc``            ``SpmImage``: the scratchpad bytes with known flags
 ``cluster_model.h/.cc``        ``ClusterModel``: the slave port's decode and lanes over the
                                image and the pages; the host interrupt level
@@ -198,6 +200,12 @@ Register pages follow their documents' tables. Choices where the documents leave
   next host access whenever there is room; a second event of a source whose capture register
   is occupied sets OVERFLOW. FAULT_HEAD is compared on VALID only when the log is empty.
   FAULT_STAMP is not compared.
+* DMA page: the host's own staging set (the model sees no other requester); a CH_PUSH write
+  with byte 0 enabled answers err and sets PUSH_REFUSED when the staging ROW_BYTES or ROWS is
+  0, CH_CMD.CLEAR_FLAGS clears it; CH_STATUS is that of an idle channel (CREDITS 4). A push the
+  model predicts accepted starts a transfer it does not follow: from then on that channel's
+  CH_STATUS and CH_DONE_HEAD are not compared. INFO[7:4] (bursts in flight) is not compared,
+  not being among the model's configuration fields.
 * Counters the host cannot account for are bounds: the scratchpad GRANTS and WAITS are exact
   while the host's lanes are the only scratchpad traffic since the last reset (GRANTS: one per
   needed lane, class from AXQOS_MAP, not while FREEZE; WAITS 0: the two lanes of a beat address
@@ -248,7 +256,7 @@ calls ``cores_done()`` before the end-of-run scratchpad check, which compares ag
 model's image. The register tables are visible through
 ``dl_cluster_model_num_regs()`` and its siblings, so that ``top_test_regs`` walks every
 register of every present page from the model's table. ``+reg_pages=<hex>`` overrides the
-set of pages with a target (default 0x0183: cluster control, redundancy unit, fabric,
+set of pages with a target (default 0x01C3: cluster control, redundancy unit, DMA, fabric,
 scratchpad counters).
 
 Build: the top-level test bench lists every ``dv/model/*.cc`` as a Verilator source with

@@ -18,10 +18,12 @@ ClusterModel::ClusterModel(const ClusterConfig& cfg)
       ctrl_(new ClusterCtrlPage(cfg)),
       hmr_(new HmrPage(cfg)),
       fabric_(new FabricPage(cfg)),
-      spm_counters_(new SpmCounterPage(cfg)) {
+      spm_counters_(new SpmCounterPage(cfg)),
+      dma_(new DmaPage(cfg)) {
   RegisterPage* all[kNumPages] = {};
   all[0x0] = ctrl_.get();
   all[0x1] = hmr_.get();
+  all[0x6] = dma_.get();
   all[0x7] = fabric_.get();
   all[0x8] = spm_counters_.get();
   for (int p = 0; p < kNumPages; ++p) pages_[p] = cfg.page_present(p) ? all[p] : nullptr;

@@ -66,6 +66,7 @@ bool RegisterPage::write(uint32_t offset, uint32_t wdata, uint32_t be) {
   if (r == nullptr) return true;
   const uint32_t bytes = byte_mask(be);
   const uint32_t bits = wdata & bytes;
+  const bool refused = write_refused(*r, bits, bytes);
   switch (r->access) {
     case Access::kRO:
       if (ro_write_err_) return true;
@@ -81,7 +82,7 @@ bool RegisterPage::write(uint32_t offset, uint32_t wdata, uint32_t be) {
       break;
   }
   on_write(*r, bits, bytes);
-  return false;
+  return refused;
 }
 
 std::string RegisterPage::observe(uint32_t offset, uint32_t value) { return ""; }

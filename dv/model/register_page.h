@@ -52,6 +52,9 @@ class RegisterPage {
   // (bits: wdata masked by the byte enables; called after the generic update).
   virtual void predict(const Register& reg, RegPrediction& p) {}
   virtual void on_write(Register& reg, uint32_t bits, uint32_t bytes) {}
+  // The error response of a write to a register that exists, where the page's document gives
+  // one (evaluated before the write takes effect); none by default.
+  virtual bool write_refused(const Register& reg, uint32_t bits, uint32_t bytes) { return false; }
 
  private:
   std::string title_;

@@ -8,7 +8,7 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
 cores into pairs and triples through the redundancy unit. The units not yet built (rollback
-recovery, event unit and interrupt controller, work queues, DMA, debug module), the tests that
+recovery, event unit and interrupt controller, work queues, debug module), the tests that
 fail and the targets not yet met are listed in `doc/known_issues.rst`.
 
 ## Block diagram
@@ -21,7 +21,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
  AXI4 slave --> async FIFOs -------+--> burst splitter --> 2 scratchpad lanes, register path
  APB4 debug --> CDC handshake -----+--> debug module*  (halt, resume, registers, bus master)
  AXI4 master <-- async FIFOs <-----+--- arbiter, ID remap, QoS regulators, class counters
-                                   |      ^ L1 refills  ^ DMA*  ^ uncached  ^ debug*
+                                   |      ^ L1 refills  ^ DMA   ^ uncached  ^ debug*
  irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller*
                                    |
                                    |   redundancy unit (grouping, fan-out, voters, checkers,
@@ -35,7 +35,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
                                    |   shared L1   scratchpad    register     fabric
                                    |   (MSHRs)     (16 banks,    crossbar     (uncached)
                                    |               QoS, AMO)     (ctrl, redundancy, fabric,
-                                   |                              counters; queues*, DMA*)
+                                   |                              counters; queues*, DMA)
  fault_valid_o/fault_code_o, irq_host_o <-- registered, clk_core
 ```
 
@@ -55,6 +55,10 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   slot's inputs fanned out to every member in the same cycle, bitwise majority voters for
   triples, checkers that block every output of a pair in a mismatch cycle, fault log, fault
   outputs per group and the host interrupt.
+- DMA: channels with descriptor and completion FIFOs, 1D and 2D transfers at any byte
+  alignment through a realigning datapath (whole words into the scratchpad except at row edges),
+  bursts split at 16 beats, 4 KiB and row ends, eight bursts in flight per channel (two at
+  board-mgmt), a QoS class and a token bucket per channel, abort that drains every burst.
 - Software view in `sw/`: register header, a small host driver, boot and split-lock routines.
 
 ## Configurations
@@ -106,7 +110,7 @@ targets are the specification's.
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch | <= 30 cycles | not measured: recovery unit not built | |
-| 64 KiB 2D DMA copy, 120-cycle memory latency | >= 3.5 words per core cycle | not measured: DMA not built | |
+| 64 KiB 2D DMA copy, 120-cycle memory latency | >= 3.5 words per core cycle | not measured: no DMA throughput test yet | |
 | independent to triple with software save / back | <= 450 / <= 200 cycles | not measured: split-lock state machines not built | |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
