@@ -449,7 +449,15 @@ loads the response tag; ``ar_ready`` / ``aw_ready`` / ``w_ready`` only advance t
 registers. The longest internal paths: the row generator's ``addr + N - 1`` adder followed by the
 region compare (one 32-bit add and an equality compare into the row FIFO), and the realigner's
 byte multiplexer (16:1 per byte, from the output FIFO of the buffer and the ``hold`` register).
-Nothing has been synthesized yet.
+
+Measured with ``make synth-dl_dma`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns, unplaced
+netlist, the port budgets of the implementation document): 168,021 cells, 25,150 um2 (10,891 um2
+sequential), 29,793 flip-flops, 8 ``fakeregfile_128x64`` (the four reorder buffers), worst setup
+slack +873.0 ps, no failing endpoint. The worst paths are the register request into a
+channel's descriptor FIFO (input to register, 19 levels), a W FIFO head to ``fab_req_o``
+(register to output, +1286.2 ps) and the row generator's kinds into the port engine's word
+counts (register to register, +1234.2 ps). Most of the flip-flops are the per-channel FIFOs
+(W FIFO 16 x 145 bits, row FIFOs, descriptor FIFO) and the staging registers.
 
 Assertions
 ----------

@@ -49,10 +49,12 @@ unit top               contents
 ``dl_cluster_ctrl``    cluster control registers
 ``dl_core_alu``        the core's integer ALU (RV32I, Zba, Zbb), combinational (part of
                        ``dl_core``)
+``dl_dma``             DMA unit: register target, four channels with their reorder buffers
+                       (``fakeregfile_128x64``), the scratchpad port engine
 =====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (recovery, event unit, work queues, DMA, debug module) are not in it.
+built yet (recovery, event unit, work queues, debug module) are not in it.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -214,13 +216,14 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
+``dl_dma``            168,021  25,150    29,793  8 fakeregfile_128x64 +873.0    0       0/34033
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of
 synthesis and 7 min 37 s of timing, ``dl_periph_xbar`` 1 min 24 s, ``dl_l0`` 1 min 7 s,
 ``dl_fabric_slv`` 55 s, ``dl_cluster_ctrl`` 32 s, ``dl_data_router`` 23 s, ``dl_core_alu``
-about 30 s.
+about 30 s, ``dl_dma`` about 9 min on the loaded machine (2026-12-19).
 
 The RTL changed while the units were run, and a change made after a unit's run is not in its
 figures: for ``dl_hmr`` the later changes to ``dl_hmr``, ``dl_hmr_regs``, ``dl_hmr_fault_log``,

@@ -88,8 +88,9 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); nine other
-                                                unit tops pass (*Implementation*, Results).
+                                                request to its same-cycle ready); ten other
+                                                unit tops pass, ``dl_dma`` among them
+                                                (*Implementation*, Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
                                                 register the per-class weight-not-zero flag;
@@ -186,5 +187,4 @@ Weaknesses
   limited by the eight bursts in flight per channel (*DMA*, Performance); the write side raises
   an AW only when the W FIFO (16 beats) holds its whole burst, so a scratchpad-to-fabric copy
   leaves gaps on W; the scratchpad port engine takes one beat per cycle for all channels
-  together, so a scratchpad-to-scratchpad copy runs at half a beat per cycle. ``dl_dma`` has not
-  been synthesized (no ``make synth-dl_dma`` figure).
+  together, so a scratchpad-to-scratchpad copy runs at half a beat per cycle.

@@ -28,6 +28,8 @@ SYN_THREADS ?= 2
 # timed alone as well so that their own budgets are visible.
 SYN_UNITS ?= dl_core dl_spm dl_l1 dl_fabric_mst dl_core_frontend dl_hmr dl_fabric_slv \
              dl_periph_xbar dl_data_router dl_l0 dl_cluster_ctrl dl_core_alu
+# The DMA unit, timed alone like the others.
+SYN_UNITS += dl_dma
 
 syn_sources = $(or $(SYN_SOURCES_$1),$(LINT_FILES_$1_lint)) lint/$1_lint.sv
 # abc maps for the unit's fastest clock: clk_fabric (2000 ps) where the unit has it.
