@@ -484,4 +484,19 @@ destination bytes of a failed or aborted one) is not checked.
 What was run
 ------------
 
-See the DMA entry of *Known issues* and the final sections of this document once the RTL lands.
+On the design branch, 2026-12-19: ``make lint-dl_dma_lint.0 lint-dl_dma_lint.1``,
+``elab-dl_dma_lint.0 elab-dl_dma_lint.1``, ``lint-dl_cluster_lint.0 lint-dl_cluster_lint.1`` and
+``elab-dl_cluster_lint.0 elab-dl_cluster_lint.1``: clean. ``make test_top_smoke``,
+``test_top_host``, ``test_top_regs`` and ``test_top_matmul`` (flow-offload, with ``dl_dma`` in
+the cluster; no top-level test moves data through it yet): pass. ``make synth-dl_dma``: see
+*Timing*.
+
+The unit tests of ``dv/dma`` (written from this document by verification, on their own branch)
+were run once against this RTL from a copy of that branch: every test of its list passed
+(``make test_dma_random``, ``_errors``, ``_abort``, ``_reset``, ``_chaos``, ``_regs``,
+``_perf``, ``_twod``, ``_small``, ``_bp`` and the board-mgmt runs of ``random``, ``errors``,
+``abort``, ``chaos``, ``regs`` and ``perf``); ``make test_dma_perf`` printed 3.98 words per
+cycle for a 64 KiB copy of 64 beat-aligned rows from the fabric into the scratchpad and 3.40
+from the scratchpad to the fabric, at that bench's memory latency (not the requirement's
+measurement, which is the top-level one). The requirement's figure (120 fabric-cycle memory
+latency, at the top level) has not been measured.
