@@ -497,6 +497,7 @@ were run once against this RTL from a copy of that branch: every test of its lis
 ``_perf``, ``_twod``, ``_small``, ``_bp`` and the board-mgmt runs of ``random``, ``errors``,
 ``abort``, ``chaos``, ``regs`` and ``perf``); ``make test_dma_perf`` printed 3.98 words per
 cycle for a 64 KiB copy of 64 beat-aligned rows from the fabric into the scratchpad and 3.40
-from the scratchpad to the fabric, at that bench's memory latency (not the requirement's
-measurement, which is the top-level one). The requirement's figure (120 fabric-cycle memory
+from the scratchpad to the fabric, with a memory latency of 96 core cycles (the requirement's
+120 fabric cycles without the clock crossings; the requirement's measurement is the top-level
+one). The requirement's figure (120 fabric-cycle memory
 latency, at the top level) has not been measured.
