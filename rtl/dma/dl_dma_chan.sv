@@ -437,8 +437,12 @@ module dl_dma_chan #(
 
   // Status of the ending descriptor: an error first, then an abort, else OK.
   always_comb begin : proc_end_status
-    if (err_q || src_region_err) begin
-      end_status = (err_q ? err_write_q : 1'b0) ? StatusWriteError : StatusReadError;
+    // An error response decides over an illegal row: the row generator runs ahead of the
+    // responses of the rows before it.
+    if (err_q) begin
+      end_status = err_write_q ? StatusWriteError : StatusReadError;
+    end else if (src_region_err) begin
+      end_status = StatusReadError;
     end else if (dst_region_err) begin
       end_status = StatusWriteError;
     end else if (aborting_q) begin
