@@ -429,8 +429,10 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
   16 + 3)``. A 2D copy of 256-byte rows from an unaligned source needs two bursts per row (16
   beats and 1), 8.5 beats on average: ``8 x 8.5 / 124 = 0.55`` beat, about 2.2 words per core
   cycle, below the target. Rows of 1 KiB (five bursts of 65 beats, 13 on average) give about
-  0.84 beat, 3.4 words per cycle. The limit is that of the configuration (eight bursts in
-  flight per channel, one AXI ID each); *Known issues* lists it.
+  0.84 beat, 3.3 words per cycle. The limit is that of the configuration (eight bursts in
+  flight per channel, one AXI ID each); *Known issues* lists it. An unaligned destination
+  with a beat-aligned source costs only the extra destination beat of each row (one realigner
+  step, 17 per 16 beats at 256-byte rows).
 * One active descriptor per channel: between two descriptors of one channel the pipeline empties
   (about ``L`` cycles); the target is one descriptor. Other channels fill such gaps.
 
