@@ -303,7 +303,7 @@ Pipeline
                                                    v
                                    dl_dma_realign (shift, strobes, burst marks)
                                                    v
-                                   dl_dma_wr --+--> AW FIFO / W FIFO (16 beats) -> AW, W -> fabric; B
+                                   dl_dma_wr --+--> AW FIFO / W FIFO (20 beats) -> AW, W -> fabric; B
                                                +--> spm write-beat FIFO -> dl_dma_spm -> word ports
 
 Row generator (``dl_dma_rowgen``). One row per cycle while both row FIFOs have room. From the
@@ -358,7 +358,9 @@ multiplexer per output byte over ``{cur, hold}`` without hold's lowest byte, reg
 realigner's output, one beat per cycle.
 
 Write side (``dl_dma_wr``). Fabric destination: the first beat of a burst pushes ``{addr, len}``
-into the AW FIFO (4 entries), every beat goes into the W FIFO (16 beats, flops); an AW is sent
+into the AW FIFO (4 entries), every beat goes into the W FIFO (20 beats, flops: a whole burst
+and the first four beats of the next, so that the next AW can be sent while the W beats of the
+current one still leave, hiding the AW-to-W latency of the fabric master); an AW is sent
 when the W FIFO holds all beats of its burst not yet claimed by an earlier AW and fewer than
 ``DmaBursts`` write bursts await their B; the W beats of a burst are offered only after its
 AW handshake (the fabric master takes W in AW order). B ``resp[1]`` is a
@@ -436,10 +438,10 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
 * One active descriptor per channel: between two descriptors of one channel the pipeline empties
   (about ``L`` cycles); the target is one descriptor. Other channels fill such gaps.
 
-Other directions (estimates, not measured): scratchpad to fabric about 0.85 beat per cycle (the
-16-beat W FIFO lets an AW go only when its burst is buffered: about 3 cycles of gap per
-16-beat burst); scratchpad to scratchpad 0.5 beat per cycle (reads and writes share the word
-ports); fabric to fabric as scratchpad to fabric.
+Other directions (estimates): scratchpad to fabric one beat per cycle while B responses keep
+up with the bursts in flight (the W FIFO holds four beats beyond a burst, so the next AW goes
+before the current burst's W beats have left); scratchpad to scratchpad 0.5 beat per cycle
+(reads and writes share the word ports); fabric to fabric as fabric to scratchpad.
 
 Timing
 ------
@@ -459,7 +461,7 @@ slack +873.0 ps, no failing endpoint. The worst paths are the register request i
 channel's descriptor FIFO (input to register, 19 levels), a W FIFO head to ``fab_req_o``
 (register to output, +1286.2 ps) and the row generator's kinds into the port engine's word
 counts (register to register, +1234.2 ps). Most of the flip-flops are the per-channel FIFOs
-(W FIFO 16 x 145 bits, row FIFOs, descriptor FIFO) and the staging registers.
+(W FIFO, row FIFOs, descriptor FIFO) and the staging registers.
 
 Assertions
 ----------

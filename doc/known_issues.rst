@@ -184,7 +184,6 @@ Weaknesses
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
 * DMA (design review): one descriptor is active per channel, so between two descriptors of a
   channel its pipeline empties (about one memory round trip); rows from an unaligned source are
-  limited by the eight bursts in flight per channel (*DMA*, Performance); the write side raises
-  an AW only when the W FIFO (16 beats) holds its whole burst, so a scratchpad-to-fabric copy
-  leaves gaps on W; the scratchpad port engine takes one beat per cycle for all channels
-  together, so a scratchpad-to-scratchpad copy runs at half a beat per cycle.
+  limited by the eight bursts in flight per channel (*DMA*, Performance); the scratchpad port
+  engine takes one beat per cycle for all channels together, so a scratchpad-to-scratchpad copy
+  runs at half a beat per cycle.

@@ -22,7 +22,7 @@ package dl_dma_pkg;
   localparam int unsigned SlotBits = 3;
   localparam int unsigned RdBeats = 8;  // read beats inside the scratchpad port engine
   localparam int unsigned PortFifoDepth = 4;  // word ops per scratchpad port FIFO
-  localparam int unsigned WFifoDepth = 16;  // W beats buffered per channel
+  localparam int unsigned WFifoDepth = 20;  // W beats per channel: a burst and four of the next
   localparam int unsigned AwFifoDepth = 4;
   localparam int unsigned RdRowDepth = 4;  // rows waiting for the read side
   localparam logic [3:0] AxCacheDma = 4'b0010;  // normal non-cacheable

@@ -1,5 +1,5 @@
 // dl_dma_wr: write side of one DMA channel. Fabric destination: the first beat of each burst
-// puts {address, length} into the AW FIFO and every beat goes into the W FIFO (16 beats); an AW
+// puts {address, length} into the AW FIFO and every beat goes into the W FIFO (20 beats); an AW
 // is sent only when the W FIFO holds every beat of its burst not yet claimed by an earlier AW,
 // and while fewer than DmaBursts write bursts wait for their B, so the W beats of a sent AW
 // follow without a gap; W beats are offered only for sent AWs. SLVERR / DECERR on B is a write
