@@ -496,12 +496,14 @@ the cluster; no top-level test moves data through it yet): pass. ``make synth-dl
 *Timing*.
 
 The unit tests of ``dv/dma`` (written from this document by verification, on their own branch)
-were run once against this RTL from a copy of that branch: every test of its list passed
-(``make test_dma_random``, ``_errors``, ``_abort``, ``_reset``, ``_chaos``, ``_regs``,
-``_perf``, ``_twod``, ``_small``, ``_bp`` and the board-mgmt runs of ``random``, ``errors``,
-``abort``, ``chaos``, ``regs`` and ``perf``); ``make test_dma_perf`` printed 3.98 words per
-cycle for a 64 KiB copy of 64 beat-aligned rows from the fabric into the scratchpad and 3.40
-from the scratchpad to the fabric, with a memory latency of 96 core cycles (the requirement's
-120 fabric cycles without the clock crossings; the requirement's measurement is the top-level
-one). The requirement's figure (120 fabric-cycle memory
-latency, at the top level) has not been measured.
+were run against this RTL from a copy of that branch: every test of its list passed (``make
+test_dma_random``, ``_errors``, ``_abort``, ``_reset``, ``_chaos``, ``_regs``, ``_perf``,
+``_twod``, ``_small``, ``_bp`` and the board-mgmt runs of ``random``, ``errors``, ``abort``,
+``chaos``, ``regs``, ``perf``, ``reset``, ``twod``, ``bp`` and ``small``), and ``random``,
+``chaos``, ``errors``, ``bp``, ``abort``, ``reset``, ``perf``, ``random_bm`` and ``bp_bm`` again
+after the W FIFO grew to 20 beats. ``make test_dma_perf`` then printed 3.98 words per cycle for
+a 64 KiB copy of 64 beat-aligned rows from the fabric into the scratchpad and 3.97 from the
+scratchpad to the fabric (3.40 with the former 16-beat W FIFO), with a memory latency of 96
+core cycles (the requirement's 120 fabric cycles without the clock crossings). The
+requirement's figure (120 fabric-cycle memory latency, at the top level) has not been
+measured.
