@@ -455,12 +455,12 @@ region compare (one 32-bit add and an equality compare into the row FIFO), and t
 byte multiplexer (16:1 per byte, from the output FIFO of the buffer and the ``hold`` register).
 
 Measured with ``make synth-dl_dma`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns, unplaced
-netlist, the port budgets of the implementation document): 168,021 cells, 25,150 um2 (10,891 um2
-sequential), 29,793 flip-flops, 8 ``fakeregfile_128x64`` (the four reorder buffers), worst setup
-slack +873.0 ps, no failing endpoint. The worst paths are the register request into a
-channel's descriptor FIFO (input to register, 19 levels), a W FIFO head to ``fab_req_o``
-(register to output, +1286.2 ps) and the row generator's kinds into the port engine's word
-counts (register to register, +1234.2 ps). Most of the flip-flops are the per-channel FIFOs
+netlist, the port budgets of the implementation document): 180,665 cells, 26,907 um2 (11,739 um2
+sequential), 32,121 flip-flops, 8 ``fakeregfile_128x64`` (the four reorder buffers), worst setup
+slack +846.0 ps, no failing endpoint. The worst paths are the register request into a
+channel's descriptor FIFO (input to register, 20 levels), a W FIFO head to ``fab_req_o``
+(register to output, +1236.7 ps) and a channel's state into the port engine's word counts
+(register to register, +1179.7 ps). Most of the flip-flops are the per-channel FIFOs
 (W FIFO, row FIFOs, descriptor FIFO) and the staging registers.
 
 Assertions

@@ -219,14 +219,14 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
-``dl_dma``            168,021  25,150    29,793  8 fakeregfile_128x64 +873.0    0       0/34033
+``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64 +846.0    0       0/36369
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of
 synthesis and 7 min 37 s of timing, ``dl_periph_xbar`` 1 min 24 s, ``dl_l0`` 1 min 7 s,
 ``dl_fabric_slv`` 55 s, ``dl_cluster_ctrl`` 32 s, ``dl_data_router`` 23 s, ``dl_core_alu``
-about 30 s, ``dl_dma`` about 9 min on the loaded machine (2026-12-19).
+about 30 s, ``dl_dma`` 9 to 12 min on the loaded machine (2026-12-19).
 
 The RTL changed while the units were run, and a change made after a unit's run is not in its
 figures: for ``dl_hmr`` the later changes to ``dl_hmr``, ``dl_hmr_regs``, ``dl_hmr_fault_log``,
