@@ -490,10 +490,14 @@ What was run
 
 On the design branch, 2026-12-19: ``make lint-dl_dma_lint.0 lint-dl_dma_lint.1``,
 ``elab-dl_dma_lint.0 elab-dl_dma_lint.1``, ``lint-dl_cluster_lint.0 lint-dl_cluster_lint.1`` and
-``elab-dl_cluster_lint.0 elab-dl_cluster_lint.1``: clean. ``make test_top_smoke``,
-``test_top_host``, ``test_top_regs`` and ``test_top_matmul`` (flow-offload, with ``dl_dma`` in
-the cluster; no top-level test moves data through it yet): pass. ``make synth-dl_dma``: see
-*Timing*.
+``elab-dl_cluster_lint.0 elab-dl_cluster_lint.1``: clean. With ``dl_dma`` in the cluster (no
+top-level test moves data through it yet), ``make test_top_smoke``, ``test_top_host``,
+``test_top_matmul``, ``test_top_reset``, ``test_top_faults``, ``test_top_fencei``,
+``test_top_periph``, ``test_top_shared_miss``, ``test_top_group_pairs``, ``test_top_hmr_modes``,
+``test_top_smoke_bm`` and ``test_top_host_bm`` pass; ``test_top_regs`` and ``test_top_regs_bm``
+passed with the DMA page in the cluster model and, since the work-queue unit joined the cluster,
+fail only on the work-queue pages (expected failures, *Known issues*). ``make synth-dl_dma``:
+see *Timing*.
 
 The unit tests of ``dv/dma`` (written from this document by verification, on their own branch)
 were run against this RTL from a copy of that branch: every test of its list passed (``make
