@@ -38,10 +38,10 @@ unit or feature     state, and the ports it will drive
                     ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Built and wired at the top (page 0x6, the fabric master's DMA sources, the
                     scratchpad's DMA word ports, host interrupt source 3). Its completion
-                    events (``dma_event``) go nowhere until ``dl_event`` exists. No unit test
-                    bench, reference model or throughput test is in the repository yet (*DMA*,
-                    What was run); only lint, elaboration and the existing top-level tests
-                    have run on it.
+                    events (``dma_event``) go nowhere until ``dl_event`` exists. Its unit
+                    bench, reference model and throughput tests are being written from *DMA*
+                    on their own branch (their runs against this RTL: *DMA*, What was run);
+                    no top-level test moves data through the DMA yet.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
