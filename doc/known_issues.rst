@@ -105,6 +105,10 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 request or precompute the trap target;
                                                 register the per-class weight-not-zero flag;
                                                 answer a burst source from a registered grant.
+                                                ``dl_dma`` drives every AR and AW field from a
+                                                register, so in the cluster that path starts at
+                                                a flip-flop rather than at the 30 % input
+                                                budget; the cluster is not timed as a whole.
                                                 Not signed off: see *Sign-off steps not run*.
 ==============================================  ================================================
 
