@@ -43,8 +43,12 @@ unit or feature     state, and the ports it will drive
                     *Work-queue dispatcher*; the designer's smoke runs (outside the
                     repository, not make targets) are the only simulation so far. The driver in
                     ``sw/`` has no work-queue routines (the register header has the map).
-``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
-                    fabric master's DMA sources are idle. The DMA target is not measured.
+``dl_dma``          Built and wired at the top (page 0x6, the fabric master's DMA sources, the
+                    scratchpad's DMA word ports, host interrupt source 3). Its completion
+                    events (``dma_event``) go nowhere until ``dl_event`` exists. Its unit
+                    bench, reference model and throughput tests are being written from *DMA*
+                    on their own branch (their runs against this RTL: *DMA*, What was run);
+                    no top-level test moves data through the DMA yet.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
@@ -88,7 +92,12 @@ Targets missed or not yet measured
 target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured (no throughput test yet). The
+                                                design arithmetic (*DMA*, Performance) gives
+                                                3.89 words per cycle for beat-aligned rows and
+                                                about 2.2 for 256-byte rows from an unaligned
+                                                source, where eight bursts in flight per
+                                                channel cannot cover the round trip.
 Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
 <= 200                                          built.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
@@ -97,12 +106,18 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); eleven other
-                                                unit tops pass (*Implementation*, Results).
+                                                request to its same-cycle ready); the other
+                                                unit tops pass, ``dl_wq``, ``dl_event`` and
+                                                ``dl_dma`` among them (*Implementation*,
+                                                Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
                                                 register the per-class weight-not-zero flag;
                                                 answer a burst source from a registered grant.
+                                                ``dl_dma`` drives every AR and AW field from a
+                                                register, so in the cluster that path starts at
+                                                a flip-flop rather than at the 30 % input
+                                                budget; the cluster is not timed as a whole.
                                                 Not signed off: see *Sign-off steps not run*.
 ==============================================  ================================================
 
@@ -196,3 +211,8 @@ Weaknesses
   benches.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
+* DMA (design review): one descriptor is active per channel, so between two descriptors of a
+  channel its pipeline empties (about one memory round trip); rows from an unaligned source are
+  limited by the eight bursts in flight per channel (*DMA*, Performance); the scratchpad port
+  engine takes one beat per cycle for all channels together, so a scratchpad-to-scratchpad copy
+  runs at half a beat per cycle.

@@ -60,7 +60,7 @@ instance                        count     connections
 ``u_l1``                        one       ``dl_l1``: every slot's L0, ``flush_i`` from every slot's
                                           ``icache_flush``, the refill burst source of ``dl_fabric``
 ``u_spm``                       one       ``dl_spm``: ports ``0 .. N-1`` core slots, then the DMA
-                                          word ports (idle), then slave lanes 0 and 1;
+                                          word ports (``u_dma``), then slave lanes 0 and 1;
                                           ``resv_clear_i`` from ``dl_hmr``; counter page ``PageSpm``
 ``u_periph_xbar``               one       ``dl_periph_xbar``: requesters ``0 .. N-1`` core slots,
                                           ``N`` slave-port register path, ``N + 1`` reserved (idle),
@@ -79,11 +79,15 @@ instance                        count     connections
                                           ``event_o`` into ``wq_event`` (unused until the event
                                           unit exists), ``irq_host_o`` to host-interrupt source
                                           ``HostIrqWq``
+``u_dma``                       one       ``dl_dma`` on page ``PageDma``: its channels are the DMA
+                                          burst sources of ``dl_fabric``, its word ports the DMA
+                                          ports of ``dl_spm``; ``dma_event`` (event lines, unused
+                                          until the event unit exists), ``dma_irq_host``
 ==============================  ========  ==========================================================
 
 ``N`` is ``Cfg.NumCores``. Register pages with a target (``PagePresent``): 0x0 cluster control,
-0x1 redundancy unit, 0x5 work queues, 0x7 fabric regulators, 0x8 scratchpad counters. Every other page answers
-err (an access fault to a core, DECERR to the slave port).
+0x1 redundancy unit, 0x5 work queues, 0x6 DMA, 0x7 fabric regulators, 0x8 scratchpad counters.
+Every other page answers err (an access fault to a core, DECERR to the slave port).
 
 Core slots and the redundancy unit
 ----------------------------------
@@ -165,8 +169,10 @@ source  unit
         empty and its enable; the unit's IRQ_ENABLE)
 2       ``dl_wq`` ``irq_host_o`` (``HostIrqWq``: a sticky overflow, or a watermark flag
         and its enable)
+3       ``dl_dma`` ``irq_host_o`` (``HostIrqDma``: a channel's completion entries or its
+        error flag, where the channel enables them)
 4       ``dl_event`` ``irq_host_o`` (the host event buffer AND its mask is not zero)
-other   0 until the DMA (channel errors) and the recovery unit exist
+other   0 until the recovery unit exists
 ======  ==================================================================================
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the
@@ -220,11 +226,8 @@ unit               tied off today                                     will drive
                                                                       its reservation clears
                                                                       ORed into ``resv_clear``
 ``dl_event``       built; its inputs from units not yet built         (built)
-                   (helper and recovery interrupts, group and DMA
-                   events, ``rec_withdraw``) = 0
-``dl_dma``         the DMA word ports of ``dl_spm`` (ports            those ports and sources;
-                   ``N .. N + DmaWordPorts - 1``) and the DMA burst   page 0x6; host-interrupt
-                   sources of ``dl_fabric`` idle                      sources
+                   (helper and recovery interrupts, group events,
+                   ``rec_withdraw``) = 0
 ``dl_debug``       ``slot_in[s].debug_halt_req``,                     those fields, the
                    ``debug_resume_req``, ``dbg_reg_req_valid``,       register requester
                    ``dbg_reg_req`` = 0; ``slot_out[s].debug_halted``  ``N + 2``, the debug word
@@ -297,8 +300,7 @@ The group status as software sees it is GROUP_STATUS and PAIR_MODE / TRIPLE_MODE
 Assertions
 ----------
 
-At the end of ``dl_cluster`` (Verilator, ``--assert``): the DMA scratchpad ports are never
-granted; the idle register requesters and the idle debug word source never get a response; an
+At the end of ``dl_cluster`` (Verilator, ``--assert``): the idle register requesters and the idle debug word source never get a response; an
 APB access phase completes at once; every core's ``sleep``, ``wake`` and clock enable are known
 out of reset; a helper's slot is idle (no fetch, kill or flush into its L0, no scratchpad
 request from its data router). The units assert their own handshakes.
