@@ -188,8 +188,11 @@ target holds a parked read of requester ``s`` whose response will not be valid i
 the next. A target that decides to answer a parked read therefore clears ``park_o[s]`` at least
 one cycle before the response leaves it (a registered response after the clear satisfies this).
 ``dl_cluster`` ORs the targets' park vectors into ``reg_park[s]`` and gates core slot ``s``'s
-clock with it: the slot's clock-gate enable becomes ``(!sleep && !reg_park[s]) || wake`` (open
-in reset, as today). A parked core therefore sleeps with its clock gated through the clock-gate
+clock with it: the slot's clock-gate enable becomes ``(!sleep && !reg_park[s]) || wake ||
+fetch_busy[s]`` (open in reset, as today), where ``fetch_busy[s]`` is 1 while the slot's fetch
+port has a request or a kill or the L0 owes it a response: a stalled core's front end keeps
+fetching until its buffer is full, and neither an acceptance nor a response may fall in a
+gated cycle. A parked core therefore sleeps with its clock gated through the clock-gate
 wrapper and the existing sleep and wake handshake; its clock runs again in the cycle ``park``
 falls, before the response reaches it. In a group the enable of the main slot fans out to every
 member (redundancy unit), so the members sleep and wake in the same cycle.
@@ -258,8 +261,8 @@ addressed to the group's main core reaches every member in the same cycle.
 
 Host interrupt sources (``irq_source_i`` bits of ``dl_cluster_ctrl``, constants ``HostIrq*``):
 0 ``dl_hmr``, 1 ``dl_recovery``, 2 ``dl_wq`` (watermark or overflow), 3 ``dl_dma`` (descriptor
-error or completion, where enabled), 4 ``dl_event`` (reserved for a host-targeted event); each
-is a level from its unit.
+error or completion, where enabled), 4 ``dl_event`` (its host event buffer AND mask is not
+zero); each is a level from its unit.
 
 Work-queue push port
 --------------------

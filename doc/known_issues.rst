@@ -34,21 +34,32 @@ unit or feature     state, and the ports it will drive
                     differed, or a restart) ends held, without the software path; the
                     drain's withdraw has been run only in the unit test, against a delayed
                     response (no test parks a pop in a group that recovers).
-``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
-                    the 64-line interrupt controller. Today every core's interrupt inputs are 0;
-                    ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
-                    interrupt-controller pages answer err. WFI therefore sleeps until reset in
-                    the cluster (the core's own tests drive its interrupt inputs).
+``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
+                    interrupts, park and withdraw, host source 4, the work queues' event
+                    lines; the helper and software-recovery interrupts, the group events and
+                    ``rec_withdraw`` of the redundancy and recovery units). Not
+                    done: no unit test bench; its top-level tests and its pages in the cluster
+                    model are written separately from the specification and have not landed,
+                    so nothing in the repository yet checks barriers, event waits, withdraw,
+                    the timer, the interrupt controller or the host event buffer (the
+                    designer's runs outside the repository, not make targets, are the only
+                    simulation so far), and ``top_regs`` fails on pages 0x3 and 0x4 (below).
+                    The parked participants of a barrier wake in the same cycle but their
+                    responses leave one per cycle (*Event unit*, Deviations). No ``mtime``
+                    prescaler.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
                     interrupt source 2). Lint and elaboration clean at both presets. Not yet
                     verified: its reference model and top-level tests are being written from
                     *Work-queue dispatcher*; the designer's smoke runs (outside the
-                    repository, not make targets) are the only simulation so far. Its event
-                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
+                    repository, not make targets) are the only simulation so far. The driver in
                     ``sw/`` has no work-queue routines (the register header has the map).
-``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
-                    fabric master's DMA sources are idle. The DMA target is not measured.
+``dl_dma``          Built and wired at the top (page 0x6, the fabric master's DMA sources, the
+                    scratchpad's DMA word ports, host interrupt source 3). Its completion
+                    events (``dma_event``) go nowhere until ``dl_event`` exists. Its unit
+                    bench, reference model and throughput tests are being written from *DMA*
+                    on their own branch (their runs against this RTL: *DMA*, What was run);
+                    no top-level test moves data through the DMA yet.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
@@ -98,14 +109,15 @@ top_upset_triple_bm         by default (POLICY.DEFER_TRIPLE = 0) it is now re-sy
                             redundancy-unit model do not expect. The test predates the recovery
                             unit and needs its new expectations.
 top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
-                            which does not have the work queues nor the recovery unit yet: it
-                            expects DECERR from page 0x5 and from the push page 0x10, where
-                            ``dl_wq`` now answers (its ID at 0x5000, SLVERR for a read of the
-                            push page), and from page 0x2, where ``dl_recovery`` answers (the
-                            scoreboard's ``PagesPresent`` lacks it too). Both passed before those
-                            units were wired; they pass again once the model has the work-queue
-                            page, the push page (being written from *Work-queue dispatcher*)
-                            and the recovery page (*Rapid recovery unit*, Registers).
+                            which does not have the work queues, the event unit and the recovery
+                            unit yet: it expects DECERR from pages 0x2, 0x3, 0x4, 0x5 and from
+                            the push page 0x10, where ``dl_recovery``, ``dl_event`` and
+                            ``dl_wq`` now answer (the recovery ID at 0x2000, EV_INFO at 0x3000,
+                            IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
+                            of the push page; the scoreboard's ``PagesPresent`` lacks them too).
+                            Both passed before those units were wired; they pass again once the
+                            model has those pages (being written from *Work-queue dispatcher*,
+                            *Event unit and interrupt controller* and *Rapid recovery unit*).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -117,9 +129,15 @@ target (the specification's)                    state
 Rapid recovery <= 30 cycles                     Not measured: no make target measures it
                                                 (24 and 25 cycles seen in trace runs, *Rapid
                                                 recovery unit*, What was run).
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
-Independent to triple <= 450 cycles, back       Not measured: the lock sequence needs
-<= 200                                          ``dl_recovery`` in the cluster. Estimated
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured (no throughput test yet). The
+                                                design arithmetic (*DMA*, Performance) gives
+                                                3.89 words per cycle for beat-aligned rows and
+                                                about 2.2 for 256-byte rows from an unaligned
+                                                source, where eight bursts in flight per
+                                                channel cannot cover the round trip.
+Independent to triple <= 450 cycles, back       Not measured by a repository test (the lock
+<= 200                                          sequence of ``dl_recovery`` now runs in the
+                                                cluster). Estimated
                                                 from the software path: about 165 and 130
                                                 cycles with warm caches (*Redundancy unit*,
                                                 Budget).
@@ -129,12 +147,18 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); nine other
-                                                unit tops pass (*Implementation*, Results).
+                                                request to its same-cycle ready); the other
+                                                unit tops pass, ``dl_wq``, ``dl_event`` and
+                                                ``dl_dma`` among them (*Implementation*,
+                                                Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
                                                 register the per-class weight-not-zero flag;
                                                 answer a burst source from a registered grant.
+                                                ``dl_dma`` drives every AR and AW field from a
+                                                register, so in the cluster that path starts at
+                                                a flip-flop rather than at the 30 % input
+                                                budget; the cluster is not timed as a whole.
                                                 Not signed off: see *Sign-off steps not run*.
 ==============================================  ================================================
 
@@ -192,13 +216,18 @@ Weaknesses
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
-  the cores, not writes, and not the per-core alias page (its event unit is not built);
+  the cores, not writes, and not the per-core alias page;
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's
   ports (reached by hierarchical references), and its fetches that hit a line under refill are
   few (4 at flow-offload) and counted, not checked. The upset tests force one whole output
   bundle for a cycle and one register-file bit; sleep and wake in lockstep, debug handshakes
   and the release input are not exercised, and no top-level test holds a triple on purpose (two
   differing members), so the boundary model's check of that case has not fired yet.
+* Event unit (design review): withdraw follows the core's ``wake``, which ignores
+  ``mstatus.MIE``; a core whose enabled interrupt is pending while ``mstatus.MIE`` is 0 gets the
+  retry value from every blocking read at once and cannot arrive at a barrier until it clears
+  the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
+  the retry value to the helper's idle slot, which no core reads.
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a
@@ -228,3 +257,8 @@ Weaknesses
   benches.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
+* DMA (design review): one descriptor is active per channel, so between two descriptors of a
+  channel its pipeline empties (about one memory round trip); rows from an unaligned source are
+  limited by the eight bursts in flight per channel (*DMA*, Performance); the scratchpad port
+  engine takes one beat per cycle for all channels together, so a scratchpad-to-scratchpad copy
+  runs at half a beat per cycle.

@@ -60,7 +60,7 @@ instance                        count     connections
 ``u_l1``                        one       ``dl_l1``: every slot's L0, ``flush_i`` from every slot's
                                           ``icache_flush``, the refill burst source of ``dl_fabric``
 ``u_spm``                       one       ``dl_spm``: ports ``0 .. N-1`` core slots, then the DMA
-                                          word ports (idle), then slave lanes 0 and 1;
+                                          word ports (``u_dma``), then slave lanes 0 and 1;
                                           ``resv_clear_i`` from ``dl_hmr``; counter page ``PageSpm``
 ``u_periph_xbar``               one       ``dl_periph_xbar``: requesters ``0 .. N-1`` core slots,
                                           ``N`` slave-port register path, ``N + 1`` reserved (idle),
@@ -79,11 +79,15 @@ instance                        count     connections
                                           ``event_o`` into ``wq_event`` (unused until the event
                                           unit exists), ``irq_host_o`` to host-interrupt source
                                           ``HostIrqWq``
+``u_dma``                       one       ``dl_dma`` on page ``PageDma``: its channels are the DMA
+                                          burst sources of ``dl_fabric``, its word ports the DMA
+                                          ports of ``dl_spm``; ``dma_event`` (event lines, unused
+                                          until the event unit exists), ``dma_irq_host``
 ==============================  ========  ==========================================================
 
 ``N`` is ``Cfg.NumCores``. Register pages with a target (``PagePresent``): 0x0 cluster control,
-0x1 redundancy unit, 0x5 work queues, 0x7 fabric regulators, 0x8 scratchpad counters. Every other page answers
-err (an access fault to a core, DECERR to the slave port).
+0x1 redundancy unit, 0x5 work queues, 0x6 DMA, 0x7 fabric regulators, 0x8 scratchpad counters.
+Every other page answers err (an access fault to a core, DECERR to the slave port).
 
 Core slots and the redundancy unit
 ----------------------------------
@@ -101,15 +105,20 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ================================  ==========================================================
 ``slot_in[s]`` field              source
 ================================  ==========================================================
-``clock_en``                      ``slot_clock_en[s]``: ``(!slot_out[s].sleep &&
-                                  !reg_park[s]) || slot_out[s].wake || !rst_core_n``
+``clock_en``                      ``slot_clock_en[s]`` = ``(!slot_out[s].sleep &&
+                                  !reg_park[s]) || slot_out[s].wake ||
+                                  slot_fetch_busy[s] || !rst_core_n``; ``slot_fetch_busy[s]``
+                                  is the slot's fetch request or kill, or a fetch that the L0
+                                  accepted and has not answered (``slot_fetch_pending_q``):
+                                  a core that sleeps or parks with its front end still
+                                  fetching keeps its clock until the fetch buffer is full
 ``hart_id``                       ``s``
 ``boot_addr``                     BOOT_ADDR[s] of cluster control
 ``fetch_enable``                  FETCH_EN bit ``s`` of cluster control
-``irq``                           platform bits ``IrqPlatHelper`` (``dl_hmr`` helper
-                                  interrupt) and ``IrqPlatRecovery`` (``dl_recovery``
-                                  software-recovery request), the rest 0 (event unit not
-                                  built); all 0 while the slot's replay log replays
+``irq``                           ``event_irq[s]`` (``dl_event`` ``irq_o[s]``, flops; its helper
+                                  and software-recovery bits come from ``dl_hmr`` and
+                                  ``dl_recovery``), all 0 while the slot's replay log replays
+                                  (``rec_slot_irq``)
 debug requests and register port  0: ``debug_halt_req``, ``debug_resume_req``,
                                   ``dbg_reg_req_valid``, ``dbg_reg_req`` (debug module not
                                   built)
@@ -177,7 +186,10 @@ source  unit
 1       ``dl_recovery`` ``irq_host_o`` (STATUS bits DONE / UNCORR and its IRQ_ENABLE)
 2       ``dl_wq`` ``irq_host_o`` (``HostIrqWq``: a sticky overflow, or a watermark flag
         and its enable)
-other   0 until the DMA (channel errors) exists
+3       ``dl_dma`` ``irq_host_o`` (``HostIrqDma``: a channel's completion entries or its
+        error flag, where the channel enables them)
+4       ``dl_event`` ``irq_host_o`` (the host event buffer AND its mask is not zero)
+other   0
 ======  ==================================================================================
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the
@@ -213,7 +225,7 @@ Clocks and resets
   state and crosses ``dl_hmr``'s voter or the pair's main-core path and the fan-out select, a
   few gates; hold and clear come from flops.
 * ``irq_i`` enters through ``dl_sync`` two-flop synchronizers (``gen_irq_sync``); the
-  synchronized lines go nowhere until the event unit exists.
+  synchronized lines ``irq_sync`` feed the event unit's interrupt controller.
 * Every other unit takes ``clk_core_i`` and ``rst_core_n``.
 
 Units not built yet: tie-offs and the ports they will drive
@@ -222,16 +234,6 @@ Units not built yet: tie-offs and the ports they will drive
 =================  =================================================  ============================
 unit               tied off today                                     will drive
 =================  =================================================  ============================
-``dl_event``       ``slot_in[s].irq`` carries only ``dl_hmr``'s       ``slot_in[s].irq``; reads
-                   helper interrupt ``hmr_helper_irq[s]`` (platform   ``irq_sync``,
-                   bit ``IrqPlatHelper``); ``hmr_group_event`` and    ``group_mode``,
-                   ``irq_sync`` unused; the alias flag of the         ``core_helper``,
-                   register targets unused                            ``hmr_helper_irq``,
-                                                                      ``hmr_group_event``; pages
-                                                                      0x3, 0x4, alias 0xF
-``dl_dma``         the DMA word ports of ``dl_spm`` (ports            those ports and sources;
-                   ``N .. N + DmaWordPorts - 1``) and the DMA burst   page 0x6; host-interrupt
-                   sources of ``dl_fabric`` idle                      sources
 ``dl_debug``       ``slot_in[s].debug_halt_req``,                     those fields, the
                    ``debug_resume_req``, ``dbg_reg_req_valid``,       register requester
                    ``dbg_reg_req`` = 0; ``slot_out[s].debug_halted``  ``N + 2``, the debug word
@@ -304,8 +306,7 @@ The group status as software sees it is GROUP_STATUS and PAIR_MODE / TRIPLE_MODE
 Assertions
 ----------
 
-At the end of ``dl_cluster`` (Verilator, ``--assert``): the DMA scratchpad ports are never
-granted; the idle register requesters and the idle debug word source never get a response; an
+At the end of ``dl_cluster`` (Verilator, ``--assert``): the idle register requesters and the idle debug word source never get a response; an
 APB access phase completes at once; every core's ``sleep``, ``wake`` and clock enable are known
 out of reset; a helper's slot is idle (no fetch, kill or flush into its L0, no scratchpad
 request from its data router). The units assert their own handshakes.

@@ -1,9 +1,10 @@
 // dl_cluster and everything it instantiates, for simulation and lint. The unit lists
 // rtl/icache/icache.f, rtl/interconnect/interconnect.f, rtl/fabric/fabric_mst.f,
-// rtl/fabric/fabric_slv.f, rtl/hmr/hmr.f and rtl/wq/wq.f each read the package and common-cell
-// lists themselves, so they cannot be nested here without declaring those packages twice; their
-// sources are listed below in the same order; rtl/recovery/recovery.f holds only its own
-// sources and is nested. Synthesis drops the memory-macro models (rtl/common/tech/).
+// rtl/fabric/fabric_slv.f, rtl/hmr/hmr.f, rtl/wq/wq.f and rtl/dma/dma.f each read the package
+// and common-cell lists themselves, so they cannot be nested here without declaring those
+// packages twice; their sources are listed below in the same order; rtl/recovery/recovery.f
+// holds only its own sources and is nested. Synthesis drops the memory-macro models
+// (rtl/common/tech/).
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
 -f rtl/common/tech_models.f
@@ -50,4 +51,23 @@ rtl/wq/dl_wq_store.sv
 rtl/wq/dl_wq_dispatch.sv
 rtl/wq/dl_wq_rsp.sv
 rtl/wq/dl_wq.sv
+// rtl/event/event.f, likewise
+rtl/event/dl_event_pkg.sv
+rtl/event/dl_event_timer.sv
+rtl/event/dl_event_rsp.sv
+rtl/event/dl_event_page.sv
+rtl/event/dl_event_plic_tree.sv
+rtl/event/dl_event_plic.sv
+rtl/event/dl_event.sv
+// rtl/dma/dma.f, likewise
+rtl/dma/dl_dma_pkg.sv
+rtl/dma/dl_dma_rowgen.sv
+rtl/dma/dl_dma_rd.sv
+rtl/dma/dl_dma_buf.sv
+rtl/dma/dl_dma_realign.sv
+rtl/dma/dl_dma_wr.sv
+rtl/dma/dl_dma_chan.sv
+rtl/dma/dl_dma_spm.sv
+rtl/dma/dl_dma_regs.sv
+rtl/dma/dl_dma.sv
 -f rtl/top/top.f

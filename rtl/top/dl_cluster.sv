@@ -1,21 +1,23 @@
 // dl_cluster: the Dunlin-CC cluster top level. Per core a dl_core (its clock gated while its
-// logical core sleeps); dl_hmr between every core and its core slot (dl_l0, dl_data_router,
-// clock-gate enable, hart ID, boot address, fetch enable); shared dl_l1, dl_spm, dl_periph_xbar,
-// dl_cluster_ctrl and dl_fabric (AXI master and slave halves with their clock crossings).
+// logical core sleeps or has a parked blocking read); dl_hmr between every core and its core
+// slot (dl_l0, dl_data_router, clock-gate enable, hart ID, boot address, fetch enable); shared
+// dl_l1, dl_spm, dl_periph_xbar, dl_cluster_ctrl, dl_event (core interrupts, barriers, events,
+// interrupt controller), dl_dma and dl_fabric (AXI master and slave halves with their clock
+// crossings).
 // Clocks: clk_core_i for everything except the port front-ends, clk_fabric_i for the AXI and
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
-// flops; irq_host_o from cluster control's, whose sources are dl_hmr's, dl_recovery's and
-// dl_wq's host interrupts. dl_recovery (page PageRecovery) restores the cores, releases recovered
-// groups and interposes its replay log on the data port of every main slot (slots 0 ..
-// NumCores/2 - 1). dl_wq takes pushes from the slave port and pops from the register bus; its
-// park flags gate the clocks of cores that wait for work.
-// Units not yet built are tied off: event
-// unit (core interrupts 0), DMA (its scratchpad and fabric ports idle) and debug
+// flops; irq_host_o from cluster control's, whose sources are the host interrupts of dl_hmr,
+// dl_recovery, dl_wq, dl_dma and dl_event. dl_recovery (page PageRecovery) restores the cores,
+// releases recovered groups and interposes its replay log on the data port of every main slot
+// (slots 0 .. NumCores/2 - 1). dl_wq takes pushes from the slave port and pops from the
+// register bus; its park flags gate the clocks of cores that wait for work.
+// Units not yet built are tied off: debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
-// them except the slot's clock-gate enable. Microarchitecture: the top-level document.
+// them except the slot's clock-gate enable and the withdraw of blocking reads. Microarchitecture:
+// the top-level document.
 `include "dl_typedef.svh"
 
 module dl_cluster #(
@@ -104,19 +106,25 @@ module dl_cluster #(
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
   localparam logic [TgtBits-1:0] TgtRecovery = TgtBits'(PageRecovery);
+  localparam logic [TgtBits-1:0] TgtEvent = TgtBits'(PageEvent);
+  localparam logic [TgtBits-1:0] TgtIrqCtrl = TgtBits'(PageIrqCtrl);
+  localparam logic [TgtBits-1:0] TgtDma = TgtBits'(PageDma);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
   // Register pages with a target: cluster control, redundancy unit, fabric regulators,
-  // scratchpad counters, work queues, recovery. The others (event unit, interrupt controller,
-  // DMA) answer err until their units exist.
+  // scratchpad counters, work queues, recovery, event unit, interrupt controller, DMA.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
                                               | (NumPages'(1) << TgtWq)
                                               | (NumPages'(1) << TgtFabric)
                                               | (NumPages'(1) << TgtSpm)
-                                              | (NumPages'(1) << TgtRecovery);
+                                              | (NumPages'(1) << TgtRecovery)
+                                              | (NumPages'(1) << TgtEvent)
+                                              | (NumPages'(1) << TgtIrqCtrl)
+                                              | (NumPages'(1) << TgtDma);
   // Host interrupt sources of cluster control (IRQ_STATUS bits).
   localparam int unsigned NumIrqSources = 32;
   localparam int unsigned IrqSrcHmr = 0;  // dl_hmr: fault output or fault log
+  localparam int unsigned IrqSrcDma = HostIrqDma;  // dl_dma: completion or error, where enabled
 
   // ---------------------------------------------------------------------------------------------
   // Resets: one synchronizer per domain (asynchronous assert, synchronous deassert)
@@ -143,10 +151,8 @@ module dl_cluster #(
   // Interrupt lines: two-flop synchronizers into clk_core
   // ---------------------------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The synchronized lines feed the event unit's interrupt controller, not yet built.
+  // The synchronized lines feed the event unit's interrupt controller.
   logic [Cfg.NumIrqLines-1:0] irq_sync;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar l = 0; l < Cfg.NumIrqLines; l++) begin : gen_irq_sync
     dl_sync #(
@@ -161,189 +167,242 @@ module dl_cluster #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Signals of the event unit and interrupt controller
+  // ---------------------------------------------------------------------------------------------
+
+  // Core interrupts, fetch-port state of the slot clock enables, interrupt and event sources of
+  // the other units, host interrupt source (park and withdraw: with the work queues' signals).
+  dl_irq_t                   [       NumCores-1:0]                  event_irq;
+  logic                      [       NumCores-1:0]                  slot_fetch_pending_q;
+  logic                      [       NumCores-1:0]                  slot_fetch_busy;
+  logic                      [Cfg.DmaChannels-1:0]                  dma_event;
+  logic                                                             event_irq_host;
+
+  // ---------------------------------------------------------------------------------------------
   // Signals between the units
   // ---------------------------------------------------------------------------------------------
 
   // cluster control outputs
-  logic                      [     NumCores-1:0]                  ctrl_fetch_enable;
-  logic                      [     NumCores-1:0][           31:0] ctrl_boot_addr;
-  logic                      [     NumCores-1:0][  ClassBits-1:0] ctrl_core_class;
-  logic                      [             15:0][  ClassBits-1:0] ctrl_axqos_class_map;
-  logic                      [   MaxClasses-1:0][            7:0] ctrl_class_weight;
-  logic                      [              7:0]                  ctrl_urgent_limit;
-  logic                      [              7:0]                  ctrl_aging_threshold;
-  logic                      [    UpperBits-1:0]                  ctrl_fabric_upper_bits;
-  logic                                                           ctrl_l1_invalidate;
+  logic                      [       NumCores-1:0]                  ctrl_fetch_enable;
+  logic                      [       NumCores-1:0][           31:0] ctrl_boot_addr;
+  logic                      [       NumCores-1:0][  ClassBits-1:0] ctrl_core_class;
+  logic                      [               15:0][  ClassBits-1:0] ctrl_axqos_class_map;
+  logic                      [     MaxClasses-1:0][            7:0] ctrl_class_weight;
+  logic                      [                7:0]                  ctrl_urgent_limit;
+  logic                      [                7:0]                  ctrl_aging_threshold;
+  logic                      [      UpperBits-1:0]                  ctrl_fabric_upper_bits;
+  logic                                                             ctrl_l1_invalidate;
 
   // Bundles of the redundancy unit (names used by test benches, see the top-level document):
   // core_out[c] is what dl_core c drives and core_in[c] what it receives; slot_out[s] is what
   // slot s (its L0, data router and clock-gate enable) receives and slot_in[s] what it drives.
-  dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  core_out;
-  dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  core_in;
+  dl_hmr_pkg::core_out_t     [       NumCores-1:0]                  core_out;
+  dl_hmr_pkg::core_in_t      [       NumCores-1:0]                  core_in;
   // verilator lint_off UNUSEDSIGNAL
   // The slots' debug handshakes go to the debug module, not built yet; only the main slots'
   // backup reports and sleep flags go to the recovery unit.
-  dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  slot_out;
+  dl_hmr_pkg::core_out_t     [       NumCores-1:0]                  slot_out;
   // verilator lint_on UNUSEDSIGNAL
-  dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  slot_in;
-  logic                      [     NumCores-1:0]                  core_hold;
-  logic                      [     NumCores-1:0]                  core_clear;
+  dl_hmr_pkg::core_in_t      [       NumCores-1:0]                  slot_in;
+  logic                      [       NumCores-1:0]                  core_hold;
+  logic                      [       NumCores-1:0]                  core_clear;
 
   // redundancy-unit state: helpers, reservation clears, group status
-  logic                      [     NumCores-1:0]                  core_helper;
-  logic                      [     NumCores-1:0]                  core_helper_q;
-  logic                      [     NumCores-1:0]                  l0_helper_inval;
-  logic                      [     NumCores-1:0]                  resv_clear;
+  logic                      [       NumCores-1:0]                  core_helper;
+  logic                      [       NumCores-1:0]                  core_helper_q;
+  logic                      [       NumCores-1:0]                  l0_helper_inval;
+  logic                      [       NumCores-1:0]                  resv_clear;
   // verilator lint_off UNUSEDSIGNAL
   // For the recovery unit and the test benches.
-  dl_hmr_pkg::hmr_mode_e     [NumGroupSlots-1:0]                  group_mode;
-  logic                      [NumGroupSlots-1:0]                  group_mismatch;
-  logic                      [     NumCores-1:0]                  core_mismatch;
+  dl_hmr_pkg::hmr_mode_e     [  NumGroupSlots-1:0]                  group_mode;
+  logic                      [  NumGroupSlots-1:0]                  group_mismatch;
+  logic                      [       NumCores-1:0]                  core_mismatch;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                           hmr_irq_host;
-  logic                      [NumIrqSources-1:0]                  ctrl_irq_source;
+  logic                                                             hmr_irq_host;
+  logic                      [  NumIrqSources-1:0]                  ctrl_irq_source;
 
   // Redundancy unit: split-lock helper interrupts and group events (to dl_event), the lock
   // request, the SP-register writes and the no-majority flag (to dl_recovery)
-  logic                      [     NumCores-1:0]                  hmr_helper_irq;
-  dl_irq_t                   [     NumCores-1:0]                  hmr_slot_irq;
-  // verilator lint_off UNUSEDSIGNAL
-  // Consumed by the event unit, not yet wired.
-  logic                      [NumGroupSlots-1:0]                  hmr_group_event;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                      [NumGroupSlots-1:0]                  group_nomajority;
-  logic                      [NumGroupSlots-1:0]                  sync_req;
-  logic                      [     NumCores-1:0]                  sp_write;
-  logic                      [     NumCores-1:0]                  sp_write_zero;
+  logic                      [       NumCores-1:0]                  hmr_helper_irq;
+  logic                      [  NumGroupSlots-1:0]                  hmr_group_event;
+  logic                      [  NumGroupSlots-1:0]                  group_nomajority;
+  logic                      [  NumGroupSlots-1:0]                  sync_req;
+  logic                      [       NumCores-1:0]                  sp_write;
+  logic                      [       NumCores-1:0]                  sp_write_zero;
 
   // rapid recovery unit: restore ports, hold and clear requests of the group slots, release,
   // fault events, drain withdraw, interrupt masks while replaying, software recovery interrupt
-  logic                      [     NumCores-1:0]                  restore_valid;
-  dl_restore_t               [     NumCores-1:0]                  restore;
-  logic                      [NumGroupSlots-1:0]                  rec_hold;
-  logic                      [NumGroupSlots-1:0]                  rec_clear;
-  logic                      [NumGroupSlots-1:0]                  rec_busy;
-  logic                      [NumGroupSlots-1:0]                  rec_held;
-  logic                      [NumGroupSlots-1:0]                  sync_fail;
-  logic                      [NumGroupSlots-1:0]                  group_release;
-  logic                      [NumGroupSlots-1:0]                  rec_event_valid;
-  dl_hmr_pkg::fault_event_t  [NumGroupSlots-1:0]                  rec_event;
-  logic                      [     NumCores-1:0]                  rec_irq_mask;
-  logic                      [     NumCores-1:0]                  rec_sw_irq;
-  logic                                                           rec_irq_host;
+  logic                      [       NumCores-1:0]                  restore_valid;
+  dl_restore_t               [       NumCores-1:0]                  restore;
+  logic                      [  NumGroupSlots-1:0]                  rec_hold;
+  logic                      [  NumGroupSlots-1:0]                  rec_clear;
+  logic                      [  NumGroupSlots-1:0]                  rec_busy;
+  logic                      [  NumGroupSlots-1:0]                  rec_held;
+  logic                      [  NumGroupSlots-1:0]                  sync_fail;
+  logic                      [  NumGroupSlots-1:0]                  group_release;
+  logic                      [  NumGroupSlots-1:0]                  rec_event_valid;
+  dl_hmr_pkg::fault_event_t  [  NumGroupSlots-1:0]                  rec_event;
+  logic                      [       NumCores-1:0]                  rec_irq_mask;
+  logic                      [       NumCores-1:0]                  rec_sw_irq;
+  logic                                                             rec_irq_host;
   // main slots' data ports between the replay log and the data router
-  logic                      [NumGroupSlots-1:0]                  rec_rtr_req_valid;
-  dl_data_req_t              [NumGroupSlots-1:0]                  rec_rtr_req;
-  logic                      [NumGroupSlots-1:0]                  rec_rtr_gnt;
-  logic                      [NumGroupSlots-1:0]                  rec_rtr_cancel;
-  logic                      [NumGroupSlots-1:0]                  rec_rtr_rsp_valid;
-  dl_data_rsp_t              [NumGroupSlots-1:0]                  rec_rtr_rsp;
-  logic                      [NumGroupSlots-1:0]                  rec_grp_gnt;
-  logic                      [NumGroupSlots-1:0]                  rec_grp_rsp_valid;
-  dl_data_rsp_t              [NumGroupSlots-1:0]                  rec_grp_rsp;
-  logic                      [NumGroupSlots-1:0]                  rec_slot_sleep;
-  dl_irq_t                   [     NumCores-1:0]                  rec_slot_irq;
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_req_valid;
+  dl_data_req_t              [  NumGroupSlots-1:0]                  rec_rtr_req;
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_gnt;
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_cancel;
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_rsp_valid;
+  dl_data_rsp_t              [  NumGroupSlots-1:0]                  rec_rtr_rsp;
+  logic                      [  NumGroupSlots-1:0]                  rec_grp_gnt;
+  logic                      [  NumGroupSlots-1:0]                  rec_grp_rsp_valid;
+  dl_data_rsp_t              [  NumGroupSlots-1:0]                  rec_grp_rsp;
+  logic                      [  NumGroupSlots-1:0]                  rec_slot_sleep;
+  dl_irq_t                   [       NumCores-1:0]                  rec_slot_irq;
 
   // slot <-> L0 fetch ports, fence.i
-  logic                      [     NumCores-1:0]                  fetch_req_valid;
-  dl_fetch_req_t             [     NumCores-1:0]                  fetch_req;
-  logic                      [     NumCores-1:0]                  fetch_req_ready;
-  logic                      [     NumCores-1:0]                  fetch_kill;
-  logic                      [     NumCores-1:0]                  fetch_rsp_valid;
-  dl_fetch_rsp_t             [     NumCores-1:0]                  fetch_rsp;
-  logic                      [     NumCores-1:0]                  icache_flush;
+  logic                      [       NumCores-1:0]                  fetch_req_valid;
+  dl_fetch_req_t             [       NumCores-1:0]                  fetch_req;
+  logic                      [       NumCores-1:0]                  fetch_req_ready;
+  logic                      [       NumCores-1:0]                  fetch_kill;
+  logic                      [       NumCores-1:0]                  fetch_rsp_valid;
+  dl_fetch_rsp_t             [       NumCores-1:0]                  fetch_rsp;
+  logic                      [       NumCores-1:0]                  icache_flush;
 
   // L0 <-> L1
-  logic                      [     NumCores-1:0]                  l1_req_valid;
-  dl_icache_pkg::dl_l1_req_t [     NumCores-1:0]                  l1_req;
-  logic                      [     NumCores-1:0]                  l1_req_ready;
-  logic                      [     NumCores-1:0]                  l1_rsp_valid;
-  dl_icache_pkg::dl_l1_rsp_t [     NumCores-1:0]                  l1_rsp;
+  logic                      [       NumCores-1:0]                  l1_req_valid;
+  dl_icache_pkg::dl_l1_req_t [       NumCores-1:0]                  l1_req;
+  logic                      [       NumCores-1:0]                  l1_req_ready;
+  logic                      [       NumCores-1:0]                  l1_rsp_valid;
+  dl_icache_pkg::dl_l1_rsp_t [       NumCores-1:0]                  l1_rsp;
 
   // scratchpad ports: core slots, DMA word ports, slave lanes
-  logic                      [  NumSpmPorts-1:0]                  spm_req_valid;
-  dl_spm_req_t               [  NumSpmPorts-1:0]                  spm_req;
-  logic                      [  NumSpmPorts-1:0]                  spm_gnt;
-  logic                      [  NumSpmPorts-1:0]                  spm_cancel;
-  logic                      [  NumSpmPorts-1:0]                  spm_rsp_valid;
-  dl_spm_rsp_t               [  NumSpmPorts-1:0]                  spm_rsp;
+  logic                      [    NumSpmPorts-1:0]                  spm_req_valid;
+  dl_spm_req_t               [    NumSpmPorts-1:0]                  spm_req;
+  logic                      [    NumSpmPorts-1:0]                  spm_gnt;
+  logic                      [    NumSpmPorts-1:0]                  spm_cancel;
+  logic                      [    NumSpmPorts-1:0]                  spm_rsp_valid;
+  dl_spm_rsp_t               [    NumSpmPorts-1:0]                  spm_rsp;
 
   // register-bus requesters: core slots, slave path, reserved, debug
-  logic                      [   NumRegSrcs-1:0]                  reg_src_req_valid;
-  dl_reg_req_t               [   NumRegSrcs-1:0]                  reg_src_req;
-  logic                      [   NumRegSrcs-1:0][PageIdxBits-1:0] reg_src_req_page;
-  logic                      [   NumRegSrcs-1:0]                  reg_src_req_ready;
-  logic                      [   NumRegSrcs-1:0]                  reg_src_rsp_valid;
-  dl_reg_rsp_t               [   NumRegSrcs-1:0]                  reg_src_rsp;
+  logic                      [     NumRegSrcs-1:0]                  reg_src_req_valid;
+  dl_reg_req_t               [     NumRegSrcs-1:0]                  reg_src_req;
+  logic                      [     NumRegSrcs-1:0][PageIdxBits-1:0] reg_src_req_page;
+  logic                      [     NumRegSrcs-1:0]                  reg_src_req_ready;
+  logic                      [     NumRegSrcs-1:0]                  reg_src_rsp_valid;
+  dl_reg_rsp_t               [     NumRegSrcs-1:0]                  reg_src_rsp;
 
   // register targets, by page
-  logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
-  dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
+  logic                      [       NumPages-1:0]                  reg_tgt_req_valid;
+  dl_reg_req_t               [       NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
-  // The alias flag of the pages other than the work queues' serves the event unit and the
-  // interrupt controller, not yet built.
-  logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
+  // The alias flag serves the work queues, the event unit and the interrupt controller; the
+  // other pages never receive an alias request.
+  logic                      [       NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
-  logic                      [     NumPages-1:0]                  reg_tgt_rsp_valid;
-  dl_reg_rsp_t               [     NumPages-1:0]                  reg_tgt_rsp;
-  logic                      [     NumPages-1:0]                  reg_tgt_rsp_ready;
+  logic                      [       NumPages-1:0]                  reg_tgt_req_ready;
+  logic                      [       NumPages-1:0]                  reg_tgt_rsp_valid;
+  dl_reg_rsp_t               [       NumPages-1:0]                  reg_tgt_rsp;
+  logic                      [       NumPages-1:0]                  reg_tgt_rsp_ready;
 
   // fabric word sources of the core slots
-  logic                      [     NumCores-1:0]                  fab_req_valid;
-  dl_data_req_t              [     NumCores-1:0]                  fab_req;
-  logic                      [     NumCores-1:0]                  fab_gnt;
-  logic                      [     NumCores-1:0]                  fab_rsp_valid;
-  dl_data_rsp_t              [     NumCores-1:0]                  fab_rsp;
+  logic                      [       NumCores-1:0]                  fab_req_valid;
+  dl_data_req_t              [       NumCores-1:0]                  fab_req;
+  logic                      [       NumCores-1:0]                  fab_gnt;
+  logic                      [       NumCores-1:0]                  fab_rsp_valid;
+  dl_data_rsp_t              [       NumCores-1:0]                  fab_rsp;
 
   // L1 refill burst source
-  dl_src_req_t                                                    refill_req;
-  dl_src_resp_t                                                   refill_rsp;
+  dl_src_req_t                                                      refill_req;
+  dl_src_resp_t                                                     refill_rsp;
 
   // Work-queue dispatcher: park and withdraw of blocking reads, push port, events, interrupt
-  logic                      [   NumRegSrcs-1:0]                  event_park;
-  logic                      [   NumRegSrcs-1:0]                  wq_park;
+  logic                      [     NumRegSrcs-1:0]                  event_park;
+  logic                      [     NumRegSrcs-1:0]                  wq_park;
   // verilator lint_off UNUSEDSIGNAL
   // Requesters that are not core slots never park (the vector is indexed like the requesters).
-  logic                      [   NumRegSrcs-1:0]                  reg_park;
+  logic                      [     NumRegSrcs-1:0]                  reg_park;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      [   NumRegSrcs-1:0]                  reg_withdraw;
-  logic                      [     NumCores-1:0]                  slot_clock_en;
-  logic                      [     NumCores-1:0]                  rec_withdraw;
-  logic                                                           wq_push_valid;
-  dl_wq_push_t                                                    wq_push;
-  logic                                                           wq_push_ready;
-  logic                                                           wq_push_rsp_valid;
-  logic                                                           wq_push_rsp_err;
-  // verilator lint_off UNUSEDSIGNAL
-  // The event lines go to the event unit, not yet built.
-  logic                      [Cfg.NumQueues-1:0]                  wq_event;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                                           wq_irq_host;
+  logic                      [     NumRegSrcs-1:0]                  reg_withdraw;
+  logic                      [       NumCores-1:0]                  slot_clock_en;
+  logic                      [       NumCores-1:0]                  rec_withdraw;
+  logic                                                             wq_push_valid;
+  dl_wq_push_t                                                      wq_push;
+  logic                                                             wq_push_ready;
+  logic                                                             wq_push_rsp_valid;
+  logic                                                             wq_push_rsp_err;
+  logic                      [  Cfg.NumQueues-1:0]                  wq_event;
+  logic                                                             wq_irq_host;
 
-  // until dl_event is wired
-  assign event_park = '0;
 
   // Park flags of every blocking target, ORed. A blocking read parked at a register target
   // closes the slot's clock gate like a sleep; a pending wake opens it and withdraws the read.
-  assign reg_park   = event_park | wq_park;
+  assign reg_park = event_park | wq_park;
 
+  // A slot's fetch port is busy while its core presents a request or a kill, or while the L0
+  // owes it the response of an accepted request (the L0 answers one request at a time): a core
+  // that goes to sleep or parks keeps fetching until its fetch buffer is full, and a gated
+  // clock in such a cycle would lose the acceptance or the response.
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_slot_fetch_pending
+    if (!rst_core_n) begin
+      slot_fetch_pending_q <= '0;
+    end else begin
+      slot_fetch_pending_q <= (fetch_req_valid & fetch_req_ready)
+                            | (slot_fetch_pending_q & ~fetch_rsp_valid & ~fetch_kill);
+    end
+  end
+
+  assign slot_fetch_busy = fetch_req_valid | fetch_kill | slot_fetch_pending_q;
+
+  // The slot clock-gate enable is open in reset (see the slot-side inputs below) and while the
+  // slot's fetch port is busy; dl_hmr fans the main slot's enable out to every member of a group.
   for (genvar c = 0; c < NumCores; c++) begin : gen_slot_clock_en
     assign slot_clock_en[c] = (!slot_out[c].sleep && !reg_park[c]) || slot_out[c].wake
-                           || !rst_core_n;
+                           || slot_fetch_busy[c] || !rst_core_n;
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
+  // ---------------------------------------------------------------------------------------------
+
+  // The split-lock helper interrupt reaches a helper-to-be through irq_o of its slot: its wake
+  // opens the clock gate in WFI and withdraws a read parked at a barrier or in an event wait.
+  dl_event #(
+    .Cfg      (Cfg),
+    .reg_req_t(dl_reg_req_t),
+    .reg_rsp_t(dl_reg_rsp_t),
+    .irq_t    (dl_irq_t)
+  ) u_event (
+    .clk_i            (clk_core_i),
+    .rst_ni           (rst_core_n),
+    .ev_req_valid_i   (reg_tgt_req_valid[TgtEvent]),
+    .ev_req_ready_o   (reg_tgt_req_ready[TgtEvent]),
+    .ev_req_i         (reg_tgt_req[TgtEvent]),
+    .ev_req_alias_i   (reg_tgt_req_alias[TgtEvent]),
+    .ev_rsp_valid_o   (reg_tgt_rsp_valid[TgtEvent]),
+    .ev_rsp_ready_i   (reg_tgt_rsp_ready[TgtEvent]),
+    .ev_rsp_o         (reg_tgt_rsp[TgtEvent]),
+    .ic_req_valid_i   (reg_tgt_req_valid[TgtIrqCtrl]),
+    .ic_req_ready_o   (reg_tgt_req_ready[TgtIrqCtrl]),
+    .ic_req_i         (reg_tgt_req[TgtIrqCtrl]),
+    .ic_req_alias_i   (reg_tgt_req_alias[TgtIrqCtrl]),
+    .ic_rsp_valid_o   (reg_tgt_rsp_valid[TgtIrqCtrl]),
+    .ic_rsp_ready_i   (reg_tgt_rsp_ready[TgtIrqCtrl]),
+    .ic_rsp_o         (reg_tgt_rsp[TgtIrqCtrl]),
+    .park_o           (event_park),
+    .withdraw_i       (reg_withdraw),
+    .core_helper_i    (core_helper),
+    .irq_i            (irq_sync),
+    .helper_irq_i     (hmr_helper_irq),
+    .sw_recovery_irq_i(rec_sw_irq),
+    .dma_event_i      (dma_event),
+    .wq_event_i       (wq_event),
+    .group_event_i    (hmr_group_event),
+    .irq_o            (event_irq),
+    .irq_host_o       (event_irq_host)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Cores (gated clock) and core slots (dl_l0, dl_data_router, slot-side inputs)
   // ---------------------------------------------------------------------------------------------
-
-  // Until dl_event is wired the split-lock helper interrupt is each slot's only interrupt.
-  always_comb begin : proc_hmr_slot_irq
-    for (int s = 0; s < NumCores; s++) begin
-      hmr_slot_irq[s]                         = '0;
-      hmr_slot_irq[s].platform[IrqPlatHelper] = hmr_helper_irq[s];
-    end
-  end
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_slot
     logic            clk_gated;
@@ -419,10 +478,10 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. Interrupts stay 0 until the event unit exists, except the split-lock
-    // helper interrupt and the recovery unit's software-recovery request (rec_slot_irq, masked
-    // while the main slot's log replays). Debug requests stay 0 until the debug module exists
-    // (its halt request is to be masked by rec_irq_mask the same way).
+    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). The
+    // event unit's interrupts are masked while the main slot's replay log replays (rec_slot_irq).
+    // Debug requests stay 0 until the debug module exists (its halt request is to be masked by
+    // rec_irq_mask the same way).
     assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
@@ -610,16 +669,11 @@ module dl_cluster #(
     assign rec_grp_cancel[g]    = slot_out[g].data_cancel;
   end
 
-  // Slot interrupts: the split-lock helper interrupt and the software-recovery request (platform
-  // bits IrqPlatHelper and IrqPlatRecovery; both are to go through the event unit once that
-  // exists), all masked while the main slot's log replays.
+  // Slot interrupts: the event unit's (helper and software-recovery requests included), all
+  // masked while the main slot's log replays.
   always_comb begin : proc_rec_slot_irq
     for (int unsigned c = 0; c < NumCores; c++) begin
-      rec_slot_irq[c] = hmr_slot_irq[c];
-      rec_slot_irq[c].platform[IrqPlatRecovery] = rec_sw_irq[c];
-      if (rec_irq_mask[c]) begin
-        rec_slot_irq[c] = '0;
-      end
+      rec_slot_irq[c] = rec_irq_mask[c] ? '0 : event_irq[c];
     end
   end
 
@@ -716,18 +770,6 @@ module dl_cluster #(
   // ---------------------------------------------------------------------------------------------
   // Scratchpad
   // ---------------------------------------------------------------------------------------------
-
-  // verilator lint_off UNUSEDSIGNAL
-  // DMA word ports: their grants and responses go to the DMA unit, not yet built.
-  logic [Cfg.DmaWordPorts-1:0] unused_dma_spm;
-  // verilator lint_on UNUSEDSIGNAL
-
-  for (genvar d = 0; d < Cfg.DmaWordPorts; d++) begin : gen_dma_spm_idle
-    assign spm_req_valid[SpmDma0+d] = 1'b0;
-    assign spm_req[SpmDma0+d] = '0;
-    assign spm_cancel[SpmDma0+d] = 1'b0;
-    assign unused_dma_spm[d] = ^{spm_gnt[SpmDma0+d], spm_rsp_valid[SpmDma0+d], spm_rsp[SpmDma0+d]};
-  end
 
   dl_spm #(
     .Cfg(Cfg)
@@ -855,13 +897,18 @@ module dl_cluster #(
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's, dl_recovery's and the work queues' (watermarks,
-  // overflow); DMA errors come from a unit not yet built.
+  // DMA unit's host interrupt source (dl_dma is instantiated below).
+  logic dma_irq_host;
+
+  // Host interrupt sources: dl_hmr's, dl_recovery's, the work queues' (watermarks, overflow),
+  // dl_dma's and the event unit's (host event buffer).
   always_comb begin : proc_irq_source
     ctrl_irq_source                  = '0;
     ctrl_irq_source[IrqSrcHmr]       = hmr_irq_host;
     ctrl_irq_source[HostIrqRecovery] = rec_irq_host;
     ctrl_irq_source[HostIrqWq]       = wq_irq_host;
+    ctrl_irq_source[IrqSrcDma]       = dma_irq_host;
+    ctrl_irq_source[HostIrqEvent]    = event_irq_host;
   end
 
   dl_cluster_ctrl #(
@@ -894,22 +941,13 @@ module dl_cluster #(
   // ---------------------------------------------------------------------------------------------
 
   dl_src_req_t  [Cfg.DmaChannels-1:0] dma_fab_req;
-  // verilator lint_off UNUSEDSIGNAL
-  // Responses to the DMA channels and the debug module's word source, neither built yet.
   dl_src_resp_t [Cfg.DmaChannels-1:0] dma_fab_rsp;
+  // verilator lint_off UNUSEDSIGNAL
+  // Responses to the debug module's word source, not built yet.
   logic                               dbg_fab_gnt;
   logic                               dbg_fab_rsp_valid;
   dl_data_rsp_t                       dbg_fab_rsp;
   // verilator lint_on UNUSEDSIGNAL
-
-  // Idle DMA burst sources: no address, always ready for responses (none can come).
-  always_comb begin : proc_dma_fab_idle
-    for (int unsigned ch = 0; ch < Cfg.DmaChannels; ch++) begin
-      dma_fab_req[ch]         = '0;
-      dma_fab_req[ch].b_ready = 1'b1;
-      dma_fab_req[ch].r_ready = 1'b1;
-    end
-  end
 
   dl_fabric #(
     .Cfg          (Cfg),
@@ -972,6 +1010,41 @@ module dl_cluster #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // DMA unit (page PageDma): fabric burst sources 1 .. DmaChannels, scratchpad DMA word ports,
+  // completion events and host interrupt source
+  // ---------------------------------------------------------------------------------------------
+
+  dl_dma #(
+    .Cfg       (Cfg),
+    .src_req_t (dl_src_req_t),
+    .src_resp_t(dl_src_resp_t),
+    .spm_req_t (dl_spm_req_t),
+    .spm_rsp_t (dl_spm_rsp_t),
+    .reg_req_t (dl_reg_req_t),
+    .reg_rsp_t (dl_reg_rsp_t)
+  ) u_dma (
+    .clk_i              (clk_core_i),
+    .rst_ni             (rst_core_n),
+    .reg_req_valid_i    (reg_tgt_req_valid[TgtDma]),
+    .reg_req_ready_o    (reg_tgt_req_ready[TgtDma]),
+    .reg_req_i          (reg_tgt_req[TgtDma]),
+    .reg_rsp_valid_o    (reg_tgt_rsp_valid[TgtDma]),
+    .reg_rsp_ready_i    (reg_tgt_rsp_ready[TgtDma]),
+    .reg_rsp_o          (reg_tgt_rsp[TgtDma]),
+    .fabric_upper_bits_i(ctrl_fabric_upper_bits),
+    .fab_req_o          (dma_fab_req),
+    .fab_rsp_i          (dma_fab_rsp),
+    .spm_req_valid_o    (spm_req_valid[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_req_o          (spm_req[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_gnt_i          (spm_gnt[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_cancel_o       (spm_cancel[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_rsp_valid_i    (spm_rsp_valid[SpmDma0+:Cfg.DmaWordPorts]),
+    .spm_rsp_i          (spm_rsp[SpmDma0+:Cfg.DmaWordPorts]),
+    .event_o            (dma_event),
+    .irq_host_o         (dma_irq_host)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Debug port (APB4, clk_fabric): until the debug module exists, every access completes at
   // once with PSLVERR. The response is registered in clk_fabric: it is set in the setup phase
   // (PSEL without PENABLE), so the access phase that follows completes in its first cycle.
@@ -1011,11 +1084,6 @@ module dl_cluster #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
 
-  // The DMA scratchpad ports are idle: the scratchpad never grants or answers them.
-  assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
-                   spm_gnt[SpmDma0+:Cfg.DmaWordPorts] == '0)
-  else $error("dl_cluster: grant on an idle DMA scratchpad port");
-
   // The debug requester and the reserved slave index never get a register response.
   assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
                    !reg_src_rsp_valid[RegSrcDebug] && !reg_src_rsp_valid[RegSrcReserved])
@@ -1036,6 +1104,10 @@ module dl_cluster #(
     assign gate_terms = {gen_slot[c].sleep, gen_slot[c].wake, core_in[c].clock_en};
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n) !$isunknown(gate_terms))
     else $error("dl_cluster: core %0d sleep, wake or clock enable unknown out of reset", c);
+    // The L0 answers only a fetch it accepted and has not answered or killed.
+    assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
+                     fetch_rsp_valid[c] |-> slot_fetch_pending_q[c])
+    else $error("dl_cluster: fetch response to slot %0d without a pending fetch", c);
     // A helper's slot is idle: nothing enters its L0 or leaves its data router.
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
                      core_helper[c] |-> !fetch_req_valid[c] && !fetch_kill[c] && !icache_flush[c]
