@@ -26,9 +26,13 @@ file                   function
 =====================  =========================================================================
 dl_hmr_pkg             core output and input bundles, register offsets, fault-log entry, group
                        membership functions
-dl_hmr                 top: group decode, voters and checkers per group, output selection and
-                       gating, held state of groups, clear of a split held group, started
-                       state of the cores, fault events; assertions
+dl_hmr                 top: split-lock state machine, triple and pair per group slot, group
+                       decode, output selection, hold and clear of the cores, started,
+                       returning and outstanding-access state of the cores and slots, fault
+                       events; assertions
+dl_hmr_triple          one triple: majority voter, OUTVOTED mask, two-member detection, output
+                       gating, held state
+dl_hmr_pair            one pair: request check and full check, output gating, held state
 dl_hmr_fanout          input fan-out: each core takes its own slot's bundle or its group's main
                        slot's bundle
 dl_hmr_voter           bitwise majority of three vectors with a mismatch flag per input

@@ -26,7 +26,7 @@ module tb_hmr_splitlock #(
   localparam int unsigned N = Cfg.NumCores;
   localparam int unsigned G = dl_pkg::dl_group_slots(Cfg);
   localparam int unsigned NT = N / 3;
-  localparam int unsigned Src_host = N;  // slave-port register path
+  localparam int unsigned SrcHost = N;  // slave-port register path
   localparam int unsigned MaxCycles = 4000;
 
   logic clk;
@@ -249,7 +249,7 @@ module tb_hmr_splitlock #(
 
   task automatic rd(logic [11:0] offset, output logic [31:0] d);
     logic e;
-    reg_access(1'b0, offset, '0, Src_host, d, e);
+    reg_access(1'b0, offset, '0, SrcHost, d, e);
     rpt.check(!e, $sformatf("read %h: error response", offset));
   endtask
 
@@ -450,13 +450,13 @@ module tb_hmr_splitlock #(
     helpers = members & ~N'(1);
 
     // case 3 and case 8: a group before its cores start forms and splits at once, no clear
-    wr(mode_off(1, 0), 32'h1, Src_host);
+    wr(mode_off(1, 0), 32'h1, SrcHost);
     t0 = acc_cyc;
     wait_cycles(2);
     check_resv("formation", members, t0, t0 + 1);
     check_event("formation", 0, t0, t0 + 1);
     expect_reg("formed before start", mode_off(1, 0), MaskMode, mode_word(1, 1, SlIdle, 0, 0));
-    wr(mode_off(1, 0), 32'h0, Src_host);
+    wr(mode_off(1, 0), 32'h0, SrcHost);
     t0 = acc_cyc;
     wait_cycles(2);
     check_clears("split before start", '0, t0, 0);
@@ -468,7 +468,7 @@ module tb_hmr_splitlock #(
     wait_cycles(2);
 
     // case 5: the host may not enter a started group
-    wr(mode_off(1, 0), 32'h1, Src_host);
+    wr(mode_off(1, 0), 32'h1, SrcHost);
     wait_cycles(1);
     expect_reg("host enable of a started triple", mode_off(1, 0), MaskMode,
                mode_word(0, 0, SlIdle, 1, 0));
@@ -476,7 +476,7 @@ module tb_hmr_splitlock #(
     rd(OffFaultHead, d);
     rpt.check(d[31] && d[3:0] == 4'(dl_pkg::FaultModeReject),
               $sformatf("rejected enable: FAULT_HEAD %h, expected a FaultModeReject entry", d));
-    wr(OffFaultPop, 32'h1, Src_host);
+    wr(OffFaultPop, 32'h1, SrcHost);
 
     // case 4: entry by the main core, lock, lock sequence
     enter(1, 0, lock_cyc);
@@ -485,7 +485,7 @@ module tb_hmr_splitlock #(
       wr(mode_off(0, 1), 32'h1, 1);
       expect_reg("pair 1 during the triple's lock", mode_off(0, 1), MaskMode,
                  mode_word(0, 0, SlIdle, 1, 0));
-      wr(OffFaultPop, 32'h1, Src_host);
+      wr(OffFaultPop, 32'h1, SrcHost);
     end
     finish_lock(1, 0, lock_cyc);
     sleep = '0;
@@ -513,7 +513,7 @@ module tb_hmr_splitlock #(
       h0 = NT;
       h1 = 2 * NT;
       wr(OffSp0 + 12'(4 * h0), 32'h1000_0E00, h0);
-      wr(mode_off(1, 0), 32'h0, Src_host);
+      wr(mode_off(1, 0), 32'h0, SrcHost);
       t0 = acc_cyc;
       wait_cycles(2);
       rpt.check(helper_irq == '0, "abort: helper interrupts still up");
@@ -545,7 +545,7 @@ module tb_hmr_splitlock #(
       wr(OffSp0 + 12'(4 * h0), 32'h0, h0);
       wr(OffSp0 + 12'(4 * h1), 32'h0, h1);
       // the next accepted request clears ABORTED
-      wr(mode_off(1, 0), 32'h0, Src_host);
+      wr(mode_off(1, 0), 32'h0, SrcHost);
       expect_reg("after an accepted request", mode_off(1, 0), MaskMode,
                  mode_word(0, 0, SlIdle, 0, 0));
     end
@@ -567,7 +567,7 @@ module tb_hmr_splitlock #(
     members = pair_mask(0);
     helpers = members & ~N'(1);
     enter(0, 0, lock_cyc);
-    wr(mode_off(0, 0), 32'h0, Src_host);
+    wr(mode_off(0, 0), 32'h0, SrcHost);
     expect_reg("exit during the lock", mode_off(0, 0), MaskMode, mode_word(0, 1, SlExit, 0, 0));
     while (cyc - 1 < lock_cyc + StubRelease + 3) wait_cycles(1);
     check_clears("exit after the lock", helpers, lock_cyc + 4, lock_cyc + StubRelease + 1);

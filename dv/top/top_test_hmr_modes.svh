@@ -242,11 +242,12 @@ class top_test_hmr_modes extends top_group_base;
     want = events;
     for (int unsigned i = 0; i < want.size(); i++) begin
       logic [31:0] head;
+      logic [31:0] members;
       hmr_read(HmrFaultHead, head);
       // MEMBERS (bits 27:25) of a triple event: the one differing member
+      members = (want[i].code == CodeTriple) ? (32'h1 << (25 + want[i].core / (n / 3))) : 32'h0;
       grpt.check(head === (32'h8000_0000 | 32'(want[i].code) | (32'(want[i].core) << 8)
-                           | ((want[i].code == CodeTriple) ? (32'h1 << (25 + want[i].core / (n / 3)))
-                                                          : 32'h0)),
+                           | members),
                  $sformatf({"boot-address log entry %0d: FAULT_HEAD %h, expected code %0d ",
                             "core %0d group 0"}, i, head, want[i].code, want[i].core));
       hmr_write(HmrFaultPop, 32'h1);

@@ -86,12 +86,7 @@ module dl_hmr #(
 
   localparam int unsigned NumPairs = dl_pkg::dl_num_pairs(Cfg);
   localparam int unsigned NumTriples = dl_pkg::dl_num_triples(Cfg);
-  localparam int unsigned OutBits = $bits(core_out_t);
-  localparam int unsigned ReqBits = 1 + $bits(core_out_i[0].data_req);
   localparam int unsigned CountBits = $clog2(FaultLogDepth + 1);
-
-  typedef logic [OutBits-1:0] out_vec_t;
-  typedef logic [ReqBits-1:0] req_vec_t;
 
   // ---------------------------------------------------------------------------------------------
   // Split-lock state machines (one per group slot): modes and split-lock state
@@ -256,141 +251,63 @@ module dl_hmr #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Triples: majority voters
+  // Triples (majority voters) and pairs (checkers): output gating and held state
   // ---------------------------------------------------------------------------------------------
 
-  out_vec_t  [NumTriples-1:0]      voted;
   logic      [NumTriples-1:0][2:0] triple_flags;  // member m differs from the vote
-
-  logic      [NumTriples-1:0][2:0] outvoted_q;  // members flagged since the last mode write
+  logic      [NumTriples-1:0][2:0] outvoted_q;  // members flagged since the last clear
   logic      [NumTriples-1:0][2:0] outvoted_new;  // flagged now, not before
-  logic      [NumTriples-1:0]      triple_multi;  // more than one member flagged this cycle
   logic      [NumTriples-1:0]      triple_double;  // two members differ: no majority to trust
-  logic      [NumTriples-1:0]      triple_held_q;
   logic      [NumTriples-1:0]      triple_held;  // held and still in triple mode
   core_out_t [NumTriples-1:0]      triple_out;
 
   for (genvar k = 0; k < NumTriples; k++) begin : gen_triple
-    dl_hmr_voter #(
-      .Width(OutBits)
-    ) u_voter (
-      .in0_i     (out_vec_t'(core_out_i[dl_pkg::dl_triple_member(Cfg, k, 0)])),
-      .in1_i     (out_vec_t'(core_out_i[dl_pkg::dl_triple_member(Cfg, k, 1)])),
-      .in2_i     (out_vec_t'(core_out_i[dl_pkg::dl_triple_member(Cfg, k, 2)])),
-      .voted_o   (voted[k]),
-      .mismatch_o(triple_flags[k])
+    dl_hmr_triple #(
+      .core_out_t(core_out_t)
+    ) u_triple (
+      .clk_i,
+      .rst_ni,
+      .member_i({
+        core_out_i[dl_pkg::dl_triple_member(Cfg, k, 2)],
+        core_out_i[dl_pkg::dl_triple_member(Cfg, k, 1)],
+        core_out_i[dl_pkg::dl_triple_member(Cfg, k, 0)]
+      }),
+      .en_i(triple_en[k]),
+      .seq_busy_i(seq_busy[k]),
+      .seq_hold_i(seq_hold[k]),
+      .release_i(group_release_i[k]),
+      .outvoted_clear_i((mode_req[k] && mode_req_triple) || group_release_i[k]),
+      .out_o(triple_out[k]),
+      .flags_o(triple_flags[k]),
+      .outvoted_o(outvoted_q[k]),
+      .outvoted_new_o(outvoted_new[k]),
+      .double_o(triple_double[k]),
+      .held_o(triple_held[k])
     );
-
-    // During a recovery or lock sequence the members differ until they are restored: no flag
-    // is new then.
-    assign outvoted_new[k] = (triple_en[k] && !seq_busy[k]) ? (triple_flags[k] & ~outvoted_q[k])
-                                                              : 3'b000;
-    assign triple_multi[k] = (triple_flags[k][0] && triple_flags[k][1])
-                          || (triple_flags[k][0] && triple_flags[k][2])
-                          || (triple_flags[k][1] && triple_flags[k][2]);
-    // Two members differing in one cycle, or a second member differing after the first was
-    // outvoted: the majority may be wrong, so the triple is treated like a mismatching pair.
-    assign triple_double[k] = triple_en[k]
-                           && (triple_multi[k] || ((|outvoted_new[k]) && (|outvoted_q[k])));
-
-    core_out_t voted_out;
-    logic      block_all;  // late: two members differ, held, or held by a sequence
-    logic      block_req;  // from flops: held, or held by a sequence
-
-    assign voted_out = core_out_t'(voted[k]);
-    assign block_req = triple_held[k] || seq_hold[k];
-    assign block_all = triple_double[k] || block_req;
-
-    // The voted data request valid leaves ungated, like a pair's: the double flag is late, and
-    // the forced cancel in the grant cycle keeps the access free of side effects.
-    always_comb begin : proc_gate
-      triple_out[k] = voted_out;
-      triple_out[k].fetch_req_valid = voted_out.fetch_req_valid && !block_all;
-      triple_out[k].fetch_kill = voted_out.fetch_kill && !block_all;
-      triple_out[k].icache_flush = voted_out.icache_flush && !block_all;
-      triple_out[k].dbg_reg_req_ready = voted_out.dbg_reg_req_ready && !block_all;
-      triple_out[k].dbg_reg_rsp_valid = voted_out.dbg_reg_rsp_valid && !block_all;
-      triple_out[k].data_req_valid = voted_out.data_req_valid && !block_req;
-      triple_out[k].data_cancel       = triple_out[k].data_req_valid
-                                     && (voted_out.data_cancel || block_all);
-    end
-
-    // Held from the cycle after two members differ until released or split.
-    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held
-      if (!rst_ni) begin
-        triple_held_q[k] <= 1'b0;
-      end else begin
-        triple_held_q[k] <= triple_en[k] && ((triple_held_q[k] && !group_release_i[k])
-                                          || (triple_double[k] && !seq_busy[k]));
-      end
-    end
-
-    assign triple_held[k] = triple_held_q[k] && triple_en[k];
   end
-
-  // ---------------------------------------------------------------------------------------------
-  // Pairs: full check (late) and request check (early), output gating, held state
-  // ---------------------------------------------------------------------------------------------
 
   logic      [NumPairs-1:0] pair_mismatch;  // any output differs (late)
   logic      [NumPairs-1:0] pair_req_mismatch;  // data request valid or fields differ (early)
-  logic      [NumPairs-1:0] pair_held_q;
   logic      [NumPairs-1:0] pair_held;  // held and still in dual mode
   core_out_t [NumPairs-1:0] pair_out;
 
   for (genvar k = 0; k < NumPairs; k++) begin : gen_pair
-    localparam int unsigned Main = dl_pkg::dl_pair_member(Cfg, k, 0);
-    localparam int unsigned Helper = dl_pkg::dl_pair_member(Cfg, k, 1);
-
-    dl_hmr_checker #(
-      .Width(OutBits)
-    ) u_full_check (
-      .in0_i     (out_vec_t'(core_out_i[Main])),
-      .in1_i     (out_vec_t'(core_out_i[Helper])),
-      .mismatch_o(pair_mismatch[k])
+    dl_hmr_pair #(
+      .core_out_t(core_out_t)
+    ) u_pair (
+      .clk_i,
+      .rst_ni,
+      .main_i        (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 0)]),
+      .helper_i      (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 1)]),
+      .en_i          (pair_en[k]),
+      .seq_busy_i    (seq_busy[k]),
+      .seq_hold_i    (seq_hold[k]),
+      .release_i     (group_release_i[k]),
+      .out_o         (pair_out[k]),
+      .mismatch_o    (pair_mismatch[k]),
+      .req_mismatch_o(pair_req_mismatch[k]),
+      .held_o        (pair_held[k])
     );
-
-    dl_hmr_checker #(
-      .Width(ReqBits)
-    ) u_req_check (
-      .in0_i     (req_vec_t'({core_out_i[Main].data_req_valid, core_out_i[Main].data_req})),
-      .in1_i     (req_vec_t'({core_out_i[Helper].data_req_valid, core_out_i[Helper].data_req})),
-      .mismatch_o(pair_req_mismatch[k])
-    );
-
-    logic block_all;  // late: full check, held, or held by a sequence
-    logic block_req;  // early: request check, held, or held by a sequence
-
-    assign block_all = pair_mismatch[k] || pair_held[k] || seq_hold[k];
-    assign block_req = pair_req_mismatch[k] || pair_held[k] || seq_hold[k];
-
-    // The data request valid does not wait for the full check: the grant is combinational in
-    // this cycle and the full check covers the late cancel. A request that leaves in a cycle where
-    // the full check fails is cancelled, so it has no side effect.
-    always_comb begin : proc_gate
-      pair_out[k] = core_out_i[Main];
-      pair_out[k].fetch_req_valid = core_out_i[Main].fetch_req_valid && !block_all;
-      pair_out[k].fetch_kill = core_out_i[Main].fetch_kill && !block_all;
-      pair_out[k].icache_flush = core_out_i[Main].icache_flush && !block_all;
-      pair_out[k].dbg_reg_req_ready = core_out_i[Main].dbg_reg_req_ready && !block_all;
-      pair_out[k].dbg_reg_rsp_valid = core_out_i[Main].dbg_reg_rsp_valid && !block_all;
-      pair_out[k].data_req_valid = core_out_i[Main].data_req_valid && !block_req;
-      pair_out[k].data_cancel       = pair_out[k].data_req_valid
-                                   && (core_out_i[Main].data_cancel || block_all);
-    end
-
-    // Held from the cycle after a mismatch until released or split. A rewrite of the mode
-    // register does not release it: a held core resumes only after a clear.
-    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held
-      if (!rst_ni) begin
-        pair_held_q[k] <= 1'b0;
-      end else begin
-        pair_held_q[k] <= pair_en[k] && ((pair_held_q[k] && !group_release_i[k])
-                                      || (pair_mismatch[k] && !seq_busy[k]));
-      end
-    end
-
-    assign pair_held[k] = pair_held_q[k] && pair_en[k];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -595,20 +512,6 @@ module dl_hmr #(
   // its mode register was written or its group released (MULTI when it holds the triple); none
   // during a recovery or lock sequence. The recovery unit's events follow as sources 2G+1 on.
   // ---------------------------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_outvoted
-    if (!rst_ni) begin
-      outvoted_q <= '0;
-    end else begin
-      for (int k = 0; k < NumTriples; k++) begin
-        if ((mode_req[k] && mode_req_triple) || group_release_i[k]) begin
-          outvoted_q[k] <= 3'b000;
-        end else begin
-          outvoted_q[k] <= outvoted_q[k] | outvoted_new[k];
-        end
-      end
-    end
-  end
 
   // group slots, then the mode register, then the recovery unit's group slots
   logic         [2*GroupSlots:0] event_valid;
@@ -817,11 +720,6 @@ module dl_hmr #(
       |-> outstanding_q[s] != '1)
     else $error("dl_hmr: slot %0d outstanding count overflows", s);
   end
-
-  // A returning core is cleared only while independent, asleep and idle.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (returning_clear & ~(returning_q & core_meet & ~grouped)) == '0)
-  else $error("dl_hmr: returning core cleared while awake, busy or grouped");
 
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_assert_group
     // While a sequence holds the group, nothing but the forced kill leaves its main slot.

@@ -6,5 +6,7 @@ rtl/hmr/dl_hmr_checker.sv
 rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
+rtl/hmr/dl_hmr_pair.sv
+rtl/hmr/dl_hmr_triple.sv
 rtl/hmr/dl_hmr_splitlock.sv
 rtl/hmr/dl_hmr.sv

@@ -1,0 +1,126 @@
+// dl_hmr_triple: one triple of the redundancy unit: majority vote, output gating, held state.
+// The triple's output is the bitwise majority of its three members' bundles (dl_hmr_voter); a
+// member that differs from the vote is flagged and accumulates in the OUTVOTED mask. With two
+// differing members (two flagged in one cycle, or a new flag while another member is outvoted)
+// no fetch valid, kill, flush or debug handshake leaves and a presented data request is
+// cancelled in that cycle (late: the flags come from the voters), and the triple is held from
+// the next cycle until release_i or until it is no longer active; while held, or while a
+// recovery or lock sequence holds it (seq_hold_i, a flop), the data request valid is gated too.
+// During a sequence (seq_busy_i) no flag is new and nothing sets the held state: the members
+// differ until they are restored.
+// Latency: combinational from the members to out_o; outvoted_o and held_o are registered.
+module dl_hmr_triple #(
+  parameter type core_out_t = dl_hmr_pkg::core_out_t
+) (
+  // clock and reset
+  input  logic            clk_i,
+  // disable iff in the assertions counts as a synchronous use of this reset
+  // verilator lint_off SYNCASYNCNET
+  input  logic            rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  // members' bundles, member m = core k + m * N/3
+  input  core_out_t [2:0] member_i,
+  // group state
+  input  logic            en_i,              // triple active
+  input  logic            seq_busy_i,        // recovery or lock sequence running
+  input  logic            seq_hold_i,        // members held by a sequence (flop)
+  input  logic            release_i,         // the sequence ended: leave the held state
+  input  logic            outvoted_clear_i,  // accepted request or release: clear OUTVOTED
+  // outputs
+  output core_out_t       out_o,             // to the main slot (when active)
+  output logic      [2:0] flags_o,           // member m differs from the vote (late)
+  output logic      [2:0] outvoted_o,        // flagged since the last clear
+  output logic      [2:0] outvoted_new_o,    // flagged now and not before (not in sequences)
+  output logic            double_o,          // two members differ: no trusted majority (late)
+  output logic            held_o             // held and still active
+);
+
+  localparam int unsigned OutBits = $bits(core_out_t);
+
+  typedef logic [OutBits-1:0] out_vec_t;
+
+  out_vec_t       voted;
+  logic     [2:0] flags;
+  logic     [2:0] outvoted_q;
+  logic     [2:0] outvoted_new;
+  logic           multi;
+  logic           double;
+  logic           held_q;
+  logic           held;
+
+  dl_hmr_voter #(
+    .Width(OutBits)
+  ) u_voter (
+    .in0_i     (out_vec_t'(member_i[0])),
+    .in1_i     (out_vec_t'(member_i[1])),
+    .in2_i     (out_vec_t'(member_i[2])),
+    .voted_o   (voted),
+    .mismatch_o(flags)
+  );
+
+  assign outvoted_new = (en_i && !seq_busy_i) ? (flags & ~outvoted_q) : 3'b000;
+  assign multi        = (flags[0] && flags[1]) || (flags[0] && flags[2]) || (flags[1] && flags[2]);
+  // Two members differing in one cycle, or a second member differing after the first was
+  // outvoted: the majority may be wrong, so the triple is treated like a mismatching pair.
+  assign double       = en_i && (multi || ((|outvoted_new) && (|outvoted_q)));
+  assign held         = held_q && en_i;
+
+  core_out_t voted_out;
+  logic      block_all;  // late: two members differ, held, or held by a sequence
+  logic      block_req;  // from flops: held, or held by a sequence
+
+  assign voted_out = core_out_t'(voted);
+  assign block_req = held || seq_hold_i;
+  assign block_all = double || block_req;
+
+  // The voted data request valid leaves ungated by the double flag, like a pair's by its full
+  // check: the flag is late, and the forced cancel in the grant cycle keeps the access free of
+  // side effects.
+  always_comb begin : proc_gate
+    out_o                   = voted_out;
+    out_o.fetch_req_valid   = voted_out.fetch_req_valid && !block_all;
+    out_o.fetch_kill        = voted_out.fetch_kill && !block_all;
+    out_o.icache_flush      = voted_out.icache_flush && !block_all;
+    out_o.dbg_reg_req_ready = voted_out.dbg_reg_req_ready && !block_all;
+    out_o.dbg_reg_rsp_valid = voted_out.dbg_reg_rsp_valid && !block_all;
+    out_o.data_req_valid    = voted_out.data_req_valid && !block_req;
+    out_o.data_cancel       = out_o.data_req_valid && (voted_out.data_cancel || block_all);
+  end
+
+  // Held from the cycle after two members differ until released or no longer active.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= en_i && ((held_q && !release_i) || (double && !seq_busy_i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_outvoted
+    if (!rst_ni) begin
+      outvoted_q <= 3'b000;
+    end else if (outvoted_clear_i) begin
+      outvoted_q <= 3'b000;
+    end else begin
+      outvoted_q <= outvoted_q | outvoted_new;
+    end
+  end
+
+  assign flags_o        = flags;
+  assign outvoted_o     = outvoted_q;
+  assign outvoted_new_o = outvoted_new;
+  assign double_o       = double;
+  assign held_o         = held;
+
+`ifndef SYNTHESIS
+  // With two differing members or held, nothing but a cancelled data request leaves.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_all |-> !out_o.fetch_req_valid && !out_o.fetch_kill && !out_o.icache_flush
+               && !out_o.dbg_reg_req_ready && !out_o.dbg_reg_rsp_valid
+               && (!out_o.data_req_valid || out_o.data_cancel))
+  else $error("dl_hmr_triple: emitted with two differing members or held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_req |-> !out_o.data_req_valid)
+  else $error("dl_hmr_triple: data request while held");
+`endif
+
+endmodule
