@@ -488,7 +488,11 @@ unit locks once every member sleeps with nothing outstanding.* In detail:
    * every member ``c`` of the target has ``core_out[c].sleep = 1`` and ``core_out[c].wake = 0``,
    * every helper is SAVED,
    * every member's slot is idle: no data request valid on ``slot_out[c]`` and no data access of
-     the slot outstanding (``dl_hmr`` counts the slot's grants and responses),
+     the slot outstanding (``dl_hmr`` counts the slot's grants and responses), no fetch request
+     valid and no fetch that the slot's L0 still owes (accepted, neither answered nor killed):
+     from the lock on every member receives the main slot's answers, and a member must not
+     receive the answer to a fetch or access that only another member sent (the same holds
+     for a returning core's clear and for the helpers' own slots after an exit),
    * the recovery unit of slot ``k`` is idle,
 
    the group is locked at the end of cycle ``t``: from cycle ``t + 1`` the mode is active
@@ -624,11 +628,13 @@ into its report stage register and writes the backup set in cycle ``t + 1`` only
 passed; a mismatch in cycle ``t`` therefore freezes the set before the report of cycle ``t`` is
 written, and the set holds the state after the last commits whose report was checked. The replay
 log is retired by the same accepted reports (``mem_retire``), so it holds exactly the accesses of
-the instructions after that state. Until the core's registered report lands, the report is
-combinational (the commits of cycle ``t`` in the report of cycle ``t``, its register write data
-behind the scratchpad's RAM output and the load alignment); the argument is the same with the
-indices one lower, and the recovery unit derives the retire from the response cycle (*Rapid
-recovery unit*, Writing). Where the full check ends, three kinds of paths start:
+the instructions after that state. ``dl_hmr`` itself takes no timing from the report: it
+compares the bundle of each cycle as it comes, ``mem_retire`` included, and passes the main
+slot's (voted or checked) report on. At a lock the report of the main core's WFI commit comes in
+the same cycle as its registered ``sleep``, so the report of the lock cycle, which the recovery
+unit still writes (the trigger is the sync request of the next cycle), already holds the WFI:
+the restored next PC is the instruction after it. Where the full check ends, three kinds of
+paths start:
 
 * the pair's data cancel, through the data router and the scratchpad crossbar to the bank's
   write enable, the reservation update and the registered targets' commit. This path exists by

@@ -144,23 +144,26 @@ reference paper's split-lock mechanism). The SP register of hart ``i`` is at
   (the unit locks only with no interrupt pending at any member).
 * Entry, helper: the helper interrupt's trap entry has saved ``ra``, ``t0`` .. ``t6``,
   ``a0`` .. ``a7``, ``mepc`` and ``mstatus``; ``dl_split_helper_save`` pushes a 96-byte frame
-  (``ra`` into the trap entry, ``gp``, ``tp``, ``s0`` .. ``s11``, ``mepc``, ``mcause``, ``mtval``,
-  ``mscratch``, ``mie``, ``mtvec``, ``mcounteren``, ``mcountinhibit``), fences, writes the
+  (``ra`` into the trap entry, ``gp``, ``tp``, ``s0`` .. ``s11``, ``mepc``, ``mscratch``,
+  ``mie``, ``mtvec``, ``mcounteren``, ``mcountinhibit``), fences, writes the
   frame's address to SP[hart ID] (which marks the helper saved), writes 0 to ``mie`` and sleeps
   in a WFI loop. It does not return: the lock replaces its state with the main core's, and an
   aborted entry clears it once it sleeps, after which it boots and reloads.
 * Exit, the group: ``void dl_split_exit(volatile uint32_t *mode_reg)`` writes EN = 0; the main
   core goes on.
 * Exit, helper: cleared by the unit, it boots; ``boot.S`` finds SP[hart ID] non-zero and jumps
-  to ``dl_split_helper_restore(sp_reg, saved_sp)``, which reloads the CSRs (``mie`` last;
-  ``mstatus.MIE`` is 0 after the clear) and the registers, writes 0 to the SP register only after
-  every load and returns into the trap entry with ``a0`` = the saved ``mepc``; the trap entry's
+  to ``dl_split_helper_restore(sp_reg, saved_sp)``, which reloads the CSRs (all five loads
+  first, so that no CSR write waits for its load; ``mie`` last; ``mstatus.MIE`` is 0 after the
+  clear) and the registers, writes 0 to the SP register after every load in program order and
+  returns straight to the trap entry's epilogue with ``a0`` = the saved ``mepc``; the trap entry's
   epilogue reloads the caller-saved registers and ``mstatus`` and its ``mret`` resumes the
   helper's thread. Every register x1 .. x31 is written on the way, which makes the helper's
   backup set valid again.
 
-Not saved: the counters (``mcycle``, ``minstret``, ``mhpmcounter*``) and the ``mhpmevent``
-selectors, which come back with the group's values; the PMP registers unless the file is built
+Not saved: ``mcause`` and ``mtval`` (they report the last trap, here the helper interrupt, and
+the next trap overwrites them); the counters (``mcycle``, ``minstret``, ``mhpmcounter*``) and the
+``mhpmevent`` selectors, which come back with the group's values; the PMP registers unless the
+file is built
 with ``DL_SPLIT_SAVE_PMP`` (``pmpcfg0`` .. 3, ``pmpaddr0`` .. 15, 80 more bytes and about 100
 more cycles on each path); a helper whose PMP configuration differs from its main core's needs
 it. A clear that hits the reload before the zero store reboots into the same reload; one after

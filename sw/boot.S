@@ -4,12 +4,12 @@
  * A core starts at its boot address (cluster control BOOT_ADDR[i]) when the host sets its
  * FETCH_EN bit, and again after the redundancy unit clears it; _start is placed in section
  * .text.boot for the linker script to put there. Sequence:
- *   1. gp from __global_pointer$ (weak: 0 when the linker script defines none).
- *   2. Split-lock reload (split_lock.S): when this hart's SP register (symbol dl_hmr_sp_reg_base,
- *      weak: without split_lock.S the step is skipped) is not zero, the hart is a helper that
- *      left a group, or whose entry was aborted: dl_split_helper_restore reloads its saved state
- *      and returns into dl_trap_entry below, whose mret resumes the interrupted thread. This
- *      comes first, before anything that a reload overwrites.
+ *   1. Split-lock reload (split_lock.S): when this hart's SP register (symbol
+ *      dl_hmr_sp_reg_base, weak: without split_lock.S the step is skipped) is not zero, the hart
+ *      is a helper that left a group, or whose entry was aborted: dl_split_helper_restore
+ *      reloads its saved state and returns into dl_trap_entry below, whose mret resumes the
+ *      interrupted thread. This comes first: it is on the critical path of a group's exit.
+ *   2. gp from __global_pointer$ (weak: 0 when the linker script defines none).
  *   3. mtvec to dl_trap_entry (direct mode).
  *   4. Stack: the scratchpad's top (its size read from cluster control CONFIG0 and CONFIG1)
  *      minus DL_BOOT_STACK_BYTES times mhartid. In a group every member has the main core's
@@ -43,13 +43,11 @@
   .globl _start
   .type _start, @function
 _start:
-  /* gp must not be used by linker relaxation before it is set. */
+  /* Nothing may use gp (linker relaxation) before it is set. */
   .option push
   .option norelax
-  la gp, __global_pointer$
-  .option pop
-
-  /* Split-lock reload: a0 = this hart's SP register, a1 = the SP it holds. */
+  /* Split-lock reload first, the exit's critical path: a0 = this hart's SP register, a1 = the
+   * SP it holds. */
   la t0, dl_hmr_sp_reg_base
   beqz t0, 1f
   csrr t1, mhartid
@@ -58,6 +56,8 @@ _start:
   beqz a1, 1f
   j dl_split_helper_restore
 1:
+  la gp, __global_pointer$
+  .option pop
   la t0, dl_trap_entry
   csrw mtvec, t0
 
@@ -91,9 +91,9 @@ _start:
  * dl_trap_entry: machine trap vector. Saves the registers that a C function may change and the
  * trap CSRs, calls dl_trap_handler(mcause, mepc, mtval), resumes at the PC it returns. mstatus
  * is saved and restored so that a handler may enable interrupts. The split-lock helper
- * interrupt goes to dl_split_helper_save (split_lock.S) when it is linked, with a1 = mepc; that
- * call returns only through dl_split_helper_restore, after the helper left its group, with
- * a0 = mepc.
+ * interrupt goes to dl_split_helper_save (split_lock.S) when it is linked, with a1 = mepc and
+ * ra = the epilogue; it returns only through dl_split_helper_restore, after the helper left its
+ * group, with a0 = mepc.
  */
   .section .text, "ax"
   .globl dl_trap_entry
@@ -123,17 +123,13 @@ dl_trap_entry:
   sw t0, TRAP_MSTATUS(sp)
   csrr a0, mcause
   li t1, MCAUSE_HELPER
-  bne a0, t1, 1f
-  la t1, dl_split_helper_save
-  beqz t1, 1f
-  jalr t1
-  j 2f
-1:
+  beq a0, t1, .Ltrap_helper
+.Ltrap_call:
   csrr a2, mtval
   call dl_trap_handler
-2:
-  csrw mepc, a0
+.Ltrap_return:
   lw t0, TRAP_MSTATUS(sp)
+  csrw mepc, a0
   csrw mstatus, t0
   lw ra, 0(sp)
   lw t0, 4(sp)
@@ -153,6 +149,12 @@ dl_trap_entry:
   lw a7, 60(sp)
   addi sp, sp, TRAP_FRAME_BYTES
   mret
+  /* The helper interrupt: the save returns only through the reload, straight to the epilogue. */
+.Ltrap_helper:
+  la t1, dl_split_helper_save
+  beqz t1, .Ltrap_call
+  la ra, .Ltrap_return
+  jr t1
   .size dl_trap_entry, . - dl_trap_entry
 
 /*

@@ -21,12 +21,13 @@
  * dl_split_helper_save had returned; the trap entry's epilogue reloads the caller-saved
  * registers, mepc and mstatus and its mret resumes the interrupted thread.
  *
- * The two frames together hold x1 .. x31 (sp is the frame's address) and mepc, mstatus, mcause,
- * mtval, mscratch, mie, mtvec, mcounteren and mcountinhibit, so the reload writes every register
- * (which makes the helper's backup set valid again). Not saved, kept as the group left them: the
- * counters and their event selectors, and the PMP registers unless DL_SPLIT_SAVE_PMP is defined
- * (pmpcfg0 .. 3, pmpaddr0 .. 15; about 80 cycles more on each side). A helper whose PMP
- * configuration differs from its main core's must be built with it.
+ * The two frames together hold x1 .. x31 (sp is the frame's address) and mepc, mstatus,
+ * mscratch, mie, mtvec, mcounteren and mcountinhibit, so the reload writes every register (which
+ * makes the helper's backup set valid again). Not saved, kept as the group left them: mcause and
+ * mtval (they report the last trap, here the helper interrupt, and the next trap overwrites
+ * them), the counters and their event selectors, and the PMP registers unless DL_SPLIT_SAVE_PMP
+ * is defined (pmpcfg0 .. 3, pmpaddr0 .. 15; about 100 cycles more on each side). A helper whose
+ * PMP configuration differs from its main core's must be built with it.
  * Hazard: a clear that hits the reload between the zero store and the return loses the saved
  * thread (the next boot finds SP = 0); one before the zero store reboots into the same reload.
  */
@@ -35,22 +36,19 @@
 /* CSR instructions assemble under -march=rv32imac_zba_zbb too (Zicsr is part of the core's ISA). */
   .option arch, +zicsr
 
-#define SAVE_GPRS 14 /* gp, tp, s0 .. s11 */
 #define OFF_RA 0
 #define OFF_GP 4
 #define OFF_TP 8
 #define OFF_S(n) (12 + 4 * (n)) /* s0 .. s11 */
 #define OFF_MEPC 60
-#define OFF_MCAUSE 64
-#define OFF_MTVAL 68
-#define OFF_MSCRATCH 72
-#define OFF_MIE 76
-#define OFF_MTVEC 80
-#define OFF_MCOUNTEREN 84
-#define OFF_MCOUNTINHIBIT 88
+#define OFF_MSCRATCH 64
+#define OFF_MIE 68
+#define OFF_MTVEC 72
+#define OFF_MCOUNTEREN 76
+#define OFF_MCOUNTINHIBIT 80
 #ifdef DL_SPLIT_SAVE_PMP
-#define OFF_PMPCFG 92 /* pmpcfg0 .. 3 */
-#define OFF_PMPADDR 108 /* pmpaddr0 .. 15 */
+#define OFF_PMPCFG 84 /* pmpcfg0 .. 3 */
+#define OFF_PMPADDR 100 /* pmpaddr0 .. 15 */
 #define FRAME_BYTES 176
 #else
 #define FRAME_BYTES 96
@@ -111,20 +109,16 @@ dl_split_helper_save:
   sw s\n, OFF_S(\n)(sp)
   .endr
   sw a1, OFF_MEPC(sp)
-  csrr t0, mcause
-  sw t0, OFF_MCAUSE(sp)
-  csrr t0, mtval
-  sw t0, OFF_MTVAL(sp)
   csrr t0, mscratch
+  csrr t1, mie
+  csrr t2, mtvec
+  csrr t3, mcounteren
+  csrr t4, mcountinhibit
   sw t0, OFF_MSCRATCH(sp)
-  csrr t0, mie
-  sw t0, OFF_MIE(sp)
-  csrr t0, mtvec
-  sw t0, OFF_MTVEC(sp)
-  csrr t0, mcounteren
-  sw t0, OFF_MCOUNTEREN(sp)
-  csrr t0, mcountinhibit
-  sw t0, OFF_MCOUNTINHIBIT(sp)
+  sw t1, OFF_MIE(sp)
+  sw t2, OFF_MTVEC(sp)
+  sw t3, OFF_MCOUNTEREN(sp)
+  sw t4, OFF_MCOUNTINHIBIT(sp)
 #ifdef DL_SPLIT_SAVE_PMP
   .irp n, 0, 1, 2, 3
   csrr t0, pmpcfg\n
@@ -169,21 +163,18 @@ dl_split_helper_restore:
   csrw pmpcfg\n, t0
   .endr
 #endif
+  /* Every load ahead of the CSR writes, so that no write waits for its load. mie last among
+   * them; mstatus.MIE stays 0 until the trap entry's mret. */
   lw t0, OFF_MTVEC(sp)
+  lw t1, OFF_MCOUNTINHIBIT(sp)
+  lw t2, OFF_MCOUNTEREN(sp)
+  lw t3, OFF_MSCRATCH(sp)
+  lw t4, OFF_MIE(sp)
   csrw mtvec, t0
-  lw t0, OFF_MCOUNTINHIBIT(sp)
-  csrw mcountinhibit, t0
-  lw t0, OFF_MCOUNTEREN(sp)
-  csrw mcounteren, t0
-  lw t0, OFF_MSCRATCH(sp)
-  csrw mscratch, t0
-  lw t0, OFF_MTVAL(sp)
-  csrw mtval, t0
-  lw t0, OFF_MCAUSE(sp)
-  csrw mcause, t0
-  /* mie last among the CSRs; mstatus.MIE stays 0 until the trap entry's mret. */
-  lw t0, OFF_MIE(sp)
-  csrw mie, t0
+  csrw mcountinhibit, t1
+  csrw mcounteren, t2
+  csrw mscratch, t3
+  csrw mie, t4
   lw ra, OFF_RA(sp)
   lw gp, OFF_GP(sp)
   lw tp, OFF_TP(sp)
@@ -193,9 +184,8 @@ dl_split_helper_restore:
   mv t1, a0
   lw a0, OFF_MEPC(sp)
   addi sp, sp, FRAME_BYTES
-  /* Every load of the frame is done before the register is cleared: a clear before this point
-   * reboots into the same reload. */
-  fence r, w
+  /* In program order after every load of the frame: a clear before this store reboots into
+   * the same reload. */
   sw zero, 0(t1)
   ret
   .size dl_split_helper_restore, . - dl_split_helper_restore

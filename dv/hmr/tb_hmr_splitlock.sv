@@ -160,6 +160,8 @@ module tb_hmr_splitlock #(
   logic [N-1:0] req_valid;
   logic [N-1:0] fetch_en;
   logic [N-1:0] rsp_now;
+  logic [N-1:0] fetch_valid;
+  logic [N-1:0] fetch_rsp_now;
   bit           stub_fail[G];
   int unsigned  stub_step[G];  // 0 idle, then cycles since the request was seen
 
@@ -169,6 +171,7 @@ module tb_hmr_splitlock #(
       core_out[c].sleep          = sleep[c];
       core_out[c].wake           = wake[c];
       core_out[c].data_req_valid = req_valid[c];
+      core_out[c].fetch_req_valid = fetch_valid[c];
       slot_in[c]                 = '0;
       slot_in[c].hart_id         = 32'(c);
       slot_in[c].boot_addr       = dl_pkg::BootAddrDefault;
@@ -177,6 +180,9 @@ module tb_hmr_splitlock #(
       // the slots grant every request at once; the test answers it with rsp_now
       slot_in[c].data_gnt        = slot_out[c].data_req_valid;
       slot_in[c].data_rsp_valid  = rsp_now[c];
+      // the L0s accept every fetch; the test answers it with fetch_rsp_now
+      slot_in[c].fetch_req_ready = 1'b1;
+      slot_in[c].fetch_rsp_valid = fetch_rsp_now[c];
     end
   end
 
@@ -377,12 +383,25 @@ module tb_hmr_splitlock #(
     wait_cycles(5);
     rpt.check(sync_req[k] == 1'b0 && (core_hold & members) == '0,
               "entry: locked while the main core's wake is up");
-    // an access of the main slot outstanding: no lock until its response
-    wake[k] = 1'b0;
-    @(negedge clk);
-    req_valid[k] = 1'b1;
-    @(negedge clk);
-    req_valid[k] = 1'b0;
+    // a fetch that a helper's L0 still owes: no lock until its answer
+    begin
+      int unsigned h;
+      h = triple ? k + NT : k + N / 2;
+      wake[k] = 1'b0;
+      @(negedge clk);
+      fetch_valid[h] = 1'b1;
+      @(negedge clk);
+      fetch_valid[h] = 1'b0;
+      wait_cycles(4);
+      rpt.check(sync_req[k] == 1'b0, "entry: locked with a fetch pending at a helper's slot");
+      // the answer, and in the same cycle an access of the main slot: no lock until its response
+      @(negedge clk);
+      fetch_rsp_now[h] = 1'b1;
+      req_valid[k] = 1'b1;
+      @(negedge clk);
+      fetch_rsp_now[h] = 1'b0;
+      req_valid[k] = 1'b0;
+    end
     wait_cycles(4);
     rpt.check(sync_req[k] == 1'b0, "entry: locked with an access outstanding");
     @(negedge clk);
@@ -440,6 +459,8 @@ module tb_hmr_splitlock #(
     wake          = '0;
     req_valid     = '0;
     rsp_now       = '0;
+    fetch_valid   = '0;
+    fetch_rsp_now = '0;
     fetch_en      = '0;
     for (int g = 0; g < G; g++) stub_fail[g] = 1'b0;
     repeat (3) @(posedge clk);

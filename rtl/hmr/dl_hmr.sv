@@ -408,11 +408,14 @@ module dl_hmr #(
     end
   end
 
-  // Data accesses of each slot between grant and response; a slot is idle with none outstanding
-  // and no request presented. A granted request answers in the next cycle at the earliest, so
-  // the count never falls below zero in the grant cycle.
+  // Data accesses of each slot between grant and response, and the fetch the slot's L0 still
+  // owes (it holds at most one; a kill discards it, and a request accepted in the kill cycle is
+  // new). A slot is idle with neither outstanding and no request presented: a member that joins
+  // or leaves a group then receives no answer to a request it did not send. A granted request
+  // answers in the next cycle at the earliest, so the count never falls below zero.
   localparam int unsigned OutstandingBits = 3;
   logic [NumCores-1:0][OutstandingBits-1:0] outstanding_q;
+  logic [NumCores-1:0]                      fetch_pending_q;
   logic [NumCores-1:0]                      slot_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_outstanding
@@ -427,9 +430,22 @@ module dl_hmr #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_fetch_pending
+    if (!rst_ni) begin
+      fetch_pending_q <= '0;
+    end else begin
+      for (int s = 0; s < NumCores; s++) begin
+        fetch_pending_q[s] <= (slot_out_o[s].fetch_req_valid && slot_in_i[s].fetch_req_ready)
+                           || (fetch_pending_q[s] && !slot_in_i[s].fetch_rsp_valid
+                               && !slot_out_o[s].fetch_kill);
+      end
+    end
+  end
+
   always_comb begin : proc_meet
     for (int c = 0; c < NumCores; c++) begin
-      slot_idle[c] = !slot_out_o[c].data_req_valid && (outstanding_q[c] == '0);
+      slot_idle[c] = !slot_out_o[c].data_req_valid && (outstanding_q[c] == '0)
+                  && !slot_out_o[c].fetch_req_valid && !fetch_pending_q[c];
       core_meet[c] = core_out_i[c].sleep && !core_out_i[c].wake && slot_idle[c];
     end
   end
@@ -719,6 +735,10 @@ module dl_hmr #(
       slot_out_o[s].data_req_valid && slot_in_i[s].data_gnt && !slot_in_i[s].data_rsp_valid
       |-> outstanding_q[s] != '1)
     else $error("dl_hmr: slot %0d outstanding count overflows", s);
+    // The L0 answers only a fetch it accepted and did not discard.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_in_i[s].fetch_rsp_valid |-> fetch_pending_q[s])
+    else $error("dl_hmr: slot %0d fetch answer without a fetch pending", s);
   end
 
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_assert_group
