@@ -314,7 +314,10 @@ clear of the helpers at an exit or an aborted entry, the clear of a returning he
 (*Split-lock*) and the clear of a held group's split. Every term is a flop; the ORs are the only
 logic. In a cycle where ``rec_clear_i[g]`` is 1, the main slot's ``fetch_kill`` is forced to 1
 (the members are held, so no fetch request leaves): it discards every answer the slot's L0 still
-owes to fetches accepted before the hold, because a cleared core expects none. While a sequence
+owes to fetches accepted before the hold, because a cleared core expects none. The same forced
+kill comes at the main slot in the first cycle of a lock (*Split-lock*) and at the core's own
+slot in every clear of an independent core by this unit (exit, failed lock, returning core,
+split of a held group), where the slot's request valids and flush are also 0. While a sequence
 holds the group (``rec_hold_i[g]`` or the lock of slot ``g``, both flops) the main slot is gated
 as for a held group: no fetch valid, kill (except the forced one), flush, debug handshake or data
 request valid leaves, and a presented data request is cancelled.
@@ -488,14 +491,14 @@ unit locks once every member sleeps with nothing outstanding.* In detail:
    * every member ``c`` of the target has ``core_out[c].sleep = 1`` and ``core_out[c].wake = 0``,
    * every helper is SAVED,
    * every member's slot is idle: no data request valid on ``slot_out[c]`` and no data access of
-     the slot outstanding (``dl_hmr`` counts the slot's grants and responses), no fetch request
-     valid and no fetch that the slot's L0 still owes (accepted, neither answered nor killed):
-     from the lock on every member receives the main slot's answers, and a member must not
-     receive the answer to a fetch or access that only another member sent (the same holds
-     for a returning core's clear and for the helpers' own slots after an exit),
+     the slot outstanding (``dl_hmr`` counts the slot's grants and responses),
    * the recovery unit of slot ``k`` is idle,
 
-   the group is locked at the end of cycle ``t``: from cycle ``t + 1`` the mode is active
+   the group is locked at the end of cycle ``t``. In cycle ``t + 1`` the main slot's
+   ``fetch_kill`` is forced to 1: from then on every member receives the main slot's answers,
+   and a fetch that the main core's L0 still owes (a sleeping core's gated clock may even have
+   missed its acceptance) must reach no member; the members are held, so no fetch request
+   leaves. From cycle ``t + 1`` the mode is active
    (ACTIVE = 1: fan-out, voters or checkers, ID remap), SL_STATE = SYNC, every member is held,
    SAVED of the members is cleared, and ``sync_req_o[k]`` asks the recovery unit for its lock
    sequence (check of the main core's backup set, synchronous clear of every member, restore of

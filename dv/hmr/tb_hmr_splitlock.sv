@@ -118,6 +118,7 @@ module tb_hmr_splitlock #(
   logic [N-1:0] rec_resv_h    [MaxCycles];
   logic [G-1:0] rec_event_h   [MaxCycles];
   logic [G-1:0] rec_sync_h    [MaxCycles];
+  logic [N-1:0] rec_kill_h    [MaxCycles];
 
   initial begin
     clk = 1'b0;
@@ -135,6 +136,7 @@ module tb_hmr_splitlock #(
         rec_resv_h[cyc]  = resv_clear;
         rec_event_h[cyc] = group_event;
         rec_sync_h[cyc]  = sync_req;
+        for (int c = 0; c < N; c++) rec_kill_h[cyc][c] = slot_out[c].fetch_kill;
       end
     end
   end
@@ -383,25 +385,12 @@ module tb_hmr_splitlock #(
     wait_cycles(5);
     rpt.check(sync_req[k] == 1'b0 && (core_hold & members) == '0,
               "entry: locked while the main core's wake is up");
-    // a fetch that a helper's L0 still owes: no lock until its answer
-    begin
-      int unsigned h;
-      h = triple ? k + NT : k + N / 2;
-      wake[k] = 1'b0;
-      @(negedge clk);
-      fetch_valid[h] = 1'b1;
-      @(negedge clk);
-      fetch_valid[h] = 1'b0;
-      wait_cycles(4);
-      rpt.check(sync_req[k] == 1'b0, "entry: locked with a fetch pending at a helper's slot");
-      // the answer, and in the same cycle an access of the main slot: no lock until its response
-      @(negedge clk);
-      fetch_rsp_now[h] = 1'b1;
-      req_valid[k] = 1'b1;
-      @(negedge clk);
-      fetch_rsp_now[h] = 1'b0;
-      req_valid[k] = 1'b0;
-    end
+    // an access of the main slot outstanding: no lock until its response
+    wake[k] = 1'b0;
+    @(negedge clk);
+    req_valid[k] = 1'b1;
+    @(negedge clk);
+    req_valid[k] = 1'b0;
     wait_cycles(4);
     rpt.check(sync_req[k] == 1'b0, "entry: locked with an access outstanding");
     @(negedge clk);
@@ -420,6 +409,8 @@ module tb_hmr_splitlock #(
               "entry: members not held in the first cycle of the lock");
     rpt.check(group_mode[k] == (triple ? HmrTriple : HmrDual),
               $sformatf("entry: group mode %0d after the lock", group_mode[k]));
+    rpt.check(rec_kill_h[lock_cyc][k] && !rec_kill_h[lock_cyc+1][k],
+              "entry: no fetch kill at the main slot in the first cycle of the lock only");
     rpt.check(rec_resv_h[lock_cyc] == members && rec_resv_h[lock_cyc-1] == '0,
               $sformatf("entry: reservation clears %b in the first cycle of the lock",
                         rec_resv_h[lock_cyc]));
@@ -516,6 +507,8 @@ module tb_hmr_splitlock #(
     t0 = acc_cyc;
     wait_cycles(3);
     check_clears("exit", helpers, t0, t0 + 1);
+    rpt.check((rec_kill_h[t0+1] & helpers) == helpers,
+              "exit: no fetch kill at the helpers' slots in their clear cycle");
     check_resv("exit", members, t0, t0 + 1);
     check_event("exit", 0, t0, t0 + 1);
     expect_reg("after the exit", mode_off(1, 0), MaskMode, mode_word(0, 0, SlIdle, 0, 0));

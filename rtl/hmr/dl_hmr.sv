@@ -167,6 +167,24 @@ module dl_hmr #(
   assign seq_hold   = rec_hold_i | lock;
   assign sync_req_o = lock;
 
+  // Clears of the cores by this unit (exit, failed lock, returning core, split of a held group),
+  // registered: each in the first cycle of the core's independent mode.
+  logic [  NumCores-1:0] clear_q;
+
+  // The first cycle of each lock (a forced fetch kill at the main slot).
+  logic [GroupSlots-1:0] lock_q;
+  logic [GroupSlots-1:0] lock_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_lock_start
+    if (!rst_ni) begin
+      lock_q <= '0;
+    end else begin
+      lock_q <= lock;
+    end
+  end
+
+  assign lock_start = lock & ~lock_q;
+
   // Slots without a triple never activate one.
   if (NumTriples < GroupSlots) begin : gen_unused_triple_slots
     logic unused_triple_slots;
@@ -329,13 +347,16 @@ module dl_hmr #(
       assign pair_main = 1'b0;
     end
 
-    // A recovery clear discards every answer the slot's L0 still owes: the members are held,
-    // so no fetch request leaves in that cycle.
+    // A forced kill discards every answer the slot's L0 still owes, in the first cycle of a
+    // lock (the members then take the main slot's answers, which only the main core asked for;
+    // a sleeping core's gated clock may even have missed an acceptance), in a recovery clear
+    // and in every clear of an independent core by this unit. The cores are held or cleared in
+    // those cycles, so no fetch request leaves.
     logic force_kill;
     if (s < GroupSlots) begin : gen_main_slot
-      assign force_kill = rec_clear_i[s] && !helper[s];
+      assign force_kill = ((rec_clear_i[s] || lock_start[s]) && !helper[s]) || clear_q[s];
     end else begin : gen_other_slot
-      assign force_kill = 1'b0;
+      assign force_kill = clear_q[s];
     end
 
     always_comb begin : proc_select
@@ -349,6 +370,13 @@ module dl_hmr #(
         slot_out_o[s] = core_out_i[s];
       end
       if (force_kill) slot_out_o[s].fetch_kill = 1'b1;
+      // A core cleared by this unit is held in that cycle: nothing it computed leaves.
+      if (clear_q[s]) begin
+        slot_out_o[s].fetch_req_valid = 1'b0;
+        slot_out_o[s].icache_flush    = 1'b0;
+        slot_out_o[s].data_req_valid  = 1'b0;
+        slot_out_o[s].data_cancel     = 1'b0;
+      end
     end
   end
 
@@ -379,7 +407,6 @@ module dl_hmr #(
   logic [NumCores-1:0] core_seq_hold;  // member of a group held by a sequence
   logic [NumCores-1:0] core_rec_clear;  // member of a group cleared by the recovery unit
   logic [NumCores-1:0] clear_d;
-  logic [NumCores-1:0] clear_q;
   logic [NumCores-1:0] returning_q;
   logic [NumCores-1:0] returning_clear;
 
@@ -408,14 +435,13 @@ module dl_hmr #(
     end
   end
 
-  // Data accesses of each slot between grant and response, and the fetch the slot's L0 still
-  // owes (it holds at most one; a kill discards it, and a request accepted in the kill cycle is
-  // new). A slot is idle with neither outstanding and no request presented: a member that joins
-  // or leaves a group then receives no answer to a request it did not send. A granted request
-  // answers in the next cycle at the earliest, so the count never falls below zero.
+  // Data accesses of each slot between grant and response; a slot is idle with none outstanding
+  // and no request presented, so that a member that joins or leaves a group receives no data
+  // response to an access it did not send (fetch answers are discarded by a forced kill
+  // instead). A granted request answers in the next cycle at the earliest, so the count never
+  // falls below zero.
   localparam int unsigned OutstandingBits = 3;
   logic [NumCores-1:0][OutstandingBits-1:0] outstanding_q;
-  logic [NumCores-1:0]                      fetch_pending_q;
   logic [NumCores-1:0]                      slot_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_outstanding
@@ -430,22 +456,9 @@ module dl_hmr #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_fetch_pending
-    if (!rst_ni) begin
-      fetch_pending_q <= '0;
-    end else begin
-      for (int s = 0; s < NumCores; s++) begin
-        fetch_pending_q[s] <= (slot_out_o[s].fetch_req_valid && slot_in_i[s].fetch_req_ready)
-                           || (fetch_pending_q[s] && !slot_in_i[s].fetch_rsp_valid
-                               && !slot_out_o[s].fetch_kill);
-      end
-    end
-  end
-
   always_comb begin : proc_meet
     for (int c = 0; c < NumCores; c++) begin
-      slot_idle[c] = !slot_out_o[c].data_req_valid && (outstanding_q[c] == '0)
-                  && !slot_out_o[c].fetch_req_valid && !fetch_pending_q[c];
+      slot_idle[c] = !slot_out_o[c].data_req_valid && (outstanding_q[c] == '0);
       core_meet[c] = core_out_i[c].sleep && !core_out_i[c].wake && slot_idle[c];
     end
   end
@@ -681,7 +694,7 @@ module dl_hmr #(
   for (genvar k = 0; k < NumPairs; k++) begin : gen_assert_pair
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pair_en[k] && (pair_mismatch[k] || pair_held[k]) |->
-        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k])
+        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k] || lock_start[k])
         && !slot_out_o[k].icache_flush && !slot_out_o[k].dbg_reg_req_ready
         && !slot_out_o[k].dbg_reg_rsp_valid
         && (!slot_out_o[k].data_req_valid || slot_out_o[k].data_cancel))
@@ -709,7 +722,7 @@ module dl_hmr #(
                           && core_clear_o[Member2];
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       triple_en[k] && (triple_double[k] || triple_held[k]) |->
-        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k])
+        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k] || lock_start[k])
         && !slot_out_o[k].icache_flush && !slot_out_o[k].dbg_reg_req_ready
         && !slot_out_o[k].dbg_reg_rsp_valid
         && (!slot_out_o[k].data_req_valid || slot_out_o[k].data_cancel))
@@ -735,10 +748,10 @@ module dl_hmr #(
       slot_out_o[s].data_req_valid && slot_in_i[s].data_gnt && !slot_in_i[s].data_rsp_valid
       |-> outstanding_q[s] != '1)
     else $error("dl_hmr: slot %0d outstanding count overflows", s);
-    // The L0 answers only a fetch it accepted and did not discard.
+    // Every clear of an independent core by this unit kills its slot's pending fetch.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_in_i[s].fetch_rsp_valid |-> fetch_pending_q[s])
-    else $error("dl_hmr: slot %0d fetch answer without a fetch pending", s);
+      clear_q[s] |-> slot_out_o[s].fetch_kill && !slot_out_o[s].fetch_req_valid)
+    else $error("dl_hmr: slot %0d cleared without a fetch kill", s);
   end
 
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_assert_group
@@ -746,7 +759,7 @@ module dl_hmr #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_hold[g] && (pair_en[g] || ((g < NumTriples) && slot_triple_active[g])) |->
         !slot_out_o[g].fetch_req_valid && !slot_out_o[g].data_req_valid
-        && !slot_out_o[g].icache_flush && (!slot_out_o[g].fetch_kill || rec_clear_i[g]))
+        && !slot_out_o[g].icache_flush && (!slot_out_o[g].fetch_kill || rec_clear_i[g] || lock_start[g]))
     else $error("dl_hmr: group slot %0d emitted while held by a sequence", g);
     if (g < NumTriples) begin : gen_assert_slot_onehot
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pair_en[g], triple_en[g]}))
