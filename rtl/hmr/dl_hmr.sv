@@ -662,6 +662,10 @@ module dl_hmr #(
   );
 
 `ifndef SYNTHESIS
+  // The main slots' forced kills (recovery clear, first cycle of a lock).
+  logic [GroupSlots-1:0] kill_forced;
+  assign kill_forced = rec_clear_i | lock_start;
+
   // One-hot membership: a core is in at most one active group, a group slot has at most one.
   for (genvar c = 0; c < NumCores; c++) begin : gen_assert_core
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({sel_pair[c], sel_triple[c]}))
@@ -694,7 +698,7 @@ module dl_hmr #(
   for (genvar k = 0; k < NumPairs; k++) begin : gen_assert_pair
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pair_en[k] && (pair_mismatch[k] || pair_held[k]) |->
-        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k] || lock_start[k])
+        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || kill_forced[k])
         && !slot_out_o[k].icache_flush && !slot_out_o[k].dbg_reg_req_ready
         && !slot_out_o[k].dbg_reg_rsp_valid
         && (!slot_out_o[k].data_req_valid || slot_out_o[k].data_cancel))
@@ -722,7 +726,7 @@ module dl_hmr #(
                           && core_clear_o[Member2];
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       triple_en[k] && (triple_double[k] || triple_held[k]) |->
-        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || rec_clear_i[k] || lock_start[k])
+        !slot_out_o[k].fetch_req_valid && (!slot_out_o[k].fetch_kill || kill_forced[k])
         && !slot_out_o[k].icache_flush && !slot_out_o[k].dbg_reg_req_ready
         && !slot_out_o[k].dbg_reg_rsp_valid
         && (!slot_out_o[k].data_req_valid || slot_out_o[k].data_cancel))
@@ -759,7 +763,7 @@ module dl_hmr #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_hold[g] && (pair_en[g] || ((g < NumTriples) && slot_triple_active[g])) |->
         !slot_out_o[g].fetch_req_valid && !slot_out_o[g].data_req_valid
-        && !slot_out_o[g].icache_flush && (!slot_out_o[g].fetch_kill || rec_clear_i[g] || lock_start[g]))
+        && !slot_out_o[g].icache_flush && (!slot_out_o[g].fetch_kill || kill_forced[g]))
     else $error("dl_hmr: group slot %0d emitted while held by a sequence", g);
     if (g < NumTriples) begin : gen_assert_slot_onehot
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pair_en[g], triple_en[g]}))
