@@ -566,11 +566,11 @@ the mode is independent one cycle after the write; the helper's clear is in that
 
 The software of ``sw/`` (*Software*, Split-lock routines) keeps both paths short: the helper's
 save reuses the trap entry's frame of the caller-saved registers, ``mepc`` and ``mstatus`` and
-adds 14 registers and 7 CSRs; the reload is the boot code's first step, before ``mtvec`` and the
-stack. Estimate from the instruction counts and the core's issue rules (a CSR instruction and a
-fence serialize, about 4 cycles each; one store or load per cycle; an uncached register access
-about 6 cycles), with every fetch hitting in the L0 or L1; **not measured** (the top-level
-measurement needs the recovery unit, which performs the lock sequence):
+adds 14 registers and 5 CSRs; the reload is the boot code's first step, before ``gp``, ``mtvec``
+and the stack, loads the CSR values ahead of their writes and returns straight to the trap
+entry's epilogue. Estimate from the instruction counts and the core's issue rules (a CSR
+instruction and a fence serialize, about 4 cycles each; one store or load per cycle; an uncached
+register access about 6 cycles), with every fetch hitting in the L0 or L1:
 
 =========================================  ===============  ================================
 step                                        cycles           from
@@ -578,23 +578,38 @@ step                                        cycles           from
 main core: mode write accepted              0                ``dl_split_enter``
 helper interrupt up, helper wakes, traps    1 .. 8
 trap entry: 18 stores, 3 CSR reads          about 35         ``dl_trap_entry``
-save: 16 stores, 8 CSR reads, fence, SP     about 75         ``dl_split_helper_save``
+save: 16 stores, 6 CSR reads, fence, SP     about 65         ``dl_split_helper_save``
 write, ``mie`` write, WFI
 lock (last member asleep) to release        28               above
 members read the mode register, return      about 15         ``dl_split_enter``
-**independent to triple**                   **about 165**    target 450
+**independent to triple**                   **about 155**    target 450
 group: mode write (EN = 0) accepted         0                ``dl_split_exit``
-helpers cleared, boot code, SP read         about 25         ``boot.S``
-reload: 7 CSR writes, 16 loads, fence,      about 70         ``dl_split_helper_restore``
-SP write of 0
-trap-entry epilogue: 2 CSR writes, 16       about 35         ``dl_trap_entry``
+helpers cleared, boot code, SP read         about 20         ``boot.S``
+reload: 5 CSR writes, 16 loads, SP write    about 45         ``dl_split_helper_restore``
+of 0
+trap-entry epilogue: 2 CSR writes, 17       about 30         ``dl_trap_entry``
 loads, ``mret``
-**back to independent**                     **about 130**    target 200
+**back to independent**                     **about 100**    target 200
 =========================================  ===============  ================================
 
 Cold instruction fetches add the L1 or fabric latency per 32-byte line (the entry path is about
 six lines, the exit path about five); with ``DL_SPLIT_SAVE_PMP`` (PMP registers saved and
 reloaded) each path takes about 100 cycles more.
+
+Measured (``make test_top_sl_mode_switch_triple`` and ``test_top_sl_mode_switch_pair``, the
+verification branch's top-level tests of the mission-critical section, flow-offload, run on a
+local merge of this branch with the recovery unit's branch and the verification branch; this
+branch alone has no recovery unit to perform the lock sequence, so the figures are not
+reproducible here): independent to triple 301 cycles, back 158; independent to dual 240,
+back 156 (from the main core's call of ``dl_split_enter`` to its first instruction in the
+section, and from its call of ``dl_split_exit`` to the last helper's first instruction back in
+its thread; cold caches). Board-mgmt (``test_top_sl_mode_switch_triple_bm``, same setting; the
+requirements measure the targets at flow-offload only): 495 and 189 cycles, its smaller caches
+and 64-bit master port making the helpers' first, cold run of the save longer. The figures
+move by tens of cycles with the code's placement in the caches: two other placements of the
+same routines measured 258 and 164, and 288 and 181 cycles at flow-offload. An earlier version
+of the exit path (``mcause`` and ``mtval`` reloaded, a fence before the SP write, the reload
+after ``gp``) measured 202 cycles back.
 
 Timing budget
 -------------

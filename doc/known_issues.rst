@@ -57,7 +57,7 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     cores form only through the split-lock entry; groups formed by the host
                     before their cores start still need every helper's BOOT_ADDR equal to its
                     main core's. The mode-switch targets (independent to triple 450 cycles,
-                    back 200) are not measured (estimate in *Redundancy unit*, Budget).
+                    back 200): see *Targets missed or not yet measured*.
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -94,11 +94,19 @@ target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
-Independent to triple <= 450 cycles, back       Not measured: the lock sequence needs
-<= 200                                          ``dl_recovery`` in the cluster. Estimated
-                                                from the software path: about 165 and 130
-                                                cycles with warm caches (*Redundancy unit*,
-                                                Budget).
+Independent to triple <= 450 cycles, back       Not measurable in the redundancy unit's
+<= 200                                          branch alone (the lock sequence needs
+                                                ``dl_recovery`` in the cluster). On a local
+                                                merge with the recovery unit's and the
+                                                verification branches,
+                                                ``test_top_sl_mode_switch_triple`` measured
+                                                301 and 158 cycles (pair: 240 and 156) at
+                                                flow-offload; board-mgmt, where the
+                                                requirements set no target, 495 and 189
+                                                (*Redundancy unit*, Budget). The margins
+                                                depend on cache placement of the routines
+                                                (tens of cycles); to be measured again once
+                                                the branches are merged.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
