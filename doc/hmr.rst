@@ -807,19 +807,28 @@ member's commits equal to Spike's trace of the main core's program, and one upse
 (``FaultDualMismatch``).
 
 With the split-lock state machines, the SP registers and the recovery-unit inputs (recovery
-inputs tied to 0 in the cluster):
+inputs tied to 0 in the cluster), on this branch after its last merge of main:
 
 * ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1
   elab-dl_hmr_lint.0 elab-dl_hmr_lint.1 elab-dl_cluster_lint.0 elab-dl_cluster_lint.1
-  lint-format lint-verible`` pass.
-* ``test_hmr_splitlock`` and ``test_hmr_splitlock_bm`` (``dv/hmr``, *Test plan*) pass. Two
-  one-line faults were tried by hand on a copy and each made it fail: the exit clearing the
-  main core as well as the helpers; the lock not waiting for the helpers' saves (caught by
-  the module's assertion).
+  lint-format lint-verible`` pass; ``test_sw_build`` passes.
+* ``test_hmr_splitlock`` and ``test_hmr_splitlock_bm`` (``dv/hmr``, *Test plan*) pass. Four
+  one-line faults were tried by hand and each made it fail: the exit clearing the main core as
+  well as the helpers; the lock not waiting for the helpers' saves (caught by the module's
+  assertion); the lock not waiting for an idle fetch port once that rule existed; no forced
+  fetch kill in the first cycle of a lock.
 * Top-level, both presets: ``test_top_smoke``, ``test_top_group_pairs``,
   ``test_top_group_triples``, ``test_top_upset_pair``, ``test_top_upset_triple`` pass with the
   mode-register expectations extended by ACTIVE (and the fault-log MEMBERS field).
   ``test_top_hmr_modes`` (and ``_bm``) fails only in its started-rule step, which expects the
   host's split of a running pair to be rejected; it is now a split-lock exit (*Known issues*).
-* Not run: any split-lock entry or exit in the cluster (the lock sequence needs the recovery
-  unit), the mode-switch measurements, synthesis.
+* On a local merge with the recovery unit's and the verification branches (not in this
+  branch): ``test_top_sl_mode_switch_triple``, ``_pair`` and ``_triple_bm`` ran the entry, the
+  lock sequence, the section and the exit end to end with every core's exit value and the
+  split-lock checks of the test passing (figures in *Budget*; those tests fail there only on
+  checks outside this unit: the empty Spike traces they do not use, and the cluster model's
+  missing SP and split-status registers; the board-mgmt entry exceeds the 450 cycles that the
+  test also applies there). That run found a member receiving the answer to a fetch that only
+  the main core had sent (the core's fetch assertion), fixed by the forced kill at the lock.
+  ``test_top_sl_barrier_dma`` needs the event unit and was not run.
+* Not run: synthesis.

@@ -208,10 +208,12 @@ that returns). It passed; with the ``mepc`` reload or the zero store removed it 
 program is not in the repository.
 
 The hand run on Spike above was of the previous version of ``split_lock.S`` (save with an
-``arrive`` call); the present routines have been assembled (``-march=rv32imac_zba_zbb`` and
-the test's ISA string, with and without ``DL_SPLIT_SAVE_PMP``) and linked by ``sw_build`` only.
+``arrive`` call). The present routines assemble with ``-march=rv32imac_zba_zbb`` and with the
+test's ISA string, with and without ``DL_SPLIT_SAVE_PMP``, and ``sw_build`` links them. With
+``boot.S`` they ran on the RTL only on a local merge of the redundancy unit's branch with the
+recovery unit's and the verification branches: the verification branch's
+``test_top_sl_mode_switch_triple``, ``_pair`` and ``_triple_bm`` entered and left a triple and
+a pair with every helper's thread registers kept (*Redundancy unit*, What was run and Budget).
 
-Not run: ``boot.S`` has not executed anywhere; ``split_lock.S`` has not run on the RTL; the
-driver has not run against the RTL register targets. The split-lock routines need the recovery
-unit's lock sequence in the cluster; their cycle count toward the mode-switch targets is
-estimated, not measured.
+Not run in this branch: ``boot.S`` and ``split_lock.S`` on the RTL (the lock sequence needs the
+recovery unit); the driver against the RTL register targets.
