@@ -25,7 +25,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
  irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller*
                                    |
                                    |   redundancy unit (grouping, fan-out, voters, checkers,
-                                   |                    fault log; split-lock FSMs*)
+                                   |                    fault log, split-lock FSMs)
                                    |   recovery* (SECDED backups, rollback, replay log)
                                    |      |       |       |       |       |       |
                                    |    core0   core1   core2   core3   core4   core5
@@ -54,7 +54,9 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
 - Redundancy unit: run-time pairs and triples set by mode registers (overlaps rejected), the main
   slot's inputs fanned out to every member in the same cycle, bitwise majority voters for
   triples, checkers that block every output of a pair in a mismatch cycle, fault log, fault
-  outputs per group and the host interrupt.
+  outputs per group and the host interrupt; split-lock state machines that enter and leave a
+  group of running cores (helper interrupts, per-ID stack-pointer registers, lock, the
+  recovery unit's state copy, exit with the helpers cleared).
 - Work-queue dispatcher: queues of 64-bit descriptors in a register-file RAM, pushed through the
   slave port at one beat per core cycle, popped by blocking loads that park the core with its
   clock gated (withdrawn by a pending interrupt) or by try-pops; dispatch by class (urgent
@@ -112,7 +114,7 @@ targets are the specification's.
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch | <= 30 cycles | not measured: recovery unit not built | |
 | 64 KiB 2D DMA copy, 120-cycle memory latency | >= 3.5 words per core cycle | not measured: DMA not built | |
-| independent to triple with software save / back | <= 450 / <= 200 cycles | not measured: split-lock state machines not built | |
+| independent to triple with software save / back | <= 450 / <= 200 cycles | not measured here (the lock needs the recovery unit); 301 / 158 on a local merge with the recovery and verification branches | `make test_top_sl_mode_switch_triple` (verification branch) |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
 | core load-use interlock | (unit figure) | 1 cycle | `make perf_core_loaduse` |
