@@ -75,7 +75,7 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     cores form only through the split-lock entry; groups formed by the host
                     before their cores start still need every helper's BOOT_ADDR equal to its
                     main core's. The mode-switch targets (independent to triple 450 cycles,
-                    back 200) are not measured (estimate in *Redundancy unit*, Budget).
+                    back 200): see *Targets missed or not yet measured*.
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -135,12 +135,19 @@ Rapid recovery <= 30 cycles                     Not measured: no make target mea
                                                 about 2.2 for 256-byte rows from an unaligned
                                                 source, where eight bursts in flight per
                                                 channel cannot cover the round trip.
-Independent to triple <= 450 cycles, back       Not measured by a repository test (the lock
-<= 200                                          sequence of ``dl_recovery`` now runs in the
-                                                cluster). Estimated
-                                                from the software path: about 165 and 130
-                                                cycles with warm caches (*Redundancy unit*,
-                                                Budget).
+Independent to triple <= 450 cycles, back       Not measurable in the redundancy unit's
+<= 200                                          branch alone (the lock sequence needs
+                                                ``dl_recovery`` in the cluster). On a local
+                                                merge with the recovery unit's and the
+                                                verification branches,
+                                                ``test_top_sl_mode_switch_triple`` measured
+                                                301 and 158 cycles (pair: 240 and 156) at
+                                                flow-offload; board-mgmt, where the
+                                                requirements set no target, 495 and 189
+                                                (*Redundancy unit*, Budget). The margins
+                                                depend on cache placement of the routines
+                                                (tens of cycles); to be measured again once
+                                                the branches are merged.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
@@ -203,9 +210,9 @@ Weaknesses
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
-* Software: ``sw/boot.S`` has not executed anywhere and ``sw/split_lock.S`` has not run on the
-  RTL (test ``sw_build`` compiles and links them; the split-lock routines need the recovery
-  unit's lock sequence in the cluster). The helper's saved frame leaves out the counters, their
+* Software: ``sw/boot.S`` and ``sw/split_lock.S`` have run on the RTL only on a local merge
+  with the recovery unit's and the verification branches (*Software*); in this branch test
+  ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
   event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper
   whose PMP configuration differs from its main core's comes back with the main core's. The
   software re-synchronization of a triple (recovery unit) saves a larger frame that the boot

@@ -26,7 +26,7 @@ module tb_hmr_splitlock #(
   localparam int unsigned N = Cfg.NumCores;
   localparam int unsigned G = dl_pkg::dl_group_slots(Cfg);
   localparam int unsigned NT = N / 3;
-  localparam int unsigned Src_host = N;  // slave-port register path
+  localparam int unsigned SrcHost = N;  // slave-port register path
   localparam int unsigned MaxCycles = 4000;
 
   logic clk;
@@ -118,6 +118,7 @@ module tb_hmr_splitlock #(
   logic [N-1:0] rec_resv_h    [MaxCycles];
   logic [G-1:0] rec_event_h   [MaxCycles];
   logic [G-1:0] rec_sync_h    [MaxCycles];
+  logic [N-1:0] rec_kill_h    [MaxCycles];
 
   initial begin
     clk = 1'b0;
@@ -135,6 +136,7 @@ module tb_hmr_splitlock #(
         rec_resv_h[cyc]  = resv_clear;
         rec_event_h[cyc] = group_event;
         rec_sync_h[cyc]  = sync_req;
+        for (int c = 0; c < N; c++) rec_kill_h[cyc][c] = slot_out[c].fetch_kill;
       end
     end
   end
@@ -160,6 +162,8 @@ module tb_hmr_splitlock #(
   logic [N-1:0] req_valid;
   logic [N-1:0] fetch_en;
   logic [N-1:0] rsp_now;
+  logic [N-1:0] fetch_valid;
+  logic [N-1:0] fetch_rsp_now;
   bit           stub_fail[G];
   int unsigned  stub_step[G];  // 0 idle, then cycles since the request was seen
 
@@ -169,6 +173,7 @@ module tb_hmr_splitlock #(
       core_out[c].sleep          = sleep[c];
       core_out[c].wake           = wake[c];
       core_out[c].data_req_valid = req_valid[c];
+      core_out[c].fetch_req_valid = fetch_valid[c];
       slot_in[c]                 = '0;
       slot_in[c].hart_id         = 32'(c);
       slot_in[c].boot_addr       = dl_pkg::BootAddrDefault;
@@ -177,6 +182,9 @@ module tb_hmr_splitlock #(
       // the slots grant every request at once; the test answers it with rsp_now
       slot_in[c].data_gnt        = slot_out[c].data_req_valid;
       slot_in[c].data_rsp_valid  = rsp_now[c];
+      // the L0s accept every fetch; the test answers it with fetch_rsp_now
+      slot_in[c].fetch_req_ready = 1'b1;
+      slot_in[c].fetch_rsp_valid = fetch_rsp_now[c];
     end
   end
 
@@ -249,7 +257,7 @@ module tb_hmr_splitlock #(
 
   task automatic rd(logic [11:0] offset, output logic [31:0] d);
     logic e;
-    reg_access(1'b0, offset, '0, Src_host, d, e);
+    reg_access(1'b0, offset, '0, SrcHost, d, e);
     rpt.check(!e, $sformatf("read %h: error response", offset));
   endtask
 
@@ -401,6 +409,8 @@ module tb_hmr_splitlock #(
               "entry: members not held in the first cycle of the lock");
     rpt.check(group_mode[k] == (triple ? HmrTriple : HmrDual),
               $sformatf("entry: group mode %0d after the lock", group_mode[k]));
+    rpt.check(rec_kill_h[lock_cyc][k] && !rec_kill_h[lock_cyc+1][k],
+              "entry: no fetch kill at the main slot in the first cycle of the lock only");
     rpt.check(rec_resv_h[lock_cyc] == members && rec_resv_h[lock_cyc-1] == '0,
               $sformatf("entry: reservation clears %b in the first cycle of the lock",
                         rec_resv_h[lock_cyc]));
@@ -440,6 +450,8 @@ module tb_hmr_splitlock #(
     wake          = '0;
     req_valid     = '0;
     rsp_now       = '0;
+    fetch_valid   = '0;
+    fetch_rsp_now = '0;
     fetch_en      = '0;
     for (int g = 0; g < G; g++) stub_fail[g] = 1'b0;
     repeat (3) @(posedge clk);
@@ -450,13 +462,13 @@ module tb_hmr_splitlock #(
     helpers = members & ~N'(1);
 
     // case 3 and case 8: a group before its cores start forms and splits at once, no clear
-    wr(mode_off(1, 0), 32'h1, Src_host);
+    wr(mode_off(1, 0), 32'h1, SrcHost);
     t0 = acc_cyc;
     wait_cycles(2);
     check_resv("formation", members, t0, t0 + 1);
     check_event("formation", 0, t0, t0 + 1);
     expect_reg("formed before start", mode_off(1, 0), MaskMode, mode_word(1, 1, SlIdle, 0, 0));
-    wr(mode_off(1, 0), 32'h0, Src_host);
+    wr(mode_off(1, 0), 32'h0, SrcHost);
     t0 = acc_cyc;
     wait_cycles(2);
     check_clears("split before start", '0, t0, 0);
@@ -468,7 +480,7 @@ module tb_hmr_splitlock #(
     wait_cycles(2);
 
     // case 5: the host may not enter a started group
-    wr(mode_off(1, 0), 32'h1, Src_host);
+    wr(mode_off(1, 0), 32'h1, SrcHost);
     wait_cycles(1);
     expect_reg("host enable of a started triple", mode_off(1, 0), MaskMode,
                mode_word(0, 0, SlIdle, 1, 0));
@@ -476,7 +488,7 @@ module tb_hmr_splitlock #(
     rd(OffFaultHead, d);
     rpt.check(d[31] && d[3:0] == 4'(dl_pkg::FaultModeReject),
               $sformatf("rejected enable: FAULT_HEAD %h, expected a FaultModeReject entry", d));
-    wr(OffFaultPop, 32'h1, Src_host);
+    wr(OffFaultPop, 32'h1, SrcHost);
 
     // case 4: entry by the main core, lock, lock sequence
     enter(1, 0, lock_cyc);
@@ -485,7 +497,7 @@ module tb_hmr_splitlock #(
       wr(mode_off(0, 1), 32'h1, 1);
       expect_reg("pair 1 during the triple's lock", mode_off(0, 1), MaskMode,
                  mode_word(0, 0, SlIdle, 1, 0));
-      wr(OffFaultPop, 32'h1, Src_host);
+      wr(OffFaultPop, 32'h1, SrcHost);
     end
     finish_lock(1, 0, lock_cyc);
     sleep = '0;
@@ -495,6 +507,8 @@ module tb_hmr_splitlock #(
     t0 = acc_cyc;
     wait_cycles(3);
     check_clears("exit", helpers, t0, t0 + 1);
+    rpt.check((rec_kill_h[t0+1] & helpers) == helpers,
+              "exit: no fetch kill at the helpers' slots in their clear cycle");
     check_resv("exit", members, t0, t0 + 1);
     check_event("exit", 0, t0, t0 + 1);
     expect_reg("after the exit", mode_off(1, 0), MaskMode, mode_word(0, 0, SlIdle, 0, 0));
@@ -513,7 +527,7 @@ module tb_hmr_splitlock #(
       h0 = NT;
       h1 = 2 * NT;
       wr(OffSp0 + 12'(4 * h0), 32'h1000_0E00, h0);
-      wr(mode_off(1, 0), 32'h0, Src_host);
+      wr(mode_off(1, 0), 32'h0, SrcHost);
       t0 = acc_cyc;
       wait_cycles(2);
       rpt.check(helper_irq == '0, "abort: helper interrupts still up");
@@ -545,7 +559,7 @@ module tb_hmr_splitlock #(
       wr(OffSp0 + 12'(4 * h0), 32'h0, h0);
       wr(OffSp0 + 12'(4 * h1), 32'h0, h1);
       // the next accepted request clears ABORTED
-      wr(mode_off(1, 0), 32'h0, Src_host);
+      wr(mode_off(1, 0), 32'h0, SrcHost);
       expect_reg("after an accepted request", mode_off(1, 0), MaskMode,
                  mode_word(0, 0, SlIdle, 0, 0));
     end
@@ -567,7 +581,7 @@ module tb_hmr_splitlock #(
     members = pair_mask(0);
     helpers = members & ~N'(1);
     enter(0, 0, lock_cyc);
-    wr(mode_off(0, 0), 32'h0, Src_host);
+    wr(mode_off(0, 0), 32'h0, SrcHost);
     expect_reg("exit during the lock", mode_off(0, 0), MaskMode, mode_word(0, 1, SlExit, 0, 0));
     while (cyc - 1 < lock_cyc + StubRelease + 3) wait_cycles(1);
     check_clears("exit after the lock", helpers, lock_cyc + 4, lock_cyc + StubRelease + 1);
