@@ -255,7 +255,8 @@ port through the restore fan-out's membership select to ``group_release_o``, +51
 register-to-register path, a check beat through the beat select, a decoder and the count of
 corrected words into CORR_COUNT's saturating adder, +667.5 ps (35 levels). Most of its cells
 are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and
-16 check decoders each).
+16 check decoders each). The run predates the last change to ``dl_recovery`` (one flop per
+group slot that lifts the replay's interrupt mask).
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
 same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 
