@@ -561,8 +561,10 @@ comparison of the recovered group to the restored PC when the restore starts: at
 after a pair mismatch (upset of the helper's backup next PC) and after a triple's outvote
 (upset of the main core's request; at flow-offload also a register-file upset of a triple
 member, re-synchronized the same way), every member re-executed from the restored PC and
-matched Spike's trace to the end of its program (``test_top_upset_triple`` and
-``test_top_upset_triple_bm`` with that change: 0 errors, memory images included). In the same
+matched Spike's trace to the end of its program, and the memory images matched (the only
+errors left in those runs are the tests' redundancy-unit model, which expects no recovery hold
+and no rollback; last run on the merged tree with the event unit, DMA and split-lock state
+machines). In the same
 runs with ``+trace_fetch`` (board-mgmt, core report registered, no access outstanding at the
 mismatch), the first fetch at the restored PC left the main slot 24 cycles after a pair
 mismatch and 25 cycles after a triple's outvote; these are observations, not a measurement by a
