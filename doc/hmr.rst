@@ -604,8 +604,12 @@ reproducible here): independent to triple 301 cycles, back 158; independent to d
 back 156 (from the main core's call of ``dl_split_enter`` to its first instruction in the
 section, and from its call of ``dl_split_exit`` to the last helper's first instruction back in
 its thread; cold caches). Board-mgmt (``test_top_sl_mode_switch_triple_bm``, same setting; the
-requirements measure the targets at flow-offload only): 495 and 189 cycles, its smaller caches
-and 64-bit master port making the helpers' first, cold run of the save longer. The figures
+requirements measure the targets at flow-offload only): 495 and 189 cycles. There, by a probe
+of the unit's signals in the same run, the helpers' SP writes came 246 and 425 cycles after
+their helper interrupts (the estimate above: about 110), the lock 9 cycles after the last one
+and the release 23 cycles after the lock: the entry is dominated by the helpers' first, cold
+fetches of the trap entry and the save (each core runs its own copy of the routines) through
+the smaller L1 with two refill slots and the 64-bit master port. The figures
 move by tens of cycles with the code's placement in the caches: two other placements of the
 same routines measured 258 and 164, and 288 and 181 cycles at flow-offload. An earlier version
 of the exit path (``mcause`` and ``mtval`` reloaded, a fence before the SP write, the reload
