@@ -707,9 +707,8 @@ hierarchical names. In short:
   ``rec_hold``, ``rec_clear``, ``rec_busy``, ``rec_held``, ``sync_fail``, ``group_release`` and
   fault events come back (``u_recovery``);
 * ``helper_irq_o`` is ``hmr_helper_irq`` and ``group_event_o`` is ``hmr_group_event`` of the
-  cluster (to ``dl_event``; until it is wired the helper interrupt goes straight into the slot's
-  platform interrupt bit ``IrqPlatHelper`` and the group events go nowhere). Until
-  ``dl_recovery`` is wired, the inputs from it are 0: a lock then stays in SYNC (no lock
+  cluster, into ``dl_event`` (platform interrupt ``IrqPlatHelper`` of each core, event lines
+  ``EvLineGroup0 + g``). Until ``dl_recovery`` is wired, the inputs from it are 0: a lock then stays in SYNC (no lock
   sequence ends it), and a held group is left only by its split, which clears it (case 9).
   The restore port of each core comes from ``dl_recovery`` directly, which selects the members
   of each group slot itself (*Rapid recovery unit*, Outputs to the cores and to dl_hmr).
