@@ -598,9 +598,10 @@ reloaded) each path takes about 100 cycles more.
 
 Measured (``make test_top_sl_mode_switch_triple`` and ``test_top_sl_mode_switch_pair``, the
 verification branch's top-level tests of the mission-critical section, flow-offload, run on a
-local merge of this branch with the recovery unit's branch and the verification branch; this
-branch alone has no recovery unit to perform the lock sequence, so the figures are not
-reproducible here): independent to triple 301 cycles, back 158; independent to dual 240,
+local merge of this branch with the recovery unit's branch and the verification branch, before
+the event unit was merged, with the helper interrupt wired straight to the cores; this branch
+alone has no recovery unit to perform the lock sequence, so the figures are not reproducible
+here): independent to triple 301 cycles, back 158; independent to dual 240,
 back 156 (from the main core's call of ``dl_split_enter`` to its first instruction in the
 section, and from its call of ``dl_split_exit`` to the last helper's first instruction back in
 its thread; cold caches). Board-mgmt (``test_top_sl_mode_switch_triple_bm``, same setting; the
