@@ -598,14 +598,19 @@ reloaded) each path takes about 100 cycles more.
 
 Measured (``make test_top_sl_mode_switch_triple`` and ``test_top_sl_mode_switch_pair``, the
 verification branch's top-level tests of the mission-critical section, flow-offload, run on a
-local merge of this branch with the recovery unit's branch and the verification branch; this
-branch alone has no recovery unit to perform the lock sequence, so the figures are not
-reproducible here): independent to triple 301 cycles, back 158; independent to dual 240,
+local merge of this branch with the recovery unit's branch and the verification branch, before
+the event unit was merged, with the helper interrupt wired straight to the cores; this branch
+alone has no recovery unit to perform the lock sequence, so the figures are not reproducible
+here): independent to triple 301 cycles, back 158; independent to dual 240,
 back 156 (from the main core's call of ``dl_split_enter`` to its first instruction in the
 section, and from its call of ``dl_split_exit`` to the last helper's first instruction back in
 its thread; cold caches). Board-mgmt (``test_top_sl_mode_switch_triple_bm``, same setting; the
-requirements measure the targets at flow-offload only): 495 and 189 cycles, its smaller caches
-and 64-bit master port making the helpers' first, cold run of the save longer. The figures
+requirements measure the targets at flow-offload only): 495 and 189 cycles. There, by a probe
+of the unit's signals in the same run, the helpers' SP writes came 246 and 425 cycles after
+their helper interrupts (the estimate above: about 110), the lock 9 cycles after the last one
+and the release 23 cycles after the lock: the entry is dominated by the helpers' first, cold
+fetches of the trap entry and the save (each core runs its own copy of the routines) through
+the smaller L1 with two refill slots and the 64-bit master port. The figures
 move by tens of cycles with the code's placement in the caches: two other placements of the
 same routines measured 258 and 164, and 288 and 181 cycles at flow-offload. An earlier version
 of the exit path (``mcause`` and ``mtval`` reloaded, a fence before the SP write, the reload
@@ -703,9 +708,8 @@ hierarchical names. In short:
   ``rec_hold``, ``rec_clear``, ``rec_busy``, ``rec_held``, ``sync_fail``, ``group_release`` and
   fault events come back (``u_recovery``);
 * ``helper_irq_o`` is ``hmr_helper_irq`` and ``group_event_o`` is ``hmr_group_event`` of the
-  cluster (to ``dl_event``; until it is wired the helper interrupt goes straight into the slot's
-  platform interrupt bit ``IrqPlatHelper`` and the group events go nowhere). Until
-  ``dl_recovery`` is wired, the inputs from it are 0: a lock then stays in SYNC (no lock
+  cluster, into ``dl_event`` (platform interrupt ``IrqPlatHelper`` of each core, event lines
+  ``EvLineGroup0 + g``). Until ``dl_recovery`` is wired, the inputs from it are 0: a lock then stays in SYNC (no lock
   sequence ends it), and a held group is left only by its split, which clears it (case 9).
   The restore port of each core comes from ``dl_recovery`` directly, which selects the members
   of each group slot itself (*Rapid recovery unit*, Outputs to the cores and to dl_hmr).

@@ -68,10 +68,9 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     state machines (entry with helper interrupts, lock, the lock sequence's
                     request and end, abort, exit, returning helpers), per-ID stack-pointer
                     registers, the inputs from the recovery unit (connected to ``dl_recovery``
-                    in the cluster). The helper interrupt reaches the
-                    cores directly (platform bit 0) until ``dl_event`` is wired; the group
-                    events go nowhere, so a main core whose entry was aborted sleeps in
-                    ``dl_split_enter`` until another interrupt wakes it. Groups of started
+                    in the cluster). A main core whose entry was aborted sleeps in
+                    ``dl_split_enter`` until an enabled interrupt wakes it (its group's event
+                    line through ``dl_event``, if its mask takes it). Groups of started
                     cores form only through the split-lock entry; groups formed by the host
                     before their cores start still need every helper's BOOT_ADDR equal to its
                     main core's. The mode-switch targets (independent to triple 450 cycles,

@@ -288,10 +288,8 @@
 #define DL_HMR_SP(i)                    (DL_HMR_SP_BASE + 4u * (i)) /* RW */
 #define DL_HMR_SP_RESET                 DL_U32(0x00000000)
 
-/* Platform interrupts of the cores (mip and mie bit 16 + i, mcause 0x8000_0000 | (16 + i)). */
-#define DL_IRQ_PLAT_HELPER              16 /* split-lock helper interrupt (dl_hmr) */
-#define DL_IRQ_PLAT_RECOVERY            17 /* software re-synchronization (dl_recovery) */
-#define DL_IRQ_PLAT_EVENT               18 /* an unmasked event is buffered (dl_event) */
+/* The split-lock helper interrupt's mip and mie bit, also its mcause code (with bit 31). */
+#define DL_IRQ_PLAT_HELPER              DL_IRQ_PLAT_HELPER_BIT
 
 /* Fault codes (FAULT_HEAD.CODE, FAULT_CODE fields, the fault_code_o outputs). */
 #define DL_FAULT_NONE            0
