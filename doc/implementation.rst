@@ -207,26 +207,26 @@ Slack is the worst setup slack; TNS the total negative slack; "failing" the endp
 negative slack out of all timed endpoints. Area includes the macros. The machine was shared
 with other jobs during the runs.
 
-====================  =======  ========  ======  ===================  ========  ======  ========
-unit top              cells    area um2  flops   macros               slack ps  TNS ps  failing
-====================  =======  ========  ======  ===================  ========  ======  ========
-``dl_core``           117,588  14,449    10,468  none                 -156.7    -1,154  17/17095
-``dl_spm``            61,764   60,857    3,759   16 fakeram7_2048x39  -44.1     -222    7/7046
-``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128    +518.7    0       0/14597
-``dl_fabric_mst``     43,192   5,557     5,297   none                 -20.4     -42     3/8125
-``dl_core_frontend``  28,813   3,748     3,990   none                 +701.3    0       0/5449
-``dl_hmr``            76,620   6,983     584     none                 +294.0    0       0/13217
-``dl_fabric_slv``     12,200   1,663     2,147   none                 +899.7    0       0/2634
-``dl_periph_xbar``    10,423   1,236     441     none                 +305.4    0       0/1362
-``dl_data_router``    547      69        79      none                 +749.9    0       0/329
-``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
-``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
-``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
-``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
-``dl_recovery``       151,762  19,657    16,548  none                 +518.0    0       0/27570
-``dl_event``          21,437   2,816     2,548   none                 +851.4    0       0/4772
-``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64 +846.0    0       0/36369
-====================  =======  ========  ======  ===================  ========  ======  ========
+====================  =======  ========  ======  ====================  ========  ======  ========
+unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
+====================  =======  ========  ======  ====================  ========  ======  ========
+``dl_core``           117,588  14,449    10,468  none                  -156.7    -1,154  17/17095
+``dl_spm``            61,764   60,857    3,759   16 fakeram7_2048x39   -44.1     -222    7/7046
+``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
+``dl_fabric_mst``     43,192   5,557     5,297   none                  -20.4     -42     3/8125
+``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
+``dl_hmr``            76,620   6,983     584     none                  +294.0    0       0/13217
+``dl_fabric_slv``     12,200   1,663     2,147   none                  +899.7    0       0/2634
+``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
+``dl_data_router``    547      69        79      none                  +749.9    0       0/329
+``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64     +542.3    0       0/1939
+``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
+``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
+``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
+``dl_recovery``       151,762  19,657    16,548  none                  +518.0    0       0/27570
+``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
+``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64  +846.0    0       0/36369
+====================  =======  ========  ======  ====================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of

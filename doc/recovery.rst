@@ -251,27 +251,27 @@ Sequence controller (``dl_recovery_ctrl``)
 
 States (``rec_state_e``, also GROUP_STATE[g].STATE):
 
-=====  ==============  =========================================================================
-code   state           behaviour
-=====  ==============  =========================================================================
-0      ``RecIdle``     backup written from accepted reports; triggers evaluated
-1      ``RecDrain``    members held (a first trigger of a triple whose majority stands: only
-                       once the check is done, below); withdraw while held; check beats
-                       0 .. 5 run in parallel with the drain; leaves when both are done
-2      ``RecClear``    one cycle: ``rec_clear_o[g]`` (synchronous clear of every member, with
-                       the hold; ``dl_hmr`` forces the main slot's fetch kill in this cycle)
-3      ``RecRestore``  16 restore beats to every member; ``group_release_o[g]`` in beat 15
-4      ``RecSwWait``   triple, uncorrectable word, never held: ``sw_recovery_irq_o[g]`` = 1
-                       until the group writes a non-zero value to its SP register; then, in
-                       the first cycle the main slot sleeps (``sleep`` and not ``wake``) with
-                       nothing outstanding, one cycle of hold and clear of every member
-5      ``RecSwReload`` software re-synchronization running (members cleared at entry to the
-                       state, then running); ends when the group writes 0 to its SP
-                       register, with ``group_release_o``
-6      ``RecHeld``     pair with an uncorrectable word, or restart limit reached: the group stays
-                       held; left only by the split of the group (EN = 0, which clears every
-                       member)
-=====  ==============  =========================================================================
+=====  ================  =======================================================================
+code   state             behaviour
+=====  ================  =======================================================================
+0      ``RecIdle``       backup written from accepted reports; triggers evaluated
+1      ``RecDrain``      members held (a first trigger of a triple whose majority stands: only
+                         once the check is done, below); withdraw while held; check beats
+                         0 .. 5 run in parallel with the drain; leaves when both are done
+2      ``RecClear``      one cycle: ``rec_clear_o[g]`` (synchronous clear of every member, with
+                         the hold; ``dl_hmr`` forces the main slot's fetch kill in this cycle)
+3      ``RecRestore``    16 restore beats to every member; ``group_release_o[g]`` in beat 15
+4      ``RecSwWait``     triple, uncorrectable word, never held: ``sw_recovery_irq_o[g]`` = 1
+                         until the group writes a non-zero value to its SP register; then, in
+                         the first cycle the main slot sleeps (``sleep`` and not ``wake``) with
+                         nothing outstanding, one cycle of hold and clear of every member
+5      ``RecSwReload``   software re-synchronization running (members cleared at entry to the
+                         state, then running); ends when the group writes 0 to its SP
+                         register, with ``group_release_o``
+6      ``RecHeld``       pair with an uncorrectable word, or restart limit reached: the group stays
+                         held; left only by the split of the group (EN = 0, which clears every
+                         member)
+=====  ================  =======================================================================
 
 Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t``:
 

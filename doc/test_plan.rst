@@ -139,7 +139,7 @@ every member sleeps idle and saved, hold and sync      lock sequence; cycle-exac
 request at the lock, release, exit with the helpers    document)
 cleared, abort with returning helpers, failed lock,
 exit pending during the lock, overlap rejection
-Rapid recovery unit alone, group slot 0: backup set   recovery_directed,
+Rapid recovery unit alone, group slot 0: backup set    recovery_directed,
 written only from accepted reports, frozen from the    recovery_directed_bm (directed,
 trigger; in-place correction of register and CSR       ``dv/recovery``: backup report, data
 words, CORR_COUNT; uncorrectable word: pair held,      port and register port driven by the
@@ -151,9 +151,9 @@ replay grant, full log, retire; restarts in the
 restore beats up to the held group; drain of an
 outstanding access with the withdraw; DEFER_TRIPLE,
 RESYNC; interrupts back to a group asleep in replay
-Recovery at the top level: rollback of a pair and of  not yet written (verification branch);
-a triple to Spike's trace, replayed accesses, a pop   the upset tests still expect held
-outstanding at the fault, a second fault during       groups (known issues)
+Recovery at the top level: rollback of a pair and of   not yet written (verification branch);
+a triple to Spike's trace, replayed accesses, a pop    the upset tests still expect held
+outstanding at the fault, a second fault during        groups (known issues)
 recovery, an LR/SC reservation across a recovery,
 upsets into backup words, the 30-cycle latency
 Event unit: barriers (arrive and wait, every           not yet written (the event unit's
