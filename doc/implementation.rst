@@ -223,7 +223,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
-``dl_recovery``       151,762  19,657    16,548  none                  +518.0    0       0/27570
+``dl_recovery``       151,425  19,643    16,551  none                  +469.5    0       0/27576
 ``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
 ``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64  +846.0    0       0/36369
 ====================  =======  ========  ======  ====================  ========  ======  ========
@@ -251,12 +251,11 @@ its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-reg
 the dispatch decision into the weighted round-robin state, has 1,349.3 ps. ``dl_recovery`` was
 measured by ``make BUILD=build-recovery synth-dl_recovery`` on 2026-12-19 (10 minutes on the
 shared machine): worst path from the ``group_mode_i``
-port through the restore fan-out's membership select to ``group_release_o``, +518.0 ps; worst
+port through the restore fan-out's membership select to ``group_release_o``, +469.5 ps; worst
 register-to-register path, a check beat through the beat select, a decoder and the count of
-corrected words into CORR_COUNT's saturating adder, +667.5 ps (35 levels). Most of its cells
+uncorrectable words into UNCORR_COUNT's saturating adder, +641.7 ps (35 levels). Most of its cells
 are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and
-16 check decoders each). The run predates the last change to ``dl_recovery`` (one flop per
-group slot that lifts the replay's interrupt mask).
+16 check decoders each).
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
 same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 

@@ -548,11 +548,10 @@ cores' invalid words, group slots other than 0.
 No repository test checks a recovery at the top level yet.
 
 ``make BUILD=build-recovery synth-dl_recovery`` (flow-offload, slow corner, before placement):
-151,762 cells, 19,657 um2, 16,548 flip-flops, worst setup slack +518.0 ps at 2.5 ns (input
-``group_mode_i`` to ``group_release_o``), worst register-to-register slack +667.5 ps (a check
-beat through a decoder and the corrected-word count into CORR_COUNT), no failing endpoint
-(*Implementation*, Results). The run predates the flop per group slot that lifts the replay's
-interrupt mask once the group sleeps. The existing top-level tests were run; those
+151,425 cells, 19,643 um2, 16,551 flip-flops, worst setup slack +469.5 ps at 2.5 ns (input
+``group_mode_i`` to ``group_release_o``), worst register-to-register slack +641.7 ps (a check
+beat through a decoder and the uncorrectable-word count into UNCORR_COUNT), no failing
+endpoint (*Implementation*, Results). The existing top-level tests were run; those
 that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
 now see it recovered (*Known issues*).
 
