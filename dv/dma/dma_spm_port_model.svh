@@ -1,0 +1,142 @@
+// dma_spm_port_model: the scratchpad as the DMA word ports see it. Each cycle, after the falling
+// edge, it takes the grants of the last rising edge, performs them on its word array (a word
+// store with byte enables; a read returns the word) and drives their responses, valid exactly
+// one cycle after the grant; it then chooses at random which ports it will grant at the next
+// edge (gnt_pct per port per cycle: random grant delays). Words in an error range answer err
+// and are not written. Checks the requester's side (DMA document, Scratchpad port rules): no
+// AMO, no cancel, byte enables of a write not zero, reads with every byte enable, word port p
+// carries word p of a beat, the channel's class (all channels share one class in these tests);
+// the scratchpad takes the offset from the address's low bits (addr[SpmAddrBits-1:0]).
+class dma_spm_port_model;
+  virtual dma_spm_if vif;
+  dl_common_tb_pkg::dl_tb_report rpt;
+  int unsigned ports;
+  int unsigned words;
+  logic [31:0] mem[];
+  int unsigned gnt_pct = 100;
+  logic [1:0]  qos_class;
+  bit          check_class = 1'b1;
+  // error ranges of word indices [lo, hi), on reads and on writes
+  typedef struct {
+    int unsigned lo;
+    int unsigned hi;
+    bit          on_read;
+    bit          on_write;
+  } err_range_t;
+  err_range_t  errs[$];
+  // statistics
+  longint      reads;
+  longint      writes;
+  longint      err_rsps;
+  longint      write_words;
+  longint      first_write;
+  longint      last_write;
+
+  function new(virtual dma_spm_if vif, int unsigned ports, int unsigned spm_bytes,
+               dl_common_tb_pkg::dl_tb_report rpt);
+    this.vif   = vif;
+    this.ports = ports;
+    this.words = spm_bytes / 4;
+    this.rpt   = rpt;
+    mem        = new[words];
+    foreach (mem[i]) mem[i] = $urandom;
+    first_write = -1;
+    idle();
+  endfunction
+
+  function void idle();
+    vif.gnt_allow = '0;
+    vif.rsp_valid = '0;
+    vif.rsp       = '0;
+  endfunction
+
+  function void add_error(int unsigned lo_word, int unsigned hi_word, bit on_read, bit on_write);
+    err_range_t e;
+    e.lo       = lo_word;
+    e.hi       = hi_word;
+    e.on_read  = on_read;
+    e.on_write = on_write;
+    errs.push_back(e);
+  endfunction
+
+  function bit is_err(int unsigned word, bit we);
+    foreach (errs[i]) begin
+      if ((word >= errs[i].lo) && (word < errs[i].hi) && (we ? errs[i].on_write : errs[i].on_read))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One cycle: cycle counts the last rising edge.
+  function void step(longint cycle);
+    logic [MaxSpmPorts-1:0] allow;
+    vif.rsp_valid = '0;
+    for (int unsigned p = 0; p < ports; p++) begin
+      dl_pkg::dl_spm_rsp_t r;
+      r = dl_pkg::dl_spm_rsp_t'({$urandom, $urandom});
+      r.err = 1'b0;
+      if (vif.s_rst_n && vif.s_gnt[p]) begin
+        dl_pkg::dl_data_req_t q;
+        int unsigned          w;
+        q = vif.s_req[p].req;
+        w = (q.addr >> 2) % words;
+        rpt.check((w % ports) == p, $sformatf("port %0d: word %0d of a beat (address %h)", p,
+                                              w % ports, q.addr));
+        if (check_class) begin
+          rpt.check(vif.s_req[p].qos_class == qos_class,
+                    $sformatf("port %0d: class %0d, the channels' class is %0d", p,
+                              vif.s_req[p].qos_class, qos_class));
+        end
+        rpt.check(q.amo == dl_pkg::AmoNone, $sformatf("port %0d: AMO %0d on a DMA port", p,
+                                                       q.amo));
+        rpt.check(!vif.s_cancel[p], $sformatf("port %0d: cancel on a DMA port", p));
+        w = w % words;
+        if (q.we) begin
+          rpt.check(q.be != 0, $sformatf("port %0d: write with no byte enable at %h", p, q.addr));
+          writes++;
+          if (is_err(w, 1'b1)) begin
+            r.err = 1'b1;
+            err_rsps++;
+          end else begin
+            for (int unsigned b = 0; b < 4; b++) begin
+              if (q.be[b]) mem[w][8*b+:8] = q.wdata[8*b+:8];
+            end
+          end
+          write_words++;
+          if (first_write < 0) first_write = cycle;
+          last_write = cycle;
+        end else begin
+          rpt.check(q.be == 4'hF, $sformatf("port %0d: read with byte enables %b", p, q.be));
+          reads++;
+          if (is_err(w, 1'b0)) begin
+            r.err = 1'b1;
+            err_rsps++;
+          end else begin
+            r.rdata = mem[w];
+          end
+        end
+        vif.rsp_valid[p] = 1'b1;
+      end
+      vif.rsp[p] = r;
+    end
+    allow = '0;
+    for (int unsigned p = 0; p < ports; p++) begin
+      allow[p] = $urandom_range(99) < gnt_pct;
+    end
+    vif.gnt_allow = allow;
+  endfunction
+
+  task run();
+    longint cycle;
+    cycle = 0;
+    forever begin
+      @(negedge vif.clk_i);
+      cycle++;
+      if (!vif.rst_ni) begin
+        idle();
+      end else begin
+        step(cycle - 1);
+      end
+    end
+  endtask
+endclass

@@ -1,0 +1,49 @@
+// dma_test_faults: random traffic with faults. "errors": read and write errors (SLVERR and
+// DECERR on the fabric, err on the scratchpad ports) injected into a part of the descriptors;
+// each must end with the status the model predicts and the others must complete. "abort":
+// aborts of busy channels at random points under traffic; each descriptor pending at an abort
+// ends OK or ABORTED, and once one ends ABORTED so do the later ones of that abort. "reset":
+// resets under traffic; after each the channels are set up again and the traffic goes on.
+class dma_test_faults extends dma_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure(dma_cfg cfg);
+    case (name)
+      "errors": begin
+        cfg.pct_rd_err = 8;
+        cfg.pct_wr_err = 8;
+      end
+      "abort": begin
+        cfg.abort_ppm = 2000;
+      end
+      "reset": begin
+        cfg.reset_ppm = 300;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  virtual function void check(dma_env env);
+    super.check(env);
+    case (name)
+      "errors": begin
+        env.rpt.check(env.errs_injected > 0, "no error injected");
+        env.rpt.check(env.status_count[2] > 0, "no read error status");
+        env.rpt.check(env.status_count[3] > 0, "no write error status");
+        env.rpt.check(env.status_count[1] > 0, "no OK status");
+      end
+      "abort": begin
+        env.rpt.check(env.aborts > 0, "no abort");
+        env.rpt.check(env.status_count[4] > 0, "no ABORTED status");
+        env.rpt.check(env.status_count[1] > 0, "no OK status");
+      end
+      "reset": begin
+        env.rpt.check(env.resets > 0, "no reset under traffic");
+        env.rpt.check(env.status_count[1] > 0, "no OK status");
+      end
+      default: ;
+    endcase
+  endfunction
+endclass

@@ -1,0 +1,48 @@
+// dma_test_random: constrained-random descriptors on every channel at once, all four
+// directions, 1D and 2D, any alignment, lengths from one byte, 4 KiB crossings, under AXI
+// latency, backpressure, reordering across IDs and beat interleaving and random scratchpad
+// grant delays. Variants by name: "random" (the mix), "small" (short and unaligned, many 4 KiB
+// crossings), "twod" (2D only), "bp" (heavy backpressure, long latency).
+class dma_test_random extends dma_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure(dma_cfg cfg);
+    case (name)
+      "small": begin
+        cfg.pct_small = 70;
+        cfg.pct_cross = 60;
+        cfg.pct_2d    = 20;
+      end
+      "twod": begin
+        cfg.pct_2d    = 100;
+        cfg.pct_cross = 40;
+      end
+      "bp": begin
+        cfg.ready_pct      = 35;
+        cfg.gap_pct        = 50;
+        cfg.lat_min        = 20;
+        cfg.lat_max        = 150;
+        cfg.interleave_pct = 70;
+        cfg.spm_gnt_pct    = 30;
+        cfg.reg_rsp_ready_pct = 30;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  virtual function void check(dma_env env);
+    super.check(env);
+    env.rpt.check(env.status_count[1] == env.done,
+                  $sformatf("%0d of %0d descriptors OK without any fault injected",
+                            env.status_count[1], env.done));
+    env.rpt.check((env.done == env.pushed) && (env.pushed >= env.cfg.descs),
+                  $sformatf("%0d statuses for %0d descriptors pushed (%0d asked)", env.done,
+                            env.pushed, env.cfg.descs));
+    if (name == "twod") env.rpt.check(env.descs_2d == env.pushed, "a 1D descriptor in twod");
+    else env.rpt.check(env.descs_2d > 0, "no 2D descriptor");
+    env.rpt.check(env.crossings > 0, "no descriptor crossed a 4 KiB boundary");
+    env.rpt.check(env.short_descs > 0, "no descriptor of at most 16 bytes");
+  endfunction
+endclass
