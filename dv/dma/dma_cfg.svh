@@ -20,6 +20,7 @@ class dma_cfg;
   int unsigned pct_2d = 35;
   int unsigned pct_small = 30;        // lengths 1..16
   int unsigned pct_cross = 25;        // start just below a 4 KiB boundary
+  int unsigned pct_down = 20;         // per 2D side: negative stride (rows step down)
   int unsigned pct_f2s = 40;          // fabric to scratchpad; the rest split below
   int unsigned pct_s2f = 35;          // scratchpad to fabric
   int unsigned pct_f2f = 15;          // fabric to fabric; the rest scratchpad to scratchpad
@@ -65,6 +66,7 @@ class dma_cfg;
     void'($value$plusargs("pct_2d=%d", pct_2d));
     void'($value$plusargs("pct_small=%d", pct_small));
     void'($value$plusargs("pct_cross=%d", pct_cross));
+    void'($value$plusargs("pct_down=%d", pct_down));
     void'($value$plusargs("pct_f2s=%d", pct_f2s));
     void'($value$plusargs("pct_s2f=%d", pct_s2f));
     void'($value$plusargs("pct_f2f=%d", pct_f2f));

@@ -68,6 +68,7 @@ class dma_env;
   int unsigned dirs[4];
   int unsigned descs_2d;
   int unsigned crossings;
+  int unsigned downs;
   int unsigned short_descs;
   longint      w_first = -1;  // first and last cycle with a W beat on channel 0
   longint      w_last;
@@ -248,7 +249,8 @@ class dma_env;
       d.dst_stride = 0;
       if ($urandom_range(99) < cfg.pct_small) d.len = $urandom_range(16, 1);
       else if ($urandom_range(1) == 0) d.len = $urandom_range(256, 17);
-      else d.len = $urandom_range(max_len, 17);
+      else if ($urandom_range(9) != 0) d.len = $urandom_range(max_len, 17);
+      else d.len = $urandom_range(max_extent, 17);  // rows over several 4 KiB pages
       if (d.len > max_extent) d.len = max_extent;
     end
   endfunction
@@ -304,12 +306,28 @@ class dma_env;
       d.slot = slot;
       fab_slot_busy[slot] = 1'b1;
     end
+    if (!walk && (d.rows > 1)) step_down(d);
     if (illegal) make_illegal(d, walk);
     dirs[dir]++;
     if (d.rows > 1) descs_2d++;
     if (d.len <= 16) short_descs++;
     if (crosses_4k(d)) crossings++;
     return d;
+  endfunction
+
+  // A 2D side may run downward (DMA document, Descriptor: a stride of 2^32 - k steps down by
+  // k): row 0 then starts at the top of the extent that was placed for it.
+  function void step_down(dma_desc d);
+    if ($urandom_range(99) < cfg.pct_down) begin
+      d.src        = d.src + (d.rows - 1) * d.src_stride;
+      d.src_stride = -d.src_stride;
+      downs++;
+    end
+    if ($urandom_range(99) < cfg.pct_down) begin
+      d.dst        = d.dst + (d.rows - 1) * d.dst_stride;
+      d.dst_stride = -d.dst_stride;
+      downs++;
+    end
   endfunction
 
   // An illegal row (DMA document, Descriptor, "Regions and direction"): row 0 of one side in a
@@ -487,15 +505,14 @@ class dma_env;
     push_lock.put();
   endtask
 
+  // The model learns the abort before the write is sent, so that an ABORTED entry taken by the
+  // channel's thread right after the write is already allowed (an abort that a reset cuts is
+  // forgotten with everything else).
   task abort(int unsigned ch);
-    int my_epoch;
-    my_epoch = epoch;
     push_lock.get();
+    model.abort(ch);
+    aborts++;
     regs.cmd(setup_src(), ch, dma_regs::CmdAbort);
-    if (!in_reset && (epoch == my_epoch)) begin
-      model.abort(ch);
-      aborts++;
-    end
     push_lock.put();
   endtask
 
@@ -689,6 +706,8 @@ class dma_env;
              pushed, done, status_count[1], status_count[2], status_count[3], status_count[4],
              descs_2d, short_descs, crossings, dirs[0], dirs[1], dirs[2], dirs[3], errs_injected,
              aborts, resets);
+    $display("2D sides stepping down: %0d; REGION entries: %0d; restarts: %0d", downs, regions,
+             restarts);
     foreach (mem[ch]) $display("%s", mem[ch].stats());
     $display("scratchpad ports: %0d reads, %0d writes, %0d err responses", spm.reads, spm.writes,
              spm.err_rsps);

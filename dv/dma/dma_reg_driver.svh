@@ -14,6 +14,7 @@ class dma_reg_driver extends dma_reg_access;
   int unsigned accesses;
   bit          busy;
   logic [3:0]  cur_src;
+  logic [3:0]  be = 4'hF;  // byte enables of the following accesses (tests of be)
 
   function new(virtual dma_reg_if vif, dl_common_tb_pkg::dl_tb_report rpt);
     super.new();
@@ -55,7 +56,7 @@ class dma_reg_driver extends dma_reg_access;
     r          = dl_pkg::dl_reg_req_t'({$urandom, $urandom});
     r.offset   = offset;
     r.we       = we;
-    r.be       = 4'hF;
+    r.be       = we ? be : 4'hF;
     r.wdata    = we ? wdata : 32'($urandom);
     r.src      = src;
     r.try_only = 1'b0;

@@ -1,5 +1,6 @@
 // dma_test_faults: random traffic with faults. "errors": read and write errors (SLVERR and
-// DECERR on the fabric, err on the scratchpad ports) injected into a part of the descriptors;
+// DECERR on the fabric, err on the scratchpad ports) injected into a part of the descriptors,
+// and illegal rows (row 0 outside a region, or a later row of a 2D side stepping out of it);
 // each must end with the status the model predicts and the others must complete. "abort":
 // aborts of busy channels at random points under traffic; each descriptor pending at an abort
 // ends OK or ABORTED, and once one ends ABORTED so do the later ones of that abort. "reset":
@@ -14,6 +15,7 @@ class dma_test_faults extends dma_test;
       "errors": begin
         cfg.pct_rd_err = 8;
         cfg.pct_wr_err = 8;
+        cfg.pct_region = 8;
       end
       "abort": begin
         cfg.abort_ppm = 2000;
@@ -33,6 +35,7 @@ class dma_test_faults extends dma_test;
         env.rpt.check(env.status_count[2] > 0, "no read error status");
         env.rpt.check(env.status_count[3] > 0, "no write error status");
         env.rpt.check(env.status_count[1] > 0, "no OK status");
+        env.rpt.check(env.regions > 0, "no REGION entry (illegal row)");
       end
       "abort": begin
         env.rpt.check(env.aborts > 0, "no abort");

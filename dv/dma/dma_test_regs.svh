@@ -151,6 +151,39 @@ class dma_test_regs extends dma_test;
       expect_reg(src, dma_regs::ch_reg(ch, dma_regs::ChCtrl), 32'(env.cfg.spm_class), 32'h303,
                  "CH_CTRL after setup");
     end
+    // writes to read-only registers are ignored (no err, value kept)
+    begin
+      logic [11:0] ro[3] = '{dma_regs::RegInfo, dma_regs::ch_reg(0, dma_regs::ChStatus),
+                             dma_regs::ch_reg(0, dma_regs::ChDoneHead)};
+      logic [31:0] ro_value[3];
+      foreach (ro[i]) env.regs.rd_ok(src, ro[i], ro_value[i]);
+      foreach (ro[i]) env.regs.wr_ok(src, ro[i], $urandom);
+      foreach (ro[i]) expect_reg(src, ro[i], ro_value[i], 32'hFFFF_FFFF, "read-only after a write");
+    end
+    // byte enables: staging registers take the enabled bytes; CH_PUSH and CH_CMD without be[0]
+    // are ignored
+    begin
+      logic [31:0] v0;
+      logic [31:0] v1;
+      v0 = $urandom;
+      v1 = $urandom;
+      env.regs.wr_ok(src, dma_regs::RegSrcStride, v0);
+      env.reg_drv.be = 4'b0101;
+      env.regs.wr_ok(src, dma_regs::RegSrcStride, v1);
+      env.reg_drv.be = 4'hF;
+      expect_reg(src, dma_regs::RegSrcStride, {v0[31:24], v1[23:16], v0[15:8], v1[7:0]},
+                 32'hFFFF_FFFF, "SRC_STRIDE after a write with be 0101");
+      d = small_desc(0);
+      env.regs.stage(src, d);
+      env.reg_drv.be = 4'b1110;
+      env.regs.wr(src, dma_regs::ch_reg(0, dma_regs::ChPush), 32'hFFFF_FFFF, err);
+      env.regs.wr(src, dma_regs::ch_reg(0, dma_regs::ChCmd), 32'hFFFF_FFFF, err);
+      env.reg_drv.be = 4'hF;
+      env.wait_cycles(20);
+      expect_reg(src, dma_regs::ch_reg(0, dma_regs::ChStatus), 32'h0004_0000, 32'hFFFF_FFFF,
+                 "CH_STATUS after CH_PUSH and CH_CMD without be[0]");
+      env.free_slot(d);
+    end
     // staging registers per requester: the debug module's and the slave path's
     begin
       logic [3:0]  a;

@@ -48,15 +48,40 @@ void DmaModel::spm_init(uint32_t word, uint32_t data) {
 }
 
 void DmaModel::add_error(int space, uint64_t lo, uint64_t hi, bool on_read, bool on_write) {
+  const uint64_t beat = beat_bytes_;
+  auto widen = [](uint64_t* a, uint64_t* b, uint64_t unit) {
+    *a &= ~(unit - 1);
+    *b = (*b + unit - 1) & ~(unit - 1);
+  };
   if (space == kFabric) {
     // every beat address in [lo, hi) errs: a beat is touched when any of its bytes is
-    lo &= ~static_cast<uint64_t>(beat_bytes_ - 1);
-    hi = (hi + beat_bytes_ - 1) & ~static_cast<uint64_t>(beat_bytes_ - 1);
+    widen(&lo, &hi, beat);
+    regions_.push_back(Region{space, lo, hi, on_read, on_write});
   } else {
-    lo &= ~static_cast<uint64_t>(3);
-    hi = (hi + 3) & ~static_cast<uint64_t>(3);
+    if (on_read) {
+      uint64_t a = lo;
+      uint64_t b = hi;
+      widen(&a, &b, beat);
+      regions_.push_back(Region{space, a, b, true, false});
+    }
+    if (on_write) {
+      uint64_t a = lo;
+      uint64_t b = hi;
+      widen(&a, &b, 4);
+      regions_.push_back(Region{space, a, b, false, true});
+    }
   }
-  regions_.push_back(Region{space, lo, hi, on_read, on_write});
+  for (auto& q : chan_) {
+    for (Pending& p : q) {
+      if (p.cut) continue;
+      Pending now = p;
+      predict(&now);
+      if (now.mask != entry_bit(kOk, false)) {
+        p.mask |= now.mask;
+        p.pure_region = p.pure_region && now.pure_region;
+      }
+    }
+  }
 }
 
 DmaModel::Space DmaModel::space_of(uint32_t addr) const {
@@ -129,6 +154,7 @@ int DmaModel::push(int channel, const DmaDescriptor& d) {
   p.number = next_number_++;
   p.d = d;
   p.abort_set = 0;
+  p.cut = false;
   predict(&p);
   chan_[channel].push_back(p);
   return p.number;
@@ -164,12 +190,18 @@ void DmaModel::forget_byte(uint32_t addr) {
   }
 }
 
+bool DmaModel::known_byte(uint32_t addr) const {
+  if (space_of(addr) == kFabric) return fabric_.known(fabric_addr(addr));
+  if (space_of(addr) == kSpm) return spm_known_[addr - kSpmBase];
+  return false;
+}
+
 void DmaModel::apply(const DmaDescriptor& d, uint32_t ok_rows, uint32_t forget_rows) {
   for (uint32_t r = 0; r < forget_rows && r < d.rows; r++) {
     uint32_t s = d.src + r * d.src_stride;
     uint32_t t = d.dst + r * d.dst_stride;
     for (uint32_t i = 0; i < d.len; i++) {
-      if (r < ok_rows) {
+      if (r < ok_rows && known_byte(s + i)) {
         write_byte(t + i, read_byte(s + i));
       } else {
         forget_byte(t + i);
@@ -197,8 +229,9 @@ std::string DmaModel::complete(int channel, int status, bool region) {
   bool allowed = (p.mask & entry_bit(status, region)) != 0;
   if (status == kOk) {
     apply(p.d, p.d.rows, p.d.rows);
-  } else if (allowed && region && p.pure_region) {
-    // rows before the illegal row in full, nothing of it or after it
+  } else if (allowed && region && p.pure_region && p.abort_set == 0) {
+    // rows before the illegal row in full, nothing of it or after it (an abort during the
+    // rows before it may have stopped them)
     apply(p.d, static_cast<uint32_t>(p.legal_rows), static_cast<uint32_t>(p.legal_rows));
   } else {
     apply(p.d, 0, p.d.rows);
@@ -207,7 +240,10 @@ std::string DmaModel::complete(int channel, int status, bool region) {
   // later descriptor that was pending at the abort ends ABORTED too.
   if (status == kAborted && p.abort_set != 0) {
     for (Pending& q : chan_[channel]) {
-      if (q.abort_set == p.abort_set) q.mask = entry_bit(kAborted, false);
+      if (q.abort_set == p.abort_set) {
+        q.mask = entry_bit(kAborted, false);
+        q.cut = true;
+      }
     }
   }
   if (!allowed) {

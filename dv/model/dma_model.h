@@ -54,7 +54,11 @@ class DmaModel {
   void spm_init(uint32_t word, uint32_t data);
   // Error regions: [lo, hi) of a space's addresses (the AXI address for the fabric, the
   // scratchpad byte offset for the scratchpad). A fabric region answers every beat whose
-  // address lies in it (the agent's rule), so the model widens it to whole beats.
+  // address lies in it (the agent's rule), so the model widens it to whole beats; the DMA
+  // reads the scratchpad in whole beats (every word port of a read beat) and writes only the
+  // words with a strobe, so a scratchpad region is widened to beats for reads and to words
+  // for writes. A region added while descriptors are pending may or may not be seen by them
+  // (they may have passed it): their expectations gain its errors and keep what they had.
   void add_error(int space, uint64_t lo, uint64_t hi, bool on_read, bool on_write);
 
   int push(int channel, const DmaDescriptor& d);  // returns the descriptor's number
@@ -95,6 +99,7 @@ class DmaModel {
     int abort_set;    // abort generation the descriptor belongs to, 0 for none
     int legal_rows;   // rows before the first illegal row (rows when all are legal)
     bool pure_region; // an illegal row and no error response possible before it
+    bool cut;         // ended by an abort that already ended an earlier descriptor
   };
   struct Region {
     int space;
@@ -111,7 +116,9 @@ class DmaModel {
   uint8_t read_byte(uint32_t addr) const;
   void write_byte(uint32_t addr, uint8_t value);
   void forget_byte(uint32_t addr);
-  // Rows [0, ok_rows) written with their source bytes, rows [ok_rows, forget_rows) unknown.
+  bool known_byte(uint32_t addr) const;
+  // Rows [0, ok_rows) written with their source bytes (unknown where the source byte is),
+  // rows [ok_rows, forget_rows) unknown.
   void apply(const DmaDescriptor& d, uint32_t ok_rows, uint32_t forget_rows);
 
   int channels_;
