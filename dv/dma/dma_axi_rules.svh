@@ -1,7 +1,8 @@
 // dma_axi_rules: the fabric source rules of one DMA channel (DMA document, Ports of dl_dma),
 // beyond the AXI rules the memory agent and dl_axi_master_checker check: full beat size and
 // beat-aligned addresses; read IDs below DmaBursts, write ID 0; cache 4'b0010, prot and qos 0;
-// r_ready and b_ready always high; no W beat before its AW; at most DmaBursts read and
+// r_ready and b_ready always high; no W beat before its AW is presented (W beats are sent only
+// for sent AWs; the AW's valid may still wait for ready); at most DmaBursts read and
 // DmaBursts write bursts outstanding. Read after every falling edge from the interface's s_*
 // copies of the last rising edge.
 class dma_axi_rules;
@@ -10,7 +11,8 @@ class dma_axi_rules;
   int unsigned ch;
   int unsigned beat_bytes;
   int unsigned bursts;
-  longint      aw_beats;   // beats of the AWs sent
+  longint      aw_beats;   // beats of the AWs presented (valid raised; it holds until ready)
+  bit          aw_counted; // the AW presented now is counted
   longint      w_beats;
   int unsigned reads_open;
   int unsigned writes_open;
@@ -27,6 +29,7 @@ class dma_axi_rules;
 
   function void reset();
     aw_beats    = 0;
+    aw_counted  = 1'b0;
     w_beats     = 0;
     reads_open  = 0;
     writes_open = 0;
@@ -55,7 +58,12 @@ class dma_axi_rules;
       rpt.check(reads_open <= bursts, $sformatf("%s: %0d read bursts outstanding", who,
                                                 reads_open));
     end
+    if (vif.s_aw_valid && !aw_counted) begin
+      aw_beats += longint'(vif.s_aw_len) + 1;
+      aw_counted = 1'b1;
+    end
     if (vif.s_aw_valid && vif.s_aw_ready) begin
+      aw_counted = 1'b0;
       rpt.check((64'd1 << vif.s_aw_size) == 64'(beat_bytes) &&
                 (vif.s_aw_addr % 64'(beat_bytes)) == 0,
                 $sformatf("%s: AW addr %h size %0d, not full beats", who, vif.s_aw_addr,
@@ -64,7 +72,6 @@ class dma_axi_rules;
       rpt.check(vif.s_aw_cache == 4'b0010 && vif.s_aw_prot == 0 && vif.s_aw_qos == 0,
                 $sformatf("%s: AW cache %b prot %b qos %0d", who, vif.s_aw_cache, vif.s_aw_prot,
                           vif.s_aw_qos));
-      aw_beats += longint'(vif.s_aw_len) + 1;
       writes_open++;
       rpt.check(writes_open <= bursts, $sformatf("%s: %0d write bursts outstanding", who,
                                                  writes_open));

@@ -167,6 +167,8 @@ class dma_env;
 
   task watchdog();
     while (ctrl.cycle < longint'(cfg.watchdog)) @(posedge ctrl.clk_i);
+    $display("watchdog: %0d pushed, %0d statuses, %0d pushes without credit, %0d resets", pushed,
+             done, credit_waits, resets);
     foreach (inflight[ch]) begin
       $display("channel %0d: %0d descriptors without status", ch, inflight[ch].size());
       foreach (inflight[ch][i]) $display("  %s", inflight[ch][i].sprint());
@@ -308,11 +310,18 @@ class dma_env;
     end
     if (!walk && (d.rows > 1)) step_down(d);
     if (illegal) make_illegal(d, walk);
+    return d;
+  endfunction
+
+  // Statistics of the descriptors pushed.
+  function void count(dma_desc d);
+    int unsigned dir;
+    dir = is_fabric(d.src) ? (is_fabric(d.dst) ? 2 : 0) : (is_fabric(d.dst) ? 1 : 3);
     dirs[dir]++;
     if (d.rows > 1) descs_2d++;
     if (d.len <= 16) short_descs++;
     if (crosses_4k(d)) crossings++;
-    return d;
+    if (d.rows > 1 && (d.src_stride[31] || d.dst_stride[31])) downs++;
   endfunction
 
   // A 2D side may run downward (DMA document, Descriptor: a stride of 2^32 - k steps down by
@@ -321,12 +330,10 @@ class dma_env;
     if ($urandom_range(99) < cfg.pct_down) begin
       d.src        = d.src + (d.rows - 1) * d.src_stride;
       d.src_stride = -d.src_stride;
-      downs++;
     end
     if ($urandom_range(99) < cfg.pct_down) begin
       d.dst        = d.dst + (d.rows - 1) * d.dst_stride;
       d.dst_stride = -d.dst_stride;
-      downs++;
     end
   endfunction
 
@@ -501,6 +508,7 @@ class dma_env;
     end else begin
       pushed_ok = 1'b1;
       pushed++;
+      count(d);
     end
     push_lock.put();
   endtask
@@ -610,17 +618,21 @@ class dma_env;
     fork
       disturb(stop);
     join_none
-    begin
-      int unsigned quota;
-      quota = (cfg.descs + cfg.active_channels - 1) / cfg.active_channels;
-      for (int unsigned ch = 0; ch < cfg.active_channels; ch++) begin
-        automatic int unsigned k = ch;
-        fork
-          channel_stream(k, quota);
-        join_none
+    // wait fork inside a process of its own waits for the streams only, not for the agents and
+    // the disturbance forked by this process's parents
+    fork
+      begin
+        int unsigned quota;
+        quota = (cfg.descs + cfg.active_channels - 1) / cfg.active_channels;
+        for (int unsigned ch = 0; ch < cfg.active_channels; ch++) begin
+          automatic int unsigned k = ch;
+          fork
+            channel_stream(k, quota);
+          join_none
+        end
+        wait fork;
       end
-      wait fork;
-    end
+    join
     stop = 1'b1;
   endtask
 
@@ -700,13 +712,13 @@ class dma_env;
     end
     check_images();
     check_events();
-    $display({"descriptors: %0d pushed, %0d statuses (OK %0d, read error %0d, write error %0d, ",
+    $display("%s", $sformatf({"descriptors: %0d pushed, %0d statuses (OK %0d, read error %0d, write error %0d, ",
               "aborted %0d); %0d 2D, %0d of at most 16 bytes, %0d crossing 4 KiB; directions ",
               "f2s %0d s2f %0d f2f %0d s2s %0d; %0d errors injected, %0d aborts, %0d resets"},
              pushed, done, status_count[1], status_count[2], status_count[3], status_count[4],
              descs_2d, short_descs, crossings, dirs[0], dirs[1], dirs[2], dirs[3], errs_injected,
-             aborts, resets);
-    $display("2D sides stepping down: %0d; REGION entries: %0d; restarts: %0d", downs, regions,
+             aborts, resets));
+    $display("2D descriptors stepping down: %0d; REGION entries: %0d; restarts: %0d", downs, regions,
              restarts);
     foreach (mem[ch]) $display("%s", mem[ch].stats());
     $display("scratchpad ports: %0d reads, %0d writes, %0d err responses", spm.reads, spm.writes,

@@ -14,7 +14,8 @@ class dma_reg_driver extends dma_reg_access;
   int unsigned accesses;
   bit          busy;
   logic [3:0]  cur_src;
-  logic [3:0]  be = 4'hF;  // byte enables of the following accesses (tests of be)
+  logic [3:0]  be = 4'hF;
+  realtime     taken_time = -1;  // the falling edge at which the last response was taken  // byte enables of the following accesses (tests of be)
 
   function new(virtual dma_reg_if vif, dl_common_tb_pkg::dl_tb_report rpt);
     super.new();
@@ -34,7 +35,9 @@ class dma_reg_driver extends dma_reg_access;
   task run();
     forever begin
       @(negedge vif.clk_i);
-      if (vif.s_rst_n && !busy && vif.s_rsp_valid) begin
+      // the edge whose response the access took is not "no access in flight", whichever of
+      // the two processes runs first after it
+      if (vif.s_rst_n && !busy && vif.s_rsp_valid && (taken_time != $time)) begin
         rpt.error("response with no access in flight");
       end
     end
@@ -110,7 +113,8 @@ class dma_reg_driver extends dma_reg_access;
                   $sformatf("offset %h: request ready while a response waits", offset));
       end
       if (vif.s_rsp_valid && vif.s_rsp_ready) begin
-        got = 1'b1;
+        got        = 1'b1;
+        taken_time = $time;
       end
       waited++;
       if (waited > timeout_cycles) begin

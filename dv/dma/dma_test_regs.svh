@@ -56,7 +56,10 @@ class dma_test_regs extends dma_test;
     env.regs.push(src, d, err);
     env.rpt.check(err == !accept, $sformatf("%s: push answered err %0d, expected %0d (%s)", what,
                                             err, !accept, d.sprint()));
-    if (accept && !err) env.pushed++;
+    if (accept && !err) begin
+      env.pushed++;
+      env.count(d);
+    end
     if (accept && err) begin
       env.model.drop_last(d.ch);
       void'(env.inflight[d.ch].pop_back());
