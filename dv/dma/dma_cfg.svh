@@ -15,7 +15,7 @@ class dma_cfg;
   int unsigned descs = 200;           // descriptors over all channels
   int unsigned active_channels = 0;   // 0: every channel
   int unsigned max_pending = 6;       // descriptors in flight per channel
-  int unsigned watchdog = 200000;     // cycles
+  int unsigned watchdog = 3000000;    // cycles
   // descriptor mix
   int unsigned pct_2d = 35;
   int unsigned pct_small = 30;        // lengths 1..16
@@ -28,7 +28,9 @@ class dma_cfg;
   int unsigned pct_rd_err = 0;        // per descriptor: a read error inside its source
   int unsigned pct_wr_err = 0;        // per descriptor: a write error inside its destination
   int unsigned pct_region = 0;        // per descriptor: an illegal row
-  logic [1:0]  spm_class;             // CH_CTRL.CLASS of every channel
+  bit          same_class = 1'b0;     // one CH_CTRL.CLASS for every channel (else random each)
+  int unsigned irq_en_pct = 0;        // per channel: IRQ_DONE_EN, IRQ_ERR_EN set at setup
+  int unsigned spm_stall_ppm = 0;     // per cycle and word port: a long grant stall
   int unsigned abort_ppm = 0;         // per cycle: abort a random busy channel
   int unsigned reset_ppm = 0;         // per cycle: reset under traffic
   // AXI memory and scratchpad ports
@@ -82,6 +84,8 @@ class dma_cfg;
     void'($value$plusargs("reorder=%d", reorder));
     void'($value$plusargs("interleave_pct=%d", interleave_pct));
     void'($value$plusargs("spm_gnt_pct=%d", spm_gnt_pct));
+    void'($value$plusargs("spm_stall_ppm=%d", spm_stall_ppm));
+    void'($value$plusargs("irq_en_pct=%d", irq_en_pct));
     void'($value$plusargs("reg_rsp_ready_pct=%d", reg_rsp_ready_pct));
     if ((active_channels == 0) || (active_channels > channels)) active_channels = channels;
   endfunction

@@ -43,6 +43,7 @@ class dma_env;
   bit          fab_slot_busy[FabDstSlots];
   bit          spm_slot_busy[];
   int unsigned spm_slot_bytes;
+  int unsigned src_part;  // bytes of the scratchpad's lower half per channel (its sources)
   bit          fab_top_busy;
   // per channel: descriptors pushed, status not yet read (push order)
   dma_desc     inflight[][$];
@@ -51,7 +52,8 @@ class dma_env;
   // reset under traffic
   int unsigned epoch;
   bit          in_reset;
-  bit          auto_restart = 1'b1;  // restart a channel stopped by an error after its entry
+  bit          auto_restart = 1'b1;
+  bit          irq_changing;  // a test changes the interrupt enables  // restart a channel stopped by an error after its entry
   // statistics
   int unsigned pushed;
   int unsigned done;
@@ -59,6 +61,7 @@ class dma_env;
   int unsigned regions;
   int unsigned restarts;
   int unsigned credit_waits;
+  int unsigned status_checks;
   logic [15:0] next_tag;
   int unsigned events[];
   int unsigned statuses_since_reset[];
@@ -85,7 +88,6 @@ class dma_env;
     push_lock = new(1);
     void'($urandom(cfg.seed));
     cfg.upper_bits = 9'($urandom);
-    cfg.spm_class  = 2'($urandom_range(cfg.cfg.NumClasses - 1));
     image = new(cfg.seed);
     for (int unsigned ch = 0; ch < cfg.channels; ch++) begin
       dl_axi_agent_pkg::dl_axi_mem_cfg c;
@@ -118,8 +120,21 @@ class dma_env;
     reg_drv = new(reg_vif, reg_rpt);
     reg_drv.rsp_ready_pct = cfg.reg_rsp_ready_pct;
     regs = new(reg_drv, cfg.channels, cfg.cfg.NumClasses, rpt);
-    foreach (regs.ch_class[ch]) regs.ch_class[ch] = cfg.spm_class;
-    spm.qos_class = cfg.spm_class;
+    begin
+      logic [1:0] common;
+      common = 2'($urandom_range(cfg.cfg.NumClasses - 1));
+      foreach (regs.ch_class[ch]) begin
+        regs.ch_class[ch]    = cfg.same_class ? common :
+                               2'($urandom_range(cfg.cfg.NumClasses - 1));
+        regs.irq_done_en[ch] = $urandom_range(99) < cfg.irq_en_pct;
+        regs.irq_err_en[ch]  = $urandom_range(99) < cfg.irq_en_pct;
+      end
+    end
+    spm.ch_class  = regs.ch_class;
+    spm.stall_ppm = cfg.spm_stall_ppm;
+    src_part      = (cfg.spm_bytes / 2) / cfg.channels;
+    // the scratchpad sources of channel ch lie in its part of the lower half
+    for (int unsigned w = 0; w < cfg.spm_bytes / 8; w++) spm.owner[w] = int'((4 * w) / src_part);
     model = new(cfg.channels, cfg.spm_bytes, cfg.seed, cfg.beat_bytes, 32'(cfg.upper_bits));
     foreach (spm.mem[w]) model.spm_init(w, spm.mem[w]);
     spm_slot_bytes = (cfg.spm_bytes / 2) / ((cfg.spm_bytes >= 32768) ? 16 : 4);
@@ -158,11 +173,36 @@ class dma_env;
       for (int unsigned ch = 0; ch < cfg.channels; ch++) begin
         if (ctrl.event_pulse[ch]) events[ch]++;
       end
+      if (!irq_enabled() && !irq_changing) begin
+        rpt.check(ctrl.irq_host === 1'b0, "irq_host_o high with every interrupt enable off");
+      end
       if (mem[0].vif.s_w_valid && mem[0].vif.s_w_ready) begin
         if (w_first < 0) w_first = ctrl.cycle;
         w_last = ctrl.cycle;
       end
     end
+  endtask
+
+  function bit irq_enabled();
+    foreach (regs.irq_done_en[ch]) if (regs.irq_done_en[ch] || regs.irq_err_en[ch]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // At the end, with every entry taken: irq_host_o is the OR of IRQ_ERR_EN and ERROR (DMA
+  // document, Host interrupt; IRQ_DONE_EN finds no entry waiting).
+  task check_irq_end();
+    bit want;
+    want = 1'b0;
+    for (int unsigned ch = 0; ch < cfg.channels; ch++) begin
+      dma_regs::ch_status_t st;
+      regs.status(setup_src(), ch, st);
+      rpt.check(st.done_count == 0 && !st.active && st.queued == 0,
+                $sformatf("channel %0d at the end: CH_STATUS %p", ch, st));
+      want |= regs.irq_err_en[ch] && st.error;
+    end
+    wait_cycles(3);
+    rpt.check(ctrl.irq_host === want, $sformatf("irq_host_o %b at the end, expected %b",
+                                                ctrl.irq_host, want));
   endtask
 
   task watchdog();
@@ -198,6 +238,17 @@ class dma_env;
     repeat (cycles) @(negedge ctrl.clk_i);
     ctrl.rst_n = 1'b1;
     repeat (4) @(negedge ctrl.clk_i);
+    rpt.check(ctrl.irq_host === 1'b0, "irq_host_o not 0 after reset");
+    // every channel at its reset state, whatever the reset cut (DMA document, Registers)
+    for (int unsigned ch = 0; ch < cfg.channels; ch++) begin
+      logic [31:0] v;
+      regs.rd_ok(setup_src(), dma_regs::ch_reg(ch, dma_regs::ChStatus), v);
+      rpt.check(v === 32'h0004_0000, $sformatf("channel %0d: CH_STATUS %h after reset", ch, v));
+      regs.rd_ok(setup_src(), dma_regs::ch_reg(ch, dma_regs::ChDoneHead), v);
+      rpt.check(v === 32'h0, $sformatf("channel %0d: CH_DONE_HEAD %h after reset", ch, v));
+      regs.rd_ok(setup_src(), dma_regs::ch_reg(ch, dma_regs::ChCtrl), v);
+      rpt.check(v === 32'h1, $sformatf("channel %0d: CH_CTRL %h after reset", ch, v));
+    end
     regs.setup(setup_src());
     in_reset = 1'b0;
   endtask
@@ -220,7 +271,16 @@ class dma_env;
     return free[$urandom_range(free.size() - 1)];
   endfunction
 
+  // The channel whose descriptor owns the words of scratchpad destination slot i (-1: none).
+  function void own_spm_slot(int unsigned i, int ch);
+    int unsigned w0;
+    w0 = (cfg.spm_bytes / 2 + i * spm_slot_bytes) / 4;
+    for (int unsigned w = w0; w < w0 + spm_slot_bytes / 4; w++) spm.owner[w] = ch;
+  endfunction
+
   function void free_slot(dma_desc d);
+    if (d.slot >= 1000 && d.slot < 2000) own_spm_slot(d.slot - 1000, -1);
+    if (d.slot2 >= 1000 && d.slot2 < 2000) own_spm_slot(d.slot2 - 1000, -1);
     if (d.slot < 0) return;
     if (d.slot == 2000) fab_top_busy = 1'b0;
     else if (d.slot >= 1000) spm_slot_busy[d.slot-1000] = 1'b0;
@@ -235,7 +295,21 @@ class dma_env;
   function void pick_shape(dma_desc d, int unsigned max_extent, bit allow_2d);
     int unsigned max_len;
     max_len = (max_extent > 4096) ? 4096 : max_extent;
-    if (allow_2d && ($urandom_range(99) < cfg.pct_2d)) begin
+    if (allow_2d && ($urandom_range(99) < cfg.pct_2d) && ($urandom_range(9) == 0)) begin
+      // many short rows: the row generator and the realigner's row FIFO at one row per beat
+      d.len        = $urandom_range(12, 1);
+      d.src_stride = d.len + $urandom_range(40);
+      d.dst_stride = d.len + $urandom_range(40);
+      d.rows       = $urandom_range(300, 20);
+      while ((d.rows > 2) && (d.src_extent() > max_extent || d.dst_extent() > max_extent)) begin
+        d.rows = d.rows / 2;
+      end
+      if (d.src_extent() > max_extent || d.dst_extent() > max_extent) begin
+        d.rows       = 1;
+        d.src_stride = 0;
+        d.dst_stride = 0;
+      end
+    end else if (allow_2d && ($urandom_range(99) < cfg.pct_2d)) begin
       d.rows = $urandom_range(8, 2);
       if ($urandom_range(99) < cfg.pct_small) d.len = $urandom_range(16, 1);
       else d.len = $urandom_range(max_extent / (2 * d.rows), 1);
@@ -290,19 +364,20 @@ class dma_env;
     else dir = 3;
     slot = (dir == 0 || dir == 3) ? alloc_spm_slot() : alloc_fab_slot();
     if (slot < 0) return null;
-    src_area = (dir == 0 || dir == 2) ? FabSrcBytes : cfg.spm_bytes / 2;
+    src_area = (dir == 0 || dir == 2) ? FabSrcBytes : src_part;
     dst_area = (dir == 0 || dir == 3) ? spm_slot_bytes : FabSlotBytes;
     illegal = (cfg.pct_region > 0) && ($urandom_range(99) < cfg.pct_region);
     walk    = illegal && ($urandom_range(2) != 0);
     if (walk) pick_walk_shape(d, (src_area < dst_area) ? src_area : dst_area);
     else pick_shape(d, (src_area < dst_area) ? src_area : dst_area, 1'b1);
     if (dir == 0 || dir == 2) d.src = FabSrc + pick_offset(src_area, d.src_extent());
-    else d.src = dl_pkg::SpmBase + pick_offset(src_area, d.src_extent());
+    else d.src = dl_pkg::SpmBase + ch * src_part + pick_offset(src_area, d.src_extent());
     if (dir == 0 || dir == 3) begin
       d.dst  = dl_pkg::SpmBase + cfg.spm_bytes / 2 + slot * spm_slot_bytes
              + pick_offset(dst_area, d.dst_extent());
       d.slot = 1000 + slot;
       spm_slot_busy[slot] = 1'b1;
+      own_spm_slot(slot, int'(ch));
     end else begin
       d.dst  = FabDst + slot * FabSlotBytes + pick_offset(dst_area, d.dst_extent());
       d.slot = slot;
@@ -311,6 +386,13 @@ class dma_env;
     if (!walk && (d.rows > 1)) step_down(d);
     if (illegal) make_illegal(d, walk);
     return d;
+  endfunction
+
+  function string max_reads();
+    string t;
+    t = "";
+    foreach (rules[ch]) t = {t, $sformatf("%0d ", rules[ch].max_reads_open)};
+    return t;
   endfunction
 
   // Statistics of the descriptors pushed.
@@ -389,6 +471,7 @@ class dma_env;
         region_end = dl_pkg::SpmBase + cfg.spm_bytes;
         room       = spm_slot_bytes;
         spm_slot_busy[spm_slot_busy.size()-1] = 1'b1;
+        own_spm_slot(spm_slot_busy.size() - 1, int'(d.ch));
         top        = 1000 + spm_slot_busy.size() - 1;
       end
       d.slot2 = top;
@@ -490,6 +573,7 @@ class dma_env;
     regs.stage(src, d);
     push_lock.get();
     regs.status(src, d.ch, st);
+    if (!in_reset && (epoch == my_epoch)) check_status(d.ch, st);
     if (in_reset || (epoch != my_epoch) || (st.credits == 0) || st.aborting) begin
       if (!in_reset && (epoch == my_epoch)) credit_waits++;
       push_lock.put();
@@ -516,6 +600,22 @@ class dma_env;
   // The model learns the abort before the write is sent, so that an ABORTED entry taken by the
   // channel's thread right after the write is already allowed (an abort that a reset cuts is
   // forgotten with everything else).
+  // CH_STATUS against what the channel's thread knows (DMA document, Registers): every
+  // descriptor pushed and not yet popped holds a credit, CREDITS = min(credits, free FIFO
+  // entries), and the queued and waiting descriptors are among the held ones.
+  function void check_status(int unsigned ch, dma_regs::ch_status_t st);
+    int unsigned held;
+    int unsigned want;
+    held = inflight[ch].size();
+    want = dma_regs::DoneDepth - held;
+    if (dma_regs::DescDepth - st.queued < want) want = dma_regs::DescDepth - st.queued;
+    status_checks++;
+    model_rpt.check((st.queued <= dma_regs::DescDepth) && (st.credits == want) &&
+                    (st.done_count <= held) && (st.queued + st.done_count <= held),
+                    $sformatf("channel %0d: CH_STATUS %p with %0d descriptors held", ch, st,
+                              held));
+  endfunction
+
   task abort(int unsigned ch);
     push_lock.get();
     model.abort(ch);
@@ -710,6 +810,7 @@ class dma_env;
       rpt.check(inflight[ch].size() == 0, $sformatf("channel %0d: %0d descriptors without status",
                                                     ch, inflight[ch].size()));
     end
+    check_irq_end();
     check_images();
     check_events();
     $display("%s", $sformatf({"descriptors: %0d pushed, %0d statuses (OK %0d, read error %0d, write error %0d, ",
@@ -721,7 +822,9 @@ class dma_env;
     $display("2D descriptors stepping down: %0d; REGION entries: %0d; restarts: %0d", downs, regions,
              restarts);
     foreach (mem[ch]) $display("%s", mem[ch].stats());
-    $display("scratchpad ports: %0d reads, %0d writes, %0d err responses", spm.reads, spm.writes,
-             spm.err_rsps);
+    $display("scratchpad ports: %0d reads, %0d writes, %0d err responses, %0d classes checked",
+             spm.reads, spm.writes, spm.err_rsps, spm.class_checks);
+    $display("CH_STATUS checks: %0d; most read bursts outstanding per channel: %s", status_checks,
+             max_reads());
   endtask
 endclass

@@ -5,7 +5,8 @@
 // edge (gnt_pct per port per cycle: random grant delays). Words in an error range answer err
 // and are not written. Checks the requester's side (DMA document, Scratchpad port rules): no
 // AMO, no cancel, byte enables of a write not zero, reads with every byte enable, word port p
-// carries word p of a beat, the channel's class (all channels share one class in these tests);
+// carries word p of a beat, the class of the channel that owns the word (owner); random grant
+// delays and long stalls of single ports;
 // the scratchpad takes the offset from the address's low bits (addr[SpmAddrBits-1:0]).
 class dma_spm_port_model;
   virtual dma_spm_if vif;
@@ -14,8 +15,16 @@ class dma_spm_port_model;
   int unsigned words;
   logic [31:0] mem[];
   int unsigned gnt_pct = 100;
-  logic [1:0]  qos_class;
-  bit          check_class = 1'b1;
+  // the class every word of a channel carries: owner[word] is the channel whose descriptor
+  // owns the word now (-1: not known), ch_class the classes of the channels
+  int          owner[];
+  logic [1:0]  ch_class[];
+  longint      class_checks;
+  // long stalls: per cycle and port, the chance in ppm that the port grants nothing for 1 to
+  // stall_max cycles (a bank busy with other requesters)
+  int unsigned stall_ppm = 0;
+  int unsigned stall_max = 300;
+  int unsigned stall_left[];
   // error ranges of word indices [lo, hi), on reads and on writes
   typedef struct {
     int unsigned lo;
@@ -40,6 +49,9 @@ class dma_spm_port_model;
     this.rpt   = rpt;
     mem        = new[words];
     foreach (mem[i]) mem[i] = $urandom;
+    owner      = new[words];
+    foreach (owner[i]) owner[i] = -1;
+    stall_left = new[ports];
     first_write = -1;
     idle();
   endfunction
@@ -82,10 +94,12 @@ class dma_spm_port_model;
         w = (q.addr >> 2) % words;
         rpt.check((w % ports) == p, $sformatf("port %0d: word %0d of a beat (address %h)", p,
                                               w % ports, q.addr));
-        if (check_class) begin
-          rpt.check(vif.s_req[p].qos_class == qos_class,
-                    $sformatf("port %0d: class %0d, the channels' class is %0d", p,
-                              vif.s_req[p].qos_class, qos_class));
+        if (owner[w % words] >= 0) begin
+          class_checks++;
+          rpt.check(vif.s_req[p].qos_class == ch_class[owner[w % words]],
+                    $sformatf("port %0d: %s of word %0d with class %0d, channel %0d has class %0d",
+                              p, q.we ? "write" : "read", w % words, vif.s_req[p].qos_class,
+                              owner[w % words], ch_class[owner[w % words]]));
         end
         rpt.check(q.amo == dl_pkg::AmoNone, $sformatf("port %0d: AMO %0d on a DMA port", p,
                                                        q.amo));
@@ -121,7 +135,15 @@ class dma_spm_port_model;
     end
     allow = '0;
     for (int unsigned p = 0; p < ports; p++) begin
-      allow[p] = $urandom_range(99) < gnt_pct;
+      if ((stall_left[p] == 0) && (stall_ppm > 0) && ($urandom_range(999_999) < stall_ppm)) begin
+        stall_left[p] = $urandom_range(stall_max, 1);
+      end
+      if (stall_left[p] > 0) begin
+        stall_left[p]--;
+        allow[p] = 1'b0;
+      end else begin
+        allow[p] = $urandom_range(99) < gnt_pct;
+      end
     end
     vif.gnt_allow = allow;
   endfunction

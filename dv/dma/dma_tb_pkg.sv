@@ -36,7 +36,7 @@ package dma_tb_pkg;
         r = new(env.cfg.test);
         t = r;
       end
-      "errors", "abort", "reset": begin
+      "errors", "abort", "reset", "chaos": begin
         dma_test_faults f;
         f = new(env.cfg.test);
         t = f;
@@ -74,7 +74,7 @@ package dma_tb_pkg;
         r = new(cfg.test);
         t = r;
       end
-      "errors", "abort", "reset": begin
+      "errors", "abort", "reset", "chaos": begin
         dma_test_faults f;
         f = new(cfg.test);
         t = f;

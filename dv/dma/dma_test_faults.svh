@@ -4,7 +4,8 @@
 // each must end with the status the model predicts and the others must complete. "abort":
 // aborts of busy channels at random points under traffic; each descriptor pending at an abort
 // ends OK or ABORTED, and once one ends ABORTED so do the later ones of that abort. "reset":
-// resets under traffic; after each the channels are set up again and the traffic goes on.
+// resets under traffic; after each the channels are at their reset values, are set up again
+// and the traffic goes on. "chaos": all of them at once under backpressure and port stalls.
 class dma_test_faults extends dma_test;
   function new(string name);
     super.new(name);
@@ -22,6 +23,19 @@ class dma_test_faults extends dma_test;
       end
       "reset": begin
         cfg.reset_ppm = 300;
+      end
+      "chaos": begin
+        cfg.pct_rd_err    = 4;
+        cfg.pct_wr_err    = 4;
+        cfg.pct_region    = 4;
+        cfg.abort_ppm     = 800;
+        cfg.reset_ppm     = 60;
+        cfg.ready_pct     = 60;
+        cfg.gap_pct       = 25;
+        cfg.lat_max       = 80;
+        cfg.spm_gnt_pct   = 50;
+        cfg.spm_stall_ppm = 1000;
+        cfg.irq_en_pct    = 50;
       end
       default: ;
     endcase
@@ -45,6 +59,13 @@ class dma_test_faults extends dma_test;
       "reset": begin
         env.rpt.check(env.resets > 0, "no reset under traffic");
         env.rpt.check(env.status_count[1] > 0, "no OK status");
+      end
+      "chaos": begin
+        env.rpt.check(env.resets > 0 && env.aborts > 0 && env.errs_injected > 0,
+                      "not every disturbance happened");
+        for (int s = 1; s <= 4; s++) begin
+          env.rpt.check(env.status_count[s] > 0, $sformatf("no status %0d", s));
+        end
       end
       default: ;
     endcase

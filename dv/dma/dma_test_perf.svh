@@ -21,6 +21,7 @@ class dma_test_perf extends dma_test;
     cfg.reorder        = 1'b0;
     cfg.interleave_pct = 0;
     cfg.spm_gnt_pct    = 100;
+    cfg.same_class     = 1'b1;
   endfunction
 
   task run_one(dma_env env, dma_desc d, output longint cycles);

@@ -2,7 +2,9 @@
 // directions, 1D and 2D, any alignment, lengths from one byte, 4 KiB crossings, under AXI
 // latency, backpressure, reordering across IDs and beat interleaving and random scratchpad
 // grant delays. Variants by name: "random" (the mix), "small" (short and unaligned, many 4 KiB
-// crossings), "twod" (2D only), "bp" (heavy backpressure, long latency).
+// crossings), "twod" (2D only), "bp" (heavy backpressure, long latency, long stalls of single
+// scratchpad word ports). Random interrupt enables (the level checked at the end; with every
+// enable off it must stay low throughout).
 class dma_test_random extends dma_test;
   function new(string name);
     super.new(name);
@@ -26,9 +28,10 @@ class dma_test_random extends dma_test;
         cfg.lat_max        = 150;
         cfg.interleave_pct = 70;
         cfg.spm_gnt_pct    = 30;
+        cfg.spm_stall_ppm  = 3000;
         cfg.reg_rsp_ready_pct = 30;
       end
-      default: ;
+      default: cfg.irq_en_pct = 50;
     endcase
   endfunction
 

@@ -112,6 +112,7 @@ class dma_test_regs extends dma_test;
     c   = env.cfg.cfg;
     src = env.setup_src();
     env.auto_restart = 1'b0;
+    env.irq_changing = 1'b1;
     // reset values, before the setup writes CH_CTRL
     env.in_reset = 1'b1;
     @(negedge env.ctrl.clk_i);
@@ -151,7 +152,7 @@ class dma_test_regs extends dma_test;
     expect_err(12'hFFC);
     env.regs.setup(src);
     for (int unsigned ch = 0; ch < c.DmaChannels; ch++) begin
-      expect_reg(src, dma_regs::ch_reg(ch, dma_regs::ChCtrl), 32'(env.cfg.spm_class), 32'h303,
+      expect_reg(src, dma_regs::ch_reg(ch, dma_regs::ChCtrl), 32'(env.regs.ch_class[ch]), 32'h303,
                  "CH_CTRL after setup");
     end
     // writes to read-only registers are ignored (no err, value kept)

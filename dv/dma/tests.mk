@@ -26,37 +26,41 @@ $(DMA_DV_BUILD)/p%/Vtb_dma: $(DMA_DV_DEPS)
 	  -GPreset=$* $(DMA_DV_RTL) $(DMA_DV_TB) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
 	  $(DMA_DV_MODEL) -o Vtb_dma
 
-# test name: preset, plusargs
+# test name: preset, plusargs (descriptors over all channels, a fixed seed each)
 DMA_DV_TESTS := random random_bm small small_bm twod twod_bm bp bp_bm errors errors_bm \
-                abort abort_bm reset reset_bm regs regs_bm perf perf_bm
+                abort abort_bm reset reset_bm chaos chaos_bm regs regs_bm perf perf_bm
 DMA_P_random       := 0
-DMA_ARGS_random    := +test=random +seed=801 +descs=320
+DMA_ARGS_random    := +test=random +seed=801 +descs=1500
 DMA_P_random_bm    := 1
-DMA_ARGS_random_bm := +test=random +seed=802 +descs=200
+DMA_ARGS_random_bm := +test=random +seed=802 +descs=800
 DMA_P_small        := 0
-DMA_ARGS_small     := +test=small +seed=803 +descs=300
+DMA_ARGS_small     := +test=small +seed=803 +descs=1200
 DMA_P_small_bm     := 1
-DMA_ARGS_small_bm  := +test=small +seed=804 +descs=200
+DMA_ARGS_small_bm  := +test=small +seed=804 +descs=600
 DMA_P_twod         := 0
-DMA_ARGS_twod      := +test=twod +seed=805 +descs=200
+DMA_ARGS_twod      := +test=twod +seed=805 +descs=600
 DMA_P_twod_bm      := 1
-DMA_ARGS_twod_bm   := +test=twod +seed=806 +descs=120
+DMA_ARGS_twod_bm   := +test=twod +seed=806 +descs=300
 DMA_P_bp           := 0
-DMA_ARGS_bp        := +test=bp +seed=807 +descs=160
+DMA_ARGS_bp        := +test=bp +seed=807 +descs=400
 DMA_P_bp_bm        := 1
-DMA_ARGS_bp_bm     := +test=bp +seed=808 +descs=100
+DMA_ARGS_bp_bm     := +test=bp +seed=808 +descs=250
 DMA_P_errors       := 0
-DMA_ARGS_errors    := +test=errors +seed=809 +descs=300
+DMA_ARGS_errors    := +test=errors +seed=809 +descs=1000
 DMA_P_errors_bm    := 1
-DMA_ARGS_errors_bm := +test=errors +seed=810 +descs=200
+DMA_ARGS_errors_bm := +test=errors +seed=810 +descs=600
 DMA_P_abort        := 0
-DMA_ARGS_abort     := +test=abort +seed=811 +descs=300
+DMA_ARGS_abort     := +test=abort +seed=811 +descs=1000
 DMA_P_abort_bm     := 1
-DMA_ARGS_abort_bm  := +test=abort +seed=812 +descs=200
+DMA_ARGS_abort_bm  := +test=abort +seed=812 +descs=600
 DMA_P_reset        := 0
-DMA_ARGS_reset     := +test=reset +seed=813 +descs=300
+DMA_ARGS_reset     := +test=reset +seed=813 +descs=800
 DMA_P_reset_bm     := 1
-DMA_ARGS_reset_bm  := +test=reset +seed=814 +descs=200
+DMA_ARGS_reset_bm  := +test=reset +seed=814 +descs=500
+DMA_P_chaos        := 0
+DMA_ARGS_chaos     := +test=chaos +seed=819 +descs=1000
+DMA_P_chaos_bm     := 1
+DMA_ARGS_chaos_bm  := +test=chaos +seed=820 +descs=600
 DMA_P_regs         := 0
 DMA_ARGS_regs      := +test=regs +seed=815
 DMA_P_regs_bm      := 1
