@@ -18,12 +18,14 @@ ClusterModel::ClusterModel(const ClusterConfig& cfg)
       ctrl_(new ClusterCtrlPage(cfg)),
       hmr_(new HmrPage(cfg)),
       fabric_(new FabricPage(cfg)),
-      spm_counters_(new SpmCounterPage(cfg)) {
+      spm_counters_(new SpmCounterPage(cfg)),
+      dma_(new DmaPage(cfg)) {
   RegisterPage* all[kNumPages] = {};
   all[0x0] = ctrl_.get();
   all[0x1] = hmr_.get();
   all[0x7] = fabric_.get();
   all[0x8] = spm_counters_.get();
+  all[0x6] = dma_.get();
   for (int p = 0; p < kNumPages; ++p) pages_[p] = cfg.page_present(p) ? all[p] : nullptr;
 }
 
@@ -52,6 +54,8 @@ void ClusterModel::set_faults_unknown() {
 void ClusterModel::apply_sources() {
   // source 0: the redundancy unit's host interrupt (cluster top-level document)
   const bool hmr = pages_[0x1] != nullptr && hmr_->irq_level();
+  // source 3: the DMA's, 0 while the DMA page predicts it (DMA document, Host interrupt)
+  if (pages_[0x6] != nullptr && !dma_->irq_known()) ctrl_->set_unknown_sources(1u << 3);
   ctrl_->set_sources(hmr ? 1u : 0u);
 }
 

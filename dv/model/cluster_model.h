@@ -18,6 +18,7 @@
 
 #include "cluster_config.h"
 #include "cluster_ctrl_page.h"
+#include "dma_page.h"
 #include "fabric_page.h"
 #include "hmr_page.h"
 #include "reg_prediction.h"
@@ -74,6 +75,7 @@ class ClusterModel {
   std::unique_ptr<HmrPage> hmr_;
   std::unique_ptr<FabricPage> fabric_;
   std::unique_ptr<SpmCounterPage> spm_counters_;
+  std::unique_ptr<DmaPage> dma_;
   RegisterPage* pages_[kNumPages] = {};
   bool cores_started_ = false;
   bool overlap_ = false;

@@ -35,7 +35,7 @@ class RegisterPage {
 
   virtual void reset();
   RegPrediction read(uint32_t offset);
-  bool write(uint32_t offset, uint32_t wdata, uint32_t be);  // true: err
+  virtual bool write(uint32_t offset, uint32_t wdata, uint32_t be);  // true: err
   // The value a read of offset returned; a non-empty result is an error message.
   virtual std::string observe(uint32_t offset, uint32_t value);
   virtual bool irq_level() const { return false; }

@@ -197,7 +197,41 @@ module tb_top #(
     end
   end
 
+  // The DMA unit's boundary for the DMA tests (top_test_dma*.svh), four channels and four word
+  // ports wide (top_dma_if's MaxChannels and MaxPorts).
+  localparam int unsigned DmaViewWidth = 4;
+  top_dma_if dma_if (.clk_i(clk_core));
+
+  for (genvar ch = 0; ch < DmaViewWidth; ch++) begin : gen_dma_view
+    if (ch < Cfg.DmaChannels) begin : gen_chan
+      assign dma_if.event_pulse[ch] = u_dut.dma_event[ch];
+      assign dma_if.ar_valid[ch]    = u_dut.dma_fab_req[ch].ar_valid;
+      assign dma_if.ar_hs[ch]       = u_dut.dma_fab_req[ch].ar_valid &&
+                                      u_dut.dma_fab_rsp[ch].ar_ready;
+      assign dma_if.w_hs[ch]        = u_dut.dma_fab_req[ch].w_valid &&
+                                      u_dut.dma_fab_rsp[ch].w_ready;
+    end else begin : gen_absent
+      assign dma_if.event_pulse[ch] = 1'b0;
+      assign dma_if.ar_valid[ch]    = 1'b0;
+      assign dma_if.ar_hs[ch]       = 1'b0;
+      assign dma_if.w_hs[ch]        = 1'b0;
+    end
+  end
+  for (genvar p = 0; p < DmaViewWidth; p++) begin : gen_dma_spm_view
+    if (p < Cfg.DmaWordPorts) begin : gen_port
+      assign dma_if.spm_wr[p] = u_dut.spm_req_valid[NumCores+p] && u_dut.spm_gnt[NumCores+p] &&
+                                u_dut.spm_req[NumCores+p].req.we;
+      assign dma_if.spm_rd[p] = u_dut.spm_req_valid[NumCores+p] && u_dut.spm_gnt[NumCores+p] &&
+                                !u_dut.spm_req[NumCores+p].req.we;
+    end else begin : gen_absent
+      assign dma_if.spm_wr[p] = 1'b0;
+      assign dma_if.spm_rd[p] = 1'b0;
+    end
+  end
+  assign dma_if.irq = u_dut.dma_irq_host;
+
   initial begin
+    top_tb_pkg::top_dma_vifs::dma = dma_if;
     top_tb_pkg::top_vifs::ctrl = ctrl;
     top_tb_pkg::top_vifs::mst  = mst_axi;
     top_tb_pkg::top_vifs::slv  = slv_axi;

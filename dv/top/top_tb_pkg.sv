@@ -30,6 +30,15 @@ package top_tb_pkg;
   `include "top_test_hmr_modes.svh"
   `include "top_test_shared_miss.svh"
   `include "top_test_periph.svh"
+  // DMA tests: the unit bench's register map and DMA model (dv/dma), then the tests
+  `include "dma_model_dpi.svh"
+  `include "dma_desc.svh"
+  `include "dma_ref_model.svh"
+  `include "dma_reg_access.svh"
+  `include "dma_regs.svh"
+  `include "top_test_dma_base.svh"
+  `include "top_test_dma.svh"
+  `include "top_test_dma_perf.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -106,6 +115,16 @@ package top_tb_pkg;
       end
       "periph": begin
         top_test_periph t;
+        t = new(tc);
+        test = t;
+      end
+      "dma": begin
+        top_test_dma t;
+        t = new(tc);
+        test = t;
+      end
+      "dma_perf": begin
+        top_test_dma_perf t;
         t = new(tc);
         test = t;
       end

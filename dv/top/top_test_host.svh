@@ -65,7 +65,7 @@ class top_test_host extends top_test_base;
     check_err("scratchpad hole", 64'(cfg.spm_bytes + 64), 2'b11);
     check_err("hole below 16 MiB", 64'h30_0000, 2'b11);
     check_err("event-unit page (no target)", cfg.slv_reg(dl_pkg::PageEvent, 12'h0), 2'b11);
-    check_err("DMA page (no target)", cfg.slv_reg(dl_pkg::PageDma, 12'h10), 2'b11);
+    check_err("DMA offset without a register", cfg.slv_reg(dl_pkg::PageDma, 12'h118), 2'b10);
     check_err("alias page", cfg.slv_reg(dl_pkg::PageCoreAlias, 12'h0), 2'b11);
     check_err("cluster-control offset without a register",
               cfg.slv_reg(dl_pkg::PageClusterCtrl, 12'hffc), 2'b10);
