@@ -18,6 +18,17 @@ $(eval $(call top_test,dma_bm,1,+test=dma +seed=82 +cycles=800000))
 $(eval $(call top_test,dma_perf,0,+test=dma_perf +seed=83 +cycles=800000))
 $(eval $(call top_test,dma_perf_bm,1,+test=dma_perf +seed=84 +cycles=800000))
 
+# A DMA completion event wakes a core: core 0 runs top_dma_event.S (it pushes a descriptor and
+# sleeps on its event wait), the other cores top_prog.S; Spike runs the reference build of the
+# routine. Needs the event unit: expected to fail until dl_event is in the cluster.
+top_dma_event_srcs = $(TOP_CASES)/top_dma_event.S \
+  $(wordlist 2,$(words $(TOP_CORES_$1)),$(call top_all,top_prog.S,$1))
+$(call top_prog_set,dma_event,0,$(call top_dma_event_srcs,0),,-DTOP_SPIKE_REF)
+$(call top_prog_set,dma_event,1,$(call top_dma_event_srcs,1),-DTOP_BOARD_MGMT,-DTOP_SPIKE_REF)
+$(eval $(call top_test,dma_event,0,+test=dma_event +seed=85 +cycles=400000,dma_event))
+$(eval $(call top_test,dma_event_bm,1,+test=dma_event +seed=86 +cycles=400000,dma_event))
+XFAIL += top_dma_event top_dma_event_bm
+
 .PHONY: perf_top_dma
 perf_top_dma: FORCE
 	@mkdir -p $(TOP_BUILD)/run/dma_perf

@@ -39,6 +39,7 @@ package top_tb_pkg;
   `include "top_test_dma_base.svh"
   `include "top_test_dma.svh"
   `include "top_test_dma_perf.svh"
+  `include "top_test_dma_event.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -125,6 +126,11 @@ package top_tb_pkg;
       end
       "dma_perf": begin
         top_test_dma_perf t;
+        t = new(tc);
+        test = t;
+      end
+      "dma_event": begin
+        top_test_dma_event t;
         t = new(tc);
         test = t;
       end
