@@ -52,8 +52,8 @@ class dma_env;
   // reset under traffic
   int unsigned epoch;
   bit          in_reset;
-  bit          auto_restart = 1'b1;
-  bit          irq_changing;  // a test changes the interrupt enables  // restart a channel stopped by an error after its entry
+  bit          auto_restart = 1'b1;  // restart a channel stopped by an error after its entry
+  bit          irq_changing;         // a test changes the interrupt enables
   // statistics
   int unsigned pushed;
   int unsigned done;
@@ -637,7 +637,8 @@ class dma_env;
     if ((status == dma_regs::StatusNone) || in_reset || (epoch != my_epoch)) return;
     took = 1'b1;
     if (inflight[ch].size() == 0) begin
-      model_rpt.error($sformatf("channel %0d: completion entry (status %0d tag %h) with no descriptor in flight", ch, status, tag));
+      model_rpt.error($sformatf({"channel %0d: completion entry (status %0d tag %h) with no ",
+                                 "descriptor in flight"}, ch, status, tag));
       return;
     end
     begin
@@ -813,14 +814,15 @@ class dma_env;
     check_irq_end();
     check_images();
     check_events();
-    $display("%s", $sformatf({"descriptors: %0d pushed, %0d statuses (OK %0d, read error %0d, write error %0d, ",
+    $display("%s", $sformatf({"descriptors: %0d pushed, %0d statuses (OK %0d, read error %0d, ",
+                              "write error %0d, ",
               "aborted %0d); %0d 2D, %0d of at most 16 bytes, %0d crossing 4 KiB; directions ",
               "f2s %0d s2f %0d f2f %0d s2s %0d; %0d errors injected, %0d aborts, %0d resets"},
              pushed, done, status_count[1], status_count[2], status_count[3], status_count[4],
              descs_2d, short_descs, crossings, dirs[0], dirs[1], dirs[2], dirs[3], errs_injected,
              aborts, resets));
-    $display("2D descriptors stepping down: %0d; REGION entries: %0d; restarts: %0d", downs, regions,
-             restarts);
+    $display("2D descriptors stepping down: %0d; REGION entries: %0d; restarts: %0d", downs,
+             regions, restarts);
     foreach (mem[ch]) $display("%s", mem[ch].stats());
     $display("scratchpad ports: %0d reads, %0d writes, %0d err responses, %0d classes checked",
              spm.reads, spm.writes, spm.err_rsps, spm.class_checks);

@@ -14,8 +14,8 @@ class dma_reg_driver extends dma_reg_access;
   int unsigned accesses;
   bit          busy;
   logic [3:0]  cur_src;
-  logic [3:0]  be = 4'hF;
-  realtime     taken_time = -1;  // the falling edge at which the last response was taken  // byte enables of the following accesses (tests of be)
+  logic [3:0]  be = 4'hF;         // byte enables of the following writes (tests of be)
+  realtime     taken_time = -1;  // the falling edge at which the last response was taken
 
   function new(virtual dma_reg_if vif, dl_common_tb_pkg::dl_tb_report rpt);
     super.new();

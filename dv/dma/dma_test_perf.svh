@@ -63,8 +63,10 @@ class dma_test_perf extends dma_test;
     first    = env.spm.first_write;
     last     = env.spm.last_write;
     f2s_rate = real'(env.spm.write_words - w0) / real'(last - first + 1);
-    $display("FIGURE dma unit fabric->scratchpad: %0d bytes (%0d rows), %0d words in %0d cycles: %0.2f words per cycle (descriptor %0d cycles)",
-             bytes, rows, env.spm.write_words - w0, last - first + 1, f2s_rate, cycles);
+    $display("%s", $sformatf({"FIGURE dma unit fabric->scratchpad: %0d bytes (%0d rows), %0d ",
+                              "words in %0d cycles: %0.2f words per cycle (descriptor %0d ",
+                              "cycles)"}, bytes, rows, env.spm.write_words - w0,
+                             last - first + 1, f2s_rate, cycles));
     // scratchpad -> fabric: the scratchpad's lower half into the fabric destination area
     d            = new();
     d.ch         = 0;
@@ -81,9 +83,10 @@ class dma_test_perf extends dma_test;
       run_one(env, d, cycles);
       s2f_rate = real'((env.mem[0].mon.write_beats - wb0) * (env.cfg.beat_bytes / 4)) /
                  real'(env.w_last - env.w_first + 1);
-      $display("FIGURE dma unit scratchpad->fabric: %0d bytes, %0d W beats in %0d cycles: %0.2f words per cycle (descriptor %0d cycles)",
-               bytes, env.mem[0].mon.write_beats - wb0, env.w_last - env.w_first + 1, s2f_rate,
-               cycles);
+      $display("%s", $sformatf({"FIGURE dma unit scratchpad->fabric: %0d bytes, %0d W beats ",
+                                "in %0d cycles: %0.2f words per cycle (descriptor %0d cycles)"},
+                               bytes, env.mem[0].mon.write_beats - wb0,
+                               env.w_last - env.w_first + 1, s2f_rate, cycles));
     end
   endtask
 

@@ -7,7 +7,8 @@
 
 DMA_DV       := dv/dma
 DMA_DV_BUILD := $(BUILD)/dma_dv
-DMA_DV_MODEL := $(sort $(wildcard dv/model/dma_*.cc))
+# the DMA model (dma_page.cc belongs to the cluster model)
+DMA_DV_MODEL := dv/model/dma_dpi.cc dv/model/dma_fabric_image.cc dv/model/dma_model.cc
 DMA_DV_RTL   := -f rtl/dma/dma.f $(if $(shell grep -s tech_models.f rtl/dma/dma.f),,\
                   -f rtl/common/tech_models.f)
 DMA_DV_TB    := -Idv/common -Idv/agents/axi -I$(DMA_DV) dv/common/dl_common_tb_pkg.sv \

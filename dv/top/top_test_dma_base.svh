@@ -377,7 +377,8 @@ class top_test_dma_base extends top_test_base;
         end
       end
     end
-    $display("%s", $sformatf({"dma: %0d descriptors (f2s %0d s2f %0d f2f %0d s2s %0d), entries OK %0d ",
+    $display("%s", $sformatf({"dma: %0d descriptors (f2s %0d s2f %0d f2f %0d s2s %0d), ",
+                              "entries OK %0d ",
               "READ_ERROR %0d WRITE_ERROR %0d ABORTED %0d, %0d errors injected; %0d fabric and ",
               "%0d scratchpad bytes compared"}, pushed, dirs[0], dirs[1], dirs[2], dirs[3],
              status_count[1], status_count[2], status_count[3], status_count[4], errs_injected,

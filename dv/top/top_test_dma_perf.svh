@@ -95,7 +95,8 @@ class top_test_dma_perf extends top_test_dma_base;
     d.dst_stride = full ? 2048 : len;
     run_one(d, 1'b1, start, last, words);
     f2s_rate = (last > start) ? real'(words) / real'(last - start + 1) : 0.0;
-    $display("%s", $sformatf({"FIGURE dma fabric->scratchpad: %0d bytes in %0d rows, 120 fabric-cycle memory ",
+    $display("%s", $sformatf({"FIGURE dma fabric->scratchpad: %0d bytes in %0d rows, ",
+                              "120 fabric-cycle memory ",
               "latency: %0d words written in %0d core cycles from the first AR to the last ",
               "word: %0.3f words per core cycle (target >= %0.1f at flow-offload)"},
              rows * len, rows, words, last - start + 1, f2s_rate, Target));
@@ -117,7 +118,8 @@ class top_test_dma_perf extends top_test_dma_base;
     d.dst_stride = len;
     run_one(d, 1'b0, start, last, words);
     s2f_rate = (last > start) ? real'(words) / real'(last - start + 1) : 0.0;
-    $display("%s", $sformatf({"FIGURE dma scratchpad->fabric: %0d bytes in %0d rows: %0d W data words in %0d ",
+    $display("%s", $sformatf({"FIGURE dma scratchpad->fabric: %0d bytes in %0d rows: ",
+                              "%0d W data words in %0d ",
               "core cycles from the first scratchpad read to the last W beat: %0.3f words per ",
               "core cycle (no target)"}, rows * len, rows, words, last - start + 1, s2f_rate));
     dma_rpt.check(words == longint'(rows * len / 4),
