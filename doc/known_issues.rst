@@ -30,8 +30,12 @@ unit or feature     state, and the ports it will drive
                     the cluster (the core's own tests drive its interrupt inputs).
 ``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
                     slave port); no blocking pop exists.
-``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
-                    fabric master's DMA sources are idle. The DMA target is not measured.
+``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
+                    ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
+                    both presets, all passing) and at the top level (``top_dma``,
+                    ``top_dma_perf`` and their ``_bm``, passing). Its completion events
+                    (``dma_event``) go nowhere until ``dl_event`` is in the cluster, so
+                    ``top_dma_event`` fails (below).
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
@@ -60,7 +64,12 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-(none at the time of writing; ``make test`` prints the current list)
+top_dma_event,              A DMA completion event wakes core 0 through its event wait: the
+top_dma_event_bm            event unit is not in this cluster yet, so the core's write of its
+                            event mask (alias page, event window) answers err and the core
+                            ends on a store access fault. Run against a trial merge with the
+                            event unit's branch, both passed; they stay in XFAIL until that
+                            merge lands (then they report XPASS).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -70,7 +79,6 @@ Targets missed or not yet measured
 target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
 Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
 <= 200                                          built.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
@@ -170,3 +178,15 @@ Weaknesses
   benches.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
+* DMA verification: the cluster model's DMA page predicts a push with a non-zero staging
+  descriptor accepted (it does not run descriptors), so the top-level tests push only after
+  CH_STATUS shows a credit and no abort; it does not compare CH_STATUS and CH_DONE_HEAD of a
+  channel once a push to it was accepted (the DMA model of the test checks the entries), nor
+  INFO's bursts-in-flight field (the unit bench does). The unit bench checks the class of every
+  scratchpad word a descriptor owns, not the port engine's urgent-first order among channels;
+  it checks W beats against presented AWs (the RTL offers them only after the AW handshake,
+  which the top level's fabric needs). ``top_dma_event`` checks the value the event wait
+  returns, not that the core's clock was gated while it waited. No top-level test aborts or
+  resets the cluster under DMA traffic (the unit bench does both). The throughput figure of
+  ``make perf_top_dma`` counts from the channel's first AR to its last scratchpad word, so the
+  few cycles of the push's register path before the AR are not in it.

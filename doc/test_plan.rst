@@ -30,7 +30,8 @@ Independent core commits exactly Spike's instruction stream       core_* program
 Every AXI request gets one response, in order per ID              slave_* (slave port), icache_*
                                                                   and fabric tests (master port
                                                                   checker), every top_* test
-                                                                  (both ports)
+                                                                  (both ports), every dma_* test
+                                                                  (each channel's burst source)
 No requester starves; urgent grant within a bounded wait          spm_hammer, spm_random
 ================================================================  ===============================
 
@@ -52,8 +53,12 @@ cores, bank-conflict stalls < 8 % of cycles              top_matmul; top_matmul_
 Recovery <= 30 cycles from mismatch to resumed fetch     not yet written (needs dl_recovery)
 Hammer: urgent waits <= 3 cycles, other classes within   ``make perf_spm_hammer`` (test
 5 % of weights over 10,000 cycles                        spm_hammer)
-64 KiB 2D DMA copy, 120-cycle memory latency, >= 3.5     not yet written (needs dl_dma)
-words written per core cycle
+64 KiB 2D DMA copy, 120-cycle memory latency, >= 3.5     ``make perf_top_dma`` (test
+words written per core cycle                             top_dma_perf, fails below the target;
+                                                         top_dma_perf_bm reports the
+                                                         board-mgmt figures); the unit
+                                                         bench's figures: ``make
+                                                         perf_dma_unit``
 Independent to triple <= 450 cycles with software save,  not yet written (needs dl_hmr)
 back <= 200
 =======================================================  ======================================
@@ -151,3 +156,92 @@ Spill register, zero counter, CDC handshake, RAM       common_* (see dv/common/u
 wrappers, reset synchronizer, clock gate, credit
 counter, one-hot to binary
 =====================================================  ========================================
+
+DMA
+---
+
+Unit bench ``tb_dma`` (``dv/dma``, ``make test_dma_<name>``): ``dl_dma`` alone at one preset,
+one AXI memory agent per channel's burst source on one memory image (latency, backpressure,
+responses of different IDs out of order, read beats of different IDs interleaved, SLVERR and
+DECERR regions), the scratchpad port model on the DMA word ports (random grant delays, long
+stalls of single ports, ``err`` words, responses one cycle after the grant), the register
+driver on the DMA page (response backpressure, the response rules of the page) and the C++ DMA
+model (``dv/model/dma_model.*`` over DPI), written from the DMA document. The model predicts
+the completion entries of every descriptor (status, REGION flag, tag, in push order per
+channel) and both final memory images; descriptors are generated with ``$urandom`` (no
+``randomize()``). Every test runs at flow-offload and, with the suffix ``_bm``, at board-mgmt,
+on a fixed seed, from random initial state, with the RTL's assertions on.
+
+=====================================================  ========================================
+feature (DMA document)                                 test
+=====================================================  ========================================
+Register page: INFO, reset values, read-only writes    dma_regs (and _bm)
+ignored, write-only registers read 0, err at every
+unused offset and absent channel block, byte enables
+of the staging registers, CH_PUSH and CH_CMD without
+``be[0]`` ignored, staging registers per requester
+Refused pushes (ROW_BYTES 0, ROWS 0, FIFO full, no     dma_regs; CREDITS against the held
+credit) with PUSH_REFUSED and CLEAR_FLAGS; credits     descriptors at every push of every
+held by unread entries; CREDITS = min(credits, free    random test
+FIFO entries)
+Channel states: READ_ERROR stops the channel with      dma_regs; every error of dma_errors and
+queued descriptors kept until RESTART; ERROR sticky;   dma_chaos restarts its channel
+abort in the stopped state (every queued descriptor
+ABORTED), abort under traffic, reuse after ABORTING
+Host interrupt from IRQ_DONE_EN and IRQ_ERR_EN         dma_regs (directed); random enables in
+                                                       dma_random, dma_small, dma_twod,
+                                                       dma_chaos (level at the end, and low
+                                                       throughout with every enable off)
+1D and 2D at every byte alignment, from one byte,      dma_random, dma_small (short rows,
+rows over several 4 KiB pages, 4 KiB crossings,        many crossings), dma_twod (2D only);
+downward strides, many short rows, all four            destination bytes and statuses against
+directions, every channel at once                      the model, bursts within 16 beats and
+                                                       one page (AXI checker)
+Backpressure, long latency, port stalls, reordering    dma_bp (and every random test at
+and interleaving across IDs                            lower rates)
+Read and write errors (SLVERR, DECERR, scratchpad      dma_errors, dma_chaos
+``err``), illegal rows (row 0 outside a region, a
+later row stepping out of the scratchpad or past
+2^32) with the REGION flag and the rows before it
+Abort at random points under traffic                   dma_abort, dma_chaos
+Reset under traffic: reset values after it, traffic    dma_reset, dma_chaos
+again
+Fabric source rules: full beats, aligned addresses,    every dma_* test (dma_axi_rules)
+read IDs below DmaBursts, write ID 0, cache, prot,
+qos, r_ready and b_ready high, W only after its AW is
+presented, bursts in flight per channel
+Scratchpad port rules: request held until granted,     every dma_* test (port model, tb_dma
+word p on port p, no AMO, no cancel, read byte         assertions)
+enables, the channel's class on every word
+One completion event per entry                         every dma_* test
+Throughput of one 2D descriptor, fabric to             dma_perf (``make perf_dma_unit``,
+scratchpad and back                                    figures printed, no pass level)
+=====================================================  ========================================
+
+Top level (``dv/top/tests_dma.mk``, ``top_test_dma*.svh``): the host programs the DMA through
+the slave port with the unit bench's register map; the same DMA model checks every entry, event
+and destination byte; the cluster model's DMA page (``dv/model/dma_page.*``) predicts the host's
+register accesses.
+
+=====================================================  ========================================
+feature                                                test
+=====================================================  ========================================
+DMA traffic on every channel, all four directions,     top_dma, top_dma_bm: the cores boot
+fabric SLVERR and DECERR, beside the cores' programs   while descriptors are in flight; every
+and the host's scratchpad traffic                      core against Spike, host bursts against
+                                                       the cluster model, stray fabric writes
+                                                       outside the cores' windows
+Host interrupt path: IRQ_DONE_EN, HostIrqDma sticky    top_dma, top_dma_bm
+in IRQ_STATUS until its RW1C clear
+Completion event wakes a core sleeping on its event    top_dma_event, top_dma_event_bm
+wait; a core's own staging registers                   (expected to fail until the event unit
+                                                       is in the cluster, *Known issues*)
+64 KiB 2D copy with 120 fabric-cycle latency >= 3.5    top_dma_perf (``make perf_top_dma``);
+words per core cycle; scratchpad to fabric beside it   top_dma_perf_bm (512 bytes, reported)
+=====================================================  ========================================
+
+Not covered yet: the port engine's urgent-first order among channels and the scratchpad
+arbiter's treatment of the DMA classes (the unit bench checks the class on every word only);
+the token-bucket regulators of the DMA sources (fabric tests); abort and reset under DMA
+traffic at the top level; the corner case of a mode switch while the DMA writes a helper's
+stack (needs the split-lock state machines).
