@@ -182,9 +182,9 @@ Weaknesses
   descriptor accepted (it does not run descriptors), so the top-level tests push only after
   CH_STATUS shows a credit and no abort; it does not compare CH_STATUS and CH_DONE_HEAD of a
   channel once a push to it was accepted (the DMA model of the test checks the entries), nor
-  INFO's bursts-in-flight field (the unit bench does). The unit bench checks the class of every
-  scratchpad word a descriptor owns, not the port engine's urgent-first order among channels;
-  it checks W beats against presented AWs (the RTL offers them only after the AW handshake,
+  INFO's bursts-in-flight field (the unit bench does). The unit bench's urgent-first check
+  (``dma_urgent``) is a share bound (at most 15 % of the words for the other channel), not
+  the exact order of every grant; it checks W beats against presented AWs (the RTL offers them only after the AW handshake,
   which the top level's fabric needs). ``top_dma_event`` checks the value the event wait
   returns, not that the core's clock was gated while it waited. No top-level test aborts or
   resets the cluster under DMA traffic (the unit bench does both). The throughput figure of

@@ -213,6 +213,11 @@ presented, bursts in flight per channel
 Scratchpad port rules: request held until granted,     every dma_* test (port model, tb_dma
 word p on port p, no AMO, no cancel, read byte         assertions)
 enables, the channel's class on every word
+Port engine: urgent-class channels first, for write     dma_urgent (two channels of classes 0
+beats and read beats                                   and 1 under slow port grants: the
+                                                       other channel's share of the words
+                                                       until the urgent one ends, at most
+                                                       15 %)
 One completion event per entry                         every dma_* test
 Throughput of one 2D descriptor, fabric to             dma_perf (``make perf_dma_unit``,
 scratchpad and back                                    figures printed, no pass level)
@@ -240,8 +245,7 @@ wait; a core's own staging registers                   (expected to fail until t
 words per core cycle; scratchpad to fabric beside it   top_dma_perf_bm (512 bytes, reported)
 =====================================================  ========================================
 
-Not covered yet: the port engine's urgent-first order among channels and the scratchpad
-arbiter's treatment of the DMA classes (the unit bench checks the class on every word only);
-the token-bucket regulators of the DMA sources (fabric tests); abort and reset under DMA
+Not covered yet: the scratchpad arbiter's treatment of the DMA classes at the top level (the
+unit bench checks the class of every word a descriptor owns); the token-bucket regulators of the DMA sources (fabric tests); abort and reset under DMA
 traffic at the top level; the corner case of a mode switch while the DMA writes a helper's
 stack (needs the split-lock state machines).

@@ -20,6 +20,8 @@ class dma_spm_port_model;
   int          owner[];
   logic [1:0]  ch_class[];
   longint      class_checks;
+  longint      owner_writes[4];  // write words granted per owning channel
+  longint      owner_reads[4];   // read words granted per owning channel
   // long stalls: per cycle and port, the chance in ppm that the port grants nothing for 1 to
   // stall_max cycles (a bank busy with other requesters)
   int unsigned stall_ppm = 0;
@@ -117,11 +119,13 @@ class dma_spm_port_model;
             end
           end
           write_words++;
+          if (owner[w] >= 0) owner_writes[owner[w]]++;
           if (first_write < 0) first_write = cycle;
           last_write = cycle;
         end else begin
           rpt.check(q.be == 4'hF, $sformatf("port %0d: read with byte enables %b", p, q.be));
           reads++;
+          if (owner[w] >= 0) owner_reads[owner[w]]++;
           if (is_err(w, 1'b0)) begin
             r.err = 1'b1;
             err_rsps++;

@@ -26,6 +26,7 @@ package dma_tb_pkg;
   `include "dma_test_faults.svh"
   `include "dma_test_perf.svh"
   `include "dma_test_regs.svh"
+  `include "dma_test_urgent.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic dma_run(dma_env env);
@@ -50,6 +51,11 @@ package dma_tb_pkg;
         dma_test_regs g;
         g = new(env.cfg.test);
         t = g;
+      end
+      "urgent": begin
+        dma_test_urgent u;
+        u = new(env.cfg.test);
+        t = u;
       end
       default: begin
         $display("FAIL: unknown test %s", env.cfg.test);
@@ -83,6 +89,11 @@ package dma_tb_pkg;
         dma_test_perf p;
         p = new(cfg.test);
         t = p;
+      end
+      "urgent": begin
+        dma_test_urgent u;
+        u = new(cfg.test);
+        t = u;
       end
       default: t = new(cfg.test);
     endcase

@@ -4,9 +4,9 @@
 // channel block; staging registers per requester; refused pushes (ROW_BYTES 0, ROWS 0, FIFO
 // full, no credit) with PUSH_REFUSED and CLEAR_FLAGS; a READ_ERROR that stops the channel with
 // queued descriptors kept until RESTART; the credits (eight descriptors held by unread entries);
-// abort in the stopped state (every queued descriptor ABORTED) and abort under traffic; the
-// host interrupt from IRQ_DONE_EN and IRQ_ERR_EN. Every descriptor's data and entry go through
-// the model as in the random tests.
+// abort in the stopped state (every queued descriptor ABORTED) and abort under traffic; a push
+// while ABORTING refused; the host interrupt from IRQ_DONE_EN and IRQ_ERR_EN. Every
+// descriptor's data and entry go through the model as in the random tests.
 class dma_test_regs extends dma_test;
   dma_env      env;
   logic [3:0]  src;
@@ -83,6 +83,16 @@ class dma_test_regs extends dma_test;
       end
       env.wait_cycles(10);
     end
+  endtask
+
+  // Waits until the channel has its descriptor active.
+  task wait_active(int unsigned ch);
+    dma_regs::ch_status_t st;
+    for (int i = 0; i < 100; i++) begin
+      env.regs.status(src, ch, st);
+      if (st.active) return;
+    end
+    env.rpt.error($sformatf("channel %0d: descriptor not active: %p", ch, st));
   endtask
 
   task take_all(int unsigned ch, int unsigned n, string what);
@@ -291,6 +301,40 @@ class dma_test_regs extends dma_test;
       wait_status(ch, "idle after an abort under traffic", 400, st, 1'b0, 0, 1'b1);
       push_expect(small_desc(ch), 1'b1, "push after the abort");
       take_all(ch, 1, "descriptor after the abort");
+    end
+    // a push while ABORTING is refused: a long fabric-to-fabric descriptor in flight, the next
+    // one staged, ABORT, then the push at once (the drain waits for the bursts in flight)
+    begin
+      dma_desc     big;
+      dma_desc     next;
+      int          slot;
+      slot = env.alloc_fab_slot();
+      big            = new();
+      big.ch         = 0;
+      big.src        = dma_env::FabSrc + 32'h1_0003;
+      big.dst        = dma_env::FabDst + slot * dma_env::FabSlotBytes + 32'h5;
+      big.len        = dma_env::FabSlotBytes - 16;
+      big.rows       = 1;
+      big.slot       = slot;
+      env.fab_slot_busy[slot] = 1'b1;
+      push_expect(big, 1'b1, "long descriptor before an abort");
+      wait_active(0);
+      next = small_desc(0);
+      next.tag = env.next_tag++;
+      env.regs.stage(src, next);
+      env.abort(0);
+      env.regs.status(src, 0, st);
+      env.rpt.check(st.aborting, $sformatf("no ABORTING right after the abort: %p", st));
+      if (st.aborting) begin
+        env.regs.push(src, next, err);
+        env.rpt.check(err, "push accepted while ABORTING");
+        env.regs.status(src, 0, st);
+        env.rpt.check(st.push_refused, $sformatf("push while ABORTING: %p", st));
+      end
+      env.free_slot(next);
+      take_all(0, 1, "entry of the aborted long descriptor");
+      wait_status(0, "idle after the abort of the long descriptor", 400, st, 1'b0, 0, 1'b1);
+      env.regs.cmd(src, 0, dma_regs::CmdClearFlags);
     end
     // host interrupt: IRQ_DONE_EN while an entry waits; IRQ_ERR_EN while ERROR
     env.regs.irq_done_en[0] = 1'b1;

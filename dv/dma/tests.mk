@@ -29,7 +29,7 @@ $(DMA_DV_BUILD)/p%/Vtb_dma: $(DMA_DV_DEPS)
 
 # test name: preset, plusargs (descriptors over all channels, a fixed seed each)
 DMA_DV_TESTS := random random_bm small small_bm twod twod_bm bp bp_bm errors errors_bm \
-                abort abort_bm reset reset_bm chaos chaos_bm regs regs_bm perf perf_bm
+                abort abort_bm reset reset_bm chaos chaos_bm regs regs_bm perf perf_bm urgent
 DMA_P_random       := 0
 DMA_ARGS_random    := +test=random +seed=801 +descs=1500
 DMA_P_random_bm    := 1
@@ -70,6 +70,9 @@ DMA_P_perf         := 0
 DMA_ARGS_perf      := +test=perf +seed=817
 DMA_P_perf_bm      := 1
 DMA_ARGS_perf_bm   := +test=perf +seed=818
+# two channels of different classes: flow-offload only
+DMA_P_urgent       := 0
+DMA_ARGS_urgent    := +test=urgent +seed=821
 
 TESTS += $(addprefix dma_,$(DMA_DV_TESTS))
 
