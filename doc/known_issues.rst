@@ -28,8 +28,14 @@ unit or feature     state, and the ports it will drive
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
                     interrupt-controller pages answer err. WFI therefore sleeps until reset in
                     the cluster (the core's own tests drive its interrupt inputs).
-``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
-                    slave port); no blocking pop exists.
+``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
+                    page, park into the slot clock gates, withdraw from the slot's wake, host
+                    interrupt source 2). Lint and elaboration clean at both presets. Not yet
+                    verified: its reference model and top-level tests are being written from
+                    *Work-queue dispatcher*; the designer's smoke runs (outside the
+                    repository, not make targets) are the only simulation so far. Its event
+                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
+                    ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
                     both presets, all passing) and at the top level (``top_dma``,
@@ -50,8 +56,6 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     it); a held pair emits no fetch kill, so its L0 may still answer fetches
                     accepted before the hold. The mode-switch targets (independent to triple
                     450 cycles, back 200) are not measured.
-Core                ``tcontrol``, trigger chaining and ``dcsr.stopcount`` are not implemented
-                    (the debug subset does not need them; they read 0).
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -70,6 +74,13 @@ top_dma_event_bm            event unit is not in this cluster yet, so the core's
                             ends on a store access fault. Run against a trial merge with the
                             event unit's branch, both passed; they stay in XFAIL until that
                             merge lands (then they report XPASS).
+top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
+                            which does not have the work queues yet: it expects DECERR from page
+                            0x5 and from the push page 0x10, where ``dl_wq`` now answers (its ID
+                            at 0x5000, SLVERR for a read of the push page). Both passed before
+                            ``dl_wq`` was wired; they pass again once the model has the
+                            work-queue page and the push page (being written from
+                            *Work-queue dispatcher*).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -79,6 +90,11 @@ Targets missed or not yet measured
 target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned rows: 3.825 words per core
+                                                cycle for 64 rows of 1 KiB (``make
+                                                perf_top_dma``). Rows from an unaligned source:
+                                                see the second figure line of the same target
+                                                (below the target, *Weaknesses*).
 Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
 <= 200                                          built.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
@@ -87,8 +103,9 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); nine other
-                                                unit tops pass (*Implementation*, Results).
+                                                request to its same-cycle ready); eleven
+                                                other unit tops pass, ``dl_wq`` and ``dl_dma``
+                                                among them (*Implementation*, Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
                                                 register the per-class weight-not-zero flag;
@@ -121,14 +138,17 @@ Weaknesses
 * Core: byte and halfword loads have a two-cycle load-use distance (word loads, AMOs, LR and SC
   one cycle), for timing. A CSR write to either half of a 64-bit counter cancels the whole
   counter's increment in that cycle.
-* Core: a 32-bit instruction that straddles a PMP granule is checked on its first halfword
-  only. Debug register accesses take two cycles (the interface allows any latency).
+* Core: debug register accesses take two cycles (the interface allows any latency).
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
-* Slave port: the register path takes about five core cycles per word. A burst that crosses a
-  4 KiB boundary (an AXI violation by the master) is not rejected: its beat addresses wrap inside
-  the first 4 KiB page.
+* Slave port: the register path takes about five core cycles per word.
+* Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
+  urgent queue holds back every other class for as long as it stays non-empty (as specified;
+  there is no urgent-grant limit as in the scratchpad). With several answers buffered in one
+  cycle (withdraws of several cores, empty try-pops, a descriptor) they leave one per cycle, so
+  the last withdraw answer can exceed the protocol's two-cycle bound by up to ``NumRegSrcs - 1``
+  cycles. The pop and push counters wrap at 2**32.
 * The Spike platform of the core tests fixes the scratchpad at 128 KiB, also at board-mgmt.
 * Instruction cache: an L1 refill is an INCR burst from beat 0, so a fetch that misses in the L1
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
@@ -184,9 +204,14 @@ Weaknesses
   channel once a push to it was accepted (the DMA model of the test checks the entries), nor
   INFO's bursts-in-flight field (the unit bench does). The unit bench's urgent-first check
   (``dma_urgent``) is a share bound (at most 15 % of the words for the other channel), not
-  the exact order of every grant; it checks W beats against presented AWs (the RTL offers them only after the AW handshake,
-  which the top level's fabric needs). ``top_dma_event`` checks the value the event wait
+  the exact order of every grant; it checks W beats against presented AWs (the RTL offers
+  them only after the AW handshake, which the top level's fabric needs). ``top_dma_event`` checks the value the event wait
   returns, not that the core's clock was gated while it waited. No top-level test aborts or
   resets the cluster under DMA traffic (the unit bench does both). The throughput figure of
   ``make perf_top_dma`` counts from the channel's first AR to its last scratchpad word, so the
   few cycles of the push's register path before the AR are not in it.
+* DMA (design review): one descriptor is active per channel, so between two descriptors of a
+  channel its pipeline empties (about one memory round trip); rows from an unaligned source are
+  limited by the eight bursts in flight per channel (*DMA*, Performance); the scratchpad port
+  engine takes one beat per cycle for all channels together, so a scratchpad-to-scratchpad copy
+  runs at half a beat per cycle.

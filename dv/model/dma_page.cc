@@ -70,29 +70,32 @@ int DmaPage::channel_of(uint32_t offset) const {
   return static_cast<int>((off - kChBase) / kChStep);
 }
 
-uint32_t DmaPage::staging(uint32_t offset) {
-  const Register* r = find(offset);
-  return r == nullptr ? 0u : r->value;
+uint32_t DmaPage::staging(uint32_t offset) const {
+  for (const Register& r : registers()) {
+    if (r.offset == offset) return r.value;
+  }
+  return 0;
 }
 
 // A refused push answers err (DMA document, Registers: "a refused push queues nothing, answers
 // err = 1"); the only refusal the host-level model can see is an empty staging descriptor.
-bool DmaPage::write(uint32_t offset, uint32_t wdata, uint32_t be) {
-  const int ch = channel_of(offset);
-  if (ch >= 0 && (offset & 0x1Cu) == kPush && (be & 1u)) {
-    if (staging(kRowBytes) == 0 || staging(kRows) == 0) {
-      push_refused_[static_cast<size_t>(ch)] = true;
-      return true;
-    }
-    quiet_[static_cast<size_t>(ch)] = false;
-  }
-  return RegisterPage::write(offset, wdata, be);
+bool DmaPage::write_refused(const Register& reg, uint32_t bits, uint32_t bytes) {
+  const int ch = channel_of(reg.offset);
+  if (ch < 0 || (reg.offset & 0x1Cu) != kPush || (bytes & 0xFFu) == 0) return false;
+  return staging(kRowBytes) == 0 || staging(kRows) == 0;
 }
 
 void DmaPage::on_write(Register& reg, uint32_t bits, uint32_t bytes) {
   const int ch = channel_of(reg.offset);
   if (ch < 0) return;
   const size_t c = static_cast<size_t>(ch);
+  if ((reg.offset & 0x1Cu) == kPush && (bytes & 0xFFu)) {
+    if (staging(kRowBytes) == 0 || staging(kRows) == 0) {
+      push_refused_[c] = true;
+    } else {
+      quiet_[c] = false;
+    }
+  }
   if ((reg.offset & 0x1Cu) == kCmd && (bytes & 0xFFu) && (bits & kCmdClearFlags)) {
     push_refused_[c] = false;
   }

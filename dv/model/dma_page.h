@@ -26,7 +26,6 @@ class DmaPage : public RegisterPage {
   explicit DmaPage(const ClusterConfig& cfg);
 
   void reset() override;
-  bool write(uint32_t offset, uint32_t wdata, uint32_t be) override;
   // The DMA's host interrupt source (DMA document, Host interrupt): known and 0 while every
   // channel is quiet or has both enables off.
   bool irq_known() const;
@@ -34,10 +33,11 @@ class DmaPage : public RegisterPage {
  protected:
   void predict(const Register& reg, RegPrediction& p) override;
   void on_write(Register& reg, uint32_t bits, uint32_t bytes) override;
+  bool write_refused(const Register& reg, uint32_t bits, uint32_t bytes) override;
 
  private:
   int channel_of(uint32_t offset) const;  // channel of a channel-block offset, -1 others
-  uint32_t staging(uint32_t offset);
+  uint32_t staging(uint32_t offset) const;
 
   ClusterConfig cfg_;
   std::vector<bool> quiet_;

@@ -35,7 +35,7 @@ class RegisterPage {
 
   virtual void reset();
   RegPrediction read(uint32_t offset);
-  virtual bool write(uint32_t offset, uint32_t wdata, uint32_t be);  // true: err
+  bool write(uint32_t offset, uint32_t wdata, uint32_t be);  // true: err
   // The value a read of offset returned; a non-empty result is an error message.
   virtual std::string observe(uint32_t offset, uint32_t value);
   virtual bool irq_level() const { return false; }
@@ -52,6 +52,9 @@ class RegisterPage {
   // (bits: wdata masked by the byte enables; called after the generic update).
   virtual void predict(const Register& reg, RegPrediction& p) {}
   virtual void on_write(Register& reg, uint32_t bits, uint32_t bytes) {}
+  // The error response of a write to a register that exists, where the page's document gives
+  // one (evaluated before the write takes effect); none by default.
+  virtual bool write_refused(const Register& reg, uint32_t bits, uint32_t bytes) { return false; }
 
  private:
   std::string title_;
