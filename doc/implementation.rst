@@ -51,12 +51,18 @@ unit top               contents
                        ``dl_core``)
 ``dl_wq``              work-queue dispatcher: queue state, descriptor RAM (two
                        ``fakeregfile_128x64``), dispatch, answer buffers, registers
+``dl_event``           event unit and interrupt controller: event page (barriers, event buffers,
+                       parked reads, timer), interrupt controller with its search per target
+
+The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
+built yet (recovery, DMA, debug module) are not in it.
+=======
 ``dl_dma``             DMA unit: register target, four channels with their reorder buffers
                        (``fakeregfile_128x64``), the scratchpad port engine
 =====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (recovery, event unit, debug module) are not in it.
+built yet (recovery, debug module) are not in it.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -219,6 +225,7 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
+``dl_event``          21,437   2,816     2,548   none                 +851.4    0       0/4772
 ``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64 +846.0    0       0/36369
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
@@ -226,7 +233,7 @@ Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, 
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of
 synthesis and 7 min 37 s of timing, ``dl_periph_xbar`` 1 min 24 s, ``dl_l0`` 1 min 7 s,
 ``dl_fabric_slv`` 55 s, ``dl_cluster_ctrl`` 32 s, ``dl_data_router`` 23 s, ``dl_core_alu``
-about 30 s, ``dl_dma`` 9 to 12 min on the loaded machine (2026-12-19).
+about 30 s, ``dl_event`` 1 min 17 s, ``dl_dma`` 9 to 12 min on the loaded machine (2026-12-19).
 
 The RTL changed while the units were run, and a change made after a unit's run is not in its
 figures: for ``dl_hmr`` the later changes to ``dl_hmr``, ``dl_hmr_regs``, ``dl_hmr_fault_log``,
@@ -243,6 +250,8 @@ measured by ``make BUILD=build-wq synth-dl_wq`` and ``synth-dl_fabric_slv`` on 2
 (about 3 minutes and 1 minute on the shared machine); ``dl_wq`` has two ``fakeregfile_128x64``. ``dl_wq``'s worst path is a push from
 its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-register path,
 the dispatch decision into the weighted round-robin state, has 1,349.3 ps.
+``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
+same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -300,6 +309,15 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   +749.9 ps (address decode to ``spm_req_valid_o``), +542.3 ps (``l1_rsp_i`` -> ``fetch_rsp_o``,
   the refill bypass to the core), +925.3 ps (``rsp_ready_i`` -> ``req_ready_o``); all through
   paths.
+
+``dl_event``
+  +851.4 ps, ``ic_rsp_ready_i`` -> ``ic_req_ready_o`` (the interrupt controller's request ready
+  when its response register empties in the same cycle), 3 levels, a through path. Input to
+  register +940.4 ps (``core_helper_i`` -> the parked-read resolution -> the park state, 18
+  levels), register to output +1041.5 ps (the response round-robin -> ``ev_rsp_o``), register
+  to register +1537.7 ps, 19 levels (the event page's request register -> decode -> barrier
+  completion -> park state). The interrupt controller's two search stages are not among the
+  worst paths.
 
 ``dl_core_alu``
   +169.0 ps, a one-hot select of ``ctrl_i`` (the decoded operation) -> ``result_o``, 16 levels,

@@ -23,18 +23,25 @@ unit or feature     state, and the ports it will drive
                     *Redundancy unit*), a triple runs on with the outvoted core unsynchronized
                     (and is held when a second member differs).
                     The recovery-latency target is therefore not measured.
-``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
-                    the 64-line interrupt controller. Today every core's interrupt inputs are 0;
-                    ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
-                    interrupt-controller pages answer err. WFI therefore sleeps until reset in
-                    the cluster (the core's own tests drive its interrupt inputs).
+``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
+                    interrupts, park and withdraw, host source 4, the work queues' event
+                    lines). Its inputs from units not yet built are 0: helper and
+                    software-recovery interrupts, group and DMA events, ``rec_withdraw``. Not
+                    done: no unit test bench; its top-level tests and its pages in the cluster
+                    model are written separately from the specification and have not landed,
+                    so nothing in the repository yet checks barriers, event waits, withdraw,
+                    the timer, the interrupt controller or the host event buffer (the
+                    designer's runs outside the repository, not make targets, are the only
+                    simulation so far), and ``top_regs`` fails on pages 0x3 and 0x4 (below).
+                    The parked participants of a barrier wake in the same cycle but their
+                    responses leave one per cycle (*Event unit*, Deviations). No ``mtime``
+                    prescaler.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
                     interrupt source 2). Lint and elaboration clean at both presets. Not yet
                     verified: its reference model and top-level tests are being written from
                     *Work-queue dispatcher*; the designer's smoke runs (outside the
-                    repository, not make targets) are the only simulation so far. Its event
-                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
+                    repository, not make targets) are the only simulation so far. The driver in
                     ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
@@ -75,12 +82,13 @@ top_dma_event_bm            event unit is not in this cluster yet, so the core's
                             event unit's branch, both passed; they stay in XFAIL until that
                             merge lands (then they report XPASS).
 top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
-                            which does not have the work queues yet: it expects DECERR from page
-                            0x5 and from the push page 0x10, where ``dl_wq`` now answers (its ID
-                            at 0x5000, SLVERR for a read of the push page). Both passed before
-                            ``dl_wq`` was wired; they pass again once the model has the
-                            work-queue page and the push page (being written from
-                            *Work-queue dispatcher*).
+                            which does not have the work queues and the event unit yet: it
+                            expects DECERR from pages 0x3, 0x4, 0x5 and from the push page 0x10,
+                            where ``dl_event`` and ``dl_wq`` now answer (EV_INFO at 0x3000,
+                            IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
+                            of the push page). Both passed before the two units were wired; they
+                            pass again once the model has those pages (being written from
+                            *Work-queue dispatcher* and *Event unit and interrupt controller*).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -103,13 +111,18 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); eleven
-                                                other unit tops pass, ``dl_wq`` and ``dl_dma``
-                                                among them (*Implementation*, Results).
+                                                request to its same-cycle ready); the other
+                                                unit tops pass, ``dl_wq``, ``dl_event`` and
+                                                ``dl_dma`` among them (*Implementation*,
+                                                Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
                                                 register the per-class weight-not-zero flag;
                                                 answer a burst source from a registered grant.
+                                                ``dl_dma`` drives every AR and AW field from a
+                                                register, so in the cluster that path starts at
+                                                a flip-flop rather than at the 30 % input
+                                                budget; the cluster is not timed as a whole.
                                                 Not signed off: see *Sign-off steps not run*.
 ==============================================  ================================================
 
@@ -164,13 +177,18 @@ Weaknesses
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
-  the cores, not writes, and not the per-core alias page (its event unit is not built);
+  the cores, not writes, and not the per-core alias page;
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's
   ports (reached by hierarchical references), and its fetches that hit a line under refill are
   few (4 at flow-offload) and counted, not checked. The upset tests force one whole output
   bundle for a cycle and one register-file bit; sleep and wake in lockstep, debug handshakes
   and the release input are not exercised, and no top-level test holds a triple on purpose (two
   differing members), so the boundary model's check of that case has not fired yet.
+* Event unit (design review): withdraw follows the core's ``wake``, which ignores
+  ``mstatus.MIE``; a core whose enabled interrupt is pending while ``mstatus.MIE`` is 0 gets the
+  retry value from every blocking read at once and cannot arrive at a barrier until it clears
+  the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
+  the retry value to the helper's idle slot, which no core reads.
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a

@@ -48,6 +48,15 @@ rtl/wq/dl_wq_store.sv
 rtl/wq/dl_wq_dispatch.sv
 rtl/wq/dl_wq_rsp.sv
 rtl/wq/dl_wq.sv
+// rtl/event/event.f, likewise
+rtl/event/dl_event_pkg.sv
+rtl/event/dl_event_timer.sv
+rtl/event/dl_event_rsp.sv
+rtl/event/dl_event_page.sv
+rtl/event/dl_event_plic_tree.sv
+rtl/event/dl_event_plic.sv
+rtl/event/dl_event.sv
+// rtl/dma/dma.f, likewise
 rtl/dma/dl_dma_pkg.sv
 rtl/dma/dl_dma_rowgen.sv
 rtl/dma/dl_dma_rd.sv

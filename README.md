@@ -8,8 +8,8 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
 cores into pairs and triples through the redundancy unit. The units not yet built (rollback
-recovery, event unit and interrupt controller, debug module), the tests that fail and the
-targets not yet met are listed in `doc/known_issues.rst`.
+recovery, debug module), the tests that fail and the targets not yet met are listed in
+`doc/known_issues.rst`.
 
 ## Block diagram
 
@@ -22,7 +22,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
  APB4 debug --> CDC handshake -----+--> debug module*  (halt, resume, registers, bus master)
  AXI4 master <-- async FIFOs <-----+--- arbiter, ID remap, QoS regulators, class counters
                                    |      ^ L1 refills  ^ DMA   ^ uncached  ^ debug*
- irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller*
+ irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller
                                    |
                                    |   redundancy unit (grouping, fan-out, voters, checkers,
                                    |                    fault log; split-lock FSMs*)
@@ -60,6 +60,11 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   clock gated (withdrawn by a pending interrupt) or by try-pops; dispatch by class (urgent
   strict), weighted round-robin and affinity, one pop per cycle; watermark events, overflow and
   the host interrupt.
+- Event unit and interrupt controller: hardware barriers and per-core event buffers with
+  blocking waits that gate the waiting core's clock, machine timer and inter-core software
+  interrupts, a 64-line interrupt controller with eight priority levels, claim and complete and
+  a pipelined search per core, all addressed by logical core, so that a group receives them as
+  one.
 - DMA: channels with descriptor and completion FIFOs, 1D and 2D transfers at any byte
   alignment through a realigning datapath (whole words into the scratchpad except at row edges),
   bursts split at 16 beats, 4 KiB and row ends, eight bursts in flight per channel (two at
@@ -126,7 +131,7 @@ targets are the specification's.
 | master port stream across the clock crossing, R and W | one beat per core cycle | 1.000 beat per core cycle | `make perf_fabric_stream` |
 | slave port into the scratchpad, write and read | one 64-bit beat per core cycle | 1.000 / 1.000 | `make perf_slave_write`, `make perf_slave_read` |
 | slave port into the work-queue push port (push model) | one 64-bit beat per core cycle | 1.000 | `make perf_slave_push` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; nine others +169.0 to +1002.4 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +925.3 | `make synth-<unit>` |
 
 Synthesis and timing results per unit are in `doc/implementation.rst` (`make synth-<unit>`); the
 clock targets (clk_core 400 MHz, clk_fabric 500 MHz) are not yet met by every unit and no layout
