@@ -46,9 +46,8 @@ unit or feature     state, and the ports it will drive
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
                     both presets, all passing) and at the top level (``top_dma``,
-                    ``top_dma_perf`` and their ``_bm``, passing). Its completion events
-                    (``dma_event``) go nowhere until ``dl_event`` is in the cluster, so
-                    ``top_dma_event`` fails (below).
+                    ``top_dma_perf``, ``top_dma_event`` and their ``_bm``, passing; the
+                    completion event wakes a core through ``dl_event``).
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
@@ -75,12 +74,15 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-top_dma_event,              A DMA completion event wakes core 0 through its event wait: the
-top_dma_event_bm            event unit is not in this cluster yet, so the core's write of its
-                            event mask (alias page, event window) answers err and the core
-                            ends on a store access fault. Run against a trial merge with the
-                            event unit's branch, both passed; they stay in XFAIL until that
-                            merge lands (then they report XPASS).
+top_dma_perf_unaligned      The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency)
+                            with every source row 3 bytes past a beat boundary writes 3.341
+                            words per core cycle into the scratchpad, below the 3.5 target
+                            (``make perf_top_dma``; the same copy from beat-aligned rows makes
+                            3.828). Each unaligned row reads 65 source beats, five bursts of
+                            which the last has one beat, and the eight bursts in flight per
+                            channel no longer cover the memory round trip (*DMA*,
+                            Performance). The unit bench measures 2.26 words per cycle for
+                            256-byte rows from an unaligned source (``make perf_dma_unit``).
 top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
                             which does not have the work queues and the event unit yet: it
                             expects DECERR from pages 0x3, 0x4, 0x5 and from the push page 0x10,
@@ -98,11 +100,11 @@ Targets missed or not yet measured
 target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned rows: 3.825 words per core
-                                                cycle for 64 rows of 1 KiB (``make
-                                                perf_top_dma``). Rows from an unaligned source:
-                                                see the second figure line of the same target
-                                                (below the target, *Weaknesses*).
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
+                                                per core cycle for 64 rows of 1 KiB. Missed for
+                                                source rows 3 bytes past a beat boundary: 3.341
+                                                (both ``make perf_top_dma``; failing test
+                                                ``top_dma_perf_unaligned``, above).
 Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
 <= 200                                          built.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
@@ -223,9 +225,8 @@ Weaknesses
   INFO's bursts-in-flight field (the unit bench does). The unit bench's urgent-first check
   (``dma_urgent``) is a share bound (at most 15 % of the words for the other channel), not
   the exact order of every grant; it checks W beats against presented AWs (the RTL offers
-  them only after the AW handshake, which the top level's fabric needs). ``top_dma_event`` checks the value the event wait
-  returns, not that the core's clock was gated while it waited. No top-level test aborts or
-  resets the cluster under DMA traffic (the unit bench does both). The throughput figure of
+  them only after the AW handshake, which the top level's fabric needs). No top-level test
+  aborts or resets the cluster under DMA traffic (the unit bench does both). The throughput figure of
   ``make perf_top_dma`` counts from the channel's first AR to its last scratchpad word, so the
   few cycles of the push's register path before the AR are not in it.
 * DMA (design review): one descriptor is active per channel, so between two descriptors of a

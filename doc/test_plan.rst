@@ -53,8 +53,10 @@ cores, bank-conflict stalls < 8 % of cycles              top_matmul; top_matmul_
 Recovery <= 30 cycles from mismatch to resumed fetch     not yet written (needs dl_recovery)
 Hammer: urgent waits <= 3 cycles, other classes within   ``make perf_spm_hammer`` (test
 5 % of weights over 10,000 cycles                        spm_hammer)
-64 KiB 2D DMA copy, 120-cycle memory latency, >= 3.5     ``make perf_top_dma`` (test
-words written per core cycle                             top_dma_perf, fails below the target;
+64 KiB 2D DMA copy, 120-cycle memory latency, >= 3.5     ``make perf_top_dma`` (tests
+words written per core cycle                             top_dma_perf and
+                                                         top_dma_perf_unaligned, each fails
+                                                         below the target;
                                                          top_dma_perf_bm reports the
                                                          board-mgmt figures); the unit
                                                          bench's figures: ``make
@@ -249,11 +251,15 @@ and the host's scratchpad traffic                      core against Spike, host 
                                                        outside the cores' windows
 Host interrupt path: IRQ_DONE_EN, HostIrqDma sticky    top_dma, top_dma_bm
 in IRQ_STATUS until its RW1C clear
-Completion event wakes a core sleeping on its event    top_dma_event, top_dma_event_bm
-wait; a core's own staging registers                   (expected to fail until the event unit
-                                                       is in the cluster, *Known issues*)
-64 KiB 2D copy with 120 fabric-cycle latency >= 3.5    top_dma_perf (``make perf_top_dma``);
-words per core cycle; scratchpad to fabric beside it   top_dma_perf_bm (512 bytes, reported)
+Completion event wakes a core sleeping on its event    top_dma_event, top_dma_event_bm (the
+wait; a core's own staging registers                   core's clock gated while it waits,
+                                                       the entry checked by the core, the
+                                                       bytes by the DMA model)
+64 KiB 2D copy with 120 fabric-cycle latency >= 3.5    top_dma_perf (beat-aligned source
+words per core cycle; scratchpad to fabric beside it   rows), top_dma_perf_unaligned (source
+                                                       rows 3 bytes off a beat boundary), both
+                                                       in ``make perf_top_dma``;
+                                                       top_dma_perf_bm (512 bytes, reported)
 =====================================================  ========================================
 
 Not covered yet: the scratchpad arbiter's treatment of the DMA classes at the top level (the

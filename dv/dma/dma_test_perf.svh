@@ -7,6 +7,7 @@
 // start with FIGURE; the unit bench runs clk_core only, so its latency is in core cycles.
 class dma_test_perf extends dma_test;
   real f2s_rate;
+  real f2s_unaligned;
   real s2f_rate;
 
   function new(string name);
@@ -67,6 +68,26 @@ class dma_test_perf extends dma_test;
                               "words in %0d cycles: %0.2f words per cycle (descriptor %0d ",
                               "cycles)"}, bytes, rows, env.spm.write_words - w0,
                              last - first + 1, f2s_rate, cycles));
+    // fabric -> scratchpad again in rows of 256 bytes from a source 3 bytes past a beat boundary
+    // (the realigner's one extra source beat per row, the bursts split by the shift)
+    d            = new();
+    d.ch         = 0;
+    d.rows       = bytes / 256;
+    d.len        = 256;
+    d.src_stride = 256 + 64;
+    d.dst_stride = 256;
+    d.src        = dma_env::FabSrc + 32'h3;
+    d.dst        = dl_pkg::SpmBase + env.cfg.spm_bytes / 2;
+    w0           = env.spm.write_words;
+    env.spm.first_write = -1;
+    run_one(env, d, cycles);
+    first    = env.spm.first_write;
+    last     = env.spm.last_write;
+    f2s_unaligned = real'(env.spm.write_words - w0) / real'(last - first + 1);
+    $display("%s", $sformatf({"FIGURE dma unit fabric->scratchpad, unaligned source: %0d bytes ",
+                              "(%0d rows of 256), %0d words in %0d cycles: %0.2f words per ",
+                              "cycle (descriptor %0d cycles)"}, bytes, d.rows,
+                             env.spm.write_words - w0, last - first + 1, f2s_unaligned, cycles));
     // scratchpad -> fabric: the scratchpad's lower half into the fabric destination area
     d            = new();
     d.ch         = 0;
@@ -92,7 +113,7 @@ class dma_test_perf extends dma_test;
 
   virtual function void check(dma_env env);
     super.check(env);
-    env.rpt.check(env.status_count[1] == 2, $sformatf("%0d of 2 descriptors OK",
+    env.rpt.check(env.status_count[1] == 3, $sformatf("%0d of 3 descriptors OK",
                                                       env.status_count[1]));
     env.rpt.check(f2s_rate > 0.0, "no scratchpad write measured");
     env.rpt.check(s2f_rate > 0.0, "no fabric write measured");

@@ -129,6 +129,11 @@ package top_tb_pkg;
         t = new(tc);
         test = t;
       end
+      "dma_perf_unaligned": begin
+        top_test_dma_perf t;
+        t = new(tc, 3);
+        test = t;
+      end
       "dma_event": begin
         top_test_dma_event t;
         t = new(tc);

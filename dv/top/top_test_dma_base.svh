@@ -202,7 +202,6 @@ class top_test_dma_base extends top_test_base;
       d.slot = slot;
       fab_busy[slot] = 1'b1;
     end
-    dirs[dir]++;
     return d;
   endfunction
 
@@ -257,6 +256,8 @@ class top_test_dma_base extends top_test_base;
     end else begin
       ok = 1'b1;
       pushed++;
+      dirs[(d.src >= dl_pkg::FabricBase) ? ((d.dst >= dl_pkg::FabricBase) ? 2 : 0) :
+           ((d.dst >= dl_pkg::FabricBase) ? 1 : 3)]++;
     end
     lock.put();
   endtask

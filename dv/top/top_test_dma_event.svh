@@ -5,9 +5,9 @@
 // the other cores run top_prog.S. The routine is left out of the Spike comparison (Spike has
 // neither device; its reference build puts the expected values into the same registers). The
 // test bench gives the DMA model the same descriptor, checks one completion event on channel 0
-// and the destination bytes (read back through the host) against the model. The event unit
-// (dl_event) is needed for the wait: until it is in the cluster, the event window of the alias
-// page answers err and the core takes a store access fault.
+// and the destination bytes (read back through the host) against the model, and that core 0's
+// clock was gated for at least 20 cycles before its exit (the parked wait: the program does
+// not sleep otherwise).
 class top_test_dma_event extends top_test_dma_base;
   dma_desc d;
 
@@ -19,17 +19,34 @@ class top_test_dma_event extends top_test_dma_base;
     d.ch         = 0;
     d.src        = FabSrc + 32'h100;
     d.dst        = spm_dst;
-    d.len        = (cfg.region_bytes >= 4096) ? 256 : 64;
+    d.len        = (cfg.region_bytes >= 4096) ? 4096 : 256;
     d.rows       = 1;
     d.src_stride = 0;
     d.dst_stride = 0;
   endfunction
 
+  // Core 0's core cycles without a clock pulse until its exit (sampled just after each rising
+  // clk_core edge, where a running gated clock is high): its clock is gated while its wait is
+  // parked.
+  task count_gated(output longint gated);
+    gated = 0;
+    while (!env.mon[0].done) begin
+      @(posedge env.ctrl.clk_core_i);
+      #0.3;
+      if (top_vifs::trace[0].clk_i !== 1'b1) gated++;
+    end
+  endtask
+
   virtual task body();
-    string msg;
+    string  msg;
+    longint gated;
     dma_setup();
     d.number = model.push(0, d);
     env.boot();
+    count_gated(gated);
+    $display("core0: %0d core cycles with its clock gated before its exit", gated);
+    // the wait parks for the transfer's duration (a memory round trip at least)
+    dma_rpt.check(gated >= 20, $sformatf("core0's clock was gated for only %0d cycles", gated));
     env.wait_cores();
     // core 0 checked the entry (status OK, the tag) before its workload and exit
     if (env.mon[0].exit_value == 32'h1) begin

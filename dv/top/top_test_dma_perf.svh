@@ -8,17 +8,20 @@
 // written, per core cycle; the test fails below 3.5 at flow-offload. Beside it, the same
 // bytes from the scratchpad back into the fabric: the W data words per core cycle from the
 // channel's first scratchpad read to its last W beat (reported, no target). At board-mgmt the
-// copies are 512 bytes into the host's region (figures reported only). Data and entries are
-// checked against the DMA model like every DMA test's.
+// copies are 512 bytes into the host's region (figures reported only). With a source offset
+// (test dma_perf_unaligned) every source row starts that many bytes past a beat boundary.
+// Data and entries are checked against the DMA model like every DMA test's.
 class top_test_dma_perf extends top_test_dma_base;
   localparam real Target = 3.5;
 
-  real f2s_rate;
-  real s2f_rate;
+  real         f2s_rate;
+  real         s2f_rate;
+  int unsigned src_offset;  // bytes past a beat boundary of the fabric source (0: aligned rows)
 
-  function new(top_cfg cfg);
+  function new(top_cfg cfg, int unsigned src_offset = 0);
     super.new(cfg);
-    count_events = 1'b1;
+    count_events     = 1'b1;
+    this.src_offset  = src_offset;
   endfunction
 
   // One descriptor on channel 0; counts the DMA's scratchpad words (write or read words) and
@@ -89,17 +92,19 @@ class top_test_dma_perf extends top_test_dma_base;
     d.ch         = 0;
     d.rows       = rows;
     d.len        = len;
-    d.src        = FabSrc;
+    d.src        = FabSrc + src_offset;
     d.src_stride = len + 64;
     d.dst        = spm_base;
     d.dst_stride = full ? 2048 : len;
     run_one(d, 1'b1, start, last, words);
     f2s_rate = (last > start) ? real'(words) / real'(last - start + 1) : 0.0;
-    $display("%s", $sformatf({"FIGURE dma fabric->scratchpad: %0d bytes in %0d rows, ",
+    $display("%s", $sformatf({"FIGURE dma fabric->scratchpad%s: %0d bytes in %0d rows, ",
                               "120 fabric-cycle memory ",
               "latency: %0d words written in %0d core cycles from the first AR to the last ",
               "word: %0.3f words per core cycle (target >= %0.1f at flow-offload)"},
-             rows * len, rows, words, last - start + 1, f2s_rate, Target));
+             (src_offset != 0) ? $sformatf(" (source %0d bytes past a beat boundary)", src_offset)
+                               : "", rows * len, rows, words, last - start + 1, f2s_rate,
+             Target));
     dma_rpt.check(words == longint'(rows * len / 4),
                   $sformatf("%0d scratchpad words written for %0d bytes", words, rows * len));
     if (full) begin

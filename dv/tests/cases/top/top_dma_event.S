@@ -22,10 +22,10 @@
 #define DMA_EV_SRC    0x80100100
 #ifdef TOP_BOARD_MGMT
 #define DMA_EV_DST    0x10000F00
-#define DMA_EV_LEN    64
+#define DMA_EV_LEN    256
 #else
 #define DMA_EV_DST    0x1001E000
-#define DMA_EV_LEN    256
+#define DMA_EV_LEN    4096
 #endif
 #define DMA_EV_TAG    0x5A3C
 #define EV_LINE_DMA0  (1 << 8)

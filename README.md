@@ -120,8 +120,8 @@ targets are the specification's.
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch | <= 30 cycles | not measured: recovery unit not built | |
-| 64 KiB 2D DMA copy fabric to scratchpad, 120 fabric-cycle memory latency (first AR to last word written) | >= 3.5 words per core cycle | 3.825 | `make perf_top_dma` |
-| same bytes scratchpad to fabric (first scratchpad read to last W beat) | (no target) | 3.354 words per core cycle | `make perf_top_dma` |
+| 64 KiB 2D DMA copy fabric to scratchpad, 64 rows of 1 KiB, 120 fabric-cycle memory latency (first AR to last word written): beat-aligned source rows / source rows 3 bytes past a beat boundary | >= 3.5 words per core cycle | 3.828 / 3.341 (missed) | `make perf_top_dma` |
+| same bytes scratchpad to fabric (first scratchpad read to last W beat) | (no target) | 3.978 words per core cycle | `make perf_top_dma` |
 | independent to triple with software save / back | <= 450 / <= 200 cycles | not measured: split-lock state machines not built | |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
