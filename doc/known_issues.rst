@@ -226,7 +226,7 @@ Weaknesses
   (``dma_urgent``) is a share bound (at most 15 % of the words for the other channel), not
   the exact order of every grant; it checks W beats against presented AWs (the RTL offers
   them only after the AW handshake, which the top level's fabric needs). No top-level test
-  aborts or resets the cluster under DMA traffic (the unit bench does both). The throughput figure of
+  resets the cluster under DMA traffic (the unit bench does). The throughput figure of
   ``make perf_top_dma`` counts from the channel's first AR to its last scratchpad word, so the
   few cycles of the push's register path before the AR are not in it.
 * DMA (design review): one descriptor is active per channel, so between two descriptors of a

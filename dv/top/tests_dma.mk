@@ -10,6 +10,9 @@ $(TOP_BUILD)/p0/sim/Vtb_top $(TOP_BUILD)/p1/sim/Vtb_top: $(wildcard dv/dma/*.svh
 # channel and direction, fabric errors, the host interrupt path.
 $(eval $(call top_test,dma,0,+test=dma +seed=81 +cycles=800000))
 $(eval $(call top_test,dma_bm,1,+test=dma +seed=82 +cycles=800000))
+# the same with the host aborting a channel at a random point after a quarter of the pushes
+$(eval $(call top_test,dma_abort,0,+test=dma_abort +seed=88 +cycles=800000))
+$(eval $(call top_test,dma_abort_bm,1,+test=dma_abort +seed=89 +cycles=800000))
 
 # The DMA measurement (requirements, Performance targets): a 64 KiB 2D copy from the fabric
 # into the scratchpad with 120 fabric-cycle memory latency, at least 3.5 words written per

@@ -124,6 +124,11 @@ package top_tb_pkg;
         t = new(tc);
         test = t;
       end
+      "dma_abort": begin
+        top_test_dma t;
+        t = new(tc, 25);
+        test = t;
+      end
       "dma_perf": begin
         top_test_dma_perf t;
         t = new(tc);

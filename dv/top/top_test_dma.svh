@@ -3,7 +3,8 @@
 // the host runs its random scratchpad traffic in its own region, and meanwhile
 // the host keeps every DMA channel busy with random descriptors in all four directions (1D
 // and 2D, any alignment, from one byte, 4 KiB crossings on the fabric), a few of them with a
-// fabric SLVERR or DECERR (READ_ERROR or WRITE_ERROR, the channel restarted). At the end
+// fabric SLVERR or DECERR (READ_ERROR or WRITE_ERROR, the channel restarted); with an abort
+// rate (test dma_abort) the host aborts a channel at a random point after a push. At the end
 // the host interrupt path: IRQ_DONE_EN of channel 0 with HostIrqDma enabled in cluster
 // control raises irq_host_o while an entry waits, sticky in IRQ_STATUS until cleared. Every
 // entry, event and destination byte is checked against the DMA model, every host burst
@@ -11,13 +12,26 @@
 class top_test_dma extends top_test_dma_base;
   top_host_traffic traffic;
   int unsigned     per_channel;
+  int unsigned     abort_pct;  // per push: abort the channel right after it
+  int unsigned     aborts;
 
-  function new(top_cfg cfg);
+  function new(top_cfg cfg, int unsigned abort_pct = 0);
     super.new(cfg);
-    traffic     = new(cfg, env.host);
-    per_channel = 24;
+    traffic         = new(cfg, env.host);
+    per_channel     = 24;
+    this.abort_pct  = abort_pct;
     void'($value$plusargs("dma_descs=%d", per_channel));
   endfunction
+
+  // CH_CMD.ABORT through the host; the model learns it first (an ABORTED entry taken right
+  // after the write is then allowed).
+  task abort(int unsigned ch);
+    lock.get();
+    model.abort(ch);
+    regs.cmd(src, ch, dma_regs::CmdAbort);
+    aborts++;
+    lock.put();
+  endtask
 
   task channel_stream(int unsigned ch);
     int unsigned issued;
@@ -33,6 +47,10 @@ class top_test_dma extends top_test_dma_base;
           push(d, ok);
           if (ok) issued++;
           else free_slot(d);
+          if (ok && ($urandom_range(99) < abort_pct)) begin
+            repeat ($urandom_range(60)) @(posedge env.ctrl.clk_core_i);
+            abort(ch);
+          end
         end
       end
       poll(ch, took);
@@ -115,6 +133,11 @@ class top_test_dma extends top_test_dma_base;
     irq_path();
     dma_check_end();
     dma_rpt.check(status_count[dma_regs::StatusOk] > 0, "no DMA descriptor ended OK");
+    if (abort_pct > 0) begin
+      dma_rpt.check(aborts > 0 && status_count[dma_regs::StatusAborted] > 0,
+                    $sformatf("%0d aborts, %0d ABORTED entries", aborts,
+                              status_count[dma_regs::StatusAborted]));
+    end
     if (errs_injected > 0) begin
       dma_rpt.check(status_count[dma_regs::StatusReadError] +
                     status_count[dma_regs::StatusWriteError] > 0, "no DMA error entry");
