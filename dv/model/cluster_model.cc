@@ -23,9 +23,9 @@ ClusterModel::ClusterModel(const ClusterConfig& cfg)
   RegisterPage* all[kNumPages] = {};
   all[0x0] = ctrl_.get();
   all[0x1] = hmr_.get();
+  all[0x6] = dma_.get();
   all[0x7] = fabric_.get();
   all[0x8] = spm_counters_.get();
-  all[0x6] = dma_.get();
   for (int p = 0; p < kNumPages; ++p) pages_[p] = cfg.page_present(p) ? all[p] : nullptr;
 }
 

@@ -121,7 +121,7 @@ typedef class top_env;
 
 class top_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
   // Register pages with a target at the top level (registers document; the redundancy unit's
-  // page since dl_hmr is part of dl_cluster, the DMA's since dl_dma is). +reg_pages=<hex>
+  // page since dl_hmr is part of dl_cluster, the DMA page since dl_dma is). +reg_pages=<hex>
   // overrides.
   localparam logic [15:0] PagesPresent = 16'h01C3;
   // dl_hmr's fault-log depth (redundancy document, parameter FaultLogDepth, default 8).
