@@ -225,8 +225,9 @@ Weaknesses
   INFO's bursts-in-flight field (the unit bench does). The unit bench's urgent-first check
   (``dma_urgent``) is a share bound (at most 15 % of the words for the other channel), not
   the exact order of every grant; it checks W beats against presented AWs (the RTL offers
-  them only after the AW handshake, which the top level's fabric needs). No top-level test
-  resets the cluster under DMA traffic (the unit bench does). The throughput figure of
+  them only after the AW handshake, which the top level's fabric needs). ``top_dma_reset``
+  stops the host's register accesses before the reset (the DMA data traffic is in flight);
+  resets in the middle of a register access are run by the unit bench. The throughput figure of
   ``make perf_top_dma`` counts from the channel's first AR to its last scratchpad word, so the
   few cycles of the push's register path before the AR are not in it.
 * DMA (design review): one descriptor is active per channel, so between two descriptors of a

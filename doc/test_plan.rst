@@ -251,6 +251,9 @@ and the host's scratchpad traffic                      core against Spike, host 
                                                        outside the cores' windows
 Abort at a random point after a push, under the same   top_dma_abort, top_dma_abort_bm
 traffic
+Cluster reset while descriptors are in flight: reset   top_dma_reset, top_dma_reset_bm
+values of every channel, the cores and the DMA again
+after it
 Host interrupt path: IRQ_DONE_EN, HostIrqDma sticky    top_dma, top_dma_bm
 in IRQ_STATUS until its RW1C clear
 Completion event wakes a core sleeping on its event    top_dma_event, top_dma_event_bm (the
@@ -265,6 +268,5 @@ words per core cycle; scratchpad to fabric beside it   rows), top_dma_perf_unali
 =====================================================  ========================================
 
 Not covered yet: the scratchpad arbiter's treatment of the DMA classes at the top level (the
-unit bench checks the class of every word a descriptor owns); the token-bucket regulators of the DMA sources (fabric tests); a cluster reset under DMA
-traffic at the top level; the corner case of a mode switch while the DMA writes a helper's
+unit bench checks the class of every word a descriptor owns); the token-bucket regulators of the DMA sources (fabric tests); the corner case of a mode switch while the DMA writes a helper's
 stack (needs the split-lock state machines).

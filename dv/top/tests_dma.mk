@@ -13,6 +13,9 @@ $(eval $(call top_test,dma_bm,1,+test=dma +seed=82 +cycles=800000))
 # the same with the host aborting a channel at a random point after a quarter of the pushes
 $(eval $(call top_test,dma_abort,0,+test=dma_abort +seed=88 +cycles=800000))
 $(eval $(call top_test,dma_abort_bm,1,+test=dma_abort +seed=89 +cycles=800000))
+# a cluster reset while descriptors are in flight, then the cores and the DMA again
+$(eval $(call top_test,dma_reset,0,+test=dma_reset +seed=90 +cycles=800000))
+$(eval $(call top_test,dma_reset_bm,1,+test=dma_reset +seed=91 +cycles=800000))
 
 # The DMA measurement (requirements, Performance targets): a 64 KiB 2D copy from the fabric
 # into the scratchpad with 120 fabric-cycle memory latency, at least 3.5 words written per

@@ -40,6 +40,7 @@ package top_tb_pkg;
   `include "top_test_dma.svh"
   `include "top_test_dma_perf.svh"
   `include "top_test_dma_event.svh"
+  `include "top_test_dma_reset.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -127,6 +128,11 @@ package top_tb_pkg;
       "dma_abort": begin
         top_test_dma t;
         t = new(tc, 25);
+        test = t;
+      end
+      "dma_reset": begin
+        top_test_dma_reset t;
+        t = new(tc);
         test = t;
       end
       "dma_perf": begin

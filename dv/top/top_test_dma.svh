@@ -14,6 +14,7 @@ class top_test_dma extends top_test_dma_base;
   int unsigned     per_channel;
   int unsigned     abort_pct;  // per push: abort the channel right after it
   int unsigned     aborts;
+  bit              stop_streams;  // the streams end after their current step, without draining
 
   function new(top_cfg cfg, int unsigned abort_pct = 0);
     super.new(cfg);
@@ -40,6 +41,7 @@ class top_test_dma extends top_test_dma_base;
       dma_desc d;
       bit      ok;
       bit      took;
+      if (stop_streams) return;
       if (inflight[ch].size() < 5) begin
         d = gen_desc(ch, (cfg.region_bytes >= 4096) ? 3000 : 200);
         if (d != null) begin
