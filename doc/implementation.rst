@@ -20,11 +20,9 @@ flow. Every run builds in ``$(BUILD)/syn/<unit>/`` (``$(BUILD)/pnr/<unit>/`` for
 What is synthesized
 -------------------
 
-``make synth`` synthesizes the unit tops of the main configuration, each alone. The cluster top
-``dl_cluster`` (lint wrapper ``lint/dl_cluster_lint.sv``) is not synthesized as one run: one
-``dl_core`` alone maps to about 118,000 cells (see *Results*), so the cluster with six cores is
-past half a million cells, more than a flow run on this machine handles in reasonable time. The
-units:
+``make synth`` synthesizes the unit tops of the main configuration, each alone, and
+``make synth-dl_cluster`` the cluster top ``dl_cluster`` (lint wrapper
+``lint/dl_cluster_lint.sv``) as one design (*The cluster as one design*, below). The units:
 
 =====================  =========================================================================
 unit top               contents
@@ -340,11 +338,9 @@ What was not run
 
 - ``make synth`` over the whole list in one invocation: the units were run one by one with
   ``make synth-<unit>``, the same recipe, so no single run of ``make synth`` shows all of them.
-- The cluster top ``dl_cluster``: not synthesized (size). So no path that runs through several
-  units in one cycle is timed as a whole: the core's data request through the redundancy unit,
-  the data router and the scratchpad arbiter and back as a grant, for example, is timed only as
-  separate unit budgets, each of which assumes the neighbours take no more than 30 % of the
-  cycle.
+- The cluster top with the units merged after the cluster run (work queues, event unit, DMA,
+  debug module, recovery and the split-lock state machines): ``make synth-dl_cluster`` ran once,
+  on the RTL before they were wired (*The cluster as one design*), and has not been rerun.
 - ``make pnr`` (layout of the board-mgmt configuration): not run. So there is no routed
   netlist, no timing with wires and a clock tree, no hold check, and no router DRC check.
 - Hold at the fast corner: not run (no hold check is meaningful before clock-tree synthesis;
@@ -353,6 +349,64 @@ What was not run
 - The gate-level simulation of a synthesized netlist (one top-level test, and the start from X
   in Icarus): not run.
 - The board-mgmt configuration (``Preset = 1``): not synthesized.
+
+The cluster as one design
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-dl_cluster`` (flow-offload, slow corner, the project SDC: clk_core 2500 ps,
+clk_fabric 2000 ps, delays on every port, the asynchronous clock groups and the crossing
+constraints of the common cells). The RTL of that run is the cluster with the cores (registered
+backup report), the instruction caches, the scratchpad (registered class weights), the
+redundancy unit without its split-lock state machines and the fabric bridge; the work queues,
+event unit, DMA, debug module and recovery unit were wired after it and are not in these
+figures.
+
+A flat synthesis of the whole cluster did not finish: abc's mapping of the flattened netlist ran
+45 minutes on this two-core machine (shared with other builds) without ending and was stopped.
+``syn/config.mk`` therefore keeps the hierarchy of every module above 20,000 gate equivalents
+(each core's issue, execute, CSR and predictor parts, each core, the scratchpad, the L1, the
+fabric master, the redundancy unit and its voters); yosys maps each kept module alone (abc area
+script, as for ``dl_l1``) and the timing run reads the whole hierarchical netlist, so a path
+across a kept boundary is timed as one path. Synthesis 1 h 25 min, timing 7 min.
+
+Result: 1,210,895 cells, 202,518 um2, 99,561 flip-flops, macros 16 x ``fakeram7_2048x39``
+(banks), 6 x ``fakeram7_128x64`` (L0), 4 x ``fakeram_256x128`` (L1 data). Worst setup slack
+-870.3 ps, total negative slack -1,322,557 ps, 6,024 failing endpoints of 157,930, all in
+clk_core; clk_fabric +981.5 ps; the crossings meet their constraints (the worst
+clk_fabric-to-clk_core crossing path is the data path below, which starts at a crossing FIFO's
+storage).
+
+The named paths (``syn/paths_dl_cluster.tcl``, the worst path through each set of pins):
+
+=======================================================  ========  ======  ======================
+path                                                     slack ps  levels  worst start -> end
+=======================================================  ========  ======  ======================
+request -> scratchpad arbiter -> grant -> core stall       -420.0      72  slave-lane request
+                                                                           (crossing FIFO) ->
+                                                                           core 4 fetch buffer
+                                                                           count
+same, started at a mode register of ``dl_hmr`` (through    -870.3      86  ``pair_en`` -> triple
+the triple voters)                                                         voter -> arbiter ->
+                                                                           core 5 fetch buffer
+data cancel (pair full check, PMP, trap) -> bank write     +124.5      68  core 3 debug mode ->
+                                                                           bank write event
+L0 fetch kill through ``dl_hmr``                          +1134.2      37
+bank response -> ``dl_hmr`` -> load data into the core     +681.6      50  bank request register
+                                                                           -> core 4 multiplier
+backup report into ``dl_hmr``'s checks                     +765.0      45
+=======================================================  ========  ======  ======================
+
+Every failing endpoint is a register of a core's fetch buffer, issue register or the state
+behind them: the grant of the scratchpad arrives late in the cycle (request from a register,
+the redundancy unit's voters or checkers, the data router, the bank arbiter among every port,
+the fan-out back to the group's members) and then runs through the core's whole stall chain
+(MEM stall, EX stall, the issue decision, the fetch buffer's consumption) to the fetch buffer's
+read position. The registered backup report keeps the full check of a pair off the cancel
+(+124.5 ps). The paths from the mode registers are quasi-static in operation but are timed as
+ordinary paths, and there is no timing exception for them. What fixes the data path is in the
+known-issues list (two options: a registered grant boundary in the slot, or the stall-dependent
+next state of the fetch buffer and issue register computed for both outcomes so that the grant
+only selects at the flip-flops); neither is built.
 
 Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~

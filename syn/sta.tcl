@@ -357,6 +357,13 @@ if {[llength $group_worst] == 0} {
   puts $out "none"
 }
 
+# Named paths of a unit (syn/paths_<unit>.tcl, where it exists).
+set paths_file [file join [file dirname [info script]] paths_$unit.tcl]
+if {[file exists $paths_file]} {
+  progress "named paths"
+  source $paths_file
+}
+
 progress "check_setup and the worst path in full"
 puts $out ""
 puts $out "== check_setup"
