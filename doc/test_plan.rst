@@ -209,7 +209,10 @@ Host interrupt from IRQ_DONE_EN and IRQ_ERR_EN         dma_regs (directed); rand
 rows over several 4 KiB pages, 4 KiB crossings,        many crossings), dma_twod (2D only);
 downward strides, many short rows, all four            destination bytes and statuses against
 directions, every channel at once                      the model, bursts within 16 beats and
-                                                       one page (AXI checker)
+                                                       one page (AXI checker); dma_random and
+                                                       dma_small require 95 % of the pairs
+                                                       of source and destination offsets in
+                                                       a beat (every test prints its count)
 Backpressure, long latency, port stalls, reordering    dma_bp (and every random test at
 and interleaving across IDs                            lower rates)
 Read and write errors (SLVERR, DECERR, scratchpad      dma_errors, dma_chaos

@@ -72,6 +72,8 @@ class dma_env;
   int unsigned descs_2d;
   int unsigned crossings;
   int unsigned downs;
+  // functional coverage of the descriptors pushed: source and destination offset in a beat
+  bit          align_hit[16][16];
   int unsigned short_descs;
   longint      w_first = -1;  // first and last cycle with a W beat on channel 0
   longint      w_last;
@@ -404,6 +406,17 @@ class dma_env;
     if (d.len <= 16) short_descs++;
     if (crosses_4k(d)) crossings++;
     if (d.rows > 1 && (d.src_stride[31] || d.dst_stride[31])) downs++;
+    align_hit[d.src % cfg.beat_bytes][d.dst % cfg.beat_bytes] = 1'b1;
+  endfunction
+
+  // Source and destination offset pairs in a beat that some pushed descriptor had.
+  function int unsigned align_pairs();
+    int unsigned n;
+    n = 0;
+    for (int unsigned a = 0; a < cfg.beat_bytes; a++) begin
+      for (int unsigned b = 0; b < cfg.beat_bytes; b++) n += align_hit[a][b];
+    end
+    return n;
   endfunction
 
   // A 2D side may run downward (DMA document, Descriptor: a stride of 2^32 - k steps down by
@@ -823,6 +836,8 @@ class dma_env;
              aborts, resets));
     $display("2D descriptors stepping down: %0d; REGION entries: %0d; restarts: %0d", downs,
              regions, restarts);
+    $display("source/destination offset pairs in a beat: %0d of %0d", align_pairs(),
+             cfg.beat_bytes * cfg.beat_bytes);
     foreach (mem[ch]) $display("%s", mem[ch].stats());
     $display("scratchpad ports: %0d reads, %0d writes, %0d err responses, %0d classes checked",
              spm.reads, spm.writes, spm.err_rsps, spm.class_checks);

@@ -47,5 +47,14 @@ class dma_test_random extends dma_test;
     else env.rpt.check(env.descs_2d > 0, "no 2D descriptor");
     env.rpt.check(env.crossings > 0, "no descriptor crossed a 4 KiB boundary");
     env.rpt.check(env.short_descs > 0, "no descriptor of at most 16 bytes");
+    for (int dir = 0; dir < 4; dir++) begin
+      env.rpt.check(env.dirs[dir] > 0, $sformatf("no descriptor of direction %0d", dir));
+    end
+    // every alignment: nearly all source/destination offset pairs of a beat (the long runs)
+    if (name == "random" || name == "small") begin
+      env.rpt.check(env.align_pairs() * 100 >= 95 * env.cfg.beat_bytes * env.cfg.beat_bytes,
+                    $sformatf("%0d of %0d source/destination offset pairs", env.align_pairs(),
+                              env.cfg.beat_bytes * env.cfg.beat_bytes));
+    end
   endfunction
 endclass
