@@ -88,7 +88,7 @@ $(foreach t,$(DMA_DV_TESTS),$(eval $(call dma_test_rule,$t)))
 # Unit-level throughput of both presets: the FIGURE lines and the verdict.
 .PHONY: perf_dma_unit
 perf_dma_unit: FORCE
-	@rc=0; for t in perf perf_bm; do \
+	@mkdir -p $(DMA_DV_BUILD); rc=0; for t in perf perf_bm; do \
 	  $(MAKE) --no-print-directory test_dma_$$t > $(DMA_DV_BUILD)/perf_$$t.log 2>&1 || rc=1; \
 	  grep -E '^(FIGURE|PASS|FAIL)' $(DMA_DV_BUILD)/perf_$$t.log || rc=1; \
 	done; exit $$rc
