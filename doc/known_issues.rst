@@ -54,12 +54,11 @@ unit or feature     state, and the ports it will drive
                     *Work-queue dispatcher*; the designer's smoke runs (outside the
                     repository, not make targets) are the only simulation so far. The driver in
                     ``sw/`` has no work-queue routines (the register header has the map).
-``dl_dma``          Built and wired at the top (page 0x6, the fabric master's DMA sources, the
-                    scratchpad's DMA word ports, host interrupt source 3). Its completion
-                    events (``dma_event``) go nowhere until ``dl_event`` exists. Its unit
-                    bench, reference model and throughput tests are being written from *DMA*
-                    on their own branch (their runs against this RTL: *DMA*, What was run);
-                    no top-level test moves data through the DMA yet.
+``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
+                    ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
+                    both presets, all passing) and at the top level (``top_dma``,
+                    ``top_dma_perf``, ``top_dma_event`` and their ``_bm``, passing; the
+                    completion event wakes a core through ``dl_event``).
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
@@ -107,6 +106,15 @@ top_upset_triple_bm         by default (POLICY.DEFER_TRIPLE = 0) it is now re-sy
                             commits after its backup, which the test's Spike comparison and
                             redundancy-unit model do not expect. The test predates the recovery
                             unit and needs its new expectations.
+top_dma_perf_unaligned      The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency)
+                            with every source row 3 bytes past a beat boundary writes 3.341
+                            words per core cycle into the scratchpad, below the 3.5 target
+                            (``make perf_top_dma``; the same copy from beat-aligned rows makes
+                            3.828). Each unaligned row reads 65 source beats, five bursts of
+                            which the last has one beat, and the eight bursts in flight per
+                            channel no longer cover the memory round trip (*DMA*,
+                            Performance). The unit bench measures 2.26 words per cycle for
+                            256-byte rows from an unaligned source (``make perf_dma_unit``).
 top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
                             which does not have the work queues, the event unit and the recovery
                             unit yet: it expects DECERR from pages 0x2, 0x3, 0x4, 0x5 and from
@@ -128,12 +136,11 @@ target (the specification's)                    state
 Rapid recovery <= 30 cycles                     Not measured: no make target measures it
                                                 (24 and 25 cycles seen in trace runs, *Rapid
                                                 recovery unit*, What was run).
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured (no throughput test yet). The
-                                                design arithmetic (*DMA*, Performance) gives
-                                                3.89 words per cycle for beat-aligned rows and
-                                                about 2.2 for 256-byte rows from an unaligned
-                                                source, where eight bursts in flight per
-                                                channel cannot cover the round trip.
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
+                                                per core cycle for 64 rows of 1 KiB. Missed for
+                                                source rows 3 bytes past a beat boundary: 3.341
+                                                (both ``make perf_top_dma``; failing test
+                                                ``top_dma_perf_unaligned``, above).
 Independent to triple <= 450 cycles, back       Not measurable in the redundancy unit's
 <= 200                                          branch alone (the lock sequence needs
                                                 ``dl_recovery`` in the cluster). On a local
@@ -263,6 +270,18 @@ Weaknesses
   benches.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
+* DMA verification: the cluster model's DMA page predicts a push with a non-zero staging
+  descriptor accepted (it does not run descriptors), so the top-level tests push only after
+  CH_STATUS shows a credit and no abort; it does not compare CH_STATUS and CH_DONE_HEAD of a
+  channel once a push to it was accepted (the DMA model of the test checks the entries), nor
+  INFO's bursts-in-flight field (the unit bench does). The unit bench's urgent-first check
+  (``dma_urgent``) is a share bound (at most 15 % of the words for the other channel), not
+  the exact order of every grant; it checks W beats against presented AWs (the RTL offers
+  them only after the AW handshake, which the top level's fabric needs). ``top_dma_reset``
+  stops the host's register accesses before the reset (the DMA data traffic is in flight);
+  resets in the middle of a register access are run by the unit bench. The throughput figure of
+  ``make perf_top_dma`` counts from the channel's first AR to its last scratchpad word, so the
+  few cycles of the push's register path before the AR are not in it.
 * DMA (design review): one descriptor is active per channel, so between two descriptors of a
   channel its pipeline empties (about one memory round trip); rows from an unaligned source are
   limited by the eight bursts in flight per channel (*DMA*, Performance); the scratchpad port

@@ -54,6 +54,8 @@ void ClusterModel::set_faults_unknown() {
 void ClusterModel::apply_sources() {
   // source 0: the redundancy unit's host interrupt (cluster top-level document)
   const bool hmr = pages_[0x1] != nullptr && hmr_->irq_level();
+  // source 3: the DMA's, 0 while the DMA page predicts it (DMA document, Host interrupt)
+  if (pages_[0x6] != nullptr && !dma_->irq_known()) ctrl_->set_unknown_sources(1u << 3);
   ctrl_->set_sources(hmr ? 1u : 0u);
 }
 

@@ -18,7 +18,7 @@
 
 #include "cluster_config.h"
 #include "cluster_ctrl_page.h"
-#include "cluster_dma_page.h"
+#include "dma_page.h"
 #include "fabric_page.h"
 #include "hmr_page.h"
 #include "reg_prediction.h"
