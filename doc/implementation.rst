@@ -49,18 +49,16 @@ unit top               contents
                        ``dl_core``)
 ``dl_wq``              work-queue dispatcher: queue state, descriptor RAM (two
                        ``fakeregfile_128x64``), dispatch, answer buffers, registers
+``dl_recovery``        rapid recovery unit: backup sets in flops with their encoders and check
+                       decoders, replay logs, sequence controllers, registers
 ``dl_event``           event unit and interrupt controller: event page (barriers, event buffers,
                        parked reads, timer), interrupt controller with its search per target
-
-The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (recovery, DMA, debug module) are not in it.
-=======
 ``dl_dma``             DMA unit: register target, four channels with their reorder buffers
                        (``fakeregfile_128x64``), the scratchpad port engine
 =====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (recovery, debug module) are not in it.
+built yet (debug module) are not in it.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -207,25 +205,26 @@ Slack is the worst setup slack; TNS the total negative slack; "failing" the endp
 negative slack out of all timed endpoints. Area includes the macros. The machine was shared
 with other jobs during the runs.
 
-====================  =======  ========  ======  ===================  ========  ======  ========
-unit top              cells    area um2  flops   macros               slack ps  TNS ps  failing
-====================  =======  ========  ======  ===================  ========  ======  ========
-``dl_core``           117,588  14,449    10,468  none                 -156.7    -1,154  17/17095
-``dl_spm``            61,764   60,857    3,759   16 fakeram7_2048x39  -44.1     -222    7/7046
-``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128    +518.7    0       0/14597
-``dl_fabric_mst``     43,192   5,557     5,297   none                 -20.4     -42     3/8125
-``dl_core_frontend``  28,813   3,748     3,990   none                 +701.3    0       0/5449
-``dl_hmr``            76,620   6,983     584     none                 +294.0    0       0/13217
-``dl_fabric_slv``     12,200   1,663     2,147   none                 +899.7    0       0/2634
-``dl_periph_xbar``    10,423   1,236     441     none                 +305.4    0       0/1362
-``dl_data_router``    547      69        79      none                 +749.9    0       0/329
-``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
-``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
-``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
-``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
-``dl_event``          21,437   2,816     2,548   none                 +851.4    0       0/4772
-``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64 +846.0    0       0/36369
-====================  =======  ========  ======  ===================  ========  ======  ========
+====================  =======  ========  ======  ====================  ========  ======  ========
+unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
+====================  =======  ========  ======  ====================  ========  ======  ========
+``dl_core``           117,588  14,449    10,468  none                  -156.7    -1,154  17/17095
+``dl_spm``            61,764   60,857    3,759   16 fakeram7_2048x39   -44.1     -222    7/7046
+``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
+``dl_fabric_mst``     43,192   5,557     5,297   none                  -20.4     -42     3/8125
+``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
+``dl_hmr``            76,620   6,983     584     none                  +294.0    0       0/13217
+``dl_fabric_slv``     12,200   1,663     2,147   none                  +899.7    0       0/2634
+``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
+``dl_data_router``    547      69        79      none                  +749.9    0       0/329
+``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64     +542.3    0       0/1939
+``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
+``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
+``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
+``dl_recovery``       151,425  19,643    16,551  none                  +469.5    0       0/27576
+``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
+``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64  +846.0    0       0/36369
+====================  =======  ========  ======  ====================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of
@@ -247,7 +246,14 @@ netlist of its ``synth-dl_hmr``); the report of each is ``build_synth/syn/<unit>
 measured by ``make BUILD=build-wq synth-dl_wq`` and ``synth-dl_fabric_slv`` on 2026-12-19
 (about 3 minutes and 1 minute on the shared machine); ``dl_wq`` has two ``fakeregfile_128x64``. ``dl_wq``'s worst path is a push from
 its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-register path,
-the dispatch decision into the weighted round-robin state, has 1,349.3 ps.
+the dispatch decision into the weighted round-robin state, has 1,349.3 ps. ``dl_recovery`` was
+measured by ``make BUILD=build-recovery synth-dl_recovery`` on 2026-12-19 (10 minutes on the
+shared machine): worst path from the ``group_mode_i``
+port through the restore fan-out's membership select to ``group_release_o``, +469.5 ps; worst
+register-to-register path, a check beat through the beat select, a decoder and the count of
+uncorrectable words into UNCORR_COUNT's saturating adder, +641.7 ps (35 levels). Most of its cells
+are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and
+16 check decoders each).
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
 same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 

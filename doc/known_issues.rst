@@ -17,16 +17,27 @@ Units and features not yet built
 ==================  ===========================================================================
 unit or feature     state, and the ports it will drive
 ==================  ===========================================================================
-``dl_recovery``     Not built. SECDED backup sets, rollback controller and replay log. Today
-                    every core's ``restore_valid_i`` is 0 and the backup report is compared by
-                    the redundancy unit but stored nowhere; a mismatching pair is held (see
-                    *Redundancy unit*), a triple runs on with the outvoted core unsynchronized
-                    (and is held when a second member differs).
-                    The recovery-latency target is therefore not measured.
+``dl_recovery``     Built: backup sets with in-place SECDED correction and their counts,
+                    replay logs on the main slots' data ports, the sequence controller
+                    (hold, drain with withdraw, check, clear, restore, release, replay,
+                    restarts, lock sequences, software recovery of a triple, held groups),
+                    the register page and the host interrupt; wired into the cluster. Not
+                    done: its directed test covers the sequences listed in *Rapid recovery
+                    unit*, What was run, and no more; no top-level test of a recovery, so
+                    the recovery-latency target is not measured. Weaknesses: a WFI of the
+                    re-executed stream before its last logged access gets the slot's
+                    interrupts back, but if the interrupt that woke it the first time is no
+                    longer pending, or another one is taken first, the replay watchdog or a
+                    replay fault restarts the sequence and, after the restarts, the group
+                    ends held (not seen in a run: no test has such a stream); a triple whose
+                    check finds an uncorrectable word after it was held (two members
+                    differed, or a restart) ends held, without the software path; the
+                    drain's withdraw has been run only in the unit test, against a delayed
+                    response (no test parks a pop in a group that recovers).
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the work queues' event
-                    lines). Its inputs from units not yet built are 0: helper and
-                    software-recovery interrupts, group and DMA events, ``rec_withdraw``. Not
+                    lines; the helper and software-recovery interrupts, the group events and
+                    ``rec_withdraw`` of the redundancy and recovery units). Not
                     done: no unit test bench; its top-level tests and its pages in the cluster
                     model are written separately from the specification and have not landed,
                     so nothing in the repository yet checks barriers, event waits, withdraw,
@@ -52,16 +63,17 @@ unit or feature     state, and the ports it will drive
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
 Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs and triples,
-                    fault log, fault outputs. Not built: the split-lock state machines (entry
-                    and exit of the mission-critical and performance sections), helper
-                    interrupts and the per-ID stack-pointer registers. Groups are formed by the
-                    host before their cores first fetch, with every helper's BOOT_ADDR equal
-                    to its main core's (the driver copies it); a started group cannot be split
-                    unless it is held (the split clears its members). A mismatching pair, or a
-                    triple with two differing members, stays held (no recovery unit releases
-                    it); a held pair emits no fetch kill, so its L0 may still answer fetches
-                    accepted before the hold. The mode-switch targets (independent to triple
-                    450 cycles, back 200) are not measured.
+                    fault log with the recovery unit's sources, fault outputs, the split-lock
+                    state machines (entry with helper interrupts, lock, the lock sequence's
+                    request and end, abort, exit, returning helpers), per-ID stack-pointer
+                    registers, the inputs from the recovery unit (connected to ``dl_recovery``
+                    in the cluster). A main core whose entry was aborted sleeps in
+                    ``dl_split_enter`` until an enabled interrupt wakes it (its group's event
+                    line through ``dl_event``, if its mask takes it). Groups of started
+                    cores form only through the split-lock entry; groups formed by the host
+                    before their cores start still need every helper's BOOT_ADDR equal to its
+                    main core's. The mode-switch targets (independent to triple 450 cycles,
+                    back 200): see *Targets missed or not yet measured*.
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -74,6 +86,26 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
+top_hmr_modes,              Its started-rule step expects the host's split (EN = 0) of a running,
+top_hmr_modes_bm            unheld pair to be rejected, and the cluster model (``dv/model``) does
+                            too; the redundancy unit now accepts it as a split-lock exit (mode
+                            requests, case 10: the helper is cleared, the main core goes on). The
+                            test and the model follow the rule that predates the split-lock state
+                            machines and need the new cases. With the recovery unit wired, its
+                            last step (groups formed with a helper whose boot address differs)
+                            also sees the triple re-synchronized and the pair recovered instead
+                            of held (extra reservation clears at the releases).
+top_upset_pair,             Expect a mismatching pair to stay held and commit nothing more; the
+top_upset_pair_bm           recovery unit now rolls it back and it runs on (its re-executed
+                            commits follow Spike's from the restored PC, but the test's Spike
+                            comparison does not rewind to it). The test predates the recovery
+                            unit and needs its new expectations.
+top_upset_triple,           Expect a triple to run on with its outvoted member unsynchronized;
+top_upset_triple_bm         by default (POLICY.DEFER_TRIPLE = 0) it is now re-synchronized at
+                            once: the triple is held while it is restored and re-executes the
+                            commits after its backup, which the test's Spike comparison and
+                            redundancy-unit model do not expect. The test predates the recovery
+                            unit and needs its new expectations.
 top_dma_perf_unaligned      The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency)
                             with every source row 3 bytes past a beat boundary writes 3.341
                             words per core cycle into the scratchpad, below the 3.5 target
@@ -84,13 +116,15 @@ top_dma_perf_unaligned      The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cyc
                             Performance). The unit bench measures 2.26 words per cycle for
                             256-byte rows from an unaligned source (``make perf_dma_unit``).
 top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
-                            which does not have the work queues and the event unit yet: it
-                            expects DECERR from pages 0x3, 0x4, 0x5 and from the push page 0x10,
-                            where ``dl_event`` and ``dl_wq`` now answer (EV_INFO at 0x3000,
+                            which does not have the work queues, the event unit and the recovery
+                            unit yet: it expects DECERR from pages 0x2, 0x3, 0x4, 0x5 and from
+                            the push page 0x10, where ``dl_recovery``, ``dl_event`` and
+                            ``dl_wq`` now answer (the recovery ID at 0x2000, EV_INFO at 0x3000,
                             IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
-                            of the push page). Both passed before the two units were wired; they
-                            pass again once the model has those pages (being written from
-                            *Work-queue dispatcher* and *Event unit and interrupt controller*).
+                            of the push page; the scoreboard's ``PagesPresent`` lacks them too).
+                            Both passed before those units were wired; they pass again once the
+                            model has those pages (being written from *Work-queue dispatcher*,
+                            *Event unit and interrupt controller* and *Rapid recovery unit*).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -99,14 +133,27 @@ Targets missed or not yet measured
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
+Rapid recovery <= 30 cycles                     Not measured: no make target measures it
+                                                (24 and 25 cycles seen in trace runs, *Rapid
+                                                recovery unit*, What was run).
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
                                                 per core cycle for 64 rows of 1 KiB. Missed for
                                                 source rows 3 bytes past a beat boundary: 3.341
                                                 (both ``make perf_top_dma``; failing test
                                                 ``top_dma_perf_unaligned``, above).
-Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
-<= 200                                          built.
+Independent to triple <= 450 cycles, back       Not measurable in the redundancy unit's
+<= 200                                          branch alone (the lock sequence needs
+                                                ``dl_recovery`` in the cluster). On a local
+                                                merge with the recovery unit's and the
+                                                verification branches,
+                                                ``test_top_sl_mode_switch_triple`` measured
+                                                301 and 158 cycles (pair: 240 and 156) at
+                                                flow-offload; board-mgmt, where the
+                                                requirements set no target, 495 and 189
+                                                (*Redundancy unit*, Budget). The margins
+                                                depend on cache placement of the routines
+                                                (tens of cycles); to be measured again once
+                                                the branches are merged.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
@@ -169,12 +216,15 @@ Weaknesses
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
-* Software: ``sw/boot.S`` has not executed anywhere and ``sw/split_lock.S`` has not run on the
-  RTL (test ``sw_build`` compiles and links them); the split-lock routines wait for the
-  redundancy unit's split-lock state machines, helper interrupt and per-ID stack-pointer
-  registers, whose offsets are not specified yet. The driver has run only against the register
-  model of ``dv/sw/driver_check.c``, and its check that a group's members are not fetching reads
-  FETCH_EN only (fetch enable is sticky in the core).
+* Software: ``sw/boot.S`` and ``sw/split_lock.S`` have run on the RTL only on a local merge
+  with the recovery unit's and the verification branches (*Software*); in this branch test
+  ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
+  event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper
+  whose PMP configuration differs from its main core's comes back with the main core's. The
+  software re-synchronization of a triple (recovery unit) saves a larger frame that the boot
+  code's reload does not read yet. The driver has run only against the register model of
+  ``dv/sw/driver_check.c``; its group functions still refuse groups whose members fetch
+  (FETCH_EN), which the split-lock entry now allows for the main core's own request.
 * Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine are left out
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
@@ -195,18 +245,20 @@ Weaknesses
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a
   pair and of a held triple are not timed (the cluster has not been synthesized); the checkers
-  compare payloads whose valid is low, so a group formed from cores whose state differs (boot
-  address, counters of a core that was held or whose clock was gated differently) mismatches at
-  once: until the split-lock state machines clear and restore every member, groups form only
-  from cores fresh from reset. A one-cycle output upset leaves its core OUTVOTED, so a later
-  single upset of another member holds the triple. A group whose members have started can be
-  split only when held (the split clears its members, which then run their boot code again); an
-  uncached access answered after such a split reaches the cleared core. In a triple with two
-  differing members only the first core's index is logged (MULTI set). Out of reset the host
-  interrupt of a lockstep mismatch is off until the host enables it (IRQ_ENABLE of cluster
-  control and of the redundancy unit). An outvoted core receives responses it did not request,
-  which the core's own response assertions would report. dl_hmr has no unit test bench of its
-  own; it is verified at the top level (*Top level* in the test plan).
+  compare payloads whose valid is low, so a group formed before start from cores whose state
+  differs (boot address) mismatches at once. A one-cycle output upset leaves its core
+  OUTVOTED, so a later single upset of another member holds the triple (until the recovery
+  unit's release clears OUTVOTED). In a triple with two differing members only the first
+  core's index is logged (MULTI and MEMBERS set). Out of reset the host interrupt of a lockstep
+  mismatch is off until the host enables it (IRQ_ENABLE of cluster control and of the
+  redundancy unit). An outvoted core receives responses it did not request, which the core's
+  own response assertions would report. Split-lock: a helper that is still returning (saved
+  after an aborted entry, not yet asleep) may be drawn into a new entry, which then waits for
+  it; during the recovery unit's software-recovery wait (triple running on, ``rec_busy_i``)
+  no mismatch event is logged and no held state is set, the recovery unit alone decides;
+  the lock waits while any member has an interrupt pending (``wake``), so an interrupt source
+  that stays pending at a helper with ``mie`` cleared cannot block it, but one pending at the
+  main core can. The unit's own test bench (``hmr_splitlock``) drives bundles, not cores.
 * Unit-level timing budgets (30 % of the cycle at each port) do not add up along a path that
   crosses several units in one cycle (the core's data request through the redundancy unit, the
   data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.

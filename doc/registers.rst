@@ -12,7 +12,7 @@ page   target                 register map
 =====  =====================  =======================================================
 0x0    cluster control        below
 0x1    redundancy unit        *Redundancy unit*, section Registers
-0x2    recovery               not yet built
+0x2    recovery               *Rapid recovery unit*, section Registers
 0x3    event unit             *Event unit and interrupt controller*, section Registers
 0x4    interrupt controller   *Event unit and interrupt controller*, section Registers
 0x5    work queues            below; semantics in *Work-queue dispatcher*
@@ -50,11 +50,11 @@ offset  name             access  reset        fields
 0x024   CORE_CLASS       RW      all 1        [2i+1:2i] QoS class of core slot i
 0x028   AXQOS_MAP        RW      all 1        [2q+1:2q] class of a slave-port access with AxQOS q
 0x030   IRQ_STATUS       RW1C    0            sticky host interrupt sources; write 1 clears.
-                                              [0] redundancy unit (its host interrupt); [2]
-                                              work queues; [3] DMA (DMA document,
-                                              Registers); [4] event unit (host event buffer
-                                              AND mask); the other bits read 0 until the
-                                              recovery unit exists
+                                              [0] redundancy unit, [1] recovery unit
+                                              (their host interrupts); [2] work queues; [3]
+                                              DMA (DMA document, Registers); [4] event unit
+                                              (host event buffer AND mask); the other bits
+                                              read 0
 0x034   IRQ_ENABLE       RW      0            irq_host_o = OR of (status AND enable), registered
 0x038   IRQ_SET          WO      0            write 1 sets status bits (software test)
 0x040   BOOT_ADDR[i]     RW      8000_0000    boot address of core i, i < cores, at 0x040 + 4i

@@ -61,8 +61,11 @@ words written per core cycle                             top_dma_perf and
                                                          board-mgmt figures); the unit
                                                          bench's figures: ``make
                                                          perf_dma_unit``
-Independent to triple <= 450 cycles with software save,  not yet written (needs dl_hmr)
-back <= 200
+Independent to triple <= 450 cycles with software save,  not in this repository yet (the
+back <= 200                                              verification branch's
+                                                         test_top_sl_mode_switch_triple and
+                                                         _pair; figures in *Redundancy
+                                                         unit*, Budget)
 =======================================================  ======================================
 
 Corner cases
@@ -74,8 +77,8 @@ corner case (requirements, Verification)                    test
 A fault arrives while a queue pop is outstanding            not yet written (needs dl_recovery,
                                                             dl_wq)
 A second fault hits the same group during recovery          not yet written (needs dl_recovery)
-A mode switch while a helper sleeps at a barrier and the    not yet written (needs dl_hmr,
-DMA writes its stack                                        dl_event, dl_dma)
+A mode switch while a helper sleeps at a barrier and the    not yet written (needs dl_event,
+DMA writes its stack                                        dl_dma, dl_recovery)
 An LR/SC reservation spans a recovery                       spm_random covers the reservation
                                                             clear input; the recovery itself
                                                             is not yet written
@@ -137,6 +140,30 @@ the pair is held, fault log, fault output and host
 interrupt
 Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm)
 GROUP_STATUS
+Split-lock state machines of dl_hmr alone: mode        hmr_splitlock, hmr_splitlock_bm
+requests before and after start, entry by the main     (directed, ``dv/hmr``: cores as bundle
+core with helper interrupts and SAVED, no lock before  drivers, a stub of the recovery unit's
+every member sleeps idle and saved, hold and sync      lock sequence; cycle-exact against the
+request at the lock, release, exit with the helpers    document)
+cleared, abort with returning helpers, failed lock,
+exit pending during the lock, overlap rejection
+Rapid recovery unit alone, group slot 0: backup set    recovery_directed,
+written only from accepted reports, frozen from the    recovery_directed_bm (directed,
+trigger; in-place correction of register and CSR       ``dv/recovery``: backup report, data
+words, CORR_COUNT; uncorrectable word: pair held,      port and register port driven by the
+triple software path (interrupt, SP writes, clear      bench; cycle-exact against the
+once asleep), failed lock; hold, clear, restore beats  document's cycle budget)
+and release in the budget's cycles; replay from the
+log, not forwarded, mismatch and restart, cancelled
+replay grant, full log, retire; restarts in the
+restore beats up to the held group; drain of an
+outstanding access with the withdraw; DEFER_TRIPLE,
+RESYNC; interrupts back to a group asleep in replay
+Recovery at the top level: rollback of a pair and of   not yet written (verification branch);
+a triple to Spike's trace, replayed accesses, a pop    the upset tests still expect held
+outstanding at the fault, a second fault during        groups (known issues)
+recovery, an LR/SC reservation across a recovery,
+upsets into backup words, the 30-cycle latency
 Event unit: barriers (arrive and wait, every           not yet written (the event unit's
 participant released, clock gated while parked),       top-level tests and its pages in the
 event buffers, masks and waits, software events,       cluster model, written separately from

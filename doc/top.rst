@@ -115,7 +115,10 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ``hart_id``                       ``s``
 ``boot_addr``                     BOOT_ADDR[s] of cluster control
 ``fetch_enable``                  FETCH_EN bit ``s`` of cluster control
-``irq``                           ``event_irq[s]`` (``dl_event`` ``irq_o[s]``, flops)
+``irq``                           ``event_irq[s]`` (``dl_event`` ``irq_o[s]``, flops; its helper
+                                  and software-recovery bits come from ``dl_hmr`` and
+                                  ``dl_recovery``), all 0 while the slot's replay log replays
+                                  (``rec_slot_irq``)
 debug requests and register port  0: ``debug_halt_req``, ``debug_resume_req``,
                                   ``dbg_reg_req_valid``, ``dbg_reg_req`` (debug module not
                                   built)
@@ -133,8 +136,8 @@ Group transitions at the top level:
   group) drives ``dl_spm`` ``resv_clear_i``: the LR/SC reservations of every member are cleared
   by every mode change, the clearing split of a held group included, and by every release.
 * ``core_hold[c]`` and ``core_clear[c]`` (``dl_hmr``, registered) drive ``hold_i`` and ``clear_i``
-  of core *c*. A held group is left only through ``group_release_i`` (tied to 0 until the
-  recovery unit exists) or through its split, which clears every member for one cycle
+  of core *c*. A held group is left only through ``group_release_i`` (the recovery unit's
+  release, *Rapid recovery unit*) or through its split, which clears every member for one cycle
   (*Redundancy unit*, Leaving the held state).
 * ``core_helper`` (``dl_hmr`` ``core_helper_o``) is registered in ``core_helper_q``;
   ``l0_helper_inval[c] = core_helper_q[c] && !core_helper[c]`` is high in the first cycle core
@@ -150,13 +153,26 @@ Group transitions at the top level:
   fetch accepted before the group formed reach ``slot_in`` of the helper's slot, which no core
   reads while the group exists.
 
+Rapid recovery unit
+-------------------
+
+``u_recovery`` (``dl_recovery``, *Rapid recovery unit*, Integration in the cluster) reads the
+main slots' ``slot_out[g].backup``, ``sleep`` and ``wake`` and ``dl_hmr``'s group state, drives
+every core's ``restore_valid_i`` / ``restore_i`` and ``dl_hmr``'s recovery inputs, and takes
+``dl_hmr``'s lock requests, SP-register writes and no-majority flags. The data port of main slot
+``g`` (``g < NumCores/2``) passes its replay log: ``slot_out[g].data_req*`` and ``data_cancel``
+enter it, ``slot_in[g].data_gnt`` and ``data_rsp*`` come from it, and the slot's
+``dl_data_router`` sits behind it (``gen_slot[g].rtr_*``); the other slots' routers connect to
+``slot_out`` and ``slot_in`` directly. ``rec_withdraw`` is the recovery unit's term of
+``reg_withdraw`` (below); its page is ``PageRecovery``.
+
 Fault outputs and host interrupt
 --------------------------------
 
 ``fault_valid_o`` and ``fault_code_o`` are the outputs of ``dl_hmr``'s fault log, flops in the
-clk_core domain (``dl_hmr_fault_log``), set in the cycle after the fault event. The recovery unit
-will add its codes (``FaultBackupCorr`` .. ``FaultRecoveryAgain``) through the same group-slot
-outputs when it is built.
+clk_core domain (``dl_hmr_fault_log``), set in the cycle after the fault event. The recovery
+unit's codes (``FaultBackupCorr`` .. ``FaultRecoveryAgain``) reach the same group-slot outputs
+through ``dl_hmr``'s recovery event sources.
 
 ``irq_host_o`` is cluster control's registered output: the OR of IRQ_STATUS AND IRQ_ENABLE
 (*Registers*, cluster control). Cluster control's host-interrupt source inputs are used for the
@@ -167,12 +183,13 @@ source  unit
 ======  ==================================================================================
 0       ``dl_hmr`` ``irq_host_o`` (a fault output set and its enable, or the fault log not
         empty and its enable; the unit's IRQ_ENABLE)
+1       ``dl_recovery`` ``irq_host_o`` (STATUS bits DONE / UNCORR and its IRQ_ENABLE)
 2       ``dl_wq`` ``irq_host_o`` (``HostIrqWq``: a sticky overflow, or a watermark flag
         and its enable)
 3       ``dl_dma`` ``irq_host_o`` (``HostIrqDma``: a channel's completion entries or its
         error flag, where the channel enables them)
 4       ``dl_event`` ``irq_host_o`` (the host event buffer AND its mask is not zero)
-other   0 until the recovery unit exists
+other   0
 ======  ==================================================================================
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the
@@ -197,8 +214,8 @@ Clocks and resets
   slot_out[s].wake || !rst_core_n``: ``reg_park`` is the OR of the blocking register targets'
   park flags (today ``dl_wq``'s ``park_o``; the event unit's is 0 until it exists), so a core
   whose blocking pop is parked sleeps gated until the pop is answered or withdrawn
-  (``reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake``, the recovery unit's term 0 until
-  it exists); *Unit interfaces*, *Blocking reads, park and withdraw*. The
+  (``reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake``, the recovery unit's term high while
+  it drains the slot's group); *Unit interfaces*, *Blocking reads, park and withdraw*. The
   enable is open while the reset is asserted, so that a gate that powered up closed still gives
   the core its reset edges, and while the core is held or cleared, so that a core that slept
   when its group was held still takes its clear. All three terms are identical across the members
@@ -217,17 +234,6 @@ Units not built yet: tie-offs and the ports they will drive
 =================  =================================================  ============================
 unit               tied off today                                     will drive
 =================  =================================================  ============================
-``dl_recovery``    every core's ``restore_valid_i`` = 0,              ``restore_valid_i`` /
-                   ``restore_i`` = 0; ``dl_hmr`` ``group_release_i``  ``restore_i`` of each core,
-                   = 0; ``slot_out[s].backup``, ``group_mismatch``,   ``group_release_i``; reads
-                   ``core_mismatch`` and ``group_mode`` unused        the main slots' ``backup``,
-                                                                      ``group_mismatch``,
-                                                                      ``group_mode``; page 0x2;
-                                                                      its reservation clears
-                                                                      ORed into ``resv_clear``
-``dl_event``       built; its inputs from units not yet built         (built)
-                   (helper and recovery interrupts, group events,
-                   ``rec_withdraw``) = 0
 ``dl_debug``       ``slot_in[s].debug_halt_req``,                     those fields, the
                    ``debug_resume_req``, ``dbg_reg_req_valid``,       register requester
                    ``dbg_reg_req`` = 0; ``slot_out[s].debug_halted``  ``N + 2``, the debug word

@@ -2,8 +2,9 @@
 // rtl/icache/icache.f, rtl/interconnect/interconnect.f, rtl/fabric/fabric_mst.f,
 // rtl/fabric/fabric_slv.f, rtl/hmr/hmr.f, rtl/wq/wq.f and rtl/dma/dma.f each read the package
 // and common-cell lists themselves, so they cannot be nested here without declaring those
-// packages twice; their sources are listed below in the same order. Synthesis drops the
-// memory-macro models (rtl/common/tech/).
+// packages twice; their sources are listed below in the same order; rtl/recovery/recovery.f
+// holds only its own sources and is nested. Synthesis drops the memory-macro models
+// (rtl/common/tech/).
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
 -f rtl/common/tech_models.f
@@ -41,7 +42,11 @@ rtl/hmr/dl_hmr_checker.sv
 rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
+rtl/hmr/dl_hmr_pair.sv
+rtl/hmr/dl_hmr_triple.sv
+rtl/hmr/dl_hmr_splitlock.sv
 rtl/hmr/dl_hmr.sv
+-f rtl/recovery/recovery.f
 rtl/wq/dl_wq_pkg.sv
 rtl/wq/dl_wq_regs.sv
 rtl/wq/dl_wq_store.sv

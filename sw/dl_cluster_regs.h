@@ -8,14 +8,13 @@
  *     that window.
  * Each register target occupies one 4 KiB page of the peripheral window. Registers are 32 bits
  * wide and little-endian. Only the targets that exist in the RTL today have a register map here:
- * cluster control (page 0x0), the redundancy unit (0x1), the event unit (0x3), the interrupt
- * controller (0x4), the work queues (0x5), the fabric regulators and counters (0x7), the
- * scratchpad counters (0x8) and the alias page (0xF). Pages 0x2 and 0x6 are reserved for units
- * that are not built yet; an access there answers an error.
+ * cluster control (page 0x0), the redundancy unit (0x1), the recovery unit (0x2), the event unit
+ * (0x3), the interrupt controller (0x4), the work queues (0x5), the DMA (0x6), the fabric
+ * regulators and counters (0x7), the scratchpad counters (0x8) and the alias page (0xF).
  *
- * Sources: the project documents Registers, Redundancy unit (section Registers), Event unit and
- * interrupt controller (section Registers), Fabric master (section Registers) and Interconnect
- * (section Registers). Field macros come in pairs:
+ * Sources: the project documents Registers, Redundancy unit (section Registers), Rapid recovery
+ * unit (section Registers), Event unit and interrupt controller (section Registers), Fabric
+ * master (section Registers) and Interconnect (section Registers). Field macros come in pairs:
  * <NAME>_SHIFT (bit position of the field's lowest bit) and <NAME>_MASK (the field's bits in
  * place). <NAME>_RESET is the documented reset value.
  *
@@ -57,7 +56,7 @@
 #define DL_PAGE_BYTES           DL_U32(0x1000)
 #define DL_PAGE_CLUSTER_CTRL    DL_U32(0x0)
 #define DL_PAGE_HMR             DL_U32(0x1) /* redundancy unit */
-#define DL_PAGE_RECOVERY        DL_U32(0x2) /* not built yet */
+#define DL_PAGE_RECOVERY        DL_U32(0x2) /* rapid recovery unit */
 #define DL_PAGE_EVENT           DL_U32(0x3) /* event unit */
 #define DL_PAGE_IRQ_CTRL        DL_U32(0x4) /* interrupt controller */
 #define DL_PAGE_WQ              DL_U32(0x5) /* work queues */
@@ -77,6 +76,7 @@
 /* Page bases in the core view. */
 #define DL_CORE_CTRL_BASE       DL_U32(0x10200000)
 #define DL_CORE_HMR_BASE        DL_U32(0x10201000)
+#define DL_CORE_RECOVERY_BASE   DL_U32(0x10202000)
 #define DL_CORE_EVENT_BASE      DL_U32(0x10203000)
 #define DL_CORE_IRQ_CTRL_BASE   DL_U32(0x10204000)
 #define DL_CORE_FABRIC_REGS_BASE DL_U32(0x10207000)
@@ -86,6 +86,7 @@
 /* Page bases in the slave-port view. */
 #define DL_SLV_CTRL_BASE        DL_U32(0x00200000)
 #define DL_SLV_HMR_BASE         DL_U32(0x00201000)
+#define DL_SLV_RECOVERY_BASE    DL_U32(0x00202000)
 #define DL_SLV_EVENT_BASE       DL_U32(0x00203000)
 #define DL_SLV_IRQ_CTRL_BASE    DL_U32(0x00204000)
 #define DL_SLV_FABRIC_REGS_BASE DL_U32(0x00207000)
@@ -206,16 +207,29 @@
 #define DL_HMR_GROUP_STATUS_HELD_MASK     DL_U32(0x00FF0000)
 
 /* Mode registers: PAIR_MODE[k], k < cores / 2, and TRIPLE_MODE[k], k < cores / 3. A write with
- * byte 0 enabled is a mode request with EN = bit 0; REJECTED and the status fields are
- * read-only. A request that changes EN once a member has started (FETCH_EN) is rejected,
- * except the split (EN = 0) of a held group, which clears its members. */
+ * byte 0 enabled is a mode request with EN = bit 0; the other fields are read-only. Before the
+ * group's cores start (FETCH_EN) a request takes effect at once. Once they have started, EN = 1
+ * from the main core k itself starts the split-lock entry (SL_STATE ENTRY, helper interrupts,
+ * lock, SL_STATE SYNC, then ACTIVE) and from any other requester is rejected; EN = 0 exits
+ * (helpers cleared; the main core goes on), aborts a pending entry (ABORTED) or, for a held
+ * group, clears every member. */
 #define DL_HMR_PAIR_MODE(k)             (DL_U32(0x010) + 4u * (k)) /* RW */
 #define DL_HMR_TRIPLE_MODE(k)           (DL_U32(0x020) + 4u * (k)) /* RW */
 #define DL_HMR_MODE_RESET               DL_U32(0x00000000)
 #define DL_HMR_MODE_EN_SHIFT            0
 #define DL_HMR_MODE_EN_MASK             DL_U32(0x00000001)
+#define DL_HMR_MODE_ACTIVE_SHIFT        1 /* RO: the group is active now */
+#define DL_HMR_MODE_ACTIVE_MASK         DL_U32(0x00000002)
+#define DL_HMR_MODE_SL_STATE_SHIFT      4 /* RO: split-lock state, DL_HMR_SL_* */
+#define DL_HMR_MODE_SL_STATE_MASK       DL_U32(0x00000030)
+#define DL_HMR_SL_IDLE                  0
+#define DL_HMR_SL_ENTRY                 1 /* entry pending: helpers save and meet */
+#define DL_HMR_SL_SYNC                  2 /* locked: the main core's state goes to every member */
+#define DL_HMR_SL_EXIT                  3 /* exit pending until a sequence ends */
 #define DL_HMR_MODE_REJECTED_SHIFT      8 /* RO: the last request was rejected */
 #define DL_HMR_MODE_REJECTED_MASK       DL_U32(0x00000100)
+#define DL_HMR_MODE_ABORTED_SHIFT       9 /* RO: the last entry was aborted */
+#define DL_HMR_MODE_ABORTED_MASK        DL_U32(0x00000200)
 #define DL_HMR_PAIR_MODE_HELD_SHIFT     16 /* RO: the pair is held after a mismatch */
 #define DL_HMR_PAIR_MODE_HELD_MASK      DL_U32(0x00010000)
 #define DL_HMR_TRIPLE_MODE_OUTVOTED_SHIFT 16 /* RO: bit m = member m flagged */
@@ -240,6 +254,8 @@
 #define DL_HMR_FAULT_HEAD_GROUP_MASK    DL_U32(0x00070000)
 #define DL_HMR_FAULT_HEAD_MULTI_SHIFT   24 /* more than one core flagged */
 #define DL_HMR_FAULT_HEAD_MULTI_MASK    DL_U32(0x01000000)
+#define DL_HMR_FAULT_HEAD_MEMBERS_SHIFT 25 /* triple events: bit m = member m flagged */
+#define DL_HMR_FAULT_HEAD_MEMBERS_MASK  DL_U32(0x0E000000)
 #define DL_HMR_FAULT_HEAD_VALID_SHIFT   31
 #define DL_HMR_FAULT_HEAD_VALID_MASK    DL_U32(0x80000000)
 
@@ -257,6 +273,24 @@
 #define DL_HMR_IRQ_ENABLE_FAULT_MASK    DL_U32(0x00000001) /* while a fault output is set */
 #define DL_HMR_IRQ_ENABLE_LOG_MASK      DL_U32(0x00000002) /* while the log is not empty */
 
+#define DL_HMR_SPLIT_STATUS             DL_U32(0x060) /* RO */
+#define DL_HMR_SPLIT_STATUS_SAVED_SHIFT      0 /* helpers saved for a pending entry */
+#define DL_HMR_SPLIT_STATUS_SAVED_MASK       DL_U32(0x000000FF)
+#define DL_HMR_SPLIT_STATUS_HELPER_IRQ_SHIFT 8 /* helper interrupts up */
+#define DL_HMR_SPLIT_STATUS_HELPER_IRQ_MASK  DL_U32(0x0000FF00)
+#define DL_HMR_SPLIT_STATUS_RETURNING_SHIFT  16 /* cores to be cleared once they sleep */
+#define DL_HMR_SPLIT_STATUS_RETURNING_MASK   DL_U32(0x00FF0000)
+
+/* Per-ID stack-pointer registers SP[i], i < cores: a core writes the one of its hart ID. A
+ * non-zero write by core i marks it saved (helper of a pending entry) or returning; boot code
+ * finds a saved frame there. */
+#define DL_HMR_SP_BASE                  DL_U32(0x080) /* SP[0]; usable from assembly */
+#define DL_HMR_SP(i)                    (DL_HMR_SP_BASE + 4u * (i)) /* RW */
+#define DL_HMR_SP_RESET                 DL_U32(0x00000000)
+
+/* The split-lock helper interrupt's mip and mie bit, also its mcause code (with bit 31). */
+#define DL_IRQ_PLAT_HELPER              DL_IRQ_PLAT_HELPER_BIT
+
 /* Fault codes (FAULT_HEAD.CODE, FAULT_CODE fields, the fault_code_o outputs). */
 #define DL_FAULT_NONE            0
 #define DL_FAULT_DUAL_MISMATCH   1 /* pair mismatch */
@@ -266,6 +300,72 @@
 #define DL_FAULT_REPLAY          5 /* re-executed access did not match its replay-log entry */
 #define DL_FAULT_RECOVERY_AGAIN  6 /* second mismatch during recovery */
 #define DL_FAULT_MODE_REJECT     7 /* overlapping groups requested */
+
+/* ------------------------------------------------------------------------------------------ */
+/* Rapid recovery unit (page 0x2, dl_recovery_regs)                                           */
+/* Offsets without a register, and arrays of absent group slots, answer an error; writes to   */
+/* read-only registers are ignored. Group slot g < cores / 2 (the main core g).               */
+/* ------------------------------------------------------------------------------------------ */
+
+#define DL_REC_ID                       DL_U32(0x000) /* RO */
+#define DL_REC_ID_RESET                 DL_U32(0x444C5252) /* "DLRR" */
+
+#define DL_REC_CONFIG                   DL_U32(0x004) /* RO, value set by the build */
+#define DL_REC_CONFIG_GROUP_SLOTS_SHIFT 0
+#define DL_REC_CONFIG_GROUP_SLOTS_MASK  DL_U32(0x0000000F)
+#define DL_REC_CONFIG_REPLAY_SHIFT      4  /* replay-log entries */
+#define DL_REC_CONFIG_REPLAY_MASK       DL_U32(0x000000F0)
+#define DL_REC_CONFIG_WORDS_SHIFT       8  /* backup words per set */
+#define DL_REC_CONFIG_WORDS_MASK        DL_U32(0x0000FF00)
+#define DL_REC_CONFIG_LANES_SHIFT       16 /* check lanes */
+#define DL_REC_CONFIG_LANES_MASK        DL_U32(0x001F0000)
+#define DL_REC_CONFIG_BEATS_SHIFT       24 /* check beats */
+#define DL_REC_CONFIG_BEATS_MASK        DL_U32(0x0F000000)
+
+#define DL_REC_POLICY                   DL_U32(0x008) /* RW */
+#define DL_REC_POLICY_RESET             DL_U32(0x00000000)
+#define DL_REC_POLICY_DEFER_TRIPLE_MASK DL_U32(0x00000001) /* no re-sync on one outvoted core */
+
+#define DL_REC_IRQ_ENABLE               DL_U32(0x00C) /* RW */
+#define DL_REC_IRQ_ENABLE_RESET         DL_U32(0x00000000)
+#define DL_REC_IRQ_ENABLE_UNCORR_MASK   DL_U32(0x00000001) /* while a STATUS.UNCORR bit is set */
+#define DL_REC_IRQ_ENABLE_DONE_MASK     DL_U32(0x00000002) /* while a STATUS.DONE bit is set */
+
+#define DL_REC_GROUP_STATE(g)           (DL_U32(0x010) + 4u * (g)) /* RO */
+#define DL_REC_GROUP_STATE_STATE_SHIFT  0
+#define DL_REC_GROUP_STATE_STATE_MASK   DL_U32(0x00000007)
+#define DL_REC_GROUP_STATE_REPLAYING_MASK DL_U32(0x00000010)
+#define DL_REC_GROUP_STATE_ENTRIES_SHIFT 8
+#define DL_REC_GROUP_STATE_ENTRIES_MASK DL_U32(0x00000F00)
+#define DL_REC_GROUP_STATE_RESTARTS_SHIFT 12
+#define DL_REC_GROUP_STATE_RESTARTS_MASK DL_U32(0x00003000)
+#define DL_REC_GROUP_STATE_SW_RECOVERY_MASK DL_U32(0x00010000)
+
+/* Sequence states (GROUP_STATE.STATE). */
+#define DL_REC_STATE_IDLE               0
+#define DL_REC_STATE_DRAIN              1
+#define DL_REC_STATE_CLEAR              2
+#define DL_REC_STATE_RESTORE            3
+#define DL_REC_STATE_SW_WAIT            4 /* software recovery requested */
+#define DL_REC_STATE_SW_RELOAD          5 /* members cleared, software reloads */
+#define DL_REC_STATE_HELD               6 /* held until the group is split */
+
+#define DL_REC_GROUP_CAUSE(g)           (DL_U32(0x020) + 4u * (g)) /* RO */
+#define DL_REC_GROUP_CAUSE_CODE_SHIFT   0  /* DL_FAULT_* code, 0 for a lock or RESYNC */
+#define DL_REC_GROUP_CAUSE_CODE_MASK    DL_U32(0x0000000F)
+#define DL_REC_GROUP_CAUSE_LOCK_MASK    DL_U32(0x00000010)
+#define DL_REC_GROUP_CAUSE_DONE_SHIFT   16 /* sequences completed, wraps */
+#define DL_REC_GROUP_CAUSE_DONE_MASK    DL_U32(0xFFFF0000)
+
+#define DL_REC_CORR_COUNT(g)            (DL_U32(0x030) + 4u * (g)) /* RW, any write clears */
+#define DL_REC_UNCORR_COUNT(g)          (DL_U32(0x040) + 4u * (g)) /* RW, any write clears */
+#define DL_REC_COUNT_MASK               DL_U32(0x0000FFFF) /* saturating */
+
+#define DL_REC_RESYNC                   DL_U32(0x050) /* WO, bit g: re-synchronize triple g */
+
+#define DL_REC_STATUS                   DL_U32(0x054) /* RW1C */
+#define DL_REC_STATUS_DONE(g)           (DL_U32(1) << (g))
+#define DL_REC_STATUS_UNCORR(g)         (DL_U32(1) << (8u + (g)))
 
 /* ------------------------------------------------------------------------------------------ */
 /* DMA (page 0x6, dl_dma_regs)                                                                */

@@ -7,11 +7,12 @@
 // Clocks: clk_core_i for everything except the port front-ends, clk_fabric_i for the AXI and
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
-// flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
-// dl_wq takes pushes from the slave port and pops from the register bus; its park flags gate
-// the clocks of cores that wait for work.
-// Units not yet built are tied off: recovery (no restore, no release of a held pair, no
-// withdraw) and debug
+// flops; irq_host_o from cluster control's, whose sources are the host interrupts of dl_hmr,
+// dl_recovery, dl_wq, dl_dma and dl_event. dl_recovery (page PageRecovery) restores the cores,
+// releases recovered groups and interposes its replay log on the data port of every main slot
+// (slots 0 .. NumCores/2 - 1). dl_wq takes pushes from the slave port and pops from the
+// register bus; its park flags gate the clocks of cores that wait for work.
+// Units not yet built are tied off: debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
@@ -104,18 +105,19 @@ module dl_cluster #(
   localparam logic [TgtBits-1:0] TgtWq = TgtBits'(PageWq);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
+  localparam logic [TgtBits-1:0] TgtRecovery = TgtBits'(PageRecovery);
   localparam logic [TgtBits-1:0] TgtEvent = TgtBits'(PageEvent);
   localparam logic [TgtBits-1:0] TgtIrqCtrl = TgtBits'(PageIrqCtrl);
   localparam logic [TgtBits-1:0] TgtDma = TgtBits'(PageDma);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
   // Register pages with a target: cluster control, redundancy unit, fabric regulators,
-  // scratchpad counters, work queues, event unit, interrupt controller, DMA. The recovery page
-  // answers err until its unit exists.
+  // scratchpad counters, work queues, recovery, event unit, interrupt controller, DMA.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
                                               | (NumPages'(1) << TgtWq)
                                               | (NumPages'(1) << TgtFabric)
                                               | (NumPages'(1) << TgtSpm)
+                                              | (NumPages'(1) << TgtRecovery)
                                               | (NumPages'(1) << TgtEvent)
                                               | (NumPages'(1) << TgtIrqCtrl)
                                               | (NumPages'(1) << TgtDma);
@@ -170,141 +172,166 @@ module dl_cluster #(
 
   // Core interrupts, fetch-port state of the slot clock enables, interrupt and event sources of
   // the other units, host interrupt source (park and withdraw: with the work queues' signals).
-  dl_irq_t [NumCores-1:0] event_irq;
-  logic [NumCores-1:0] slot_fetch_pending_q;
-  logic [NumCores-1:0] slot_fetch_busy;
-  logic [NumCores-1:0] hmr_helper_irq;
-  logic [NumCores-1:0] rec_sw_irq;
-  logic [NumGroupSlots-1:0] hmr_group_event;
-  logic [Cfg.DmaChannels-1:0] dma_event;
-  logic event_irq_host;
-
-  // until dl_recovery is wired
-  assign rec_sw_irq = '0;
-  // until the split-lock state machines of dl_hmr are wired
-  assign hmr_helper_irq = '0;
-  // until the split-lock state machines of dl_hmr are wired
-  assign hmr_group_event = '0;
+  dl_irq_t                   [       NumCores-1:0]                  event_irq;
+  logic                      [       NumCores-1:0]                  slot_fetch_pending_q;
+  logic                      [       NumCores-1:0]                  slot_fetch_busy;
+  logic                      [Cfg.DmaChannels-1:0]                  dma_event;
+  logic                                                             event_irq_host;
 
   // ---------------------------------------------------------------------------------------------
   // Signals between the units
   // ---------------------------------------------------------------------------------------------
 
   // cluster control outputs
-  logic                      [     NumCores-1:0]                  ctrl_fetch_enable;
-  logic                      [     NumCores-1:0][           31:0] ctrl_boot_addr;
-  logic                      [     NumCores-1:0][  ClassBits-1:0] ctrl_core_class;
-  logic                      [             15:0][  ClassBits-1:0] ctrl_axqos_class_map;
-  logic                      [   MaxClasses-1:0][            7:0] ctrl_class_weight;
-  logic                      [              7:0]                  ctrl_urgent_limit;
-  logic                      [              7:0]                  ctrl_aging_threshold;
-  logic                      [    UpperBits-1:0]                  ctrl_fabric_upper_bits;
-  logic                                                           ctrl_l1_invalidate;
+  logic                      [       NumCores-1:0]                  ctrl_fetch_enable;
+  logic                      [       NumCores-1:0][           31:0] ctrl_boot_addr;
+  logic                      [       NumCores-1:0][  ClassBits-1:0] ctrl_core_class;
+  logic                      [               15:0][  ClassBits-1:0] ctrl_axqos_class_map;
+  logic                      [     MaxClasses-1:0][            7:0] ctrl_class_weight;
+  logic                      [                7:0]                  ctrl_urgent_limit;
+  logic                      [                7:0]                  ctrl_aging_threshold;
+  logic                      [      UpperBits-1:0]                  ctrl_fabric_upper_bits;
+  logic                                                             ctrl_l1_invalidate;
 
   // Bundles of the redundancy unit (names used by test benches, see the top-level document):
   // core_out[c] is what dl_core c drives and core_in[c] what it receives; slot_out[s] is what
   // slot s (its L0, data router and clock-gate enable) receives and slot_in[s] what it drives.
-  dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  core_out;
-  dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  core_in;
+  dl_hmr_pkg::core_out_t     [       NumCores-1:0]                  core_out;
+  dl_hmr_pkg::core_in_t      [       NumCores-1:0]                  core_in;
   // verilator lint_off UNUSEDSIGNAL
-  // The slots' debug handshakes and backup reports go to the debug module and the recovery
-  // unit, neither built yet.
-  dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  slot_out;
+  // The slots' debug handshakes go to the debug module, not built yet; only the main slots'
+  // backup reports and sleep flags go to the recovery unit.
+  dl_hmr_pkg::core_out_t     [       NumCores-1:0]                  slot_out;
   // verilator lint_on UNUSEDSIGNAL
-  dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  slot_in;
-  logic                      [     NumCores-1:0]                  core_hold;
-  logic                      [     NumCores-1:0]                  core_clear;
+  dl_hmr_pkg::core_in_t      [       NumCores-1:0]                  slot_in;
+  logic                      [       NumCores-1:0]                  core_hold;
+  logic                      [       NumCores-1:0]                  core_clear;
 
   // redundancy-unit state: helpers, reservation clears, group status
-  logic                      [     NumCores-1:0]                  core_helper;
-  logic                      [     NumCores-1:0]                  core_helper_q;
-  logic                      [     NumCores-1:0]                  l0_helper_inval;
-  logic                      [     NumCores-1:0]                  resv_clear;
+  logic                      [       NumCores-1:0]                  core_helper;
+  logic                      [       NumCores-1:0]                  core_helper_q;
+  logic                      [       NumCores-1:0]                  l0_helper_inval;
+  logic                      [       NumCores-1:0]                  resv_clear;
   // verilator lint_off UNUSEDSIGNAL
-  // For the recovery unit (not yet built) and the test benches.
-  dl_hmr_pkg::hmr_mode_e     [NumGroupSlots-1:0]                  group_mode;
-  logic                      [NumGroupSlots-1:0]                  group_mismatch;
-  logic                      [     NumCores-1:0]                  core_mismatch;
+  // For the recovery unit and the test benches.
+  dl_hmr_pkg::hmr_mode_e     [  NumGroupSlots-1:0]                  group_mode;
+  logic                      [  NumGroupSlots-1:0]                  group_mismatch;
+  logic                      [       NumCores-1:0]                  core_mismatch;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                           hmr_irq_host;
-  logic                      [NumIrqSources-1:0]                  ctrl_irq_source;
+  logic                                                             hmr_irq_host;
+  logic                      [  NumIrqSources-1:0]                  ctrl_irq_source;
+
+  // Redundancy unit: split-lock helper interrupts and group events (to dl_event), the lock
+  // request, the SP-register writes and the no-majority flag (to dl_recovery)
+  logic                      [       NumCores-1:0]                  hmr_helper_irq;
+  logic                      [  NumGroupSlots-1:0]                  hmr_group_event;
+  logic                      [  NumGroupSlots-1:0]                  group_nomajority;
+  logic                      [  NumGroupSlots-1:0]                  sync_req;
+  logic                      [       NumCores-1:0]                  sp_write;
+  logic                      [       NumCores-1:0]                  sp_write_zero;
+
+  // rapid recovery unit: restore ports, hold and clear requests of the group slots, release,
+  // fault events, drain withdraw, interrupt masks while replaying, software recovery interrupt
+  logic                      [       NumCores-1:0]                  restore_valid;
+  dl_restore_t               [       NumCores-1:0]                  restore;
+  logic                      [  NumGroupSlots-1:0]                  rec_hold;
+  logic                      [  NumGroupSlots-1:0]                  rec_clear;
+  logic                      [  NumGroupSlots-1:0]                  rec_busy;
+  logic                      [  NumGroupSlots-1:0]                  rec_held;
+  logic                      [  NumGroupSlots-1:0]                  sync_fail;
+  logic                      [  NumGroupSlots-1:0]                  group_release;
+  logic                      [  NumGroupSlots-1:0]                  rec_event_valid;
+  dl_hmr_pkg::fault_event_t  [  NumGroupSlots-1:0]                  rec_event;
+  logic                      [       NumCores-1:0]                  rec_irq_mask;
+  logic                      [       NumCores-1:0]                  rec_sw_irq;
+  logic                                                             rec_irq_host;
+  // main slots' data ports between the replay log and the data router
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_req_valid;
+  dl_data_req_t              [  NumGroupSlots-1:0]                  rec_rtr_req;
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_gnt;
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_cancel;
+  logic                      [  NumGroupSlots-1:0]                  rec_rtr_rsp_valid;
+  dl_data_rsp_t              [  NumGroupSlots-1:0]                  rec_rtr_rsp;
+  logic                      [  NumGroupSlots-1:0]                  rec_grp_gnt;
+  logic                      [  NumGroupSlots-1:0]                  rec_grp_rsp_valid;
+  dl_data_rsp_t              [  NumGroupSlots-1:0]                  rec_grp_rsp;
+  logic                      [  NumGroupSlots-1:0]                  rec_slot_sleep;
+  dl_irq_t                   [       NumCores-1:0]                  rec_slot_irq;
 
   // slot <-> L0 fetch ports, fence.i
-  logic                      [     NumCores-1:0]                  fetch_req_valid;
-  dl_fetch_req_t             [     NumCores-1:0]                  fetch_req;
-  logic                      [     NumCores-1:0]                  fetch_req_ready;
-  logic                      [     NumCores-1:0]                  fetch_kill;
-  logic                      [     NumCores-1:0]                  fetch_rsp_valid;
-  dl_fetch_rsp_t             [     NumCores-1:0]                  fetch_rsp;
-  logic                      [     NumCores-1:0]                  icache_flush;
+  logic                      [       NumCores-1:0]                  fetch_req_valid;
+  dl_fetch_req_t             [       NumCores-1:0]                  fetch_req;
+  logic                      [       NumCores-1:0]                  fetch_req_ready;
+  logic                      [       NumCores-1:0]                  fetch_kill;
+  logic                      [       NumCores-1:0]                  fetch_rsp_valid;
+  dl_fetch_rsp_t             [       NumCores-1:0]                  fetch_rsp;
+  logic                      [       NumCores-1:0]                  icache_flush;
 
   // L0 <-> L1
-  logic                      [     NumCores-1:0]                  l1_req_valid;
-  dl_icache_pkg::dl_l1_req_t [     NumCores-1:0]                  l1_req;
-  logic                      [     NumCores-1:0]                  l1_req_ready;
-  logic                      [     NumCores-1:0]                  l1_rsp_valid;
-  dl_icache_pkg::dl_l1_rsp_t [     NumCores-1:0]                  l1_rsp;
+  logic                      [       NumCores-1:0]                  l1_req_valid;
+  dl_icache_pkg::dl_l1_req_t [       NumCores-1:0]                  l1_req;
+  logic                      [       NumCores-1:0]                  l1_req_ready;
+  logic                      [       NumCores-1:0]                  l1_rsp_valid;
+  dl_icache_pkg::dl_l1_rsp_t [       NumCores-1:0]                  l1_rsp;
 
   // scratchpad ports: core slots, DMA word ports, slave lanes
-  logic                      [  NumSpmPorts-1:0]                  spm_req_valid;
-  dl_spm_req_t               [  NumSpmPorts-1:0]                  spm_req;
-  logic                      [  NumSpmPorts-1:0]                  spm_gnt;
-  logic                      [  NumSpmPorts-1:0]                  spm_cancel;
-  logic                      [  NumSpmPorts-1:0]                  spm_rsp_valid;
-  dl_spm_rsp_t               [  NumSpmPorts-1:0]                  spm_rsp;
+  logic                      [    NumSpmPorts-1:0]                  spm_req_valid;
+  dl_spm_req_t               [    NumSpmPorts-1:0]                  spm_req;
+  logic                      [    NumSpmPorts-1:0]                  spm_gnt;
+  logic                      [    NumSpmPorts-1:0]                  spm_cancel;
+  logic                      [    NumSpmPorts-1:0]                  spm_rsp_valid;
+  dl_spm_rsp_t               [    NumSpmPorts-1:0]                  spm_rsp;
 
   // register-bus requesters: core slots, slave path, reserved, debug
-  logic                      [   NumRegSrcs-1:0]                  reg_src_req_valid;
-  dl_reg_req_t               [   NumRegSrcs-1:0]                  reg_src_req;
-  logic                      [   NumRegSrcs-1:0][PageIdxBits-1:0] reg_src_req_page;
-  logic                      [   NumRegSrcs-1:0]                  reg_src_req_ready;
-  logic                      [   NumRegSrcs-1:0]                  reg_src_rsp_valid;
-  dl_reg_rsp_t               [   NumRegSrcs-1:0]                  reg_src_rsp;
+  logic                      [     NumRegSrcs-1:0]                  reg_src_req_valid;
+  dl_reg_req_t               [     NumRegSrcs-1:0]                  reg_src_req;
+  logic                      [     NumRegSrcs-1:0][PageIdxBits-1:0] reg_src_req_page;
+  logic                      [     NumRegSrcs-1:0]                  reg_src_req_ready;
+  logic                      [     NumRegSrcs-1:0]                  reg_src_rsp_valid;
+  dl_reg_rsp_t               [     NumRegSrcs-1:0]                  reg_src_rsp;
 
   // register targets, by page
-  logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
-  dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
+  logic                      [       NumPages-1:0]                  reg_tgt_req_valid;
+  dl_reg_req_t               [       NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
   // The alias flag serves the work queues, the event unit and the interrupt controller; the
   // other pages never receive an alias request.
-  logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
+  logic                      [       NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
-  logic                      [     NumPages-1:0]                  reg_tgt_rsp_valid;
-  dl_reg_rsp_t               [     NumPages-1:0]                  reg_tgt_rsp;
-  logic                      [     NumPages-1:0]                  reg_tgt_rsp_ready;
+  logic                      [       NumPages-1:0]                  reg_tgt_req_ready;
+  logic                      [       NumPages-1:0]                  reg_tgt_rsp_valid;
+  dl_reg_rsp_t               [       NumPages-1:0]                  reg_tgt_rsp;
+  logic                      [       NumPages-1:0]                  reg_tgt_rsp_ready;
 
   // fabric word sources of the core slots
-  logic                      [     NumCores-1:0]                  fab_req_valid;
-  dl_data_req_t              [     NumCores-1:0]                  fab_req;
-  logic                      [     NumCores-1:0]                  fab_gnt;
-  logic                      [     NumCores-1:0]                  fab_rsp_valid;
-  dl_data_rsp_t              [     NumCores-1:0]                  fab_rsp;
+  logic                      [       NumCores-1:0]                  fab_req_valid;
+  dl_data_req_t              [       NumCores-1:0]                  fab_req;
+  logic                      [       NumCores-1:0]                  fab_gnt;
+  logic                      [       NumCores-1:0]                  fab_rsp_valid;
+  dl_data_rsp_t              [       NumCores-1:0]                  fab_rsp;
 
   // L1 refill burst source
-  dl_src_req_t                                                    refill_req;
-  dl_src_resp_t                                                   refill_rsp;
+  dl_src_req_t                                                      refill_req;
+  dl_src_resp_t                                                     refill_rsp;
 
   // Work-queue dispatcher: park and withdraw of blocking reads, push port, events, interrupt
-  logic                      [   NumRegSrcs-1:0]                  event_park;
-  logic                      [   NumRegSrcs-1:0]                  wq_park;
+  logic                      [     NumRegSrcs-1:0]                  event_park;
+  logic                      [     NumRegSrcs-1:0]                  wq_park;
   // verilator lint_off UNUSEDSIGNAL
   // Requesters that are not core slots never park (the vector is indexed like the requesters).
-  logic                      [   NumRegSrcs-1:0]                  reg_park;
+  logic                      [     NumRegSrcs-1:0]                  reg_park;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      [   NumRegSrcs-1:0]                  reg_withdraw;
-  logic                      [     NumCores-1:0]                  slot_clock_en;
-  logic                      [     NumCores-1:0]                  rec_withdraw;
-  logic                                                           wq_push_valid;
-  dl_wq_push_t                                                    wq_push;
-  logic                                                           wq_push_ready;
-  logic                                                           wq_push_rsp_valid;
-  logic                                                           wq_push_rsp_err;
-  logic                      [Cfg.NumQueues-1:0]                  wq_event;
-  logic                                                           wq_irq_host;
+  logic                      [     NumRegSrcs-1:0]                  reg_withdraw;
+  logic                      [       NumCores-1:0]                  slot_clock_en;
+  logic                      [       NumCores-1:0]                  rec_withdraw;
+  logic                                                             wq_push_valid;
+  dl_wq_push_t                                                      wq_push;
+  logic                                                             wq_push_ready;
+  logic                                                             wq_push_rsp_valid;
+  logic                                                             wq_push_rsp_err;
+  logic                      [  Cfg.NumQueues-1:0]                  wq_event;
+  logic                                                             wq_irq_host;
 
-  // until dl_recovery is wired
-  assign rec_withdraw = '0;
 
   // Park flags of every blocking target, ORed. A blocking read parked at a register target
   // closes the slot's clock gate like a sleep; a pending wake opens it and withdraws the read.
@@ -437,8 +464,8 @@ module dl_cluster #(
       .dbg_reg_rsp_valid_o(core_out[c].dbg_reg_rsp_valid),
       .dbg_reg_rsp_o      (core_out[c].dbg_reg_rsp),
       .backup_o           (core_out[c].backup),
-      .restore_valid_i    (1'b0),
-      .restore_i          ('0),
+      .restore_valid_i    (restore_valid[c]),
+      .restore_i          (restore[c]),
       .sleep_o            (core_out[c].sleep),
       .wake_o             (core_out[c].wake),
       .trace_o            (trace)
@@ -451,13 +478,15 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). Debug
-    // requests stay 0 until the debug module exists.
+    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). The
+    // event unit's interrupts are masked while the main slot's replay log replays (rec_slot_irq).
+    // Debug requests stay 0 until the debug module exists (its halt request is to be masked by
+    // rec_irq_mask the same way).
     assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
-    assign slot_in[c].irq               = event_irq[c];
+    assign slot_in[c].irq               = rec_slot_irq[c];
     assign slot_in[c].debug_halt_req    = 1'b0;
     assign slot_in[c].debug_resume_req  = 1'b0;
     assign slot_in[c].dbg_reg_req_valid = 1'b0;
@@ -497,18 +526,45 @@ module dl_cluster #(
       .perf_stall_o     (l0_perf_stall)
     );
 
+    // A main slot's data port passes the recovery unit's replay log; the others go straight.
+    logic         rtr_req_valid;
+    dl_data_req_t rtr_req;
+    logic         rtr_gnt;
+    logic         rtr_cancel;
+    logic         rtr_rsp_valid;
+    dl_data_rsp_t rtr_rsp;
+
+    if (c < NumGroupSlots) begin : gen_replay_port
+      assign rtr_req_valid             = rec_rtr_req_valid[c];
+      assign rtr_req                   = rec_rtr_req[c];
+      assign rtr_cancel                = rec_rtr_cancel[c];
+      assign rec_rtr_gnt[c]            = rtr_gnt;
+      assign rec_rtr_rsp_valid[c]      = rtr_rsp_valid;
+      assign rec_rtr_rsp[c]            = rtr_rsp;
+      assign slot_in[c].data_gnt       = rec_grp_gnt[c];
+      assign slot_in[c].data_rsp_valid = rec_grp_rsp_valid[c];
+      assign slot_in[c].data_rsp       = rec_grp_rsp[c];
+    end else begin : gen_direct_port
+      assign rtr_req_valid             = slot_out[c].data_req_valid;
+      assign rtr_req                   = slot_out[c].data_req;
+      assign rtr_cancel                = slot_out[c].data_cancel;
+      assign slot_in[c].data_gnt       = rtr_gnt;
+      assign slot_in[c].data_rsp_valid = rtr_rsp_valid;
+      assign slot_in[c].data_rsp       = rtr_rsp;
+    end
+
     dl_data_router #(
       .Cfg    (Cfg),
       .SlotIdx(c)
     ) u_data_router (
       .clk_i           (clk_core_i),
       .rst_ni          (rst_core_n),
-      .core_req_valid_i(slot_out[c].data_req_valid),
-      .core_req_i      (slot_out[c].data_req),
-      .core_gnt_o      (slot_in[c].data_gnt),
-      .core_cancel_i   (slot_out[c].data_cancel),
-      .core_rsp_valid_o(slot_in[c].data_rsp_valid),
-      .core_rsp_o      (slot_in[c].data_rsp),
+      .core_req_valid_i(rtr_req_valid),
+      .core_req_i      (rtr_req),
+      .core_gnt_o      (rtr_gnt),
+      .core_cancel_i   (rtr_cancel),
+      .core_rsp_valid_o(rtr_rsp_valid),
+      .core_rsp_o      (rtr_rsp),
       .qos_class_i     (ctrl_core_class[c]),
       .spm_req_valid_o (spm_req_valid[c]),
       .spm_req_o       (spm_req[c]),
@@ -560,11 +616,28 @@ module dl_cluster #(
     .resv_clear_o    (resv_clear),
     .group_mismatch_o(group_mismatch),
     .core_mismatch_o (core_mismatch),
-    // A held group is released by the recovery unit, not built yet (or split, which clears it).
-    .group_release_i ('0),
     .fault_valid_o   (fault_valid_o),
     .fault_code_o    (fault_code_o),
-    .irq_host_o      (hmr_irq_host)
+    .irq_host_o      (hmr_irq_host),
+
+    // split-lock
+    .group_nomajority_o(group_nomajority),
+    .helper_irq_o      (hmr_helper_irq),
+    .group_event_o     (hmr_group_event),
+    .sync_req_o        (sync_req),
+    .sp_write_o        (sp_write),
+    .sp_write_zero_o   (sp_write_zero),
+
+    // recovery unit: hold, clear, busy and held state of its sequences, the lock's failure, the
+    // release of a recovered or locked group, its fault events
+    .rec_hold_i       (rec_hold),
+    .rec_clear_i      (rec_clear),
+    .rec_busy_i       (rec_busy),
+    .rec_held_i       (rec_held),
+    .sync_fail_i      (sync_fail),
+    .group_release_i  (group_release),
+    .rec_event_valid_i(rec_event_valid),
+    .rec_event_i      (rec_event)
   );
 
   // A helper's L0 is invalidated in the first cycle its core is independent again.
@@ -577,6 +650,87 @@ module dl_cluster #(
   end
 
   assign l0_helper_inval = core_helper_q & ~core_helper;
+
+  // ---------------------------------------------------------------------------------------------
+  // Rapid recovery unit (page PageRecovery): backup sets, replay logs on the main slots' data
+  // ports, recovery sequences
+  // ---------------------------------------------------------------------------------------------
+
+  dl_pkg::dl_backup_t [NumGroupSlots-1:0] rec_slot_report;
+  logic [NumGroupSlots-1:0] rec_grp_req_valid;
+  dl_data_req_t [NumGroupSlots-1:0] rec_grp_req;
+  logic [NumGroupSlots-1:0] rec_grp_cancel;
+
+  for (genvar g = 0; g < NumGroupSlots; g++) begin : gen_rec_slot
+    assign rec_slot_report[g]   = slot_out[g].backup;
+    assign rec_slot_sleep[g]    = slot_out[g].sleep && !slot_out[g].wake;
+    assign rec_grp_req_valid[g] = slot_out[g].data_req_valid;
+    assign rec_grp_req[g]       = slot_out[g].data_req;
+    assign rec_grp_cancel[g]    = slot_out[g].data_cancel;
+  end
+
+  // Slot interrupts: the event unit's (helper and software-recovery requests included), all
+  // masked while the main slot's log replays.
+  always_comb begin : proc_rec_slot_irq
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      rec_slot_irq[c] = rec_irq_mask[c] ? '0 : event_irq[c];
+    end
+  end
+
+  dl_recovery #(
+    .Cfg             (Cfg),
+    .data_req_t      (dl_data_req_t),
+    .data_rsp_t      (dl_data_rsp_t),
+    .backup_t        (dl_pkg::dl_backup_t),
+    .restore_t       (dl_restore_t),
+    .reg_req_t       (dl_reg_req_t),
+    .reg_rsp_t       (dl_reg_rsp_t),
+    .RetireOnResponse(1'b0)
+  ) u_recovery (
+    .clk_i             (clk_core_i),
+    .rst_ni            (rst_core_n),
+    .group_mode_i      (group_mode),
+    .core_helper_i     (core_helper),
+    .group_mismatch_i  (group_mismatch),
+    .group_nomajority_i(group_nomajority),
+    .sync_req_i        (sync_req),
+    .sp_write_i        (sp_write),
+    .sp_write_zero_i   (sp_write_zero),
+    .slot_report_i     (rec_slot_report),
+    .slot_sleep_i      (rec_slot_sleep),
+    .grp_req_valid_i   (rec_grp_req_valid),
+    .grp_req_i         (rec_grp_req),
+    .grp_gnt_o         (rec_grp_gnt),
+    .grp_cancel_i      (rec_grp_cancel),
+    .grp_rsp_valid_o   (rec_grp_rsp_valid),
+    .grp_rsp_o         (rec_grp_rsp),
+    .rtr_req_valid_o   (rec_rtr_req_valid),
+    .rtr_req_o         (rec_rtr_req),
+    .rtr_gnt_i         (rec_rtr_gnt),
+    .rtr_cancel_o      (rec_rtr_cancel),
+    .rtr_rsp_valid_i   (rec_rtr_rsp_valid),
+    .rtr_rsp_i         (rec_rtr_rsp),
+    .reg_req_valid_i   (reg_tgt_req_valid[TgtRecovery]),
+    .reg_req_ready_o   (reg_tgt_req_ready[TgtRecovery]),
+    .reg_req_i         (reg_tgt_req[TgtRecovery]),
+    .reg_rsp_valid_o   (reg_tgt_rsp_valid[TgtRecovery]),
+    .reg_rsp_ready_i   (reg_tgt_rsp_ready[TgtRecovery]),
+    .reg_rsp_o         (reg_tgt_rsp[TgtRecovery]),
+    .rec_hold_o        (rec_hold),
+    .rec_clear_o       (rec_clear),
+    .group_release_o   (group_release),
+    .rec_busy_o        (rec_busy),
+    .sync_fail_o       (sync_fail),
+    .rec_held_o        (rec_held),
+    .rec_event_valid_o (rec_event_valid),
+    .rec_event_o       (rec_event),
+    .restore_valid_o   (restore_valid),
+    .restore_o         (restore),
+    .rec_withdraw_o    (rec_withdraw),
+    .irq_mask_o        (rec_irq_mask),
+    .sw_recovery_irq_o (rec_sw_irq),
+    .irq_host_o        (rec_irq_host)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Shared L1 instruction cache
@@ -746,14 +900,15 @@ module dl_cluster #(
   // DMA unit's host interrupt source (dl_dma is instantiated below).
   logic dma_irq_host;
 
-  // Host interrupt sources: dl_hmr's, the work queues' (watermarks, overflow), dl_dma's and the
-  // event unit's (host event buffer); recovery faults come from a unit not yet built.
+  // Host interrupt sources: dl_hmr's, dl_recovery's, the work queues' (watermarks, overflow),
+  // dl_dma's and the event unit's (host event buffer).
   always_comb begin : proc_irq_source
-    ctrl_irq_source               = '0;
-    ctrl_irq_source[IrqSrcHmr]    = hmr_irq_host;
-    ctrl_irq_source[HostIrqWq]    = wq_irq_host;
-    ctrl_irq_source[IrqSrcDma]    = dma_irq_host;
-    ctrl_irq_source[HostIrqEvent] = event_irq_host;
+    ctrl_irq_source                  = '0;
+    ctrl_irq_source[IrqSrcHmr]       = hmr_irq_host;
+    ctrl_irq_source[HostIrqRecovery] = rec_irq_host;
+    ctrl_irq_source[HostIrqWq]       = wq_irq_host;
+    ctrl_irq_source[IrqSrcDma]       = dma_irq_host;
+    ctrl_irq_source[HostIrqEvent]    = event_irq_host;
   end
 
   dl_cluster_ctrl #(
