@@ -44,11 +44,11 @@ time). The module registers are in ``clk_core``.
   is not implemented reads 0 and ignores writes, as the debug specification requires.
 * ``PSTRB``: a write with ``PSTRB != 4'b1111`` writes the whole register anyway (the debug
   module registers are 32-bit registers); ``PPROT`` is ignored.
-* A write to ``command`` completes (``PREADY``) only when the command has finished, successfully
-  or with ``cmderr``; a debugger that waits for ``PREADY`` therefore never sees
-  ``abstractcs.busy``. ``busy`` and ``cmderr`` = 1 (busy) still follow the debug specification
-  for the accesses that arrive while a command runs (from the APB side none can, since the port
-  has one access outstanding; the rule matters only for the model and the assertions).
+* The module answers every access in the ``clk_core`` cycle in which it takes it, so the wait
+  states of an access are those of the two crossings. A write to ``command`` completes once the
+  command has started; the command then runs with ``abstractcs.busy`` = 1 and the debugger polls
+  ``abstractcs`` (the debug specification's protocol). An access that arrives while a command
+  runs is answered at once as well, following the debug specification's busy rules (below).
 * A write to ``dmcontrol`` completes once the register is written; halt and resume progress is
   read in ``dmstatus``.
 
@@ -81,10 +81,11 @@ number      register        implemented fields
 0x40        ``haltsum0``    bit *h* = hart *h* halted, for the existing harts
 ==========  ==============  ===================================================================
 
-``dmactive``: out of reset 0. While it is 0 every other register and the per-hart flags hold
-their reset values (a write to another register is ignored, ``haltreq`` and ``resumereq`` are
-off) and no request reaches a core. Writing 0 resets the module's state; a command in flight
-completes first (the write waits for it, as the ``command`` write does).
+``dmactive``: out of reset 0. While it is 0 every other register and the per-hart ``resumeack``
+flags hold their reset values (a write to another register is ignored, ``haltreq`` and
+``resumereq`` are off) and no request reaches a core; ``havereset`` is the harts' state and is
+kept. A command in flight when ``dmactive`` is written 0 runs to its end (its bus access cannot
+be abandoned) and its result is discarded.
 
 Harts
 -----
@@ -172,9 +173,12 @@ A write to ``command`` while ``cmderr`` != 0 does nothing (the debug specificati
 
 ``cmdtype`` = 1 (quick access) and any other type -> ``cmderr`` = 2.
 
-``cmderr`` = 1 (busy) is set by a write to ``command``, ``abstractcs``, ``data0`` or ``data1``
-while ``busy`` is 1 (the write is otherwise ignored); see the APB side for why the port never
-produces one.
+While ``busy`` is 1, a write to ``command``, ``abstractcs`` or ``data0`` / ``data1``, or a read
+of ``data0`` / ``data1``, sets ``cmderr`` = 1 (busy) if it is 0 and has no other effect (a read
+returns the register's current value); other registers are read and written normally.
+
+A command captures ``hartsel`` when it starts; ``aarpostincrement`` is accepted and has no
+visible effect (``command`` is write-only and there is no ``abstractauto``).
 
 Scratchpad merge
 ----------------
@@ -219,7 +223,7 @@ Latency and ordering
 --------------------
 
 * One command at a time; a command's accesses are one word access, in order.
-* Register access: the request leaves the cycle after the command is decoded; the core answers
+* Register access: the request leaves the cycle after the command is started; the core answers
   in two cycles (the core document); ``busy`` falls the cycle after the response.
 * Memory access: one cycle to decode, the access on its path, ``busy`` falls the cycle after the
   response.
@@ -230,11 +234,12 @@ Assertions (end of each module)
 
 * Every port's valid and payload are stable until ready or grant; at most one access of the bus
   master outstanding; one response per request.
-* ``halt_req_o`` and ``resume_req_o`` never both 1 for a slot, never to a helper or a
-  nonexistent hart; at most one slot requested at a time.
+* ``halt_req_o`` and ``resume_req_o`` never both 1 for a slot, never to a helper; at most one
+  slot with a halt request at a time.
 * The merge: grant one-hot between the lane and the debug module, a response only to the
   requester granted the cycle before.
-* APB: ``PREADY`` only in the access phase; one crossing outstanding.
+* APB: ``PREADY`` only in the access phase; one crossing outstanding; the ``clk_core`` side
+  takes no access while its answer is still waiting to cross.
 
 What is not implemented
 -----------------------
