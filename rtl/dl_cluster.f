@@ -42,4 +42,11 @@ rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
 rtl/hmr/dl_hmr.sv
+rtl/debug/dl_debug_pkg.sv
+rtl/debug/dl_debug_apb.sv
+rtl/debug/dl_debug_regs.sv
+rtl/debug/dl_debug_cmd.sv
+rtl/debug/dl_debug_bus.sv
+rtl/debug/dl_debug_spm_merge.sv
+rtl/debug/dl_debug.sv
 -f rtl/top/top.f

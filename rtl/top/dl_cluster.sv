@@ -246,6 +246,32 @@ module dl_cluster #(
   logic                      [     NumCores-1:0]                  fab_rsp_valid;
   dl_data_rsp_t              [     NumCores-1:0]                  fab_rsp;
 
+  // debug module: slot requests and status, bus master ports, slave lanes before the merge
+  logic                      [     NumCores-1:0]                  dbg_halt_req;
+  logic                      [     NumCores-1:0]                  dbg_resume_req;
+  logic                      [     NumCores-1:0]                  dbg_halted;
+  logic                      [     NumCores-1:0]                  dbg_reg_req_valid;
+  dl_dbg_reg_req_t           [     NumCores-1:0]                  dbg_reg_req;
+  logic                      [     NumCores-1:0]                  dbg_reg_req_ready;
+  logic                      [     NumCores-1:0]                  dbg_reg_rsp_valid;
+  dl_dbg_reg_rsp_t           [     NumCores-1:0]                  dbg_reg_rsp;
+  logic                                                           dbg_spm_req_valid;
+  dl_spm_req_t                                                    dbg_spm_req;
+  logic                                                           dbg_spm_gnt;
+  logic                                                           dbg_spm_rsp_valid;
+  dl_spm_rsp_t                                                    dbg_spm_rsp;
+  logic                                                           dbg_fab_req_valid;
+  dl_data_req_t                                                   dbg_fab_req;
+  logic                                                           dbg_fab_gnt;
+  logic                                                           dbg_fab_rsp_valid;
+  dl_data_rsp_t                                                   dbg_fab_rsp;
+  logic                      [                1:0]                  lane_req_valid;
+  dl_spm_req_t               [                1:0]                  lane_req;
+  logic                      [                1:0]                  lane_gnt;
+  logic                      [                1:0]                  lane_cancel;
+  logic                      [                1:0]                  lane_rsp_valid;
+  dl_spm_rsp_t               [                1:0]                  lane_rsp;
+
   // L1 refill burst source
   dl_src_req_t                                                    refill_req;
   dl_src_resp_t                                                   refill_rsp;
@@ -328,17 +354,20 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. Interrupts and debug requests stay 0 until the event unit and the debug
-    // module exist.
+    // latch's timing. Interrupts stay 0 until the event unit exists.
     assign slot_in[c].clock_en          = !slot_out[c].sleep || slot_out[c].wake || !rst_core_n;
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
     assign slot_in[c].irq               = '0;
-    assign slot_in[c].debug_halt_req    = 1'b0;
-    assign slot_in[c].debug_resume_req  = 1'b0;
-    assign slot_in[c].dbg_reg_req_valid = 1'b0;
-    assign slot_in[c].dbg_reg_req       = '0;
+    assign slot_in[c].debug_halt_req    = dbg_halt_req[c];
+    assign slot_in[c].debug_resume_req  = dbg_resume_req[c];
+    assign slot_in[c].dbg_reg_req_valid = dbg_reg_req_valid[c];
+    assign slot_in[c].dbg_reg_req       = dbg_reg_req[c];
+    assign dbg_halted[c]                = slot_out[c].debug_halted;
+    assign dbg_reg_req_ready[c]         = slot_out[c].dbg_reg_req_ready;
+    assign dbg_reg_rsp_valid[c]         = slot_out[c].dbg_reg_rsp_valid;
+    assign dbg_reg_rsp[c]               = slot_out[c].dbg_reg_rsp;
 
     assign fetch_req_valid[c]           = slot_out[c].fetch_req_valid;
     assign fetch_req[c]                 = slot_out[c].fetch_req;
@@ -533,21 +562,17 @@ module dl_cluster #(
   // Register bus
   // ---------------------------------------------------------------------------------------------
 
-  // The reserved slave index and the debug module's requester stay idle.
+  // The reserved slave index stays idle.
   assign reg_src_req_valid[RegSrcReserved] = 1'b0;
   assign reg_src_req[RegSrcReserved]       = '0;
   assign reg_src_req_page[RegSrcReserved]  = '0;
-  assign reg_src_req_valid[RegSrcDebug]    = 1'b0;
-  assign reg_src_req[RegSrcDebug]          = '0;
-  assign reg_src_req_page[RegSrcDebug]     = '0;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Ready and response of the two idle requesters.
+  // Ready and response of the idle requester.
   logic unused_reg_src;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_reg_src = ^{reg_src_req_ready[RegSrcReserved], reg_src_rsp_valid[RegSrcReserved],
-                            reg_src_rsp[RegSrcReserved], reg_src_req_ready[RegSrcDebug],
-                            reg_src_rsp_valid[RegSrcDebug], reg_src_rsp[RegSrcDebug]};
+                            reg_src_rsp[RegSrcReserved]};
 
   dl_periph_xbar #(
     .Cfg        (Cfg),
@@ -628,11 +653,8 @@ module dl_cluster #(
 
   dl_src_req_t  [Cfg.DmaChannels-1:0] dma_fab_req;
   // verilator lint_off UNUSEDSIGNAL
-  // Responses to the DMA channels and the debug module's word source, neither built yet.
+  // Responses to the DMA channels, not built yet.
   dl_src_resp_t [Cfg.DmaChannels-1:0] dma_fab_rsp;
-  logic                               dbg_fab_gnt;
-  logic                               dbg_fab_rsp_valid;
-  dl_data_rsp_t                       dbg_fab_rsp;
   // verilator lint_on UNUSEDSIGNAL
 
   // Idle DMA burst sources: no address, always ready for responses (none can come).
@@ -672,8 +694,8 @@ module dl_cluster #(
     .core_gnt_o         (fab_gnt),
     .core_rsp_valid_o   (fab_rsp_valid),
     .core_rsp_o         (fab_rsp),
-    .dbg_req_valid_i    (1'b0),
-    .dbg_req_i          ('0),
+    .dbg_req_valid_i    (dbg_fab_req_valid),
+    .dbg_req_i          (dbg_fab_req),
     .dbg_gnt_o          (dbg_fab_gnt),
     .dbg_rsp_valid_o    (dbg_fab_rsp_valid),
     .dbg_rsp_o          (dbg_fab_rsp),
@@ -684,12 +706,12 @@ module dl_cluster #(
     .tgt_rsp_o          (reg_tgt_rsp[TgtFabric]),
     .tgt_rsp_ready_i    (reg_tgt_rsp_ready[TgtFabric]),
     .axqos_class_map_i  (ctrl_axqos_class_map),
-    .lane_req_valid_o   (spm_req_valid[SpmLane0+:2]),
-    .lane_req_o         (spm_req[SpmLane0+:2]),
-    .lane_gnt_i         (spm_gnt[SpmLane0+:2]),
-    .lane_cancel_o      (spm_cancel[SpmLane0+:2]),
-    .lane_rsp_valid_i   (spm_rsp_valid[SpmLane0+:2]),
-    .lane_rsp_i         (spm_rsp[SpmLane0+:2]),
+    .lane_req_valid_o   (lane_req_valid),
+    .lane_req_o         (lane_req),
+    .lane_gnt_i         (lane_gnt),
+    .lane_cancel_o      (lane_cancel),
+    .lane_rsp_valid_i   (lane_rsp_valid),
+    .lane_rsp_i         (lane_rsp),
     .slv_reg_req_valid_o(reg_src_req_valid[RegSrcSlave]),
     .slv_reg_req_o      (reg_src_req[RegSrcSlave]),
     .slv_reg_req_page_o (reg_src_req_page[RegSrcSlave]),
@@ -699,39 +721,84 @@ module dl_cluster #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Debug port (APB4, clk_fabric): until the debug module exists, every access completes at
-  // once with PSLVERR. The response is registered in clk_fabric: it is set in the setup phase
-  // (PSEL without PENABLE), so the access phase that follows completes in its first cycle.
+  // Slave lanes: lane 1 straight to its scratchpad port, lane 0 through the debug module's merge
   // ---------------------------------------------------------------------------------------------
 
-  dl_apb_req_t  apb_req;
-  dl_apb_resp_t apb_resp;
-  logic         apb_ready_q;
+  assign spm_req_valid[SpmLane0+1] = lane_req_valid[1];
+  assign spm_req[SpmLane0+1]       = lane_req[1];
+  assign spm_cancel[SpmLane0+1]    = lane_cancel[1];
+  assign lane_gnt[1]               = spm_gnt[SpmLane0+1];
+  assign lane_rsp_valid[1]         = spm_rsp_valid[SpmLane0+1];
+  assign lane_rsp[1]               = spm_rsp[SpmLane0+1];
 
-  assign apb_req = dl_apb_req_t'(apb_req_i);
+  dl_debug_spm_merge #(
+    .spm_req_t(dl_spm_req_t),
+    .spm_rsp_t(dl_spm_rsp_t)
+  ) u_debug_spm_merge (
+    .clk_i           (clk_core_i),
+    .rst_ni          (rst_core_n),
+    .lane_req_valid_i(lane_req_valid[0]),
+    .lane_req_i      (lane_req[0]),
+    .lane_gnt_o      (lane_gnt[0]),
+    .lane_cancel_i   (lane_cancel[0]),
+    .lane_rsp_valid_o(lane_rsp_valid[0]),
+    .lane_rsp_o      (lane_rsp[0]),
+    .dbg_req_valid_i (dbg_spm_req_valid),
+    .dbg_req_i       (dbg_spm_req),
+    .dbg_gnt_o       (dbg_spm_gnt),
+    .dbg_rsp_valid_o (dbg_spm_rsp_valid),
+    .dbg_rsp_o       (dbg_spm_rsp),
+    .spm_req_valid_o (spm_req_valid[SpmLane0]),
+    .spm_req_o       (spm_req[SpmLane0]),
+    .spm_gnt_i       (spm_gnt[SpmLane0]),
+    .spm_cancel_o    (spm_cancel[SpmLane0]),
+    .spm_rsp_valid_i (spm_rsp_valid[SpmLane0]),
+    .spm_rsp_i       (spm_rsp[SpmLane0])
+  );
 
-  always_ff @(posedge clk_fabric_i or negedge rst_fabric_n) begin : proc_apb_ready
-    if (!rst_fabric_n) begin
-      apb_ready_q <= 1'b0;
-    end else begin
-      apb_ready_q <= apb_req.psel && !apb_req.penable;
-    end
-  end
+  // ---------------------------------------------------------------------------------------------
+  // Debug module (APB4 on clk_fabric): halt, resume and register access of the slots, memory
+  // access through the scratchpad merge, the register bus and the fabric's debug word source
+  // ---------------------------------------------------------------------------------------------
 
-  always_comb begin : proc_apb_resp
-    apb_resp         = '0;
-    apb_resp.pready  = apb_ready_q;
-    apb_resp.pslverr = apb_ready_q;
-  end
-
-  assign apb_resp_o = apb_resp_t'(apb_resp);
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Address, data and protection of the APB access: the debug module is not built.
-  logic unused_apb;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_apb = ^{apb_req.paddr, apb_req.pprot, apb_req.pwrite, apb_req.pwdata,
-                        apb_req.pstrb};
+  dl_debug #(
+    .Cfg       (Cfg),
+    .apb_req_t (apb_req_t),
+    .apb_resp_t(apb_resp_t)
+  ) u_debug (
+    .clk_fabric_i       (clk_fabric_i),
+    .rst_fabric_ni      (rst_fabric_n),
+    .apb_req_i          (apb_req_i),
+    .apb_resp_o         (apb_resp_o),
+    .clk_i              (clk_core_i),
+    .rst_ni             (rst_core_n),
+    .core_helper_i      (core_helper),
+    .core_held_i        (core_hold),
+    .halted_i           (dbg_halted),
+    .halt_req_o         (dbg_halt_req),
+    .resume_req_o       (dbg_resume_req),
+    .dbg_reg_req_valid_o(dbg_reg_req_valid),
+    .dbg_reg_req_o      (dbg_reg_req),
+    .dbg_reg_req_ready_i(dbg_reg_req_ready),
+    .dbg_reg_rsp_valid_i(dbg_reg_rsp_valid),
+    .dbg_reg_rsp_i      (dbg_reg_rsp),
+    .spm_req_valid_o    (dbg_spm_req_valid),
+    .spm_req_o          (dbg_spm_req),
+    .spm_gnt_i          (dbg_spm_gnt),
+    .spm_rsp_valid_i    (dbg_spm_rsp_valid),
+    .spm_rsp_i          (dbg_spm_rsp),
+    .reg_req_valid_o    (reg_src_req_valid[RegSrcDebug]),
+    .reg_req_o          (reg_src_req[RegSrcDebug]),
+    .reg_req_page_o     (reg_src_req_page[RegSrcDebug]),
+    .reg_req_ready_i    (reg_src_req_ready[RegSrcDebug]),
+    .reg_rsp_valid_i    (reg_src_rsp_valid[RegSrcDebug]),
+    .reg_rsp_i          (reg_src_rsp[RegSrcDebug]),
+    .fab_req_valid_o    (dbg_fab_req_valid),
+    .fab_req_o          (dbg_fab_req),
+    .fab_gnt_i          (dbg_fab_gnt),
+    .fab_rsp_valid_i    (dbg_fab_rsp_valid),
+    .fab_rsp_i          (dbg_fab_rsp)
+  );
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------------------------
@@ -743,19 +810,10 @@ module dl_cluster #(
                    spm_gnt[SpmDma0+:Cfg.DmaWordPorts] == '0)
   else $error("dl_cluster: grant on an idle DMA scratchpad port");
 
-  // The debug requester and the reserved slave index never get a register response.
+  // The reserved slave index never gets a register response.
   assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
-                   !reg_src_rsp_valid[RegSrcDebug] && !reg_src_rsp_valid[RegSrcReserved])
+                   !reg_src_rsp_valid[RegSrcReserved])
   else $error("dl_cluster: register response to an idle requester");
-
-  // The idle debug word source is never answered by the fabric.
-  assert property (@(posedge clk_core_i) disable iff (!rst_core_n) !dbg_fab_rsp_valid)
-  else $error("dl_cluster: fabric response to the idle debug word source");
-
-  // APB: the response completes only an access phase.
-  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
-                   apb_req.psel && apb_req.penable |-> apb_ready_q)
-  else $error("dl_cluster: APB access phase without PREADY");
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_slot_assert
     // The clock-gate enable of every core and the terms it comes from are known out of reset.
