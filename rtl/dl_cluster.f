@@ -72,4 +72,12 @@ rtl/dma/dl_dma_chan.sv
 rtl/dma/dl_dma_spm.sv
 rtl/dma/dl_dma_regs.sv
 rtl/dma/dl_dma.sv
+// rtl/debug/debug.f, likewise
+rtl/debug/dl_debug_pkg.sv
+rtl/debug/dl_debug_apb.sv
+rtl/debug/dl_debug_regs.sv
+rtl/debug/dl_debug_cmd.sv
+rtl/debug/dl_debug_bus.sv
+rtl/debug/dl_debug_spm_merge.sv
+rtl/debug/dl_debug.sv
 -f rtl/top/top.f
