@@ -1,7 +1,7 @@
 // tb_top: top-level test bench of dl_cluster at one preset. clk_core 2.5 ns, clk_fabric 2.0 ns
 // (asynchronous to each other). The AXI master port is served by the AXI memory agent (fabric
 // memory with the programs), the AXI slave port is driven by the AXI master agent (the host),
-// the APB debug port stays idle, interrupt lines are low. Each core's commit trace is seen
+// the APB debug port by the APB agent (idle unless a test accesses it), interrupt lines are low. Each core's commit trace is seen
 // through a top_trace_if on the core's gated clock; the redundancy unit's boundary (core and
 // slot bundles) through top_inject_if, which also carries the upsets that the grouping tests
 // force into a core's output bundle or register file. The test (+test=<name>) runs from
@@ -57,7 +57,22 @@ module tb_top #(
     end
   end
 
-  assign apb_req = '0;
+  // The APB debug port, driven by the APB agent (dv/agents/apb) on clk_fabric.
+  dl_apb_if apb_bus (
+    .clk_i (clk_fabric),
+    .rst_ni(ctrl.rst_n)
+  );
+
+  assign apb_req.paddr   = apb_bus.paddr;
+  assign apb_req.pprot   = apb_bus.pprot;
+  assign apb_req.psel    = apb_bus.psel;
+  assign apb_req.penable = apb_bus.penable;
+  assign apb_req.pwrite  = apb_bus.pwrite;
+  assign apb_req.pwdata  = apb_bus.pwdata;
+  assign apb_req.pstrb   = apb_bus.pstrb;
+  assign apb_bus.pready  = apb_resp.pready;
+  assign apb_bus.prdata  = apb_resp.prdata;
+  assign apb_bus.pslverr = apb_resp.pslverr;
 
   dl_cluster #(
     .Cfg           (Cfg),
@@ -114,8 +129,7 @@ module tb_top #(
     .idle_o(mst_idle)
   );
 
-  // The debug port answers every access with an error until the debug module exists: an idle
-  // port must never see a response.
+  // An idle debug port must never see a response (PREADY only in the access phase).
   assert property (@(posedge clk_fabric) disable iff (!ctrl.rst_n) !apb_req.psel |=>
                    !apb_resp.pready)
   else $error("tb_top: APB response without an access");
@@ -201,6 +215,7 @@ module tb_top #(
     top_tb_pkg::top_vifs::ctrl = ctrl;
     top_tb_pkg::top_vifs::mst  = mst_axi;
     top_tb_pkg::top_vifs::slv  = slv_axi;
+    top_tb_pkg::top_vifs::apb  = apb_bus;
     top_tb_pkg::top_group_base::inj = inj;
     // let every generate branch register its trace interface first
     #0.1;

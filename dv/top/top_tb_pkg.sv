@@ -30,6 +30,11 @@ package top_tb_pkg;
   `include "top_test_hmr_modes.svh"
   `include "top_test_shared_miss.svh"
   `include "top_test_periph.svh"
+  `include "dl_debug_model.svh"
+  `include "top_debug_view.svh"
+  `include "top_debugger.svh"
+  `include "top_debug_base.svh"
+  `include "top_test_debug_halt.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -106,6 +111,11 @@ package top_tb_pkg;
       end
       "periph": begin
         top_test_periph t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_halt": begin
+        top_test_debug_halt t;
         t = new(tc);
         test = t;
       end

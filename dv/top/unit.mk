@@ -39,7 +39,8 @@ top_fab      = $(shell printf '0x%x' $$(( 0x80000000 + 0x10000 * $2 )))
 top_fab_res  = $(shell printf '0x%x' $$(( 0x80008000 + 0x10000 * $2 )))
 
 TOP_TB_SRCS := -Irtl/include -Idv/common -Idv/agents/axi -Idv/agents/axi_master -Idv/core/tb \
-               -I$(TOP_DV) dv/common/dl_common_tb_pkg.sv dv/agents/axi/dl_axi_if.sv \
+               -Idv/agents/apb -Idv/model -I$(TOP_DV) dv/common/dl_common_tb_pkg.sv \
+               dv/agents/apb/dl_apb_if.sv dv/agents/apb/dl_apb_agent_pkg.sv dv/agents/axi/dl_axi_if.sv \
                dv/agents/axi/dl_axi_agent_pkg.sv dv/agents/axi/dl_axi_tb_bridge.sv \
                dv/agents/axi_master/dl_axi_master_pkg.sv \
                dv/agents/axi_master/dl_axi_master_bridge.sv dv/assertions/dl_axi_master_checker.sv \
@@ -52,7 +53,8 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
                  rtl/pkg/pkg.f rtl/common/common.f rtl/common/tech_models.f rtl/core/core.f \
                  rtl/top/top.f 2>/dev/null) \
                $(wildcard $(TOP_DV)/*.sv $(TOP_DV)/*.svh dv/agents/axi/*.sv* \
-                 dv/agents/axi_master/*.sv* dv/core/tb/dl_core_commit_rec.svh \
+                 dv/agents/axi_master/*.sv* dv/agents/apb/*.sv* dv/model/*.svh \
+                 dv/core/tb/dl_core_commit_rec.svh \
                  dv/core/tb/dl_core_scoreboard.svh dv/common/*.sv*) \
                dv/assertions/dl_axi_master_checker.sv rtl/dl_cluster.f $(TOP_MODEL) \
                $(wildcard dv/model/*.h)

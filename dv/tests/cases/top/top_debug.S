@@ -1,0 +1,40 @@
+# top_debug: the program of the debug tests: a loop of DEBUG_LOOPS iterations (a pseudo-random
+# value in a2 stored to and loaded from the core's own word at SPM_OWN + 0x1c0 and summed into
+# s6), then the workload of top_prog.S. The loop gives the debugger a long stretch of code to
+# halt, step and set triggers in while the other cores run; top_prog.S ends the run. Built
+# once per core with the macros of top_prog.S and DEBUG_LOOPS.
+# Words used here: SPM_OWN + 0x1c0 (top_prog.S uses up to 0x184).
+#include "dl_test.h"
+
+#define main prog_main
+#include "top_prog.S"
+#undef main
+
+#ifndef DEBUG_LOOPS
+#define DEBUG_LOOPS 2000
+#endif
+
+  .section .text, "ax"
+  .globl main
+main:
+  addi sp, sp, -16
+  sw ra, 12(sp)
+  li a1, DEBUG_LOOPS
+  li a2, 0x1234567 + CORE_ID
+  li a3, SPM_OWN + 0x1c0
+  li s6, 0
+  .globl tb_debug_loop
+tb_debug_loop:
+  slli a4, a2, 3
+  xor a2, a2, a4
+  srli a4, a2, 7
+  add a2, a2, a4
+  sw a2, 0(a3)
+  lw a5, 0(a3)
+  add s6, s6, a5
+  addi a1, a1, -1
+  bnez a1, tb_debug_loop
+  call prog_main
+  lw ra, 12(sp)
+  addi sp, sp, 16
+  ret

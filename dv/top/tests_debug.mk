@@ -1,0 +1,25 @@
+# ---------------------------------------------------------------------------------------------
+# Debug module at the top level (dv/top/top_test_debug_*.svh): the APB agent on the debug port,
+# the debug module's reference model (dv/model/dl_debug_model.svh) and the cores' commit
+# traces against Spike. Every core runs top_debug.S (a long loop, then top_prog.S), so each
+# test ends with the usual end-of-run checks: the debugger's halts, steps, register accesses
+# (restored before resuming) and triggers leave every core's stream equal to Spike's.
+#   debug_halt     halt and resume of every hart while the others run; dmstatus, haltsum0,
+#                  resumeack, havereset, nonexistent harts; dpc, dcsr and GPRs while halted
+#   debug_regs     abstract register access: GPRs and CSRs read, written, read back, restored;
+#                  cmderr 2, 3 and 4; cmderr sticky and cleared; APB holes (PSLVERR); the
+#                  registers that read 0; dmactive
+#   debug_step     single steps (dcsr.step): one commit per step, dpc and dcsr.cause each time
+#   debug_trigger  both triggers (tselect, tdata1, tdata2, action 1) halting at a PC
+#   debug_mem      abstract memory access of 8, 16 and 32 bits with postincrement to the
+#                  scratchpad, a peripheral register and fabric memory; cmderr 5 (hole,
+#                  misaligned, error responses) and 1 (busy, during a slow fabric read)
+#   debug_group    a pair or triple formed through the redundancy unit: a halt of the group
+#                  halts every member, helpers read unavailable, commands to a helper fail
+#   debug_reset    cluster reset during debug traffic, then the whole run again
+# ---------------------------------------------------------------------------------------------
+TOP_DEBUG_LOOPS := -DDEBUG_LOOPS=2000
+$(foreach p,0 1,$(call top_prog_set,debug,$p,$(call top_all,top_debug.S,$p),$(TOP_DEBUG_LOOPS)))
+
+$(eval $(call top_test,debug_halt,0,+test=debug_halt +seed=81,debug))
+$(eval $(call top_test,debug_halt_bm,1,+test=debug_halt +seed=82,debug))
