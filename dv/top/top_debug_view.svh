@@ -22,6 +22,10 @@ class top_debug_view extends dl_debug_view;
   bit                            dcsr_known  [dl_pkg::MaxCores];
   logic                   [31:0] boot_addr   [dl_pkg::MaxCores];
   logic                   [31:0] fetch_en;
+  // triggers as the debugger set them, per hart and trigger (tselect)
+  logic                   [31:0] tselect     [dl_pkg::MaxCores];
+  logic                   [31:0] tdata1      [dl_pkg::MaxCores][2];
+  logic                   [31:0] tdata2      [dl_pkg::MaxCores][2];
   // fabric bytes the debugger wrote
   byte unsigned                  fab_written [logic [31:0]];
 
@@ -37,6 +41,12 @@ class top_debug_view extends dl_debug_view;
   localparam logic [11:0] CsrDcsr = 12'h7B0;
   localparam logic [11:0] CsrDpc = 12'h7B1;
   localparam logic [31:0] MisaValue = 32'h4010_1105;
+  // mcontrol (type 2) with the fields the core implements: dmode, action, m, u, execute,
+  // store, load; mstatus: MIE, MPIE, MPP, MPRV; dcsr: ebreakm, ebreaku, stepie, step, prv
+  localparam logic [31:0] TdataType2 = 32'h2000_0000;
+  localparam logic [31:0] Tdata1Writable = 32'h0800_F04F;
+  localparam logic [31:0] MstatusWritable = 32'h0002_1888;
+  localparam logic [31:0] DcsrWritable = 32'h0000_9807;
 
   function new(top_cfg cfg, top_env env, virtual top_inject_if inj);
     this.cfg = cfg;
@@ -47,6 +57,11 @@ class top_debug_view extends dl_debug_view;
       dcsr_known[h]  = 1'b0;
       dcsr_expect[h] = '0;
       boot_addr[h]   = cfg.fab_base(h);
+      tselect[h]     = '0;
+      for (int t = 0; t < 2; t++) begin
+        tdata1[h][t] = TdataType2;
+        tdata2[h][t] = '0;
+      end
     end
     fetch_en = 32'((64'(1) << cfg.num_cores) - 1);
   endfunction
@@ -124,10 +139,12 @@ class top_debug_view extends dl_debug_view;
         value = dcsr_expect[h];
         known = dcsr_known[h];
       end
-      CsrMstatus, CsrMie, CsrMscratch, CsrTselect, CsrTdata2: value = '0;
+      CsrMstatus, CsrMie, CsrMscratch: value = '0;
       CsrMisa: value = MisaValue;
       CsrMhartid: value = 32'(h);
-      CsrTdata1: value = 32'h2000_0000;
+      CsrTselect: value = tselect[h];
+      CsrTdata1: value = tdata1[h][tselect[h][0]];
+      CsrTdata2: value = tdata2[h][tselect[h][0]];
       CsrTinfo: value = 32'h4;
       default: known = 1'b0;
     endcase
@@ -146,7 +163,25 @@ class top_debug_view extends dl_debug_view;
       err = 1'b1;
       return;
     end
-    csr_over[h][int'(regno)] = value;
+    case (regno[11:0])
+      CsrTselect: tselect[h] = (value < 2) ? value : tselect[h];
+      CsrTdata1: tdata1[h][tselect[h][0]] = TdataType2 | (value & Tdata1Writable);
+      CsrTdata2: tdata2[h][tselect[h][0]] = value;
+      CsrDcsr: begin
+        logic [31:0] v;
+        v = (dcsr_expect[h] & ~DcsrWritable) | (value & DcsrWritable);
+        // prv: M or U (01 and 10 become U)
+        if (v[1:0] != 2'b11) v[1:0] = 2'b00;
+        dcsr_expect[h] = v;
+      end
+      CsrMstatus: begin
+        logic [31:0] v;
+        v = value & MstatusWritable;
+        if (v[12:11] != 2'b11) v[12:11] = 2'b00;
+        csr_over[h][int'(regno)] = v;
+      end
+      default: csr_over[h][int'(regno)] = value;
+    endcase
   endfunction
 
   // The debugger restored what it changed: the hart is back to Spike's state.

@@ -46,6 +46,7 @@ class top_debugger;
   int unsigned                       reads;
   int unsigned                       writes;
   int unsigned                       slverrs;
+  bit                                trace;
 
   function new(top_cfg cfg, top_env env, virtual top_inject_if inj);
     this.cfg = cfg;
@@ -60,6 +61,7 @@ class top_debugger;
     reads    = 0;
     writes   = 0;
     slverrs  = 0;
+    trace    = $test$plusargs("apb_trace");
     for (int unsigned h = 0; h < dl_pkg::MaxCores; h++) begin
       changed[h]    = 0;
       was_halted[h] = 1'b0;
@@ -122,6 +124,10 @@ class top_debugger;
     bit aborted;
     // the register as the module has it when the write arrives (a busy rule depends on it)
     apb_write(addr_of(regno), value, slverr, aborted);
+    if (trace) begin
+      $display("[%0d] debugger: write %h <- %h%s", ctrl.cycle, regno, value,
+               aborted ? " (aborted)" : "");
+    end
     if (aborted) return;
     rpt.check(!slverr, $sformatf("write of debug register %h: PSLVERR", regno));
     model.write(addr_of(regno), value);
@@ -143,6 +149,10 @@ class top_debugger;
       else rpt.check(model.busy, $sformatf("abstractcs %h: busy without a command", value));
     end
     want = model.read(addr_of(regno), mask);
+    if (trace) begin
+      $display("[%0d] debugger: read %h -> %h (model %h mask %h)", ctrl.cycle, regno, value,
+               want, mask);
+    end
     if ((regno == RegDmStatus) && !hart_stable(int'(model.hartsel))) mask[17:8] = '0;
     if (regno == RegHaltSum0) begin
       for (int unsigned h = 0; h < cfg.num_cores; h++) begin
@@ -252,18 +262,33 @@ class top_debugger;
 
   task mem_read(logic [31:0] addr, int unsigned size, output logic [31:0] value,
                 input bit postinc = 1'b0, input logic [2:0] want = 3'd0);
-    logic [2:0] err;
     dm_write(RegData1, addr);
+    mem_read_here(size, value, postinc, want);
+  endtask
+
+  // A read at data1 as it stands (after a postincrement); data1 is read and compared after it.
+  task mem_read_here(int unsigned size, output logic [31:0] value, input bit postinc = 1'b0,
+                     input logic [2:0] want = 3'd0);
+    logic [2:0]  err;
+    logic [31:0] addr;
     command(CmdMemRead | (32'(size) << 20) | (postinc ? CmdMemPostInc : 32'h0), err, want);
     dm_read(RegData0, value);
+    dm_read(RegData1, addr);
   endtask
 
   task mem_write(logic [31:0] addr, int unsigned size, logic [31:0] value,
                  input bit postinc = 1'b0, input logic [2:0] want = 3'd0);
-    logic [2:0] err;
     dm_write(RegData1, addr);
+    mem_write_here(size, value, postinc, want);
+  endtask
+
+  task mem_write_here(int unsigned size, logic [31:0] value, input bit postinc = 1'b0,
+                      input logic [2:0] want = 3'd0);
+    logic [2:0]  err;
+    logic [31:0] addr;
     dm_write(RegData0, value);
     command(CmdMemWrite | (32'(size) << 20) | (postinc ? CmdMemPostInc : 32'h0), err, want);
+    dm_read(RegData1, addr);
   endtask
 
   function string stats();

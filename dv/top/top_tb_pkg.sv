@@ -35,6 +35,12 @@ package top_tb_pkg;
   `include "top_debugger.svh"
   `include "top_debug_base.svh"
   `include "top_test_debug_halt.svh"
+  `include "top_test_debug_regs.svh"
+  `include "top_test_debug_step.svh"
+  `include "top_test_debug_trigger.svh"
+  `include "top_test_debug_mem.svh"
+  `include "top_test_debug_group.svh"
+  `include "top_test_debug_reset.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -116,6 +122,36 @@ package top_tb_pkg;
       end
       "debug_halt": begin
         top_test_debug_halt t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_regs": begin
+        top_test_debug_regs t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_step": begin
+        top_test_debug_step t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_trigger": begin
+        top_test_debug_trigger t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_mem": begin
+        top_test_debug_mem t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_group": begin
+        top_test_debug_group t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_reset": begin
+        top_test_debug_reset t;
         t = new(tc);
         test = t;
       end
