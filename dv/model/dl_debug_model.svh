@@ -8,7 +8,9 @@
 // command runs: the test tells it that a command has ended (command_done) when it reads
 // abstractcs with busy low; reads while busy are predicted from the state before the command.
 // Not compared: dmcontrol.haltreq on read (the debug specification leaves its read value to the
-// implementation) and a register that a running command will change (busy rules).
+// implementation), a register that a running command will change (busy rules), and while
+// dmactive is 0 haltsum0 and dmstatus' halted, running and unavailable bits (the debug module
+// document says only that the registers hold their reset values; havereset is kept).
 
 // What a model of the debug module needs from the rest of the cluster. The test implements it.
 virtual class dl_debug_view;
@@ -216,7 +218,12 @@ class dl_debug_model;
         mask[31] = 1'b0;
         return {6'b0, hartsel, 15'b0, dmactive};
       end
-      RegDmStatus: return dmstatus();
+      RegDmStatus: begin
+        // while dmactive is 0 the module holds its reset values; which harts it shows halted or
+        // running then is not specified
+        if (!dmactive) mask[13:8] = '0;
+        return dmstatus();
+      end
       RegHartInfo: return '0;
       RegAbstractCs: begin
         // busy as the module shows it is timing: compared by the caller (abstractcs())
@@ -224,7 +231,10 @@ class dl_debug_model;
         return {3'b0, 5'd0, 11'b0, 1'b0, 1'b0, cmderr, 4'b0, 4'd2};
       end
       RegCommand, RegAbstractAuto, RegSbCs: return '0;
-      RegHaltSum0: return haltsum0();
+      RegHaltSum0: begin
+        if (!dmactive) mask = '0;
+        return haltsum0();
+      end
       default: return '0;
     endcase
   endfunction

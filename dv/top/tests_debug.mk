@@ -37,3 +37,5 @@ $(eval $(call top_test,debug_group_pair_bm,1,+test=debug_group +group=pair +seed
 $(eval $(call top_test,debug_group_triple_bm,1,+test=debug_group +group=triple +seed=94,debug))
 $(eval $(call top_test,debug_reset,0,+test=debug_reset +seed=95,debug))
 $(eval $(call top_test,debug_reset_bm,1,+test=debug_reset +seed=96,debug))
+$(eval $(call top_test,debug_inactive,0,+test=debug_inactive +seed=97,debug))
+$(eval $(call top_test,debug_inactive_bm,1,+test=debug_inactive +seed=98,debug))

@@ -47,6 +47,9 @@ class top_debugger;
   int unsigned                       writes;
   int unsigned                       slverrs;
   bit                                trace;
+  // an access aborted by a reset is an error unless the test resets under traffic
+  bit                                abort_ok;
+  int unsigned                       aborts;
 
   function new(top_cfg cfg, top_env env, virtual top_inject_if inj);
     this.cfg = cfg;
@@ -62,6 +65,8 @@ class top_debugger;
     writes   = 0;
     slverrs  = 0;
     trace    = $test$plusargs("apb_trace");
+    abort_ok = 1'b0;
+    aborts   = 0;
     for (int unsigned h = 0; h < dl_pkg::MaxCores; h++) begin
       changed[h]    = 0;
       was_halted[h] = 1'b0;
@@ -128,7 +133,10 @@ class top_debugger;
       $display("[%0d] debugger: write %h <- %h%s", ctrl.cycle, regno, value,
                aborted ? " (aborted)" : "");
     end
-    if (aborted) return;
+    if (aborted) begin
+      note_abort($sformatf("write of debug register %h", regno));
+      return;
+    end
     rpt.check(!slverr, $sformatf("write of debug register %h: PSLVERR", regno));
     model.write(addr_of(regno), value);
   endtask
@@ -141,7 +149,10 @@ class top_debugger;
     bit          aborted;
     apb.access(1'b0, addr_of(regno), 32'h0, value, slverr, aborted);
     reads++;
-    if (aborted) return;
+    if (aborted) begin
+      note_abort($sformatf("read of debug register %h", regno));
+      return;
+    end
     rpt.check(!slverr, $sformatf("read of debug register %h: PSLVERR", regno));
     if (regno == RegAbstractCs) begin
       // the module's busy bit is the time of the command: busy low ends it in the model
@@ -164,13 +175,21 @@ class top_debugger;
                         value, want, mask));
   endtask
 
+  function void note_abort(string what);
+    aborts++;
+    if (!abort_ok) rpt.error({what, ": aborted by a reset"});
+  endfunction
+
   // An access outside the module's window: PSLVERR and no effect.
   task hole_access(logic [31:0] paddr, bit write);
     logic [31:0] value;
     bit          slverr;
     bit          aborted;
     apb.access(write, paddr, 32'hffff_ffff, value, slverr, aborted);
-    if (aborted) return;
+    if (aborted) begin
+      note_abort($sformatf("access of hole %h", paddr));
+      return;
+    end
     rpt.check(slverr, $sformatf("APB %s at hole %h: no PSLVERR", write ? "write" : "read", paddr));
     if (slverr) slverrs++;
   endtask
@@ -188,10 +207,11 @@ class top_debugger;
   endtask
 
   // Polls dmstatus until (value & mask) == want; an error after MaxPolls reads.
-  task poll_status(logic [31:0] mask, logic [31:0] want, string what, output bit ok);
+  task poll_status(logic [31:0] mask, logic [31:0] want, string what, output bit ok,
+                   input int unsigned polls = MaxPolls);
     logic [31:0] value;
     ok = 1'b0;
-    for (int unsigned i = 0; i < MaxPolls; i++) begin
+    for (int unsigned i = 0; i < polls; i++) begin
       dm_read(RegDmStatus, value);
       if ((value & mask) == want) begin
         ok = 1'b1;
@@ -212,11 +232,12 @@ class top_debugger;
 
   // Resumes hart h and waits for allresumeack and allrunning (or, when expect_halt, for the
   // hart to halt again: a step or a trigger).
-  task resume(int unsigned h, output bit ok, input bit expect_halt = 1'b0);
+  task resume(int unsigned h, output bit ok, input bit expect_halt = 1'b0,
+              input int unsigned polls = MaxPolls);
     dm_write(RegDmControl, DmResumeReq | DmActive | (32'(h) << 16));
     if (expect_halt) begin
       poll_status(32'h0003_0300, 32'h0003_0300, $sformatf("resume to a halt of hart %0d", h),
-                  ok);
+                  ok, polls);
     end else begin
       poll_status(32'h0003_0000, 32'h0003_0000, $sformatf("resume of hart %0d", h), ok);
     end

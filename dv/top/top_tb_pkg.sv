@@ -41,6 +41,7 @@ package top_tb_pkg;
   `include "top_test_debug_mem.svh"
   `include "top_test_debug_group.svh"
   `include "top_test_debug_reset.svh"
+  `include "top_test_debug_inactive.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -152,6 +153,11 @@ package top_tb_pkg;
       end
       "debug_reset": begin
         top_test_debug_reset t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_inactive": begin
+        top_test_debug_inactive t;
         t = new(tc);
         test = t;
       end

@@ -1,6 +1,6 @@
-// top_test_debug_halt: halt and resume of every hart while the others run independently. Before
-// dmactive the module's registers read their reset values and ignore writes; then, hart by hart
-// in random order: dmstatus havereset and its ackhavereset, haltreq until allhalted, no commit
+// top_test_debug_halt: halt and resume of every hart while the others run independently. After
+// dmactive (the rules while it is 0 are top_test_debug_inactive's), hart by hart in random
+// order: dmstatus havereset and its ackhavereset, haltreq until allhalted, no commit
 // while halted while another hart commits, haltsum0, dpc, dcsr (cause haltreq), mstatus, misa,
 // mhartid and GPRs against the model (Spike's trace), a GPR and mscratch changed and restored,
 // another hart selected reads running, resumereq until allresumeack and allrunning, and the
@@ -10,16 +10,6 @@ class top_test_debug_halt extends top_debug_base;
   function new(top_cfg cfg);
     super.new(cfg);
   endfunction
-
-  task check_inactive();
-    logic [31:0] value;
-    dbg.dm_read(dbg.RegDmControl, value);
-    dbg.dm_read(dbg.RegDmStatus, value);
-    dbg.dm_write(dbg.RegData0, 32'h1234_5678);  // ignored while dmactive is 0
-    dbg.dm_read(dbg.RegData0, value);
-    dbg.dm_read(dbg.RegAbstractCs, value);
-    dbg.dm_read(dbg.RegHaltSum0, value);
-  endtask
 
   task hart_round(int unsigned h);
     logic [31:0] value;
@@ -56,7 +46,6 @@ class top_test_debug_halt extends top_debug_base;
     logic [31:0] value;
     int unsigned rounds;
     dbg.start();
-    check_inactive();
     env.boot();
     wait_started(50);
     dbg.activate();

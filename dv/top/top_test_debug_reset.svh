@@ -44,6 +44,7 @@ class top_test_debug_reset extends top_debug_base;
     h = $urandom_range(cfg.num_cores - 1);
     dbg.halt(h, ok);
     stop = 1'b0;
+    dbg.abort_ok = 1'b1;
     fork
       traffic(h);
     join_none
@@ -59,18 +60,23 @@ class top_test_debug_reset extends top_debug_base;
     repeat (50) @(posedge env.ctrl.clk_core_i);
     for (int unsigned c = 0; c < cfg.num_cores; c++) dbg.view.restored(c);
     foreach (env.mon[c]) env.mon[c].restart();
-    drpt.check(dbg.apb.aborted + dbg.apb.completed > 0, "no APB traffic before the reset");
-    // out of reset
+    drpt.check(dbg.apb.completed > 0, "no APB traffic before the reset");
+    dbg.abort_ok = 1'b0;
+    // out of reset: dmactive 0, data registers 0, writes ignored (dmstatus and abstractcs while
+    // dmactive is 0 are top_test_debug_inactive's), then after dmactive the reset values
     dbg.dm_read(dbg.RegDmControl, value);
-    dbg.dm_read(dbg.RegDmStatus, value);
     dbg.dm_read(dbg.RegData0, value);
-    dbg.dm_read(dbg.RegAbstractCs, value);
     dbg.dm_read(dbg.RegHaltSum0, value);
-    dbg.dm_write(dbg.RegData1, 32'h1111_2222);  // ignored: dmactive is 0
+    dbg.dm_write(dbg.RegData1, 32'h1111_2222);
     dbg.dm_read(dbg.RegData1, value);
     env.boot();
     wait_started(50);
     dbg.activate();
+    dbg.dm_read(dbg.RegDmControl, value);
+    dbg.dm_read(dbg.RegAbstractCs, value);
+    dbg.dm_read(dbg.RegData0, value);
+    dbg.dm_read(dbg.RegData1, value);
+    dbg.dm_read(dbg.RegHaltSum0, value);
     for (int unsigned c = 0; c < cfg.num_cores; c++) begin
       dbg.select(c);
       dbg.dm_read(dbg.RegDmStatus, value);

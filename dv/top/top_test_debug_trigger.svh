@@ -42,7 +42,8 @@ class top_test_debug_trigger extends top_debug_base;
     dbg.reg_read(16'h07A2, value);
     $display("[%0d] hart %0d trigger %0d at %h (record %0d, now %0d)", env.ctrl.cycle, h, trig,
              target, at, env.mon[h].sb.index);
-    dbg.resume(h, ok, 1'b1);
+    // the far target is thousands of commits away: poll long enough
+    dbg.resume(h, ok, 1'b1, 20000);
     if (!ok) return;
     repeat (4) @(posedge env.ctrl.clk_core_i);
     drpt.check(env.mon[h].sb.index == at,

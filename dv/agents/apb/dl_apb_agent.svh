@@ -73,6 +73,12 @@ class dl_apb_agent;
     t.wdata = wdata;
     t.strb  = strb;
     t.prot  = 3'($urandom_range(7));
+    // out of reset but not yet seen by run(): wait for its first sample
+    waited = 0;
+    while (in_reset && (vif.rst_ni === 1'b1) && (waited < 8)) begin
+      @(negedge vif.clk_i);
+      waited++;
+    end
     if (in_reset) begin
       t.aborted = 1'b1;
     end else begin
