@@ -42,6 +42,8 @@ package top_tb_pkg;
   `include "top_test_debug_group.svh"
   `include "top_test_debug_reset.svh"
   `include "top_test_debug_inactive.svh"
+  `include "top_test_debug_busy.svh"
+  `include "top_test_debug_run.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -158,6 +160,16 @@ package top_tb_pkg;
       end
       "debug_inactive": begin
         top_test_debug_inactive t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_busy": begin
+        top_test_debug_busy t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_run": begin
+        top_test_debug_run t;
         t = new(tc);
         test = t;
       end
