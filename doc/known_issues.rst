@@ -58,7 +58,15 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-(none at the time of writing; ``make test`` prints the current list)
+``top_debug_inactive``,     While ``dmcontrol.dmactive`` is 0 the debug module answers only
+``top_debug_inactive_bm``   dmcontrol: dmstatus and abstractcs read 0. The debug module document
+                            (*Registers*) says the other registers then hold their reset values
+                            and that havereset is kept, so dmstatus must read version 2,
+                            authenticated 1 and the havereset flags, abstractcs datacount 2;
+                            a debugger that reads dmstatus.version before setting dmactive
+                            finds no debug module. Seen out of reset, after dmactive is
+                            written 0 and after a cluster reset. The RTL's read path of the
+                            module registers (or the document) must change.
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -165,5 +173,14 @@ Weaknesses
   101 s, ``make test`` 1,072 s for 179 tests with two jobs, ``make elab`` 178 s), over the
   specification's ten-minute aim; most of ``make test`` is Verilator builds of the test
   benches.
+* Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
+  read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
+  dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
+  later than the cores are seen). Not exercised: ebreak with dcsr.ebreakm/ebreaku, a step
+  that takes a trap, dcsr.stepie, triggers on load or store addresses and with action 0,
+  sub-word writes to peripheral registers, a halt request to a hart the redundancy unit holds,
+  the capture of hartsel by a command. The first trigger fires a few records ahead (the
+  loop's PCs repeat), the second thousands of records later. No covergroup samples the debug
+  module yet.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.

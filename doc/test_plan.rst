@@ -134,6 +134,81 @@ Top-level functional coverage (host access kinds and   every top_* run, merged b
 responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
 =====================================================  ========================================
 
+Debug module (top level)
+------------------------
+
+The debug module is tested at the top level only (``dv/top/tests_debug.mk``), at both presets
+(the ``_bm`` runs at board-mgmt), on fixed seeds. The APB4 agent (``dv/agents/apb``: driver
+with random idle gaps, random PSTRB and PPROT, monitor, protocol checker in the agent's report
+and as concurrent assertions in ``dl_apb_if``) drives the debug port; every register read is
+compared with the debug module's reference model (``dv/model/dl_debug_model.svh``, written from
+the debug module document and the RISC-V External Debug Support 0.13.2), whose hart state comes
+from the redundancy unit's boundary and whose register and memory contents come from the commit
+trace against Spike, the core document's reset values, the cluster model and the fabric memory
+agent. Every core runs ``top_debug.S`` (a loop, then ``top_prog.S``), so every test also ends
+with the usual end-of-run checks: each core's whole commit stream equals Spike's, so halts,
+steps, triggers and register accesses (restored before resuming) change nothing architectural.
+
+==========================================================  ===============================
+feature (the debug module document)                         test
+==========================================================  ===============================
+Halt and resume of each hart while the others run: no       top_debug_halt (and _bm)
+commit while halted, another hart commits; dmstatus
+any/all fields, haltsum0, resumeack, havereset and
+ackhavereset, nonexistent harts (hartsel = NumCores,
+1023); dpc = Spike's next PC, dcsr.cause = haltreq,
+mstatus, misa, mhartid, GPRs as Spike has them
+Abstract register access: all GPRs, dpc, dcsr, mstatus      top_debug_regs (and _bm)
+(MPP rule), mscratch, tselect, tdata1, tinfo read, written,
+read back, restored; x0; transfer = 0; cmderr 2 (aarsize,
+postexec, command types), 3 (regno 0x1020, 0xC000,
+tcontrol, write of mhartid), 4 (running, nonexistent
+hart); commands ignored while cmderr is set; cmderr
+write-1-to-clear bit by bit; APB holes with PSLVERR and no
+effect; registers that read 0; PADDR[1:0] ignored
+Single step (dcsr.step): one commit per step, cause step,   top_debug_step (and _bm)
+dpc and GPRs after each of 24 steps, on two harts
+Triggers 0 and 1 with action 1 at a PC: halt before that    top_debug_trigger (and _bm)
+PC's next occurrence, cause trigger; tdata1/tdata2 read
+back; trigger off by tdata1 = type only
+Abstract memory access, 8/16/32 bits, with and without      top_debug_mem (and _bm)
+postincrement, to the scratchpad (also read through the
+slave port), cluster-control registers (ID, VERSION,
+FETCH_EN, BOOT_ADDR written and restored) and fabric
+memory (each byte in the memory agent's image); cmderr 5
+for holes, misaligned addresses, the alias page, an absent
+page, AXI SLVERR on read and write (no postincrement);
+cmderr 2 for aamsize 3; cmderr 1 during a slow read
+Busy rules one at a time (write/read of data0, read/write   top_debug_busy (and _bm)
+of data1, write of command and of abstractcs during a
+command set cmderr 1 and do nothing else; dmstatus,
+haltsum0 and dmcontrol work normally); dmactive cleared
+during a command discards its result; aarpostincrement
+Run control across harts: resume of a running hart, the     top_debug_run (and _bm)
+halt request follows hartsel, every hart halted at once
+(haltsum0 all ones), haltreq with resumereq acts as a
+halt, harts resumed in random order
+A pair or triple formed through the redundancy unit:        top_debug_group_pair,
+helper unavailable (dmstatus, haltsum0), its halt request   top_debug_group_triple (and
+halts nobody, a command to it gives cmderr 4; a halt of     _bm); the redundancy unit's
+the main hart halts every member; the group's registers;    per-cycle model sees no
+a GPR write reaches every member; one step moves every      differing bundle
+member by one commit; resume restarts all
+Cluster reset during debug traffic (the transfer in         top_debug_reset (and _bm)
+flight dropped): registers out of reset, havereset for
+every hart, the whole run again to Spike's end
+dmactive = 0 before the first activation and after it is    top_debug_inactive (and _bm),
+cleared with a hart halted: registers hold their reset      expected to fail
+values (version, authenticated, datacount, havereset        (*Known issues*)
+kept), writes ignored
+==========================================================  ===============================
+
+Not covered: ebreak with dcsr.ebreakm/ebreaku, a step that takes a trap, dcsr.stepie,
+triggers on load/store addresses and with action 0, sub-word writes to peripheral registers,
+a halt request to a hart held by the redundancy unit, a command's capture of hartsel (a
+register command ends before a second APB access arrives), and coverage of the debug module's
+lines (no covergroup yet).
+
 Common cells
 ------------
 

@@ -1,7 +1,7 @@
 // tb_top: top-level test bench of dl_cluster at one preset. clk_core 2.5 ns, clk_fabric 2.0 ns
 // (asynchronous to each other). The AXI master port is served by the AXI memory agent (fabric
 // memory with the programs), the AXI slave port is driven by the AXI master agent (the host),
-// the APB debug port by the APB agent (idle unless a test accesses it), interrupt lines are low. Each core's commit trace is seen
+// the APB debug port by the APB agent, interrupt lines are low. Each core's commit trace is seen
 // through a top_trace_if on the core's gated clock; the redundancy unit's boundary (core and
 // slot bundles) through top_inject_if, which also carries the upsets that the grouping tests
 // force into a core's output bundle or register file. The test (+test=<name>) runs from

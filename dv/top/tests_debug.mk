@@ -43,3 +43,6 @@ $(eval $(call top_test,debug_busy,0,+test=debug_busy +seed=99,debug))
 $(eval $(call top_test,debug_busy_bm,1,+test=debug_busy +seed=100,debug))
 $(eval $(call top_test,debug_run,0,+test=debug_run +seed=101,debug))
 $(eval $(call top_test,debug_run_bm,1,+test=debug_run +seed=102,debug))
+
+# dmstatus and abstractcs read 0 while dmactive is 0 (doc/known_issues.rst, Failing tests).
+XFAIL += top_debug_inactive top_debug_inactive_bm

@@ -110,7 +110,8 @@ class top_test_debug_group extends top_group_base;
     for (int unsigned c = 0; c < n; c++) begin
       if (!member_of(c, m)) continue;
       drpt.check(env.mon[c].sb.index == idx_before + 1,
-                 $sformatf("member %0d: %0d commits in one step", c, env.mon[c].sb.index - idx_before));
+                 $sformatf("member %0d: %0d commits in one step", c,
+                           env.mon[c].sb.index - idx_before));
     end
     dbg.view.dcsr_expect[m] = DcsrStepped;
     dbg.reg_read(16'h07B0, value);

@@ -40,7 +40,8 @@ top_fab_res  = $(shell printf '0x%x' $$(( 0x80008000 + 0x10000 * $2 )))
 
 TOP_TB_SRCS := -Irtl/include -Idv/common -Idv/agents/axi -Idv/agents/axi_master -Idv/core/tb \
                -Idv/agents/apb -Idv/model -I$(TOP_DV) dv/common/dl_common_tb_pkg.sv \
-               dv/agents/apb/dl_apb_if.sv dv/agents/apb/dl_apb_agent_pkg.sv dv/agents/axi/dl_axi_if.sv \
+               dv/agents/apb/dl_apb_if.sv dv/agents/apb/dl_apb_agent_pkg.sv \
+               dv/agents/axi/dl_axi_if.sv \
                dv/agents/axi/dl_axi_agent_pkg.sv dv/agents/axi/dl_axi_tb_bridge.sv \
                dv/agents/axi_master/dl_axi_master_pkg.sv \
                dv/agents/axi_master/dl_axi_master_bridge.sv dv/assertions/dl_axi_master_checker.sv \

@@ -33,7 +33,9 @@ class dl_apb_checker;
   function void sample(longint cycle);
     bit in_transfer;
     sampled++;
-    if (vif.s_penable && !vif.s_psel) rpt.error($sformatf("cycle %0d: PENABLE without PSEL", cycle));
+    if (vif.s_penable && !vif.s_psel) begin
+      rpt.error($sformatf("cycle %0d: PENABLE without PSEL", cycle));
+    end
     if (prev_sel && !prev_en && !(vif.s_psel && vif.s_penable)) begin
       rpt.error($sformatf("cycle %0d: setup phase not followed by the access phase", cycle));
     end
