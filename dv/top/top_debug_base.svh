@@ -6,9 +6,9 @@
 // document's reset values; change a GPR and a CSR, read them back and restore them before the
 // hart resumes, so that its stream stays Spike's.
 class top_debug_base extends top_test_base;
-  top_debugger                   dbg;
-  dl_common_tb_pkg::dl_tb_report drpt;
-  logic                   [31:0] loop_pc[dl_pkg::MaxCores];
+  top_debugger                          dbg;
+  dl_common_tb_pkg::dl_tb_report        drpt;
+  logic                          [31:0] loop_pc[dl_pkg::MaxCores];
   // dcsr: xdebugver 4, prv M, and the cause of the last entry
   localparam logic [31:0] DcsrBase = 32'h4000_0003;
   localparam int unsigned CauseTrigger = 2;
@@ -45,15 +45,15 @@ class top_debug_base extends top_test_base;
   // The halted hart h commits nothing for a while; another running hart keeps committing.
   task check_halted_quiet(int unsigned h);
     longint r_halted;
-    longint r_other[dl_pkg::MaxCores];
+    longint r_other     [dl_pkg::MaxCores];
     bit     other_moved;
     bit     any_other;
     r_halted = env.mon[h].retired;
     for (int unsigned c = 0; c < cfg.num_cores; c++) r_other[c] = env.mon[c].retired;
     repeat (200) @(posedge env.ctrl.clk_core_i);
-    drpt.check(env.mon[h].retired == r_halted,
-               $sformatf("hart %0d committed %0d instructions while halted", h,
-                         env.mon[h].retired - r_halted));
+    drpt.check(env.mon[h].retired == r_halted, $sformatf(
+               "hart %0d committed %0d instructions while halted", h, env.mon[h].retired - r_halted
+               ));
     drpt.check(dbg.view.halted(h), $sformatf("hart %0d: slot not halted", h));
     other_moved = 1'b0;
     any_other   = 1'b0;
@@ -73,9 +73,8 @@ class top_debug_base extends top_test_base;
     dbg.view.dcsr_expect[h] = DcsrBase | (32'(cause) << 6) | (32'(step) << 2);
     dbg.view.dcsr_known[h]  = 1'b1;
     dbg.reg_read(16'h07B1, value);  // dpc
-    drpt.check(value == dbg.view.next_pc(h),
-               $sformatf("hart %0d: dpc %h, Spike's next commit is at %h", h, value,
-                         dbg.view.next_pc(h)));
+    drpt.check(value == dbg.view.next_pc(h), $sformatf(
+               "hart %0d: dpc %h, Spike's next commit is at %h", h, value, dbg.view.next_pc(h)));
     dbg.reg_read(16'h07B0, value);  // dcsr
     dbg.reg_read(16'h0300, value);  // mstatus
     dbg.reg_read(16'h0301, value);  // misa
@@ -99,8 +98,8 @@ class top_debug_base extends top_test_base;
     dbg.reg_read(16'h1000 + 16'(r), value);
     dbg.reg_write(16'h1000 + 16'(r), pattern);
     dbg.reg_read(16'h1000 + 16'(r), value);
-    drpt.check(value == pattern, $sformatf("hart %0d x%0d: wrote %h, read %h", h, r, pattern,
-                                           value));
+    drpt.check(value == pattern, $sformatf("hart %0d x%0d: wrote %h, read %h", h, r, pattern, value
+               ));
     dbg.reg_write(16'h1000 + 16'(r), dbg.view.spike_gpr(h, r));
     dbg.reg_write(16'h1000, 32'hdead_beef);  // x0 stays 0
     dbg.reg_read(16'h1000, value);

@@ -10,24 +10,24 @@
 // VERSION, FETCH_EN and BOOT_ADDR). Pages absent from the cluster model and the per-core alias
 // page answer with an error (the debug module document, Abstract commands).
 class top_debug_view extends dl_debug_view;
-  top_cfg                        cfg;
-  top_env                        env;
-  virtual top_inject_if          inj;
-  bit                            is_helper   [dl_pkg::MaxCores];
+  top_cfg                      cfg;
+  top_env                      env;
+  virtual top_inject_if        inj;
+  bit                          is_helper                            [dl_pkg::MaxCores];
   // values the debugger wrote while the hart is halted (cleared when the test restores them)
-  logic                   [31:0] gpr_over    [int unsigned][int unsigned];
-  logic                   [31:0] csr_over    [int unsigned][int unsigned];
+  logic                 [31:0] gpr_over[int unsigned][int unsigned];
+  logic                 [31:0] csr_over[int unsigned][int unsigned];
   // per hart: what dcsr is expected to hold (cause and step are set by the test)
-  logic                   [31:0] dcsr_expect [dl_pkg::MaxCores];
-  bit                            dcsr_known  [dl_pkg::MaxCores];
-  logic                   [31:0] boot_addr   [dl_pkg::MaxCores];
-  logic                   [31:0] fetch_en;
+  logic                 [31:0] dcsr_expect                          [dl_pkg::MaxCores];
+  bit                          dcsr_known                           [dl_pkg::MaxCores];
+  logic                 [31:0] boot_addr                            [dl_pkg::MaxCores];
+  logic                 [31:0] fetch_en;
   // triggers as the debugger set them, per hart and trigger (tselect)
-  logic                   [31:0] tselect     [dl_pkg::MaxCores];
-  logic                   [31:0] tdata1      [dl_pkg::MaxCores][2];
-  logic                   [31:0] tdata2      [dl_pkg::MaxCores][2];
+  logic                 [31:0] tselect                              [dl_pkg::MaxCores];
+  logic                 [31:0] tdata1                               [dl_pkg::MaxCores]          [2];
+  logic                 [31:0] tdata2                               [dl_pkg::MaxCores]          [2];
   // fabric bytes the debugger wrote
-  byte unsigned                  fab_written [logic [31:0]];
+  byte unsigned                fab_written[logic                                        [31:0]];
 
   localparam logic [11:0] CsrMstatus = 12'h300;
   localparam logic [11:0] CsrMisa = 12'h301;
@@ -202,15 +202,16 @@ class top_debug_view extends dl_debug_view;
   // the cluster does not have and for the alias page.
   function void periph_word(logic [31:0] addr, output logic [31:0] value, output bit known,
                             output bit err);
-    logic [7:0]  page;
+    logic [ 7:0] page;
     logic [11:0] offset;
     page   = addr[19:12];
     offset = {addr[11:2], 2'b00};
     value  = '0;
     known  = 1'b0;
     err    = 1'b0;
-    if ((page == dl_pkg::PageCoreAlias) || !dl_cluster_model_page_present(env.host_sb.model,
-                                                                         int'(page))) begin
+    if ((page == dl_pkg::PageCoreAlias) || !dl_cluster_model_page_present(
+        env.host_sb.model, int'(page)
+      )) begin
       err = 1'b1;
       return;
     end
@@ -222,7 +223,7 @@ class top_debug_view extends dl_debug_view;
       12'h010: value = fetch_en;
       default: begin
         if ((offset >= 12'h040) && (offset < 12'h040 + 12'(4 * cfg.num_cores))) begin
-          value = boot_addr[(offset - 12'h040) >> 2];
+          value = boot_addr[(offset-12'h040)>>2];
         end else begin
           known = 1'b0;
         end
@@ -269,11 +270,11 @@ class top_debug_view extends dl_debug_view;
       if (err || (bytes != 4)) return;
       if ((addr[19:12] == dl_pkg::PageClusterCtrl) && (addr[11:0] >= 12'h040)
           && (addr[11:0] < 12'h040 + 12'(4 * cfg.num_cores))) begin
-        boot_addr[(addr[11:0] - 12'h040) >> 2] = value;
+        boot_addr[(addr[11:0]-12'h040)>>2] = value;
       end
     end else begin
       if (env.mem.drv.region_at(64'(addr), 1'b1) != null) err = 1'b1;
-      else for (int unsigned b = 0; b < bytes; b++) fab_written[addr + 32'(b)] = value[8*b+:8];
+      else for (int unsigned b = 0; b < bytes; b++) fab_written[addr+32'(b)] = value[8*b+:8];
     end
   endfunction
 endclass

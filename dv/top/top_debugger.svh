@@ -32,41 +32,41 @@ class top_debugger;
   localparam logic [31:0] CmdMemWrite = 32'h0201_0000;
   localparam logic [31:0] CmdMemPostInc = 32'h0008_0000;
 
-  top_cfg                            cfg;
-  top_env                            env;
-  virtual top_ctrl_if                ctrl;
-  dl_apb_agent_pkg::dl_apb_cfg       apb_cfg;
-  dl_apb_agent_pkg::dl_apb_agent     apb;
-  top_debug_view                     view;
-  dl_debug_model                     model;
-  dl_common_tb_pkg::dl_tb_report     rpt;
-  longint                            changed   [dl_pkg::MaxCores];
-  bit                                was_halted[dl_pkg::MaxCores];
-  longint                            ack_changed;
-  int unsigned                       reads;
-  int unsigned                       writes;
-  int unsigned                       slverrs;
-  bit                                trace;
+  top_cfg                        cfg;
+  top_env                        env;
+  virtual top_ctrl_if            ctrl;
+  dl_apb_agent_pkg::dl_apb_cfg   apb_cfg;
+  dl_apb_agent_pkg::dl_apb_agent apb;
+  top_debug_view                 view;
+  dl_debug_model                 model;
+  dl_common_tb_pkg::dl_tb_report rpt;
+  longint                        changed     [dl_pkg::MaxCores];
+  bit                            was_halted  [dl_pkg::MaxCores];
+  longint                        ack_changed;
+  int unsigned                   reads;
+  int unsigned                   writes;
+  int unsigned                   slverrs;
+  bit                            trace;
   // an access aborted by a reset is an error unless the test resets under traffic
-  bit                                abort_ok;
-  int unsigned                       aborts;
+  bit                            abort_ok;
+  int unsigned                   aborts;
 
   function new(top_cfg cfg, top_env env, virtual top_inject_if inj);
-    this.cfg = cfg;
-    this.env = env;
-    ctrl     = env.ctrl;
-    rpt      = new("debugger");
-    apb_cfg  = new("apb");
-    apb      = new(top_vifs::apb, apb_cfg);
-    view     = new(cfg, env, inj);
-    model    = new(view);
+    this.cfg        = cfg;
+    this.env        = env;
+    ctrl            = env.ctrl;
+    rpt             = new("debugger");
+    apb_cfg         = new("apb");
+    apb             = new(top_vifs::apb, apb_cfg);
+    view            = new(cfg, env, inj);
+    model           = new(view);
     model.spm_bytes = cfg.spm_bytes;
-    reads    = 0;
-    writes   = 0;
-    slverrs  = 0;
-    trace    = $test$plusargs("apb_trace");
-    abort_ok = 1'b0;
-    aborts   = 0;
+    reads           = 0;
+    writes          = 0;
+    slverrs         = 0;
+    trace           = $test$plusargs("apb_trace");
+    abort_ok        = 1'b0;
+    aborts          = 0;
     for (int unsigned h = 0; h < dl_pkg::MaxCores; h++) begin
       changed[h]    = 0;
       was_halted[h] = 1'b0;
@@ -161,8 +161,8 @@ class top_debugger;
     end
     want = model.read(addr_of(regno), mask);
     if (trace) begin
-      $display("[%0d] debugger: read %h -> %h (model %h mask %h)", ctrl.cycle, regno, value,
-               want, mask);
+      $display("[%0d] debugger: read %h -> %h (model %h mask %h)", ctrl.cycle, regno, value, want,
+               mask);
     end
     if ((regno == RegDmStatus) && !hart_stable(int'(model.hartsel))) mask[17:8] = '0;
     if (regno == RegHaltSum0) begin
@@ -170,9 +170,9 @@ class top_debugger;
         if (!hart_stable(h)) mask[h] = 1'b0;
       end
     end
-    rpt.check((value & mask) === (want & mask),
-              $sformatf("debug register %h reads %h, the model expects %h (mask %h)", regno,
-                        value, want, mask));
+    rpt.check((value & mask) === (want & mask), $sformatf(
+              "debug register %h reads %h, the model expects %h (mask %h)", regno, value, want, mask
+              ));
   endtask
 
   function void note_abort(string what);
@@ -219,8 +219,8 @@ class top_debugger;
       end
       repeat (8) @(posedge ctrl.clk_core_i);
     end
-    rpt.check(ok, $sformatf("%s: dmstatus never matched %h under %h (last %h)", what, want,
-                            mask, value));
+    rpt.check(ok, $sformatf(
+              "%s: dmstatus never matched %h under %h (last %h)", what, want, mask, value));
   endtask
 
   // Halts hart h: haltreq until allhalted, then haltreq off (the hart stays halted).
@@ -236,8 +236,8 @@ class top_debugger;
               input int unsigned polls = MaxPolls);
     dm_write(RegDmControl, DmResumeReq | DmActive | (32'(h) << 16));
     if (expect_halt) begin
-      poll_status(32'h0003_0300, 32'h0003_0300, $sformatf("resume to a halt of hart %0d", h),
-                  ok, polls);
+      poll_status(32'h0003_0300, 32'h0003_0300, $sformatf("resume to a halt of hart %0d", h), ok,
+                  polls);
     end else begin
       poll_status(32'h0003_0000, 32'h0003_0000, $sformatf("resume of hart %0d", h), ok);
     end
@@ -263,8 +263,8 @@ class top_debugger;
   task command(logic [31:0] cmd, output logic [2:0] cmderr, input logic [2:0] want = 3'd0);
     dm_write(RegCommand, cmd);
     wait_command(cmderr);
-    rpt.check(cmderr == want, $sformatf("command %h: cmderr %0d, the test expects %0d", cmd,
-                                        cmderr, want));
+    rpt.check(cmderr == want, $sformatf(
+              "command %h: cmderr %0d, the test expects %0d", cmd, cmderr, want));
     if (cmderr != 0) dm_write(RegAbstractCs, 32'h0000_0700);
   endtask
 
@@ -290,22 +290,22 @@ class top_debugger;
   // A read at data1 as it stands (after a postincrement); data1 is read and compared after it.
   task mem_read_here(int unsigned size, output logic [31:0] value, input bit postinc = 1'b0,
                      input logic [2:0] want = 3'd0);
-    logic [2:0]  err;
+    logic [ 2:0] err;
     logic [31:0] addr;
     command(CmdMemRead | (32'(size) << 20) | (postinc ? CmdMemPostInc : 32'h0), err, want);
     dm_read(RegData0, value);
     dm_read(RegData1, addr);
   endtask
 
-  task mem_write(logic [31:0] addr, int unsigned size, logic [31:0] value,
-                 input bit postinc = 1'b0, input logic [2:0] want = 3'd0);
+  task mem_write(logic [31:0] addr, int unsigned size, logic [31:0] value, input bit postinc = 1'b0,
+                 input logic [2:0] want = 3'd0);
     dm_write(RegData1, addr);
     mem_write_here(size, value, postinc, want);
   endtask
 
   task mem_write_here(int unsigned size, logic [31:0] value, input bit postinc = 1'b0,
                       input logic [2:0] want = 3'd0);
-    logic [2:0]  err;
+    logic [ 2:0] err;
     logic [31:0] addr;
     dm_write(RegData0, value);
     command(CmdMemWrite | (32'(size) << 20) | (postinc ? CmdMemPostInc : 32'h0), err, want);
@@ -313,7 +313,13 @@ class top_debugger;
   endtask
 
   function string stats();
-    return $sformatf("debugger: %0d reads, %0d writes, %0d PSLVERR, %0d commands; %s", reads,
-                     writes, slverrs, model.commands, apb.stats());
+    return $sformatf(
+      "debugger: %0d reads, %0d writes, %0d PSLVERR, %0d commands; %s",
+      reads,
+      writes,
+      slverrs,
+      model.commands,
+      apb.stats()
+    );
   endfunction
 endclass

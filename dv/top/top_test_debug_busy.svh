@@ -18,7 +18,7 @@ class top_test_debug_busy extends top_debug_base;
 
   task busy_case(int unsigned kind);
     logic [31:0] value;
-    logic [2:0]  err;
+    logic [ 2:0] err;
     dbg.dm_write(dbg.RegData1, fab_addr + 32'(4 * kind));
     dbg.dm_write(dbg.RegCommand, dbg.CmdMemRead | (32'd2 << 20) | dbg.CmdMemPostInc);
     case (kind)
@@ -37,8 +37,8 @@ class top_test_debug_busy extends top_debug_base;
       end
     endcase
     dbg.wait_command(err);
-    drpt.check(err == ((kind < 6) ? 3'd1 : 3'd0),
-               $sformatf("busy case %0d: cmderr %0d", kind, err));
+    drpt.check(err == ((kind < 6) ? 3'd1 : 3'd0), $sformatf("busy case %0d: cmderr %0d", kind, err
+               ));
     dbg.dm_read(dbg.RegData0, value);
     dbg.dm_read(dbg.RegData1, value);
     dbg.dm_write(dbg.RegAbstractCs, 32'h0000_0700);
@@ -46,10 +46,10 @@ class top_test_debug_busy extends top_debug_base;
   endtask
 
   virtual task body();
-    logic [31:0] value;
-    logic [2:0]  err;
-    int unsigned h;
-    bit          ok;
+    logic        [31:0] value;
+    logic        [ 2:0] err;
+    int unsigned        h;
+    bit                 ok;
     dbg.start();
     env.boot();
     wait_started(50);

@@ -48,12 +48,16 @@ class top_test_debug_group extends top_group_base;
     repeat (200) @(posedge env.ctrl.clk_core_i);
     for (int unsigned c = 0; c < n; c++) begin
       if (!member_of(c, m)) continue;
-      drpt.check(inj.core_out[c].debug_halted === want_halted,
-                 $sformatf("group of core %0d: member %0d debug_halted %b, expected %b", m, c,
-                           inj.core_out[c].debug_halted, want_halted));
+      drpt.check(inj.core_out[c].debug_halted === want_halted, $sformatf(
+                 "group of core %0d: member %0d debug_halted %b, expected %b",
+                 m,
+                 c,
+                 inj.core_out[c].debug_halted,
+                 want_halted
+                 ));
       if (want_halted) begin
-        drpt.check(env.mon[c].retired == r[c],
-                   $sformatf("member %0d committed while its group is halted", c));
+        drpt.check(env.mon[c].retired == r[c], $sformatf(
+                   "member %0d committed while its group is halted", c));
       end else if (!env.mon[c].done) begin
         drpt.check(env.mon[c].retired > r[c], $sformatf("member %0d commits nothing", c));
       end
@@ -61,11 +65,11 @@ class top_test_debug_group extends top_group_base;
   endtask
 
   task group_round(int unsigned m);
-    logic [31:0] value;
-    logic [31:0] pattern;
-    int unsigned hp;
-    int unsigned idx_before;
-    bit          ok;
+    logic        [31:0] value;
+    logic        [31:0] pattern;
+    int unsigned        hp;
+    int unsigned        idx_before;
+    bit                 ok;
     hp = m;
     for (int unsigned c = 0; c < n; c++) if (member_of(c, m) && helper[c]) hp = c;
     // the helper: unavailable, its halt request halts nobody, a command to it fails
@@ -90,8 +94,8 @@ class top_test_debug_group extends top_group_base;
     dbg.view.dcsr_expect[m] = DcsrHaltReq;
     dbg.view.dcsr_known[m]  = 1'b1;
     dbg.reg_read(16'h07B1, value);
-    drpt.check(value == dbg.view.next_pc(m), $sformatf("group %0d: dpc %h, Spike's next PC %h",
-                                                       m, value, dbg.view.next_pc(m)));
+    drpt.check(value == dbg.view.next_pc(m), $sformatf(
+               "group %0d: dpc %h, Spike's next PC %h", m, value, dbg.view.next_pc(m)));
     dbg.reg_read(16'h07B0, value);
     dbg.reg_read(16'h0F14, value);  // mhartid: the logical ID
     dbg.reg_read(16'h1000 + 16'd12, value);
@@ -109,9 +113,8 @@ class top_test_debug_group extends top_group_base;
     repeat (4) @(posedge env.ctrl.clk_core_i);
     for (int unsigned c = 0; c < n; c++) begin
       if (!member_of(c, m)) continue;
-      drpt.check(env.mon[c].sb.index == idx_before + 1,
-                 $sformatf("member %0d: %0d commits in one step", c,
-                           env.mon[c].sb.index - idx_before));
+      drpt.check(env.mon[c].sb.index == idx_before + 1, $sformatf(
+                 "member %0d: %0d commits in one step", c, env.mon[c].sb.index - idx_before));
     end
     dbg.view.dcsr_expect[m] = DcsrStepped;
     dbg.reg_read(16'h07B0, value);
@@ -136,8 +139,8 @@ class top_test_debug_group extends top_group_base;
     end
     wait_ends();
     end_run();
-    grpt.check(mismatch_cycles == 0,
-               $sformatf("%0d cycles with differing bundles in a group", mismatch_cycles));
+    grpt.check(mismatch_cycles == 0, $sformatf(
+               "%0d cycles with differing bundles in a group", mismatch_cycles));
     grpt.check(events.size() == 0, $sformatf("%0d fault events", events.size()));
     check_log(none);
     $display("%s", dbg.stats());

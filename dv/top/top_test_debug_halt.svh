@@ -12,9 +12,9 @@ class top_test_debug_halt extends top_debug_base;
   endfunction
 
   task hart_round(int unsigned h);
-    logic [31:0] value;
-    bit          ok;
-    longint      r;
+    logic   [31:0] value;
+    bit            ok;
+    longint        r;
     dbg.select(h);
     dbg.dm_read(dbg.RegDmStatus, value);  // havereset from the cluster reset
     dbg.dm_write(dbg.RegDmControl, dbg.DmAckHaveReset | dbg.DmActive | (32'(h) << 16));
@@ -36,8 +36,8 @@ class top_test_debug_halt extends top_debug_base;
     r = env.mon[h].retired;
     dbg.resume(h, ok);
     repeat (100) @(posedge env.ctrl.clk_core_i);
-    drpt.check(env.mon[h].done || (env.mon[h].retired > r),
-               $sformatf("hart %0d commits nothing after its resume", h));
+    drpt.check(env.mon[h].done || (env.mon[h].retired > r), $sformatf(
+               "hart %0d commits nothing after its resume", h));
     dbg.dm_read(dbg.RegDmStatus, value);
   endtask
 
@@ -60,9 +60,9 @@ class top_test_debug_halt extends top_debug_base;
       hart_round(order[i]);
       rounds++;
     end
-    drpt.check(rounds >= (cfg.num_cores + 1) / 2,
-               $sformatf("only %0d of %0d harts were halted (the others ended first)", rounds,
-                         cfg.num_cores));
+    drpt.check(rounds >= (cfg.num_cores + 1) / 2, $sformatf(
+               "only %0d of %0d harts were halted (the others ended first)", rounds, cfg.num_cores
+               ));
     // nonexistent harts
     dbg.select(cfg.num_cores);
     dbg.dm_read(dbg.RegDmStatus, value);

@@ -32,9 +32,9 @@ class top_test_debug_inactive extends top_debug_base;
   endtask
 
   virtual task body();
-    int unsigned h;
-    logic [31:0] value;
-    bit          ok;
+    int unsigned        h;
+    logic        [31:0] value;
+    bit                 ok;
     dbg.start();
     read_all();
     ignored_writes();
@@ -43,8 +43,8 @@ class top_test_debug_inactive extends top_debug_base;
     dbg.activate();
     read_all();
     h = $urandom_range(cfg.num_cores - 1);
-    dbg.dm_write(dbg.RegDmControl, dbg.DmAckHaveReset | dbg.DmActive
-                 | (32'((h + 1) % cfg.num_cores) << 16));
+    dbg.dm_write(dbg.RegDmControl,
+                 dbg.DmAckHaveReset | dbg.DmActive | (32'((h + 1) % cfg.num_cores) << 16));
     dbg.halt(h, ok);
     dbg.dm_write(dbg.RegData0, 32'h0F0F_0F0F);
     dbg.dm_write(dbg.RegData1, 32'hF0F0_F0F0);

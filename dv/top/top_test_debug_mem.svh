@@ -37,7 +37,7 @@ class top_test_debug_mem extends top_debug_base;
 
   task spm_part();
     logic [31:0] value;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     logic [31:0] base;
     base = cfg.spm_host();
     pattern(base);
@@ -48,9 +48,12 @@ class top_test_debug_mem extends top_debug_base;
       env.host.read32(cfg.slv_spm(base + 32'(4 * i)), value, resp);
       env.expect_resp("scratchpad read after debug writes", resp, 2'b00);
       dbg.view.mem_read(base + 32'(4 * i), 4, want, known, err);
-      drpt.check(known && !err && (value == want),
-                 $sformatf("scratchpad word %h through the slave port: %h, the debugger wrote %h",
-                           base + 32'(4 * i), value, want));
+      drpt.check(known && !err && (value == want), $sformatf(
+                 "scratchpad word %h through the slave port: %h, the debugger wrote %h",
+                 base + 32'(4 * i),
+                 value,
+                 want
+                 ));
     end
     // words a core writes: compared where the cluster model knows them
     dbg.mem_read(cfg.spm_own(0), 2, value);
@@ -73,8 +76,8 @@ class top_test_debug_mem extends top_debug_base;
     dbg.mem_read(boot, 2, value);
     dbg.mem_write(boot, 2, 32'h8000_4000);
     dbg.mem_read(boot, 2, value);
-    drpt.check(value == 32'h8000_4000, $sformatf("BOOT_ADDR written by the debugger reads %h",
-                                                 value));
+    drpt.check(value == 32'h8000_4000, $sformatf("BOOT_ADDR written by the debugger reads %h", value
+               ));
     dbg.mem_write(boot, 2, cfg.fab_base(cfg.num_cores - 1));
     dbg.mem_read(boot, 2, value);
   endtask
@@ -87,12 +90,11 @@ class top_test_debug_mem extends top_debug_base;
     foreach (dbg.view.fab_written[a]) begin
       byte unsigned got;
       got = env.mem.image.read_byte(64'(a));
-      drpt.check(got == dbg.view.fab_written[a],
-                 $sformatf("fabric byte %h: %h, the debugger wrote %h", a, got,
-                           dbg.view.fab_written[a]));
+      drpt.check(got == dbg.view.fab_written[a], $sformatf(
+                 "fabric byte %h: %h, the debugger wrote %h", a, got, dbg.view.fab_written[a]));
     end
-    drpt.check(dbg.view.fab_written.size() == 28,
-               $sformatf("%0d fabric bytes written, expected 28", dbg.view.fab_written.size()));
+    drpt.check(dbg.view.fab_written.size() == 28, $sformatf(
+               "%0d fabric bytes written, expected 28", dbg.view.fab_written.size()));
     // program bytes
     dbg.mem_read(cfg.fab_base(0), 2, value);
     dbg.mem_read(loop_pc[0], 1, value);
@@ -122,7 +124,7 @@ class top_test_debug_mem extends top_debug_base;
 
   task busy_part();
     logic [31:0] value;
-    logic [2:0]  err;
+    logic [ 2:0] err;
     env.mem_cfg.set_latency(400, 420);
     dbg.dm_write(dbg.RegData1, dl_pkg::FabricBase + 32'h0007_0000);
     dbg.dm_write(dbg.RegCommand, dbg.CmdMemRead | (32'd2 << 20));

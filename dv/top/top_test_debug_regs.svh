@@ -10,8 +10,17 @@
 // a nonexistent one. With cmderr set a command does nothing; cmderr clears bit by bit (write
 // 1). The hart then resumes and every core ends as Spike does.
 class top_test_debug_regs extends top_debug_base;
-  localparam logic [6:0] ZeroRegs[9] = '{7'h13, 7'h14, 7'h15, 7'h19, 7'h20, 7'h2F, 7'h30, 7'h3C,
-                                         7'h7F};
+  localparam logic [6:0] ZeroRegs[9] = '{
+    7'h13,
+    7'h14,
+    7'h15,
+    7'h19,
+    7'h20,
+    7'h2F,
+    7'h30,
+    7'h3C,
+    7'h7F
+  };
 
   function new(top_cfg cfg);
     super.new(cfg);
@@ -44,8 +53,8 @@ class top_test_debug_regs extends top_debug_base;
     dbg.model.write({23'b0, dbg.RegData1, 2'b00}, 32'h1357_9BDF);
     dbg.dm_read(dbg.RegData1, value);
     dbg.apb.access(1'b0, {23'b0, dbg.RegData1, 2'b10}, 32'h0, value, slverr, aborted);
-    drpt.check(!slverr && (value == 32'h1357_9BDF),
-               $sformatf("data1 read with PADDR[1:0] = 2: %h, PSLVERR %0d", value, slverr));
+    drpt.check(!slverr && (value == 32'h1357_9BDF), $sformatf(
+               "data1 read with PADDR[1:0] = 2: %h, PSLVERR %0d", value, slverr));
   endtask
 
   task not_supported(logic [31:0] cmd);
@@ -54,11 +63,11 @@ class top_test_debug_regs extends top_debug_base;
   endtask
 
   virtual task body();
-    int unsigned h;
-    int unsigned other;
-    logic [31:0] value;
-    logic [2:0]  err;
-    bit          ok;
+    int unsigned        h;
+    int unsigned        other;
+    logic        [31:0] value;
+    logic        [ 2:0] err;
+    bit                 ok;
     dbg.start();
     env.boot();
     wait_started(50);
@@ -109,8 +118,8 @@ class top_test_debug_regs extends top_debug_base;
     dbg.wait_command(err);
     drpt.check(err == 3'd0, $sformatf("cmderr %0d after its clear", err));
     dbg.reg_read(16'h1008, value);
-    drpt.check(value == dbg.view.spike_gpr(h, 8),
-               $sformatf("s0 %h: written by a command issued with cmderr set", value));
+    drpt.check(value == dbg.view.spike_gpr(h, 8), $sformatf(
+               "s0 %h: written by a command issued with cmderr set", value));
     // writes read back and restored
     modify_and_restore(h);
     dbg.reg_write(16'h0300, 32'h0002_1888);  // mstatus: MPRV, MPP = M, MPIE, MIE

@@ -18,7 +18,9 @@ class top_test_debug_reset extends top_debug_base;
     logic [31:0] value;
     traffic_done = 1'b0;
     while (!stop) begin
-      case ($urandom_range(5))
+      case ($urandom_range(
+        5
+      ))
         0: dbg.dm_read(dbg.RegDmStatus, value);
         1: dbg.dm_read(dbg.RegHaltSum0, value);
         2: begin
@@ -34,9 +36,9 @@ class top_test_debug_reset extends top_debug_base;
   endtask
 
   virtual task body();
-    int unsigned h;
-    logic [31:0] value;
-    bit          ok;
+    int unsigned        h;
+    logic        [31:0] value;
+    bit                 ok;
     dbg.start();
     env.boot();
     wait_started(50);

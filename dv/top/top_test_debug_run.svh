@@ -12,10 +12,10 @@ class top_test_debug_run extends top_debug_base;
   endfunction
 
   virtual task body();
-    int unsigned order[$];
-    logic [31:0] value;
-    int unsigned h;
-    bit          ok;
+    int unsigned        order [$];
+    logic        [31:0] value;
+    int unsigned        h;
+    bit                 ok;
     dbg.start();
     env.boot();
     wait_started(50);
@@ -40,12 +40,11 @@ class top_test_debug_run extends top_debug_base;
     end
     repeat (StableCycles()) @(posedge env.ctrl.clk_core_i);
     dbg.dm_read(dbg.RegHaltSum0, value);
-    drpt.check(value == 32'((64'(1) << cfg.num_cores) - 1),
-               $sformatf("haltsum0 %h with every hart halted", value));
+    drpt.check(value == 32'((64'(1) << cfg.num_cores) - 1), $sformatf(
+               "haltsum0 %h with every hart halted", value));
     check_halted_quiet(h);
     // haltreq with resumereq acts as haltreq; haltreq to a halted hart changes nothing
-    dbg.dm_write(dbg.RegDmControl, dbg.DmHaltReq | dbg.DmResumeReq | dbg.DmActive
-                 | (32'(h) << 16));
+    dbg.dm_write(dbg.RegDmControl, dbg.DmHaltReq | dbg.DmResumeReq | dbg.DmActive | (32'(h) << 16));
     repeat (100) @(posedge env.ctrl.clk_core_i);
     dbg.dm_read(dbg.RegDmStatus, value);
     drpt.check(value[9], $sformatf("hart %0d not halted after haltreq with resumereq", h));
@@ -57,8 +56,8 @@ class top_test_debug_run extends top_debug_base;
       r = env.mon[order[i]].retired;
       dbg.resume(order[i], ok);
       repeat (100) @(posedge env.ctrl.clk_core_i);
-      drpt.check(env.mon[order[i]].done || (env.mon[order[i]].retired > r),
-                 $sformatf("hart %0d commits nothing after its resume", order[i]));
+      drpt.check(env.mon[order[i]].done || (env.mon[order[i]].retired > r), $sformatf(
+                 "hart %0d commits nothing after its resume", order[i]));
     end
     env.wait_cores();
     finish_debug();
@@ -72,8 +71,8 @@ class top_test_debug_run extends top_debug_base;
   task check_halted_none();
     repeat (300) @(posedge env.ctrl.clk_core_i);
     for (int unsigned c = 0; c < cfg.num_cores; c++) begin
-      drpt.check(!dbg.view.halted(c), $sformatf("hart %0d halted by a request to hart %0d", c,
-                                                cfg.num_cores));
+      drpt.check(!dbg.view.halted(c), $sformatf(
+                 "hart %0d halted by a request to hart %0d", c, cfg.num_cores));
     end
   endtask
 endclass

@@ -30,15 +30,15 @@ class top_test_debug_step extends top_debug_base;
       if (!ok) return;
       // the last commit's trace entry reaches the monitor a cycle after the halt
       repeat (4) @(posedge env.ctrl.clk_core_i);
-      drpt.check(env.mon[h].sb.index == idx_before + 1,
-                 $sformatf("hart %0d step %0d: %0d commits, expected 1", h, i,
-                           env.mon[h].sb.index - idx_before));
+      drpt.check(
+        env.mon[h].sb.index == idx_before + 1, $sformatf(
+        "hart %0d step %0d: %0d commits, expected 1", h, i, env.mon[h].sb.index - idx_before));
       dbg.view.dcsr_expect[h] = DcsrBase | (32'(CauseStep) << 6) | 32'h4;
       dbg.reg_read(16'h07B0, value);
       dbg.reg_read(16'h07B1, value);
-      drpt.check(value == dbg.view.next_pc(h),
-                 $sformatf("hart %0d step %0d: dpc %h, Spike's next PC %h", h, i, value,
-                           dbg.view.next_pc(h)));
+      drpt.check(value == dbg.view.next_pc(h), $sformatf(
+                 "hart %0d step %0d: dpc %h, Spike's next PC %h", h, i, value, dbg.view.next_pc(h)
+                 ));
       dbg.reg_read(16'h1000 + 16'd12, value);  // a2
       dbg.reg_read(16'h1000 + 16'd14, value);  // a4
       dbg.reg_read(16'h1000 + 16'd15, value);  // a5

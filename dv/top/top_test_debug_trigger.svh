@@ -27,13 +27,13 @@ class top_test_debug_trigger extends top_debug_base;
   // ahead: the target is the PC of the record that far ahead (0: of the record 300 before the
   // end of the program, in top_prog.S's code, so that the hart runs the rest of the loop first).
   task fire(int unsigned h, int unsigned trig, int unsigned ahead);
-    logic [31:0] value;
-    logic [31:0] target;
-    int unsigned at;
-    bit          ok;
-    if (ahead == 0) target = env.mon[h].sb.expected[env.mon[h].sb.expected.size() - 300].pc;
-    else target = env.mon[h].sb.expected[env.mon[h].sb.index + ahead].pc;
-    at     = first_at(h, target);
+    logic        [31:0] value;
+    logic        [31:0] target;
+    int unsigned        at;
+    bit                 ok;
+    if (ahead == 0) target = env.mon[h].sb.expected[env.mon[h].sb.expected.size()-300].pc;
+    else target = env.mon[h].sb.expected[env.mon[h].sb.index+ahead].pc;
+    at = first_at(h, target);
     dbg.reg_write(16'h07A0, 32'(trig));
     dbg.reg_read(16'h07A0, value);
     dbg.reg_write(16'h07A2, target);
@@ -46,13 +46,17 @@ class top_test_debug_trigger extends top_debug_base;
     dbg.resume(h, ok, 1'b1, 20000);
     if (!ok) return;
     repeat (4) @(posedge env.ctrl.clk_core_i);
-    drpt.check(env.mon[h].sb.index == at,
-               $sformatf("hart %0d trigger %0d: halted after record %0d, expected %0d", h, trig,
-                         env.mon[h].sb.index, at));
+    drpt.check(env.mon[h].sb.index == at, $sformatf(
+               "hart %0d trigger %0d: halted after record %0d, expected %0d",
+               h,
+               trig,
+               env.mon[h].sb.index,
+               at
+               ));
     check_hart_regs(h, CauseTrigger);
-    drpt.check(dbg.view.next_pc(h) == target,
-               $sformatf("hart %0d trigger %0d: next PC %h, trigger at %h", h, trig,
-                         dbg.view.next_pc(h), target));
+    drpt.check(
+      dbg.view.next_pc(h) == target, $sformatf(
+      "hart %0d trigger %0d: next PC %h, trigger at %h", h, trig, dbg.view.next_pc(h), target));
     // off again: type only
     dbg.reg_write(16'h07A0, 32'(trig));
     dbg.reg_write(16'h07A1, 32'h2000_0000);

@@ -50,20 +50,21 @@ class dl_apb_agent;
       seen = mon.sample();
       done = drv.step();
       if ((done == null) != (seen == null)) begin
-        rpt.error($sformatf("cycle %0d: driver and monitor disagree on a completed transfer",
-                            cycle));
+        rpt.error($sformatf("cycle %0d: driver and monitor disagree on a completed transfer", cycle
+                  ));
       end else if (done != null) begin
         completed++;
-        rpt.check((seen.addr == done.addr) && (seen.write == done.write)
+        rpt.check(
+          (seen.addr == done.addr) && (seen.write == done.write)
                   && (!done.write || (seen.wdata == done.wdata)),
-                  $sformatf("monitor saw %s for the driver's %s", seen.sprint(), done.sprint()));
+          $sformatf("monitor saw %s for the driver's %s", seen.sprint(), done.sprint()));
       end
     end
   endtask
 
   // One transfer, waiting for its end; aborted by a reset (or a time-out, reported).
-  task access(bit write, logic [31:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
-              output bit slverr, output bit was_aborted, input logic [3:0] strb = 4'hf);
+  task access (bit write, logic [31:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+               output bit slverr, output bit was_aborted, input logic [3:0] strb = 4'hf);
     dl_apb_txn t;
     longint    waited;
     lock.get();
@@ -74,7 +75,7 @@ class dl_apb_agent;
     t.strb  = strb;
     t.prot  = 3'($urandom_range(7));
     // out of reset but not yet seen by run(): wait for its first sample
-    waited = 0;
+    waited  = 0;
     while (in_reset && (vif.rst_ni === 1'b1) && (waited < 8)) begin
       @(negedge vif.clk_i);
       waited++;
@@ -100,7 +101,12 @@ class dl_apb_agent;
   endtask
 
   function string stats();
-    return $sformatf("%s: %0d transfers completed (%0d with PSLVERR), %0d aborted by reset",
-                     cfg.name, completed, mon.errors_seen, aborted);
+    return $sformatf(
+      "%s: %0d transfers completed (%0d with PSLVERR), %0d aborted by reset",
+      cfg.name,
+      completed,
+      mon.errors_seen,
+      aborted
+    );
   endfunction
 endclass

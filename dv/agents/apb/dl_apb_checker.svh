@@ -5,17 +5,17 @@
 // access phase; from setup until PREADY, PSEL and the payload stay stable; PREADY is known in
 // the access phase and read data and PSLVERR are known when a read completes.
 class dl_apb_checker;
-  virtual dl_apb_if              vif;
-  dl_common_tb_pkg::dl_tb_report rpt;
-  bit                            prev_sel;
-  bit                            prev_en;
-  bit                            prev_ready;
-  logic                   [31:0] prev_addr;
-  bit                            prev_write;
-  logic                   [31:0] prev_wdata;
-  logic                   [ 3:0] prev_strb;
-  logic                   [ 2:0] prev_prot;
-  int unsigned                   sampled;
+  virtual dl_apb_if                     vif;
+  dl_common_tb_pkg::dl_tb_report        rpt;
+  bit                                   prev_sel;
+  bit                                   prev_en;
+  bit                                   prev_ready;
+  logic                          [31:0] prev_addr;
+  bit                                   prev_write;
+  logic                          [31:0] prev_wdata;
+  logic                          [ 3:0] prev_strb;
+  logic                          [ 2:0] prev_prot;
+  int unsigned                          sampled;
 
   function new(virtual dl_apb_if vif, dl_common_tb_pkg::dl_tb_report rpt);
     this.vif = vif;
@@ -30,7 +30,7 @@ class dl_apb_checker;
     prev_ready = 1'b0;
   endfunction
 
-  function void sample(longint cycle);
+  function void sample (longint cycle);
     bit in_transfer;
     sampled++;
     if (vif.s_penable && !vif.s_psel) begin
@@ -54,8 +54,9 @@ class dl_apb_checker;
     if (vif.s_psel && vif.s_penable && $isunknown(vif.s_pready)) begin
       rpt.error($sformatf("cycle %0d: PREADY unknown in the access phase", cycle));
     end
-    if (vif.s_psel && vif.s_penable && (vif.s_pready === 1'b1) && !vif.s_pwrite
-        && $isunknown({vif.s_prdata, vif.s_pslverr})) begin
+    if (vif.s_psel && vif.s_penable && (vif.s_pready === 1'b1) && !vif.s_pwrite && $isunknown(
+        {vif.s_prdata, vif.s_pslverr}
+      )) begin
       rpt.error($sformatf("cycle %0d: read data or PSLVERR unknown", cycle));
     end
     prev_sel   = vif.s_psel;

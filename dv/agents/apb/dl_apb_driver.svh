@@ -13,7 +13,7 @@ class dl_apb_driver;
 
   virtual dl_apb_if vif;
   dl_apb_cfg        cfg;
-  dl_apb_txn        queue[$];
+  dl_apb_txn        queue [$];
   dl_apb_txn        cur;
   state_e           state;
   int unsigned      gap;
@@ -46,15 +46,15 @@ class dl_apb_driver;
   endfunction
 
   function void drive_setup();
-    vif.psel    = 1'b1;
-    vif.penable = 1'b0;
-    vif.paddr   = cur.addr;
-    vif.pwrite  = cur.write;
-    vif.pwdata  = cur.write ? cur.wdata : 32'($urandom);
-    vif.pstrb   = cur.write ? cur.strb : 4'h0;
-    vif.pprot   = cur.prot;
+    vif.psel        = 1'b1;
+    vif.penable     = 1'b0;
+    vif.paddr       = cur.addr;
+    vif.pwrite      = cur.write;
+    vif.pwdata      = cur.write ? cur.wdata : 32'($urandom);
+    vif.pstrb       = cur.write ? cur.strb : 4'h0;
+    vif.pprot       = cur.prot;
     cur.start_cycle = cycle;
-    state       = StSetup;
+    state           = StSetup;
   endfunction
 
   // Takes the next queued transfer: through a random gap, or straight into its setup phase.
@@ -80,7 +80,7 @@ class dl_apb_driver;
     finished = null;
     cycle++;
     case (state)
-      StIdle: next();
+      StIdle:  next();
       StGap: begin
         gap--;
         if (gap == 0) drive_setup();

@@ -7,8 +7,8 @@
 // them in the test's report): PENABLE only with PSEL, an access phase follows exactly one setup
 // phase, the payload and PSEL stay stable from setup until PREADY, PENABLE falls after PREADY.
 interface dl_apb_if (
-    input logic clk_i,
-    input logic rst_ni
+  input logic clk_i,
+  input logic rst_ni
 );
   logic [31:0] paddr;
   logic [ 2:0] pprot;
@@ -65,22 +65,35 @@ interface dl_apb_if (
     @(posedge clk_i) disable iff (!rst_ni) (psel && !penable) |=> (psel && penable);
   endproperty
   property p_access_after_setup;
-    @(posedge clk_i) disable iff (!rst_ni) (psel && penable && !$past(psel)) |-> 1'b0;
+    @(posedge clk_i) disable iff (!rst_ni) (psel && penable && !$past(
+      psel
+    )) |-> 1'b0;
   endproperty
   property p_stable_until_ready;
-    @(posedge clk_i) disable iff (!rst_ni) (psel && !(penable && pready)) |=>
-      (psel && $stable(paddr) && $stable(pwrite) && $stable(pwdata) && $stable(pstrb)
-       && $stable(pprot));
+    @(posedge clk_i) disable iff (!rst_ni) (psel && !(penable && pready)) |=> (psel && $stable(
+      paddr
+    ) && $stable(
+      pwrite
+    ) && $stable(
+      pwdata
+    ) && $stable(
+      pstrb
+    ) && $stable(
+      pprot
+    ));
   endproperty
   property p_enable_falls_after_ready;
     @(posedge clk_i) disable iff (!rst_ni) (psel && penable && pready) |=> !penable;
   endproperty
   property p_response_known;
-    @(posedge clk_i) disable iff (!rst_ni) (psel && penable) |-> !$isunknown(pready);
+    @(posedge clk_i) disable iff (!rst_ni) (psel && penable) |-> !$isunknown(
+      pready
+    );
   endproperty
   property p_read_data_known;
-    @(posedge clk_i) disable iff (!rst_ni) (psel && penable && pready && !pwrite) |->
-      !$isunknown({prdata, pslverr});
+    @(posedge clk_i) disable iff (!rst_ni) (psel && penable && pready && !pwrite) |-> !$isunknown(
+      {prdata, pslverr}
+    );
   endproperty
 
   a_enable_needs_sel :

@@ -4,22 +4,22 @@
 // transfer; a test may read the log (seen) or count transfers.
 class dl_apb_monitor;
   virtual dl_apb_if vif;
-  dl_apb_txn        seen[$];
+  dl_apb_txn        seen        [$];
   int unsigned      transfers;
   int unsigned      errors_seen;
   int unsigned      waits;
   int unsigned      max_keep;
 
   function new(virtual dl_apb_if vif);
-    this.vif  = vif;
-    transfers = 0;
+    this.vif    = vif;
+    transfers   = 0;
     errors_seen = 0;
-    waits     = 0;
-    max_keep  = 256;
+    waits       = 0;
+    max_keep    = 256;
   endfunction
 
   // One falling edge: a transfer completes where PSEL, PENABLE and PREADY were all high.
-  function dl_apb_txn sample();
+  function dl_apb_txn sample ();
     dl_apb_txn t;
     if (vif.s_psel && vif.s_penable && !vif.s_pready) waits++;
     if (!(vif.s_psel && vif.s_penable && vif.s_pready)) return null;

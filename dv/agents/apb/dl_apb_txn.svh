@@ -2,18 +2,18 @@
 // once complete the read data, PSLVERR, the wait states (access-phase cycles with PREADY low)
 // and whether a reset aborted it.
 class dl_apb_txn;
-  logic   [31:0] addr;
-  bit            write;
-  logic   [31:0] wdata;
-  logic   [ 3:0] strb;
-  logic   [ 2:0] prot;
-  logic   [31:0] rdata;
-  bit            slverr;
-  int unsigned   wait_states;
-  bit            done;
-  bit            aborted;
-  longint        start_cycle;
-  longint        end_cycle;
+  logic        [31:0] addr;
+  bit                 write;
+  logic        [31:0] wdata;
+  logic        [ 3:0] strb;
+  logic        [ 2:0] prot;
+  logic        [31:0] rdata;
+  bit                 slverr;
+  int unsigned        wait_states;
+  bit                 done;
+  bit                 aborted;
+  longint             start_cycle;
+  longint             end_cycle;
 
   function new();
     addr        = '0;
