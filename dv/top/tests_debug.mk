@@ -17,6 +17,11 @@
 #   debug_group    a pair or triple formed through the redundancy unit: a halt of the group
 #                  halts every member, helpers read unavailable, commands to a helper fail
 #   debug_reset    cluster reset during debug traffic, then the whole run again
+#   debug_inactive the registers while dmactive is 0 (reset values, writes ignored)
+#   debug_busy     each busy rule of abstract commands alone, dmactive cleared during a command
+#   debug_run      run control across harts: every hart halted at once, hartsel moving the
+#                  halt request, haltreq with resumereq, resume of a running hart
+#   debug_contend  debug scratchpad accesses against host bursts on slave lane 0
 # ---------------------------------------------------------------------------------------------
 TOP_DEBUG_LOOPS := -DDEBUG_LOOPS=2000
 $(foreach p,0 1,$(call top_prog_set,debug,$p,$(call top_all,top_debug.S,$p),$(TOP_DEBUG_LOOPS)))
@@ -43,6 +48,8 @@ $(eval $(call top_test,debug_busy,0,+test=debug_busy +seed=99,debug))
 $(eval $(call top_test,debug_busy_bm,1,+test=debug_busy +seed=100,debug))
 $(eval $(call top_test,debug_run,0,+test=debug_run +seed=101,debug))
 $(eval $(call top_test,debug_run_bm,1,+test=debug_run +seed=102,debug))
+$(eval $(call top_test,debug_contend,0,+test=debug_contend +seed=103,debug))
+$(eval $(call top_test,debug_contend_bm,1,+test=debug_contend +seed=104,debug))
 
 # dmstatus and abstractcs read 0 while dmactive is 0 (doc/known_issues.rst, Failing tests).
 XFAIL += top_debug_inactive top_debug_inactive_bm

@@ -44,6 +44,7 @@ package top_tb_pkg;
   `include "top_test_debug_inactive.svh"
   `include "top_test_debug_busy.svh"
   `include "top_test_debug_run.svh"
+  `include "top_test_debug_contend.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -170,6 +171,11 @@ package top_tb_pkg;
       end
       "debug_run": begin
         top_test_debug_run t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_contend": begin
+        top_test_debug_contend t;
         t = new(tc);
         test = t;
       end
