@@ -23,13 +23,26 @@ unit or feature     state, and the ports it will drive
                     *Redundancy unit*), a triple runs on with the outvoted core unsynchronized
                     (and is held when a second member differs).
                     The recovery-latency target is therefore not measured.
-``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
-                    the 64-line interrupt controller. Today every core's interrupt inputs are 0;
-                    ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
-                    interrupt-controller pages answer err. WFI therefore sleeps until reset in
-                    the cluster (the core's own tests drive its interrupt inputs).
-``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
-                    slave port); no blocking pop exists.
+``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
+                    interrupts, park and withdraw, host source 4, the work queues' event
+                    lines). Its inputs from units not yet built are 0: helper and
+                    software-recovery interrupts, group and DMA events, ``rec_withdraw``. Not
+                    done: no unit test bench; its top-level tests and its pages in the cluster
+                    model are written separately from the specification and have not landed,
+                    so nothing in the repository yet checks barriers, event waits, withdraw,
+                    the timer, the interrupt controller or the host event buffer (the
+                    designer's runs outside the repository, not make targets, are the only
+                    simulation so far), and ``top_regs`` fails on pages 0x3 and 0x4 (below).
+                    The parked participants of a barrier wake in the same cycle but their
+                    responses leave one per cycle (*Event unit*, Deviations). No ``mtime``
+                    prescaler.
+``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
+                    page, park into the slot clock gates, withdraw from the slot's wake, host
+                    interrupt source 2). Lint and elaboration clean at both presets. Not yet
+                    verified: its reference model and top-level tests are being written from
+                    *Work-queue dispatcher*; the designer's smoke runs (outside the
+                    repository, not make targets) are the only simulation so far. The driver in
+                    ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
                     fabric master's DMA sources are idle. The DMA target is not measured.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
@@ -67,6 +80,14 @@ test                        failure and reason
                             finds no debug module. Seen out of reset, after dmactive is
                             written 0 and after a cluster reset. The RTL's read path of the
                             module registers (or the document) must change.
+top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
+                            which does not have the work queues and the event unit yet: it
+                            expects DECERR from pages 0x3, 0x4, 0x5 and from the push page 0x10,
+                            where ``dl_event`` and ``dl_wq`` now answer (EV_INFO at 0x3000,
+                            IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
+                            of the push page). Both passed before the two units were wired; they
+                            pass again once the model has those pages (being written from
+                            *Work-queue dispatcher* and *Event unit and interrupt controller*).
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -85,7 +106,7 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); nine other
+                                                request to its same-cycle ready); eleven other
                                                 unit tops pass (*Implementation*, Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
@@ -123,9 +144,13 @@ Weaknesses
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
-* Slave port: the register path takes about five core cycles per word. A burst that crosses a
-  4 KiB boundary (an AXI violation by the master) is not rejected: its beat addresses wrap inside
-  the first 4 KiB page.
+* Slave port: the register path takes about five core cycles per word.
+* Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
+  urgent queue holds back every other class for as long as it stays non-empty (as specified;
+  there is no urgent-grant limit as in the scratchpad). With several answers buffered in one
+  cycle (withdraws of several cores, empty try-pops, a descriptor) they leave one per cycle, so
+  the last withdraw answer can exceed the protocol's two-cycle bound by up to ``NumRegSrcs - 1``
+  cycles. The pop and push counters wrap at 2**32.
 * The Spike platform of the core tests fixes the scratchpad at 128 KiB, also at board-mgmt.
 * Instruction cache: an L1 refill is an INCR burst from beat 0, so a fetch that misses in the L1
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
@@ -141,13 +166,18 @@ Weaknesses
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
-  the cores, not writes, and not the per-core alias page (its event unit is not built);
+  the cores, not writes, and not the per-core alias page;
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's
   ports (reached by hierarchical references), and its fetches that hit a line under refill are
   few (4 at flow-offload) and counted, not checked. The upset tests force one whole output
   bundle for a cycle and one register-file bit; sleep and wake in lockstep, debug handshakes
   and the release input are not exercised, and no top-level test holds a triple on purpose (two
   differing members), so the boundary model's check of that case has not fired yet.
+* Event unit (design review): withdraw follows the core's ``wake``, which ignores
+  ``mstatus.MIE``; a core whose enabled interrupt is pending while ``mstatus.MIE`` is 0 gets the
+  retry value from every blocking read at once and cannot arrive at a barrier until it clears
+  the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
+  the retry value to the helper's idle slot, which no core reads.
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a

@@ -1,17 +1,21 @@
 // dl_cluster: the Dunlin-CC cluster top level. Per core a dl_core (its clock gated while its
-// logical core sleeps); dl_hmr between every core and its core slot (dl_l0, dl_data_router,
-// clock-gate enable, hart ID, boot address, fetch enable); shared dl_l1, dl_spm, dl_periph_xbar,
-// dl_cluster_ctrl and dl_fabric (AXI master and slave halves with their clock crossings).
+// logical core sleeps or has a parked blocking read); dl_hmr between every core and its core
+// slot (dl_l0, dl_data_router, clock-gate enable, hart ID, boot address, fetch enable); shared
+// dl_l1, dl_spm, dl_periph_xbar, dl_cluster_ctrl, dl_event (core interrupts, barriers, events,
+// interrupt controller) and dl_fabric (AXI master and slave halves with their clock crossings).
 // Clocks: clk_core_i for everything except the port front-ends, clk_fabric_i for the AXI and
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
 // flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
-// Units not yet built are tied off: recovery (no restore, no release of a held pair), event
-// unit (core interrupts 0), work queues, DMA (its scratchpad and fabric ports idle) and debug
-// (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
-// Their register pages answer err.
+// dl_wq takes pushes from the slave port and pops from the register bus; its park flags gate
+// the clocks of cores that wait for work.
+// dl_debug answers the APB port, drives the slots' debug ports and reaches memory through the
+// scratchpad merge ahead of slave lane 0, the register bus and the fabric's debug word source.
+// Units not yet built are tied off: recovery (no restore, no release of a held pair, no
+// withdraw) and DMA (its scratchpad and fabric ports idle, no events). Their pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
-// them except the slot's clock-gate enable. Microarchitecture: the top-level document.
+// them except the slot's clock-gate enable and the withdraw of blocking reads. Microarchitecture:
+// the top-level document.
 `include "dl_typedef.svh"
 
 module dl_cluster #(
@@ -96,16 +100,22 @@ module dl_cluster #(
   // Indices of the register targets that exist.
   localparam logic [TgtBits-1:0] TgtCtrl = TgtBits'(PageClusterCtrl);
   localparam logic [TgtBits-1:0] TgtHmr = TgtBits'(PageHmr);
+  localparam logic [TgtBits-1:0] TgtWq = TgtBits'(PageWq);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
+  localparam logic [TgtBits-1:0] TgtEvent = TgtBits'(PageEvent);
+  localparam logic [TgtBits-1:0] TgtIrqCtrl = TgtBits'(PageIrqCtrl);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
   // Register pages with a target: cluster control, redundancy unit, fabric regulators,
-  // scratchpad counters. The others (recovery, event unit, interrupt controller, work queues,
+  // scratchpad counters, work queues, event unit, interrupt controller. The others (recovery,
   // DMA) answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
+                                              | (NumPages'(1) << TgtWq)
                                               | (NumPages'(1) << TgtFabric)
-                                              | (NumPages'(1) << TgtSpm);
+                                              | (NumPages'(1) << TgtSpm)
+                                              | (NumPages'(1) << TgtEvent)
+                                              | (NumPages'(1) << TgtIrqCtrl);
   // Host interrupt sources of cluster control (IRQ_STATUS bits).
   localparam int unsigned NumIrqSources = 32;
   localparam int unsigned IrqSrcHmr = 0;  // dl_hmr: fault output or fault log
@@ -135,10 +145,8 @@ module dl_cluster #(
   // Interrupt lines: two-flop synchronizers into clk_core
   // ---------------------------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The synchronized lines feed the event unit's interrupt controller, not yet built.
+  // The synchronized lines feed the event unit's interrupt controller.
   logic [Cfg.NumIrqLines-1:0] irq_sync;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar l = 0; l < Cfg.NumIrqLines; l++) begin : gen_irq_sync
     dl_sync #(
@@ -151,6 +159,30 @@ module dl_cluster #(
       .q_o   (irq_sync[l])
     );
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Signals of the event unit and interrupt controller
+  // ---------------------------------------------------------------------------------------------
+
+  // Core interrupts, fetch-port state of the slot clock enables, interrupt and event sources of
+  // the other units, host interrupt source (park and withdraw: with the work queues' signals).
+  dl_irq_t [NumCores-1:0] event_irq;
+  logic [NumCores-1:0] slot_fetch_pending_q;
+  logic [NumCores-1:0] slot_fetch_busy;
+  logic [NumCores-1:0] hmr_helper_irq;
+  logic [NumCores-1:0] rec_sw_irq;
+  logic [NumGroupSlots-1:0] hmr_group_event;
+  logic [Cfg.DmaChannels-1:0] dma_event;
+  logic event_irq_host;
+
+  // until dl_recovery is wired
+  assign rec_sw_irq = '0;
+  // until the split-lock state machines of dl_hmr are wired
+  assign hmr_helper_irq = '0;
+  // until the split-lock state machines of dl_hmr are wired
+  assign hmr_group_event = '0;
+  // until dl_dma is wired
+  assign dma_event = '0;
 
   // ---------------------------------------------------------------------------------------------
   // Signals between the units
@@ -173,8 +205,7 @@ module dl_cluster #(
   dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  core_out;
   dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  core_in;
   // verilator lint_off UNUSEDSIGNAL
-  // The slots' debug handshakes and backup reports go to the debug module and the recovery
-  // unit, neither built yet.
+  // The slots' backup reports go to the recovery unit, not built yet.
   dl_hmr_pkg::core_out_t     [     NumCores-1:0]                  slot_out;
   // verilator lint_on UNUSEDSIGNAL
   dl_hmr_pkg::core_in_t      [     NumCores-1:0]                  slot_in;
@@ -231,7 +262,8 @@ module dl_cluster #(
   logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
   dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
-  // The alias flag serves the event unit, work queues and interrupt controller, not yet built.
+  // The alias flag serves the work queues, the event unit and the interrupt controller; the
+  // other pages never receive an alias request.
   logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
   logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
@@ -275,6 +307,94 @@ module dl_cluster #(
   // L1 refill burst source
   dl_src_req_t                                                    refill_req;
   dl_src_resp_t                                                   refill_rsp;
+
+  // Work-queue dispatcher: park and withdraw of blocking reads, push port, events, interrupt
+  logic                      [   NumRegSrcs-1:0]                  event_park;
+  logic                      [   NumRegSrcs-1:0]                  wq_park;
+  // verilator lint_off UNUSEDSIGNAL
+  // Requesters that are not core slots never park (the vector is indexed like the requesters).
+  logic                      [   NumRegSrcs-1:0]                  reg_park;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      [   NumRegSrcs-1:0]                  reg_withdraw;
+  logic                      [     NumCores-1:0]                  slot_clock_en;
+  logic                      [     NumCores-1:0]                  rec_withdraw;
+  logic                                                           wq_push_valid;
+  dl_wq_push_t                                                    wq_push;
+  logic                                                           wq_push_ready;
+  logic                                                           wq_push_rsp_valid;
+  logic                                                           wq_push_rsp_err;
+  logic                      [Cfg.NumQueues-1:0]                  wq_event;
+  logic                                                           wq_irq_host;
+
+  // until dl_recovery is wired
+  assign rec_withdraw = '0;
+
+  // Park flags of every blocking target, ORed. A blocking read parked at a register target
+  // closes the slot's clock gate like a sleep; a pending wake opens it and withdraws the read.
+  assign reg_park = event_park | wq_park;
+
+  // A slot's fetch port is busy while its core presents a request or a kill, or while the L0
+  // owes it the response of an accepted request (the L0 answers one request at a time): a core
+  // that goes to sleep or parks keeps fetching until its fetch buffer is full, and a gated
+  // clock in such a cycle would lose the acceptance or the response.
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_slot_fetch_pending
+    if (!rst_core_n) begin
+      slot_fetch_pending_q <= '0;
+    end else begin
+      slot_fetch_pending_q <= (fetch_req_valid & fetch_req_ready)
+                            | (slot_fetch_pending_q & ~fetch_rsp_valid & ~fetch_kill);
+    end
+  end
+
+  assign slot_fetch_busy = fetch_req_valid | fetch_kill | slot_fetch_pending_q;
+
+  // The slot clock-gate enable is open in reset (see the slot-side inputs below) and while the
+  // slot's fetch port is busy; dl_hmr fans the main slot's enable out to every member of a group.
+  for (genvar c = 0; c < NumCores; c++) begin : gen_slot_clock_en
+    assign slot_clock_en[c] = (!slot_out[c].sleep && !reg_park[c]) || slot_out[c].wake
+                           || slot_fetch_busy[c] || !rst_core_n;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
+  // ---------------------------------------------------------------------------------------------
+
+  // The split-lock helper interrupt reaches a helper-to-be through irq_o of its slot: its wake
+  // opens the clock gate in WFI and withdraws a read parked at a barrier or in an event wait.
+  dl_event #(
+    .Cfg      (Cfg),
+    .reg_req_t(dl_reg_req_t),
+    .reg_rsp_t(dl_reg_rsp_t),
+    .irq_t    (dl_irq_t)
+  ) u_event (
+    .clk_i            (clk_core_i),
+    .rst_ni           (rst_core_n),
+    .ev_req_valid_i   (reg_tgt_req_valid[TgtEvent]),
+    .ev_req_ready_o   (reg_tgt_req_ready[TgtEvent]),
+    .ev_req_i         (reg_tgt_req[TgtEvent]),
+    .ev_req_alias_i   (reg_tgt_req_alias[TgtEvent]),
+    .ev_rsp_valid_o   (reg_tgt_rsp_valid[TgtEvent]),
+    .ev_rsp_ready_i   (reg_tgt_rsp_ready[TgtEvent]),
+    .ev_rsp_o         (reg_tgt_rsp[TgtEvent]),
+    .ic_req_valid_i   (reg_tgt_req_valid[TgtIrqCtrl]),
+    .ic_req_ready_o   (reg_tgt_req_ready[TgtIrqCtrl]),
+    .ic_req_i         (reg_tgt_req[TgtIrqCtrl]),
+    .ic_req_alias_i   (reg_tgt_req_alias[TgtIrqCtrl]),
+    .ic_rsp_valid_o   (reg_tgt_rsp_valid[TgtIrqCtrl]),
+    .ic_rsp_ready_i   (reg_tgt_rsp_ready[TgtIrqCtrl]),
+    .ic_rsp_o         (reg_tgt_rsp[TgtIrqCtrl]),
+    .park_o           (event_park),
+    .withdraw_i       (reg_withdraw),
+    .core_helper_i    (core_helper),
+    .irq_i            (irq_sync),
+    .helper_irq_i     (hmr_helper_irq),
+    .sw_recovery_irq_i(rec_sw_irq),
+    .dma_event_i      (dma_event),
+    .wq_event_i       (wq_event),
+    .group_event_i    (hmr_group_event),
+    .irq_o            (event_irq),
+    .irq_host_o       (event_irq_host)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Cores (gated clock) and core slots (dl_l0, dl_data_router, slot-side inputs)
@@ -354,12 +474,12 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. Interrupts stay 0 until the event unit exists.
-    assign slot_in[c].clock_en          = !slot_out[c].sleep || slot_out[c].wake || !rst_core_n;
+    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en).
+    assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
-    assign slot_in[c].irq               = '0;
+    assign slot_in[c].irq               = event_irq[c];
     assign slot_in[c].debug_halt_req    = dbg_halt_req[c];
     assign slot_in[c].debug_resume_req  = dbg_resume_req[c];
     assign slot_in[c].dbg_reg_req_valid = dbg_reg_req_valid[c];
@@ -612,14 +732,58 @@ module dl_cluster #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Work-queue dispatcher (page PageWq, the alias sub-window and the slave port's push page)
+  // ---------------------------------------------------------------------------------------------
+
+  // A parked read of a core slot is withdrawn while the recovery unit drains the slot's group or
+  // an enabled interrupt or debug request of the slot's (logical) core is pending; the other
+  // requesters never park. In a group the main slot carries the group's accesses, so the group
+  // pops, parks and is withdrawn as its main core.
+  for (genvar s = 0; s < NumRegSrcs; s++) begin : gen_withdraw
+    if (s < NumCores) begin : gen_core
+      assign reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake;
+    end else begin : gen_other
+      assign reg_withdraw[s] = 1'b0;
+    end
+  end
+
+  dl_wq #(
+    .Cfg      (Cfg),
+    .reg_req_t(dl_reg_req_t),
+    .reg_rsp_t(dl_reg_rsp_t),
+    .push_t   (dl_wq_push_t)
+  ) u_wq (
+    .clk_i           (clk_core_i),
+    .rst_ni          (rst_core_n),
+    .reg_req_valid_i (reg_tgt_req_valid[TgtWq]),
+    .reg_req_ready_o (reg_tgt_req_ready[TgtWq]),
+    .reg_req_i       (reg_tgt_req[TgtWq]),
+    .reg_req_alias_i (reg_tgt_req_alias[TgtWq]),
+    .reg_rsp_valid_o (reg_tgt_rsp_valid[TgtWq]),
+    .reg_rsp_ready_i (reg_tgt_rsp_ready[TgtWq]),
+    .reg_rsp_o       (reg_tgt_rsp[TgtWq]),
+    .withdraw_i      (reg_withdraw),
+    .park_o          (wq_park),
+    .push_valid_i    (wq_push_valid),
+    .push_i          (wq_push),
+    .push_ready_o    (wq_push_ready),
+    .push_rsp_valid_o(wq_push_rsp_valid),
+    .push_rsp_err_o  (wq_push_rsp_err),
+    .event_o         (wq_event),
+    .irq_host_o      (wq_irq_host)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's; the work-queue watermarks and overflow, DMA errors and
-  // recovery faults come from units not yet built.
+  // Host interrupt sources: dl_hmr's, the work queues' (watermarks, overflow) and the event
+  // unit's (host event buffer); DMA errors and recovery faults come from units not yet built.
   always_comb begin : proc_irq_source
-    ctrl_irq_source            = '0;
-    ctrl_irq_source[IrqSrcHmr] = hmr_irq_host;
+    ctrl_irq_source               = '0;
+    ctrl_irq_source[IrqSrcHmr]    = hmr_irq_host;
+    ctrl_irq_source[HostIrqWq]    = wq_irq_host;
+    ctrl_irq_source[HostIrqEvent] = event_irq_host;
   end
 
   dl_cluster_ctrl #(
@@ -667,14 +831,15 @@ module dl_cluster #(
   end
 
   dl_fabric #(
-    .Cfg        (Cfg),
-    .slv_req_t  (axi_slv_req_t),
-    .slv_resp_t (axi_slv_resp_t),
-    .mst_req_t  (axi_mst_req_t),
-    .mst_resp_t (axi_mst_resp_t),
-    .src_req_t  (dl_src_req_t),
-    .src_resp_t (dl_src_resp_t),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .slv_req_t    (axi_slv_req_t),
+    .slv_resp_t   (axi_slv_resp_t),
+    .mst_req_t    (axi_mst_req_t),
+    .mst_resp_t   (axi_mst_resp_t),
+    .src_req_t    (dl_src_req_t),
+    .src_resp_t   (dl_src_resp_t),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(1'b1)
   ) u_fabric (
     .clk_i              (clk_core_i),
     .rst_ni             (rst_core_n),
@@ -717,7 +882,12 @@ module dl_cluster #(
     .slv_reg_req_page_o (reg_src_req_page[RegSrcSlave]),
     .slv_reg_req_ready_i(reg_src_req_ready[RegSrcSlave]),
     .slv_reg_rsp_valid_i(reg_src_rsp_valid[RegSrcSlave]),
-    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave])
+    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave]),
+    .wq_push_valid_o    (wq_push_valid),
+    .wq_push_o          (wq_push),
+    .wq_push_ready_i    (wq_push_ready),
+    .wq_push_rsp_valid_i(wq_push_rsp_valid),
+    .wq_push_rsp_err_i  (wq_push_rsp_err)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -821,6 +991,10 @@ module dl_cluster #(
     assign gate_terms = {gen_slot[c].sleep, gen_slot[c].wake, core_in[c].clock_en};
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n) !$isunknown(gate_terms))
     else $error("dl_cluster: core %0d sleep, wake or clock enable unknown out of reset", c);
+    // The L0 answers only a fetch it accepted and has not answered or killed.
+    assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
+                     fetch_rsp_valid[c] |-> slot_fetch_pending_q[c])
+    else $error("dl_cluster: fetch response to slot %0d without a pending fetch", c);
     // A helper's slot is idle: nothing enters its L0 or leaves its data router.
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
                      core_helper[c] |-> !fetch_req_valid[c] && !fetch_kill[c] && !icache_flush[c]
