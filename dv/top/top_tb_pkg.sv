@@ -45,6 +45,7 @@ package top_tb_pkg;
   `include "top_test_debug_busy.svh"
   `include "top_test_debug_run.svh"
   `include "top_test_debug_contend.svh"
+  `include "top_test_debug_held.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -176,6 +177,11 @@ package top_tb_pkg;
       end
       "debug_contend": begin
         top_test_debug_contend t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_held": begin
+        top_test_debug_held t;
         t = new(tc);
         test = t;
       end
