@@ -23,6 +23,7 @@
 #                  halt request, haltreq with resumereq, resume of a running hart
 #   debug_contend  debug scratchpad accesses against host bursts on slave lane 0
 #   debug_held     a hart whose pair the redundancy unit holds: neither halted nor running
+#   debug_map      region edges of memory access, register holes and byte enables of a register
 # ---------------------------------------------------------------------------------------------
 TOP_DEBUG_LOOPS := -DDEBUG_LOOPS=2000
 $(foreach p,0 1,$(call top_prog_set,debug,$p,$(call top_all,top_debug.S,$p),$(TOP_DEBUG_LOOPS)))
@@ -53,6 +54,8 @@ $(eval $(call top_test,debug_contend,0,+test=debug_contend +seed=103,debug))
 $(eval $(call top_test,debug_contend_bm,1,+test=debug_contend +seed=104,debug))
 $(eval $(call top_test,debug_held,0,+test=debug_held +seed=105,debug))
 $(eval $(call top_test,debug_held_bm,1,+test=debug_held +seed=106,debug))
+$(eval $(call top_test,debug_map,0,+test=debug_map +seed=107,debug))
+$(eval $(call top_test,debug_map_bm,1,+test=debug_map +seed=108,debug))
 
 # dmstatus and abstractcs read 0 while dmactive is 0 (doc/known_issues.rst, Failing tests).
 XFAIL += top_debug_inactive top_debug_inactive_bm

@@ -226,6 +226,8 @@ class top_debug_view extends dl_debug_view;
           value = boot_addr[(offset-12'h040)>>2];
         end else begin
           known = 1'b0;
+          // offsets without a register (registers document, cluster control) answer an error
+          err   = (offset == 12'h02C) || (offset == 12'h03C) || (offset >= 12'h040);
         end
       end
     endcase
@@ -267,10 +269,15 @@ class top_debug_view extends dl_debug_view;
       logic [31:0] word;
       bit          known;
       periph_word(addr, word, known, err);
-      if (err || (bytes != 4)) return;
+      if (err || (bytes == 0)) return;
+      // registers take byte enables; BOOT_ADDR is the one the tests write
       if ((addr[19:12] == dl_pkg::PageClusterCtrl) && (addr[11:0] >= 12'h040)
           && (addr[11:0] < 12'h040 + 12'(4 * cfg.num_cores))) begin
-        boot_addr[(addr[11:0]-12'h040)>>2] = value;
+        int unsigned i;
+        i = int'((addr[11:0] - 12'h040) >> 2);
+        for (int unsigned b = 0; b < bytes; b++) begin
+          boot_addr[i][8*(addr[1:0]+b)+:8] = value[8*b+:8];
+        end
       end
     end else begin
       if (env.mem.drv.region_at(64'(addr), 1'b1) != null) err = 1'b1;

@@ -46,6 +46,7 @@ package top_tb_pkg;
   `include "top_test_debug_run.svh"
   `include "top_test_debug_contend.svh"
   `include "top_test_debug_held.svh"
+  `include "top_test_debug_map.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -182,6 +183,11 @@ package top_tb_pkg;
       end
       "debug_held": begin
         top_test_debug_held t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_map": begin
+        top_test_debug_map t;
         t = new(tc);
         test = t;
       end
