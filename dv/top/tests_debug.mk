@@ -24,6 +24,7 @@
 #   debug_contend  debug scratchpad accesses against host bursts on slave lane 0
 #   debug_held     a hart whose pair the redundancy unit holds: neither halted nor running
 #   debug_map      region edges of memory access, register holes and byte enables of a register
+#   debug_ebreak   ebreak with dcsr.ebreakm entering debug mode, resumed past it
 # ---------------------------------------------------------------------------------------------
 TOP_DEBUG_LOOPS := -DDEBUG_LOOPS=2000
 $(foreach p,0 1,$(call top_prog_set,debug,$p,$(call top_all,top_debug.S,$p),$(TOP_DEBUG_LOOPS)))
@@ -56,6 +57,11 @@ $(eval $(call top_test,debug_held,0,+test=debug_held +seed=105,debug))
 $(eval $(call top_test,debug_held_bm,1,+test=debug_held +seed=106,debug))
 $(eval $(call top_test,debug_map,0,+test=debug_map +seed=107,debug))
 $(eval $(call top_test,debug_map_bm,1,+test=debug_map +seed=108,debug))
+# ebreak into debug mode: core 1's program has an ebreak (a nop in Spike's reference build).
+$(foreach p,0 1,$(call top_prog_set,debug_ebreak,$p,$(call top_all,top_debug.S,$p), \
+  $(TOP_DEBUG_LOOPS) -DDEBUG_EBREAK,-DTOP_SPIKE_REF))
+$(eval $(call top_test,debug_ebreak,0,+test=debug_ebreak +seed=109,debug_ebreak))
+$(eval $(call top_test,debug_ebreak_bm,1,+test=debug_ebreak +seed=110,debug_ebreak))
 
 # dmstatus and abstractcs read 0 while dmactive is 0 (doc/known_issues.rst, Failing tests).
 XFAIL += top_debug_inactive top_debug_inactive_bm

@@ -47,6 +47,7 @@ package top_tb_pkg;
   `include "top_test_debug_contend.svh"
   `include "top_test_debug_held.svh"
   `include "top_test_debug_map.svh"
+  `include "top_test_debug_ebreak.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -188,6 +189,11 @@ package top_tb_pkg;
       end
       "debug_map": begin
         top_test_debug_map t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_ebreak": begin
+        top_test_debug_ebreak t;
         t = new(tc);
         test = t;
       end

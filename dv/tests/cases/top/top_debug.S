@@ -3,7 +3,7 @@
 # s6), then the workload of top_prog.S. The loop gives the debugger a long stretch of code to
 # halt, step and set triggers in while the other cores run; top_prog.S ends the run. Built
 # once per core with the macros of top_prog.S and DEBUG_LOOPS.
-# Words used here: SPM_OWN + 0x1c0 (top_prog.S uses up to 0x184).
+# Words used here: SPM_OWN + 0x1c0 (top_prog.S uses up to 0x184). tb_debug_ebreak: see below.
 #include "dl_test.h"
 
 #define main prog_main
@@ -34,6 +34,19 @@ tb_debug_loop:
   add s6, s6, a5
   addi a1, a1, -1
   bnez a1, tb_debug_loop
+  # With DEBUG_EBREAK, core 1 executes an ebreak here (the debugger has set dcsr.ebreakm, so it
+  # enters debug mode and the debugger resumes it after the ebreak); Spike's reference build
+  # (TOP_SPIKE_REF) and every other core have a nop of the same size.
+  .option push
+  .option norvc
+  .globl tb_debug_ebreak
+tb_debug_ebreak:
+#if defined(DEBUG_EBREAK) && (CORE_ID == 1) && !defined(TOP_SPIKE_REF)
+  ebreak
+#else
+  nop
+#endif
+  .option pop
   call prog_main
   lw ra, 12(sp)
   addi sp, sp, 16
