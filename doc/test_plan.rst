@@ -170,13 +170,13 @@ ackhavereset, nonexistent harts (hartsel = NumCores,
 1023); dpc = Spike's next PC, dcsr.cause = haltreq,
 mstatus, misa, mhartid, GPRs as Spike has them
 Abstract register access: all GPRs, dpc, dcsr, mstatus      top_debug_regs (and _bm)
-(MPP rule), mscratch, tselect, tdata1, tinfo read, written,
-read back, restored; x0; transfer = 0; cmderr 2 (aarsize,
-postexec, command types), 3 (regno 0x1020, 0xC000,
-tcontrol, write of mhartid), 4 (running, nonexistent
-hart); commands ignored while cmderr is set; cmderr
-write-1-to-clear bit by bit; APB holes with PSLVERR and no
-effect; registers that read 0; PADDR[1:0] ignored
+(MPP rule), mscratch, tselect, tdata1, tinfo read,
+written, read back, restored; x0; transfer = 0; cmderr 2
+(aarsize, postexec, command types), 3 (regno 0x1020,
+0xC000, tcontrol, write of mhartid), 4 (running,
+nonexistent hart); commands ignored while cmderr is set;
+cmderr write-1-to-clear bit by bit; APB holes with PSLVERR
+and no effect; registers that read 0; PADDR[1:0] ignored
 Single step (dcsr.step): one commit per step, cause step,   top_debug_step (and _bm)
 dpc and GPRs after each of 24 steps, on two harts
 Triggers 0 and 1 with action 1 at a PC: halt before that    top_debug_trigger (and _bm)
@@ -202,21 +202,35 @@ halt, harts resumed in random order
 A pair or triple formed through the redundancy unit:        top_debug_group_pair,
 helper unavailable (dmstatus, haltsum0), its halt request   top_debug_group_triple (and
 halts nobody, a command to it gives cmderr 4; a halt of     _bm); the redundancy unit's
-the main hart halts every member; the group's registers;    per-cycle model sees no
-a GPR write reaches every member; one step moves every      differing bundle
+the main hart halts every member; the group's registers; a  per-cycle model sees no
+GPR write reaches every member; one step moves every        differing bundle
 member by one commit; resume restarts all
-Cluster reset during debug traffic (the transfer in         top_debug_reset (and _bm)
-flight dropped): registers out of reset, havereset for
-every hart, the whole run again to Spike's end
+Cluster reset during debug traffic (the transfer in flight  top_debug_reset (and _bm)
+dropped): registers out of reset, havereset for every
+hart, the whole run again to Spike's end
+The debugger's scratchpad accesses against host bursts on   top_debug_contend (and _bm)
+slave lane 0 (the merge ahead of lane 0): every command
+ends, reads return the debugger's data, the host's bursts
+match the cluster model
+A hart whose pair the redundancy unit holds (an upset):     top_debug_held (and _bm)
+neither halted nor running, a halt request halts nothing,
+a command gives cmderr 4; another pair halts and resumes
+Memory access at the edges of every region (scratchpad,     top_debug_map (and _bm)
+peripherals, fabric, holes between them, address 0);
+cluster-control offsets without a register (cmderr 5), a
+write to the read-only ID ignored, byte and halfword
+writes to BOOT_ADDR change only their bytes
+ebreak with dcsr.ebreakm enters debug mode: cause ebreak,   top_debug_ebreak (and _bm)
+dpc = the ebreak (core 1; Spike's build has a nop there,
+left out of the comparison), resumed past it
 dmactive = 0 before the first activation and after it is    top_debug_inactive (and _bm),
-cleared with a hart halted: registers hold their reset      expected to fail
-values (version, authenticated, datacount, havereset        (*Known issues*)
+cleared with a hart halted: registers hold their reset      expected to fail (Known
+values (version, authenticated, datacount, havereset        issues)
 kept), writes ignored
 ==========================================================  ===============================
 
-Not covered: ebreak with dcsr.ebreakm/ebreaku, a step that takes a trap, dcsr.stepie,
-triggers on load/store addresses and with action 0, sub-word writes to peripheral registers,
-a halt request to a hart held by the redundancy unit, a command's capture of hartsel (a
+Not covered: ebreak in U mode (dcsr.ebreaku), a step that takes a trap, dcsr.stepie,
+triggers on load/store addresses and with action 0, a command's capture of hartsel (a
 register command ends before a second APB access arrives), and coverage of the debug module's
 lines (no covergroup yet).
 
