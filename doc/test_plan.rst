@@ -182,6 +182,10 @@ dpc and GPRs after each of 24 steps, on two harts
 Triggers 0 and 1 with action 1 at a PC: halt before that    top_debug_trigger (and _bm)
 PC's next occurrence, cause trigger; tdata1/tdata2 read
 back; trigger off by tdata1 = type only
+Triggers on data addresses: store = 1 and then load = 1     top_debug_watch (and _bm)
+with tdata2 = the loop's word halt the hart before its
+next store there and before the load that follows, cause
+trigger
 Abstract memory access, 8/16/32 bits, with and without      top_debug_mem (and _bm)
 postincrement, to the scratchpad (also read through the
 slave port), cluster-control registers (ID, VERSION,
@@ -230,9 +234,8 @@ kept), writes ignored
 ==========================================================  ===============================
 
 Not covered: ebreak in U mode (dcsr.ebreaku), a step that takes a trap, dcsr.stepie,
-triggers on load/store addresses and with action 0, a command's capture of hartsel (a
-register command ends before a second APB access arrives), and coverage of the debug module's
-lines (no covergroup yet).
+triggers with action 0, a command's capture of hartsel (a register command ends before a
+second APB access arrives), and coverage of the debug module's lines (no covergroup yet).
 
 Common cells
 ------------

@@ -25,6 +25,7 @@
 #   debug_held     a hart whose pair the redundancy unit holds: neither halted nor running
 #   debug_map      region edges of memory access, register holes and byte enables of a register
 #   debug_ebreak   ebreak with dcsr.ebreakm entering debug mode, resumed past it
+#   debug_watch    triggers on a store and a load address halting before the access
 # ---------------------------------------------------------------------------------------------
 TOP_DEBUG_LOOPS := -DDEBUG_LOOPS=2000
 $(foreach p,0 1,$(call top_prog_set,debug,$p,$(call top_all,top_debug.S,$p),$(TOP_DEBUG_LOOPS)))
@@ -57,6 +58,9 @@ $(eval $(call top_test,debug_held,0,+test=debug_held +seed=105,debug))
 $(eval $(call top_test,debug_held_bm,1,+test=debug_held +seed=106,debug))
 $(eval $(call top_test,debug_map,0,+test=debug_map +seed=107,debug))
 $(eval $(call top_test,debug_map_bm,1,+test=debug_map +seed=108,debug))
+$(eval $(call top_test,debug_watch,0,+test=debug_watch +seed=111,debug))
+$(eval $(call top_test,debug_watch_bm,1,+test=debug_watch +seed=112,debug))
+
 # ebreak into debug mode: core 1's program has an ebreak (a nop in Spike's reference build).
 $(foreach p,0 1,$(call top_prog_set,debug_ebreak,$p,$(call top_all,top_debug.S,$p), \
   $(TOP_DEBUG_LOOPS) -DDEBUG_EBREAK,-DTOP_SPIKE_REF))

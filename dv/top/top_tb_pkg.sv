@@ -48,6 +48,7 @@ package top_tb_pkg;
   `include "top_test_debug_held.svh"
   `include "top_test_debug_map.svh"
   `include "top_test_debug_ebreak.svh"
+  `include "top_test_debug_watch.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -194,6 +195,11 @@ package top_tb_pkg;
       end
       "debug_ebreak": begin
         top_test_debug_ebreak t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_watch": begin
+        top_test_debug_watch t;
         t = new(tc);
         test = t;
       end
