@@ -26,6 +26,7 @@
 #   debug_map      region edges of memory access, register holes and byte enables of a register
 #   debug_ebreak   ebreak with dcsr.ebreakm entering debug mode, resumed past it
 #   debug_watch    triggers on a store and a load address halting before the access
+#   debug_steptrap a single step that takes a trap (ecall): dpc the handler, mcause, mepc
 # ---------------------------------------------------------------------------------------------
 TOP_DEBUG_LOOPS := -DDEBUG_LOOPS=2000
 $(foreach p,0 1,$(call top_prog_set,debug,$p,$(call top_all,top_debug.S,$p),$(TOP_DEBUG_LOOPS)))
@@ -66,6 +67,11 @@ $(foreach p,0 1,$(call top_prog_set,debug_ebreak,$p,$(call top_all,top_debug.S,$
   $(TOP_DEBUG_LOOPS) -DDEBUG_EBREAK,-DTOP_SPIKE_REF))
 $(eval $(call top_test,debug_ebreak,0,+test=debug_ebreak +seed=109,debug_ebreak))
 $(eval $(call top_test,debug_ebreak_bm,1,+test=debug_ebreak +seed=110,debug_ebreak))
+# a step that takes a trap: an ecall into the program's own handler on every core
+$(foreach p,0 1,$(call top_prog_set,debug_trap,$p,$(call top_all,top_debug.S,$p), \
+  $(TOP_DEBUG_LOOPS) -DDEBUG_TRAP))
+$(eval $(call top_test,debug_steptrap,0,+test=debug_steptrap +seed=113,debug_trap))
+$(eval $(call top_test,debug_steptrap_bm,1,+test=debug_steptrap +seed=114,debug_trap))
 
 # dmstatus and abstractcs read 0 while dmactive is 0 (doc/known_issues.rst, Failing tests).
 XFAIL += top_debug_inactive top_debug_inactive_bm

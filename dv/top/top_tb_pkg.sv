@@ -49,6 +49,7 @@ package top_tb_pkg;
   `include "top_test_debug_map.svh"
   `include "top_test_debug_ebreak.svh"
   `include "top_test_debug_watch.svh"
+  `include "top_test_debug_steptrap.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -200,6 +201,11 @@ package top_tb_pkg;
       end
       "debug_watch": begin
         top_test_debug_watch t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_steptrap": begin
+        top_test_debug_steptrap t;
         t = new(tc);
         test = t;
       end

@@ -3,7 +3,8 @@
 # s6), then the workload of top_prog.S. The loop gives the debugger a long stretch of code to
 # halt, step and set triggers in while the other cores run; top_prog.S ends the run. Built
 # once per core with the macros of top_prog.S and DEBUG_LOOPS.
-# Words used here: SPM_OWN + 0x1c0 (top_prog.S uses up to 0x184). tb_debug_ebreak: see below.
+# Words used here: SPM_OWN + 0x1c0 (top_prog.S uses up to 0x184). tb_debug_ebreak and
+# tb_debug_ecall (with DEBUG_TRAP): see below.
 #include "dl_test.h"
 
 #define main prog_main
@@ -46,8 +47,28 @@ tb_debug_ebreak:
 #else
   nop
 #endif
+#ifdef DEBUG_TRAP
+  # With DEBUG_TRAP, an ecall into a handler of this file that returns past it.
+  csrr s7, mtvec
+  la t0, tb_debug_handler
+  csrw mtvec, t0
+  .globl tb_debug_ecall
+tb_debug_ecall:
+  ecall
+  csrw mtvec, s7
+#endif
   .option pop
   call prog_main
   lw ra, 12(sp)
   addi sp, sp, 16
   ret
+
+#ifdef DEBUG_TRAP
+  .balign 4
+  .globl tb_debug_handler
+tb_debug_handler:
+  csrr t0, mepc
+  addi t0, t0, 4
+  csrw mepc, t0
+  mret
+#endif
