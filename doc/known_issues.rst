@@ -206,9 +206,8 @@ Weaknesses
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
-  later than the cores are seen). Not exercised: ebreak in U mode (dcsr.ebreaku), a step
-  that takes a trap, dcsr.stepie, triggers with action 0, the capture of hartsel by a
-  command. The first PC trigger fires a few records ahead (the loop's PCs repeat), the
+  later than the cores are seen). Not exercised: ebreak in U mode (dcsr.ebreaku),
+  dcsr.stepie, triggers with action 0, the capture of hartsel by a command. The first PC trigger fires a few records ahead (the loop's PCs repeat), the
   second thousands of records later. No covergroup samples the debug module yet.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.

@@ -179,6 +179,10 @@ cmderr write-1-to-clear bit by bit; APB holes with PSLVERR
 and no effect; registers that read 0; PADDR[1:0] ignored
 Single step (dcsr.step): one commit per step, cause step,   top_debug_step (and _bm)
 dpc and GPRs after each of 24 steps, on two harts
+A single step whose instruction traps (an ecall into the    top_debug_steptrap (and _bm)
+program's own handler, reached through a PC trigger): one
+exception record, cause step, dpc = the handler, mcause
+11, mepc = the ecall; three steps through the handler
 Triggers 0 and 1 with action 1 at a PC: halt before that    top_debug_trigger (and _bm)
 PC's next occurrence, cause trigger; tdata1/tdata2 read
 back; trigger off by tdata1 = type only
@@ -233,8 +237,7 @@ values (version, authenticated, datacount, havereset        issues)
 kept), writes ignored
 ==========================================================  ===============================
 
-Not covered: ebreak in U mode (dcsr.ebreaku), a step that takes a trap, dcsr.stepie,
-triggers with action 0, a command's capture of hartsel (a register command ends before a
+Not covered: ebreak in U mode (dcsr.ebreaku), dcsr.stepie, triggers with action 0, a command's capture of hartsel (a register command ends before a
 second APB access arrives), and coverage of the debug module's lines (no covergroup yet).
 
 Common cells
