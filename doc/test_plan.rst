@@ -237,8 +237,9 @@ values (version, authenticated, datacount, havereset        issues)
 kept), writes ignored
 ==========================================================  ===============================
 
-Not covered: ebreak in U mode (dcsr.ebreaku), dcsr.stepie, triggers with action 0, a command's capture of hartsel (a register command ends before a
-second APB access arrives), and coverage of the debug module's lines (no covergroup yet).
+Not covered: ebreak in U mode (dcsr.ebreaku), dcsr.stepie, triggers with action 0, a command's
+capture of hartsel (a register command ends before a second APB access arrives), and coverage
+of the debug module's lines (no covergroup yet).
 
 Common cells
 ------------
