@@ -207,7 +207,8 @@ Weaknesses
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
   later than the cores are seen). Not exercised: ebreak in U mode (dcsr.ebreaku),
-  dcsr.stepie, triggers with action 0, the capture of hartsel by a command. The first PC trigger fires a few records ahead (the loop's PCs repeat), the
-  second thousands of records later. No covergroup samples the debug module yet.
+  dcsr.stepie, triggers with action 0, the capture of hartsel by a command. The first PC
+  trigger fires a few records ahead (the loop's PCs repeat), the second thousands of records
+  later. No covergroup samples the debug module yet.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
