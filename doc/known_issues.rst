@@ -115,6 +115,15 @@ top_dma_perf_unaligned      The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cyc
                             channel no longer cover the memory round trip (*DMA*,
                             Performance). The unit bench measures 2.26 words per cycle for
                             256-byte rows from an unaligned source (``make perf_dma_unit``).
+``top_debug_inactive``,     While ``dmcontrol.dmactive`` is 0 the debug module answers only
+``top_debug_inactive_bm``   dmcontrol: dmstatus and abstractcs read 0. The debug module document
+                            (*Registers*) says the other registers then hold their reset values
+                            and that havereset is kept, so dmstatus must read version 2,
+                            authenticated 1 and the havereset flags, abstractcs datacount 2;
+                            a debugger that reads dmstatus.version before setting dmactive
+                            finds no debug module. Seen out of reset, after dmactive is
+                            written 0 and after a cluster reset. The RTL's read path of the
+                            module registers (or the document) must change.
 top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
                             which does not have the work queues, the event unit and the recovery
                             unit yet: it expects DECERR from pages 0x2, 0x3, 0x4, 0x5 and from
@@ -268,6 +277,13 @@ Weaknesses
   101 s, ``make test`` 1,072 s for 179 tests with two jobs, ``make elab`` 178 s), over the
   specification's ten-minute aim; most of ``make test`` is Verilator builds of the test
   benches.
+* Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
+  read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
+  dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
+  later than the cores are seen). Not exercised: ebreak in U mode (dcsr.ebreaku),
+  dcsr.stepie, triggers with action 0, the capture of hartsel by a command. The first PC
+  trigger fires a few records ahead (the loop's PCs repeat), the second thousands of records
+  later. No covergroup samples the debug module yet.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
 * DMA verification: the cluster model's DMA page predicts a push with a non-zero staging

@@ -41,6 +41,26 @@ package top_tb_pkg;
   `include "top_test_dma_perf.svh"
   `include "top_test_dma_event.svh"
   `include "top_test_dma_reset.svh"
+  `include "dl_debug_model.svh"
+  `include "top_debug_view.svh"
+  `include "top_debugger.svh"
+  `include "top_debug_base.svh"
+  `include "top_test_debug_halt.svh"
+  `include "top_test_debug_regs.svh"
+  `include "top_test_debug_step.svh"
+  `include "top_test_debug_trigger.svh"
+  `include "top_test_debug_mem.svh"
+  `include "top_test_debug_group.svh"
+  `include "top_test_debug_reset.svh"
+  `include "top_test_debug_inactive.svh"
+  `include "top_test_debug_busy.svh"
+  `include "top_test_debug_run.svh"
+  `include "top_test_debug_contend.svh"
+  `include "top_test_debug_held.svh"
+  `include "top_test_debug_map.svh"
+  `include "top_test_debug_ebreak.svh"
+  `include "top_test_debug_watch.svh"
+  `include "top_test_debug_steptrap.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -147,6 +167,86 @@ package top_tb_pkg;
       end
       "dma_event": begin
         top_test_dma_event t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_halt": begin
+        top_test_debug_halt t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_regs": begin
+        top_test_debug_regs t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_step": begin
+        top_test_debug_step t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_trigger": begin
+        top_test_debug_trigger t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_mem": begin
+        top_test_debug_mem t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_group": begin
+        top_test_debug_group t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_reset": begin
+        top_test_debug_reset t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_inactive": begin
+        top_test_debug_inactive t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_busy": begin
+        top_test_debug_busy t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_run": begin
+        top_test_debug_run t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_contend": begin
+        top_test_debug_contend t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_held": begin
+        top_test_debug_held t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_map": begin
+        top_test_debug_map t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_ebreak": begin
+        top_test_debug_ebreak t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_watch": begin
+        top_test_debug_watch t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_steptrap": begin
+        top_test_debug_steptrap t;
         t = new(tc);
         test = t;
       end
