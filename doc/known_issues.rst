@@ -115,15 +115,6 @@ top_dma_perf_unaligned      The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cyc
                             channel no longer cover the memory round trip (*DMA*,
                             Performance). The unit bench measures 2.26 words per cycle for
                             256-byte rows from an unaligned source (``make perf_dma_unit``).
-``top_debug_inactive``,     While ``dmcontrol.dmactive`` is 0 the debug module answers only
-``top_debug_inactive_bm``   dmcontrol: dmstatus and abstractcs read 0. The debug module document
-                            (*Registers*) says the other registers then hold their reset values
-                            and that havereset is kept, so dmstatus must read version 2,
-                            authenticated 1 and the havereset flags, abstractcs datacount 2;
-                            a debugger that reads dmstatus.version before setting dmactive
-                            finds no debug module. Seen out of reset, after dmactive is
-                            written 0 and after a cluster reset. The RTL's read path of the
-                            module registers (or the document) must change.
 top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
                             which does not have the work queues, the event unit and the recovery
                             unit yet: it expects DECERR from pages 0x2, 0x3, 0x4, 0x5 and from

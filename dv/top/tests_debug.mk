@@ -73,5 +73,4 @@ $(foreach p,0 1,$(call top_prog_set,debug_trap,$p,$(call top_all,top_debug.S,$p)
 $(eval $(call top_test,debug_steptrap,0,+test=debug_steptrap +seed=113,debug_trap))
 $(eval $(call top_test,debug_steptrap_bm,1,+test=debug_steptrap +seed=114,debug_trap))
 
-# dmstatus and abstractcs read 0 while dmactive is 0 (doc/known_issues.rst, Failing tests).
-XFAIL += top_debug_inactive top_debug_inactive_bm
+

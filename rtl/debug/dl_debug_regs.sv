@@ -174,10 +174,6 @@ module dl_debug_regs #(
       DmHaltSum0: read_value[NumCores-1:0] = halted_i & ~core_helper_i;
       default:    read_value = '0;
     endcase
-    // While dmactive is 0 only dmcontrol answers (with dmactive = 0).
-    if (!dmactive_q && (req_i.addr != DmControl)) begin
-      read_value = '0;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid
