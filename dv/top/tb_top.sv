@@ -152,6 +152,13 @@ module tb_top #(
       assign inj.fab_req_valid[c] = u_dut.fab_req_valid[c];
       assign inj.resv_clear[c]    = u_dut.resv_clear[c];
       assign inj.l0_inval[c]      = u_dut.l0_helper_inval[c];
+      assign inj.core_clear[c]    = u_dut.core_clear[c];
+      assign inj.reg_req_ready[c] = u_dut.reg_src_req_ready[c];
+      assign inj.reg_rsp_valid[c] = u_dut.reg_src_rsp_valid[c];
+      assign inj.fab_gnt[c]       = u_dut.fab_gnt[c];
+      assign inj.fab_rsp_valid[c] = u_dut.fab_rsp_valid[c];
+      assign inj.restore_valid[c] = u_dut.gen_slot[c].u_core.restore_valid_i;
+      assign inj.restore[c]       = u_dut.gen_slot[c].u_core.restore_i;
     end else begin : gen_absent
       assign inj.core_out[c]      = '0;
       assign inj.core_in[c]       = '0;
@@ -166,6 +173,13 @@ module tb_top #(
       assign inj.fab_req_valid[c] = 1'b0;
       assign inj.resv_clear[c]    = 1'b0;
       assign inj.l0_inval[c]      = 1'b0;
+      assign inj.core_clear[c]    = 1'b0;
+      assign inj.reg_req_ready[c] = 1'b0;
+      assign inj.reg_rsp_valid[c] = 1'b0;
+      assign inj.fab_gnt[c]       = 1'b0;
+      assign inj.fab_rsp_valid[c] = 1'b0;
+      assign inj.restore_valid[c] = 1'b0;
+      assign inj.restore[c]       = '0;
     end
   end
 
@@ -194,8 +208,35 @@ module tb_top #(
         inj.rf_req[c] = 1'b0;
         inj.rf_done   = 1'b1;
       end
+      // pipeline upset: the first slot of the EX/MEM register holding an instruction of the
+      // requested kind gets one bit inverted (the register reloads at the next edge)
+      if (inj.pipe_req[c]) begin
+        for (int s = 0; s < 2; s++) begin
+          if (inj.pipe_req[c] && u_dut.gen_slot[c].u_core.u_ex.mem_valid_q[s] &&
+              pipe_fits(u_dut.gen_slot[c].u_core.u_ex.mem_q[s])) begin
+            case (inj.pipe_field)
+              0: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].result ^= 32'(1) << inj.pipe_bit;
+              1: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].addr ^= 32'(1) << inj.pipe_bit;
+              default: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].wdata ^= 32'(1) << inj.pipe_bit;
+            endcase
+            inj.pipe_cycle  = ctrl.cycle;
+            inj.pipe_req[c] = 1'b0;
+            inj.pipe_done   = 1'b1;
+          end
+        end
+      end
     end
   end
+
+  // The instruction kinds of a pipeline upset (top_inject_if): 0 writes a register and is no
+  // load or access, 1 sends a data access, 2 is a store.
+  function automatic bit pipe_fits(dl_core_backend_pkg::mem_instr_t m);
+    case (inj.pipe_field)
+      0: return m.writes_rd && (m.rd != 5'd0) && !m.access && !m.mem_load;
+      1: return m.access;
+      default: return m.access && m.mem_store;
+    endcase
+  endfunction
 
   initial begin
     top_tb_pkg::top_vifs::ctrl = ctrl;

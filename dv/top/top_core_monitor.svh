@@ -7,6 +7,12 @@
 // word, which depends on the other cores' increments while Spike runs one core alone. Its
 // address, size and instruction are compared; the shared word's final value is checked by the
 // test through the slave port.
+// Rollback (rapid recovery): idx_cycle[i] is the cycle of the commit compared with Spike's record
+// i, so that a test can find how many records were passed up to a cycle (index_at) and move
+// the comparison back to one of them (rollback) when the group re-executes from its backup.
+// Between an upset and the rollback that undoes it the comparison is tentative: a commit that
+// differs from Spike is remembered (first_bad) instead of failing the run, and the rollback
+// must go back to that record or before it; end_tentative without a rollback fails on it.
 class top_core_monitor;
   int unsigned                   core;
   virtual top_trace_if           vif;
@@ -21,6 +27,11 @@ class top_core_monitor;
   longint                        retired;
   int unsigned                   masked;
   int                            log_fd;
+  longint                        idx_cycle[$];
+  int unsigned                   rollbacks;
+  bit                            tentative;
+  int                            first_bad;
+  string                         first_bad_what;
 
   function new(int unsigned core, virtual top_trace_if vif, virtual top_ctrl_if ctrl,
                logic [31:0] tohost, logic [31:0] shared, string exp_file, string log_file);
@@ -39,6 +50,10 @@ class top_core_monitor;
   // A new run of the program from its entry (after a cluster reset).
   function void restart();
     sb.rewind(0);
+    idx_cycle.delete();
+    rollbacks = 0;
+    tentative = 1'b0;
+    first_bad = -1;
     done    = 1'b0;
     retired = 0;
     masked  = 0;
@@ -75,13 +90,72 @@ class top_core_monitor;
         rec.mem_wdata = sb.expected[sb.index].mem_wdata;
         masked++;
       end
-      sb.compare(rec);
+      if (tentative && sb.enabled && !sb.failed && sb.index < sb.expected.size() &&
+          !((rec.pc >= sb.skip_lo) && (rec.pc < sb.skip_hi)) &&
+          sb.diff(rec, sb.expected[sb.index]) != "") begin
+        if (first_bad < 0) begin
+          first_bad      = sb.index;
+          first_bad_what = $sformatf("%s (Spike: %s | core: %s)",
+                                     sb.diff(rec, sb.expected[sb.index]),
+                                     sb.expected[sb.index].to_spike(), rec.to_spike());
+        end
+        sb.index++;
+      end else begin
+        sb.compare(rec);
+      end
+      while (idx_cycle.size() < sb.index) idx_cycle.push_back(ctrl.cycle);
       if (rec.mem_we && !rec.trap && (rec.mem_addr == tohost)) begin
         done       = 1'b1;
         exit_value = rec.mem_wdata;
         done_cycle = ctrl.cycle;
       end
     end
+  endfunction
+
+  // Spike records matched by commits in cycles up to cyc.
+  function int unsigned index_at(longint cyc);
+    int unsigned i;
+    i = idx_cycle.size();
+    while (i > 0 && idx_cycle[i-1] > cyc) i--;
+    return i;
+  endfunction
+
+  // Re-execution from Spike's record to_index on (a rollback to the state after the commits
+  // before it): the comparison, the retired count and the exit detection go back with it.
+  function void rollback(int unsigned to_index);
+    int unsigned undone;
+    if (first_bad >= 0 && first_bad < to_index) begin
+      rpt.error($sformatf("core%0d: commit %0d differs from Spike and was not rolled back: %s",
+                          core, first_bad, first_bad_what));
+    end
+    tentative = 1'b0;
+    first_bad = -1;
+    undone = 0;
+    for (int unsigned i = to_index; i < sb.index && i < sb.expected.size(); i++) begin
+      if (!sb.expected[i].trap) undone++;
+    end
+    retired = (retired > undone) ? retired - undone : 0;
+    sb.rewind(to_index);
+    while (idx_cycle.size() > to_index) void'(idx_cycle.pop_back());
+    done = 1'b0;
+    rollbacks++;
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "# rollback to Spike record %0d at cycle %0d", to_index, ctrl.cycle);
+    end
+  endfunction
+
+  function void begin_tentative();
+    tentative = 1'b1;
+  endfunction
+
+  // The upset was not followed by a rollback: every commit since counts.
+  function void end_tentative();
+    if (first_bad >= 0) begin
+      rpt.error($sformatf("core%0d: commit %0d differs from Spike (no rollback followed): %s", core,
+                          first_bad, first_bad_what));
+    end
+    tentative = 1'b0;
+    first_bad = -1;
   endfunction
 
   task run();

@@ -98,6 +98,14 @@ class top_group_base extends top_test_base;
   bit                            ev_spm_valid  [MaxSlots];
   logic                  [MaxCores-1:0] prev_reg_valid;
   logic                  [MaxCores-1:0] prev_fab_valid;
+  // rapid recovery: one tracker per group slot; a triple re-synchronizes at once on an outvote
+  // unless the test defers it (the policy bit of the recovery unit)
+  top_recovery_track             rtrack        [MaxSlots];
+  bit                            resync_defer  [MaxSlots];
+  // per slot: data accesses that left the slot (scratchpad granted and not cancelled,
+  // register-bus and fabric requests accepted) and those still waiting for their response
+  longint                        acc_left      [MaxCores];
+  int                            acc_pending   [MaxCores];
 
   function new(top_cfg cfg);
     super.new(cfg);
@@ -126,10 +134,14 @@ class top_group_base extends top_test_base;
       fault_first[g] = -1;
       fault_code1[g] = 4'd0;
       fault_clear[g] = 1'b0;
+      rtrack[g]      = new(g, grpt);
+      resync_defer[g] = 1'b0;
     end
     for (int unsigned c = 0; c < MaxCores; c++) begin
       ends[c]      = c < n;
       free_from[c] = -1;
+      acc_left[c]  = 0;
+      acc_pending[c] = 0;
     end
     update_groups();
   endfunction
@@ -348,7 +360,7 @@ class top_group_base extends top_test_base;
         grpt.error($sformatf("cycle %0d: core %0d input bundle differs from slot %0d's", cyc, c,
                              src));
       end
-      if (helper[c] && !is_free(c, cyc)) begin
+      if (helper[c] && !is_free(c, cyc) && !is_free(main_of[c], cyc)) begin
         if (inj.core_clk[c] !== inj.core_clk[main_of[c]]) begin
           grpt.error($sformatf("cycle %0d: core %0d gated clock differs from core %0d's", cyc, c,
                                main_of[c]));
@@ -369,6 +381,14 @@ class top_group_base extends top_test_base;
       end
     end
     if (!inj.core_clk[0]) gated_cycles++;
+    count_accesses();
+    for (int unsigned k = 0; k < MaxSlots; k++) begin
+      bit was_active;
+      if (!((k < num_pairs && pair_on[k]) || (k < num_triples && triple_on[k]))) continue;
+      was_active = rtrack[k].active;
+      rtrack[k].sample(cyc, inj, n);
+      if (was_active && !rtrack[k].active) on_release(k);
+    end
     for (int unsigned k = 0; k < num_triples; k++) begin
       if (triple_on[k]) check_triple(k, cyc);
     end
@@ -378,6 +398,89 @@ class top_group_base extends top_test_base;
     check_fault_outputs(cyc);
     prev_reg_valid = inj.reg_req_valid;
     prev_fab_valid = inj.fab_req_valid;
+  endfunction
+
+  // Accesses that leave each slot this cycle, and the uncached ones still unanswered.
+  function void count_accesses();
+    for (int unsigned s = 0; s < n; s++) begin
+      if (inj.spm_req_valid[s] === 1'b1 && inj.spm_gnt[s] === 1'b1 && inj.spm_cancel[s] !== 1'b1)
+        acc_left[s]++;
+      if (inj.reg_req_valid[s] === 1'b1 && inj.reg_req_ready[s] === 1'b1) begin
+        acc_left[s]++;
+        acc_pending[s]++;
+      end
+      if (inj.fab_req_valid[s] === 1'b1 && inj.fab_gnt[s] === 1'b1) begin
+        acc_left[s]++;
+        acc_pending[s]++;
+      end
+      if (inj.reg_rsp_valid[s] === 1'b1) acc_pending[s]--;
+      if (inj.fab_rsp_valid[s] === 1'b1) acc_pending[s]--;
+    end
+  endfunction
+
+  // Memory instructions in a Spike trace (loads, stores, AMOs, LR/SC, compressed loads and
+  // stores): each sends exactly one access that leaves the group.
+  static function int unsigned spike_accesses(dl_core_scoreboard sb);
+    int unsigned cnt;
+    cnt = 0;
+    foreach (sb.expected[i]) begin
+      logic [31:0] w;
+      if (sb.expected[i].trap) continue;
+      w = sb.expected[i].insn;
+      if (w[1:0] == 2'b11) begin
+        if (w[6:0] == 7'h03 || w[6:0] == 7'h23 || w[6:0] == 7'h2f) cnt++;
+      end else if ((w[1:0] == 2'b00 || w[1:0] == 2'b10) &&
+                   (w[15:13] == 3'b010 || w[15:13] == 3'b110)) begin
+        cnt++;
+      end
+    end
+    return cnt;
+  endfunction
+
+  // A group's mismatch in cycle cyc starts its recovery (hold from the next cycle).
+  function void start_recovery(int unsigned k, bit is_triple, longint cyc);
+    int unsigned m0;
+    m0 = is_triple ? triple_member(k, 0) : pair_member(k, 0);
+    rtrack[k].start(cyc, m0, is_triple ? triple_mask(k) : pair_mask(k), env.mon[m0],
+                    acc_pending[m0] != 0);
+  endfunction
+
+  // An upset of group k in cycle cyc: until the recovery that undoes it, the members' commits
+  // are compared tentatively and not with each other.
+  function void mark_upset(int unsigned k, bit is_triple, longint cyc);
+    logic [7:0] m;
+    m = is_triple ? triple_mask(k) : pair_mask(k);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!m[c]) continue;
+      if (free_from[c] < 0) free_from[c] = cyc;
+      env.mon[c].begin_tentative();
+    end
+  endfunction
+
+  // No recovery followed the upset of group k: every commit since counts.
+  function void end_upset(int unsigned k, bit is_triple);
+    logic [7:0] m;
+    m = is_triple ? triple_mask(k) : pair_mask(k);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!m[c]) continue;
+      free_from[c] = -1;
+      env.mon[c].end_tentative();
+    end
+  endfunction
+
+  // The group left its recovery: not held any more, every member's monitor back at the
+  // rollback record, members whose trace was free (an upset register file) compared again.
+  function void on_release(int unsigned k);
+    bit is_triple;
+    is_triple = k < num_triples && triple_on[k];
+    if (is_triple) held_t[k] = 1'b0;
+    else held[k] = 1'b0;
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!rtrack[k].members[c]) continue;
+      env.mon[c].rollback(rtrack[k].rollback_idx);
+      free_from[c] = -1;
+      ends[c]      = 1'b1;
+    end
   endfunction
 
   function void check_triple(int unsigned k, longint cyc);
@@ -448,16 +551,19 @@ class top_group_base extends top_test_base;
       end
     end
     if (flags != 3'b000) mismatch_cycles++;
+    // the members of a held triple differ until they are restored: no new flag is an event
+    if (held_t[k]) fresh = 3'b000;
     if (fresh != 3'b000) begin
       int unsigned first;
       first = 0;
       for (int m = 2; m >= 0; m--) if (fresh[m]) first = m;
       add_event(CodeTriple, triple_member(k, first), k, two_differ, cyc);
     end
-    outvoted[k] |= flags;
-    if (two_differ && !held_t[k]) begin
+    if (!held_t[k]) outvoted[k] |= flags;
+    if ((two_differ || (flags != 3'b000 && !resync_defer[k])) && !held_t[k]) begin
       held_t[k]      = 1'b1;
       held_t_from[k] = cyc + 1;
+      start_recovery(k, 1'b1, cyc);
     end
   endfunction
 
@@ -541,6 +647,7 @@ class top_group_base extends top_test_base;
       add_event(CodeDual, pair_member(k, 0), k, 1'b0, cyc);
       held[k]      = 1'b1;
       held_from[k] = cyc + 1;
+      start_recovery(k, 1'b0, cyc);
     end
   endfunction
 
@@ -772,6 +879,16 @@ class top_group_base extends top_test_base;
     end
     for (int unsigned p = 0; p < n; p++) begin
       if (main_of[p] == p && ends[p]) check_region(p, done_mem, 300);
+    end
+    // every memory instruction of a program that ran sent one access out of its slot, once
+    // (an access answered from the replay log after a rollback does not leave again)
+    for (int unsigned p = 0; p < n; p++) begin
+      int unsigned want;
+      if (main_of[p] != p || !ends[p]) continue;
+      want = spike_accesses(env.mon[p].sb);
+      grpt.check(acc_left[p] == longint'(want),
+                 $sformatf("slot %0d: %0d data accesses left the slot, Spike's run has %0d", p,
+                           acc_left[p], want));
     end
     env.host.read32(cfg.slv_spm(cfg.spm_shared()), value, resp);
     grpt.check(resp === 2'b00 && value === total,

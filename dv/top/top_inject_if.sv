@@ -9,6 +9,12 @@
 // (one cycle); force_need_data waits for a cycle where that core presents a data request.
 // rf_req[c] inverts bit rf_bit of register rf_reg of core c's register file once. force_cycle
 // and rf_cycle give the cycle (ctrl.cycle) in which each took effect.
+// Recovery view: per core its clear input and its restore port (valid and payload). Pipeline
+// upset: pipe_req[c] inverts bit pipe_bit of one field of core c's EX/MEM register (pipe_field
+// 0: the result of a register-writing, non-load instruction; 1: the address of a data access;
+// 2: the store data of a store) in the first cycle where such an instruction is there.
+// Backup upset: bk_req[g] inverts the bits of bk_mask in word bk_word of backup set g (the
+// recovery unit's words, as its document names them); served by tb_top where the unit exists.
 interface top_inject_if (
     input logic clk_core_i
 );
@@ -28,6 +34,13 @@ interface top_inject_if (
   logic                  [MaxCores-1:0] fab_req_valid;
   logic                  [MaxCores-1:0] resv_clear;
   logic                  [MaxCores-1:0] l0_inval;
+  logic                  [MaxCores-1:0] core_clear;
+  logic                  [MaxCores-1:0] reg_req_ready;
+  logic                  [MaxCores-1:0] reg_rsp_valid;
+  logic                  [MaxCores-1:0] fab_gnt;
+  logic                  [MaxCores-1:0] fab_rsp_valid;
+  logic                  [MaxCores-1:0] restore_valid;
+  dl_pkg::dl_restore_t   [MaxCores-1:0] restore;
 
   // bundle upset request (set by the test, served and cleared by tb_top)
   logic                  [MaxCores-1:0] force_req;
@@ -43,6 +56,20 @@ interface top_inject_if (
   longint                               rf_cycle;
   bit                                   rf_done;
 
+  // pipeline-register upset request
+  logic                  [MaxCores-1:0] pipe_req;
+  int unsigned                          pipe_field;
+  int unsigned                          pipe_bit;
+  longint                               pipe_cycle;
+  bit                                   pipe_done;
+
+  // backup-word upset request (one per group slot)
+  logic                  [MaxCores-1:0] bk_req;
+  int unsigned                          bk_word;
+  logic                  [63:0]         bk_mask;
+  longint                               bk_cycle;
+  bit                                   bk_done;
+
   initial begin
     force_req       = '0;
     force_mask      = '0;
@@ -54,5 +81,15 @@ interface top_inject_if (
     rf_bit          = 0;
     rf_cycle        = -1;
     rf_done         = 1'b0;
+    pipe_req        = '0;
+    pipe_field      = 0;
+    pipe_bit        = 0;
+    pipe_cycle      = -1;
+    pipe_done       = 1'b0;
+    bk_req          = '0;
+    bk_word         = 0;
+    bk_mask         = '0;
+    bk_cycle        = -1;
+    bk_done         = 1'b0;
   end
 endinterface

@@ -23,6 +23,8 @@ package top_tb_pkg;
   `include "top_test_matmul.svh"
   `include "top_test_faults.svh"
   `include "top_test_fencei.svh"
+  `include "top_recovery_model.svh"
+  `include "top_recovery_track.svh"
   `include "top_group_base.svh"
   `include "top_test_group.svh"
   `include "top_test_upset_triple.svh"
@@ -30,6 +32,7 @@ package top_tb_pkg;
   `include "top_test_hmr_modes.svh"
   `include "top_test_shared_miss.svh"
   `include "top_test_periph.svh"
+  `include "top_test_recovery.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -106,6 +109,11 @@ package top_tb_pkg;
       end
       "periph": begin
         top_test_periph t;
+        t = new(tc);
+        test = t;
+      end
+      "recovery": begin
+        top_test_recovery t;
         t = new(tc);
         test = t;
       end

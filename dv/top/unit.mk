@@ -60,9 +60,12 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
+# -Wno-MULTIDRIVEN: the pipeline upsets write a core's EX/MEM register from the test bench,
+# 0.2 ns after the edge at which the register loads (never at the same time).
 $(TOP_BUILD)/p%/sim/Vtb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT --coverage-user --binary --quiet-stats --Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT -Wno-MULTIDRIVEN --coverage-user --binary --quiet-stats \
+	  --Mdir $(@D) \
 	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 -GPreset=$* \
 	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
 	  $(TOP_MODEL) -o Vtb_top

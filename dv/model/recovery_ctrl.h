@@ -1,0 +1,132 @@
+// RecoveryCtrl: the rapid recovery unit's sequence controller of one group slot (rapid recovery
+// document, "Sequence controller", "Cycle budget"; architecture, Commit, backup and rollback),
+// stepped once per cycle. The test bench gives, per cycle, what the controller sees: the
+// group's mode, its mismatch and no-majority flags (from the test bench's own compare of the
+// members' bundles), a RESYNC write, a lock request of the split-lock state machine, the
+// accesses of the group still waiting for their response, the words of the backup set that the
+// test bench upset (single or double bit, in valid words) and the software re-synchronization
+// handshake; step() returns what the controller does in that cycle: its state, the hold of every
+// member, the clear, the restore beat, the release, and the fault events it logs. Counts (the
+// sequences completed, corrected and uncorrectable words, restarts, the cause of the last
+// sequence) are those of the recovery page's registers.
+//
+// Timing (mismatch in cycle t): Drain from t + 1 (hold from t + 1, check beats t + 1 .. t + 6,
+// drain done in the first cycle from t + 1 with nothing outstanding), Clear in the cycle after
+// both are done, Restore the 16 following cycles (beat 0 carries x1, x2, the CSR state and the
+// PC; beat 15 the release), Idle from the next cycle. A trigger in restore beats 3 .. 15 (or
+// while the log replays after a release, which the test bench reports) restarts at Drain from
+// the same frozen set, up to MaxRestarts times; the next goes to Held. An uncorrectable word
+// found by the check sends a pair to Held and a triple to SwWait (hold released without a
+// clear); a lock aborts.
+#ifndef DL_MODEL_RECOVERY_CTRL_H
+#define DL_MODEL_RECOVERY_CTRL_H
+
+#include <cstdint>
+#include <vector>
+
+namespace dl_model {
+
+class RecoveryCtrl {
+ public:
+  enum class State : uint32_t {
+    kIdle = 0,
+    kDrain = 1,
+    kClear = 2,
+    kRestore = 3,
+    kSwWait = 4,
+    kSwReload = 5,
+    kHeld = 6
+  };
+  enum class Mode : uint32_t { kIndependent = 0, kDual = 1, kTriple = 2 };
+
+  static constexpr int kCheckBeats = 6;
+  static constexpr int kRestoreBeats = 16;
+  static constexpr int kMaxRestarts = 3;
+  // dl_fault_e codes
+  static constexpr uint32_t kFaultNone = 0;
+  static constexpr uint32_t kFaultDual = 1;
+  static constexpr uint32_t kFaultTriple = 2;
+  static constexpr uint32_t kFaultBackupCorr = 3;
+  static constexpr uint32_t kFaultBackupUncorr = 4;
+  static constexpr uint32_t kFaultReplay = 5;
+  static constexpr uint32_t kFaultRecoveryAgain = 6;
+
+  struct Inputs {
+    Mode mode = Mode::kIndependent;
+    bool mismatch = false;     // group_mismatch: the members' outputs differ this cycle
+    bool nomajority = false;   // triple: two members differ, or a second after the first
+    bool replay_fault = false;
+    bool replaying = false;    // the log still replays after a release
+    bool resync = false;       // RESYNC bit written (takes effect this cycle)
+    bool lock = false;         // sync_req of the split-lock state machine
+    int outstanding = 0;       // forwarded accesses of the main slot without their response
+    bool defer_triple = false; // POLICY.DEFER_TRIPLE
+    bool sp_write_nonzero = false;  // the group wrote a non-zero value to SP[g]
+    bool sp_write_zero = false;
+    bool asleep_idle = false;  // every member sleeps (no wake) with its slot idle
+  };
+
+  struct Outputs {
+    State state = State::kIdle;
+    bool hold = false;
+    bool clear = false;
+    int restore_beat = -1;   // 0 .. 15 in a restore cycle
+    bool release = false;    // group_release in this cycle
+    bool busy = false;
+    bool sw_irq = false;
+    bool sync_fail = false;
+    std::vector<uint32_t> events;  // fault codes logged by the recovery unit in this cycle
+  };
+
+  RecoveryCtrl() = default;
+
+  void reset();
+  // Backup words upset since the last check: corrected words and uncorrectable ones.
+  void upset_words(int corrected, int uncorrectable) {
+    pend_corr_ += corrected;
+    pend_uncorr_ += uncorrectable;
+  }
+  Outputs step(const Inputs& in);
+  // The split of a held group (EN = 0 while Held): the controller is idle again.
+  void split() {
+    if (state_ == State::kHeld) state_ = State::kIdle;
+  }
+
+  State state() const { return state_; }
+  uint32_t completed() const { return completed_; }  // GROUP_CAUSE[31:16]
+  uint32_t cause() const { return cause_; }          // GROUP_CAUSE[3:0]
+  bool lock_cause() const { return lock_cause_; }    // GROUP_CAUSE[4]
+  int restarts() const { return restarts_; }         // GROUP_STATE[13:12]
+  uint32_t corr_count() const { return corr_count_; }
+  uint32_t uncorr_count() const { return uncorr_count_; }
+  bool done_flag() const { return done_flag_; }      // STATUS DONE
+  bool uncorr_flag() const { return uncorr_flag_; }  // STATUS UNCORR
+  void clear_counts(bool corr, bool uncorr);
+  void clear_status(bool done, bool uncorr);
+
+ private:
+  void start_sequence(uint32_t cause, bool lock);
+
+  State state_ = State::kIdle;
+  int beat_ = 0;           // check beat in Drain, restore beat in Restore
+  bool check_done_ = false;
+  bool drain_done_ = false;
+  bool lock_seq_ = false;
+  bool sw_cleared_ = false;
+  int restarts_ = 0;
+  uint32_t cause_ = 0;
+  bool lock_cause_ = false;
+  uint32_t completed_ = 0;
+  uint32_t corr_count_ = 0;
+  uint32_t uncorr_count_ = 0;
+  int pend_corr_ = 0;
+  int pend_uncorr_ = 0;
+  bool found_uncorr_ = false;
+  bool done_flag_ = false;
+  bool uncorr_flag_ = false;
+  Mode mode_ = Mode::kIndependent;
+};
+
+}  // namespace dl_model
+
+#endif
