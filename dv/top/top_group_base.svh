@@ -58,6 +58,7 @@ class top_group_base extends top_test_base;
     int unsigned group;
     bit          multi;
     longint      cycle;
+    int unsigned slack;  // the log's stamp may lie up to this many cycles after cycle
   } fault_rec_t;
 
   dl_common_tb_pkg::dl_tb_report grpt;
@@ -100,8 +101,12 @@ class top_group_base extends top_test_base;
   logic                  [MaxCores-1:0] prev_fab_valid;
   // rapid recovery: one tracker per group slot; a triple re-synchronizes at once on an outvote
   // unless the test defers it (the policy bit of the recovery unit)
+  top_recovery_model             rmodel;
   top_recovery_track             rtrack        [MaxSlots];
   bit                            resync_defer  [MaxSlots];
+  // this cycle's compare of each group: members differ, two members differ (triple)
+  bit                            cyc_mismatch  [MaxSlots];
+  bit                            cyc_nomaj     [MaxSlots];
   // per slot: data accesses that left the slot (scratchpad granted and not cancelled,
   // register-bus and fabric requests accepted) and those still waiting for their response
   longint                        acc_left      [MaxCores];
@@ -123,6 +128,7 @@ class top_group_base extends top_test_base;
     cycles_checked  = 0;
     prev_reg_valid  = '0;
     prev_fab_valid  = '0;
+    rmodel          = new(MaxSlots);
     for (int unsigned g = 0; g < MaxSlots; g++) begin
       pair_on[g]     = 1'b0;
       triple_on[g]   = 1'b0;
@@ -134,7 +140,9 @@ class top_group_base extends top_test_base;
       fault_first[g] = -1;
       fault_code1[g] = 4'd0;
       fault_clear[g] = 1'b0;
-      rtrack[g]      = new(g, grpt);
+      rtrack[g]      = new(g, grpt, rmodel);
+      cyc_mismatch[g] = 1'b0;
+      cyc_nomaj[g]    = 1'b0;
       resync_defer[g] = 1'b0;
     end
     for (int unsigned c = 0; c < MaxCores; c++) begin
@@ -319,6 +327,7 @@ class top_group_base extends top_test_base;
     r.group = group;
     r.multi = multi;
     r.cycle = cyc;
+    r.slack = 0;
     events.push_back(r);
     // a rejected mode request is a software error, not a fault of the group
     if (code != CodeReject) begin
@@ -383,17 +392,19 @@ class top_group_base extends top_test_base;
     if (!inj.core_clk[0]) gated_cycles++;
     count_accesses();
     for (int unsigned k = 0; k < MaxSlots; k++) begin
-      bit was_active;
-      if (!((k < num_pairs && pair_on[k]) || (k < num_triples && triple_on[k]))) continue;
-      was_active = rtrack[k].active;
-      rtrack[k].sample(cyc, inj, n);
-      if (was_active && !rtrack[k].active) on_release(k);
+      cyc_mismatch[k] = 1'b0;
+      cyc_nomaj[k]    = 1'b0;
+      if (!group_active(k)) continue;
+      if (rtrack[k].poll_release(cyc, inj)) on_release(k);
     end
     for (int unsigned k = 0; k < num_triples; k++) begin
       if (triple_on[k]) check_triple(k, cyc);
     end
     for (int unsigned k = 0; k < num_pairs; k++) begin
       if (pair_on[k]) check_pair(k, cyc);
+    end
+    for (int unsigned k = 0; k < MaxSlots; k++) begin
+      if (group_active(k)) step_recovery(k, cyc);
     end
     check_fault_outputs(cyc);
     prev_reg_valid = inj.reg_req_valid;
@@ -437,12 +448,29 @@ class top_group_base extends top_test_base;
     return cnt;
   endfunction
 
-  // A group's mismatch in cycle cyc starts its recovery (hold from the next cycle).
-  function void start_recovery(int unsigned k, bit is_triple, longint cyc);
+  function bit group_active(int unsigned k);
+    return (k < num_pairs && pair_on[k]) || (k < num_triples && triple_on[k]);
+  endfunction
+
+  // One cycle of the recovery controller model of group slot k (top_recovery_track), from
+  // this cycle's compare of its members; its fault events join the boundary model's (their
+  // log stamps within a few cycles: the document does not fix the cycle of each).
+  localparam int unsigned RecEventSlack = 8;
+
+  function void step_recovery(int unsigned k, longint cyc);
+    bit          is_triple;
     int unsigned m0;
-    m0 = is_triple ? triple_member(k, 0) : pair_member(k, 0);
-    rtrack[k].start(cyc, m0, is_triple ? triple_mask(k) : pair_mask(k), env.mon[m0],
-                    acc_pending[m0] != 0);
+    is_triple = k < num_triples && triple_on[k];
+    m0        = is_triple ? triple_member(k, 0) : pair_member(k, 0);
+    void'(rtrack[k].step(cyc, inj, n, is_triple ? 2 : 1, m0,
+                         is_triple ? triple_mask(k) : pair_mask(k), cyc_mismatch[k],
+                         cyc_nomaj[k], resync_defer[k], env.mon[m0], acc_pending[m0] != 0));
+    while (rtrack[k].model_events.size() > 0) begin
+      logic [3:0] code;
+      code = 4'(rtrack[k].model_events.pop_front());
+      add_event(code, m0, k, 1'b0, cyc);
+      events[$].slack = RecEventSlack;
+    end
   endfunction
 
   // An upset of group k in cycle cyc: until the recovery that undoes it, the members' commits
@@ -473,8 +501,13 @@ class top_group_base extends top_test_base;
   function void on_release(int unsigned k);
     bit is_triple;
     is_triple = k < num_triples && triple_on[k];
-    if (is_triple) held_t[k] = 1'b0;
-    else held[k] = 1'b0;
+    if (is_triple) begin
+      held_t[k]   = 1'b0;
+      outvoted[k] = 3'b000;
+    end else begin
+      held[k] = 1'b0;
+    end
+    rtrack[k].set_log(acc_left[rtrack[k].main_core], env.mon[rtrack[k].main_core].sb);
     for (int unsigned c = 0; c < n; c++) begin
       if (!rtrack[k].members[c]) continue;
       env.mon[c].rollback(rtrack[k].rollback_idx);
@@ -525,13 +558,9 @@ class top_group_base extends top_test_base;
         grpt.error($sformatf("cycle %0d: triple %0d scratchpad grant not cancelled", cyc, k));
       end
     end
-    for (int unsigned m = 0; m < 3; m++) begin
-      if (inj.core_hold[triple_member(k, m)] !== held_t[k]) begin
-        grpt.error($sformatf("cycle %0d: core_hold of core %0d is %b, expected %b", cyc,
-                             triple_member(k, m), inj.core_hold[triple_member(k, m)],
-                             held_t[k]));
-      end
-    end
+    // the members' hold is compared with the recovery controller model (step_recovery)
+    cyc_mismatch[k] = flags != 3'b000;
+    cyc_nomaj[k]    = two_differ;
     if (held_t[k]) begin
       if (inj.spm_req_valid[s]) begin
         grpt.error($sformatf("cycle %0d: held triple %0d requests the scratchpad", cyc, k));
@@ -563,7 +592,6 @@ class top_group_base extends top_test_base;
     if ((two_differ || (flags != 3'b000 && !resync_defer[k])) && !held_t[k]) begin
       held_t[k]      = 1'b1;
       held_t_from[k] = cyc + 1;
-      start_recovery(k, 1'b1, cyc);
     end
   endfunction
 
@@ -614,12 +642,8 @@ class top_group_base extends top_test_base;
       grpt.error($sformatf("cycle %0d: pair %0d data request left with differing copies", cyc,
                            k));
     end
-    for (int unsigned m = 0; m < 2; m++) begin
-      if (inj.core_hold[pair_member(k, m)] !== held[k]) begin
-        grpt.error($sformatf("cycle %0d: core_hold of core %0d is %b, expected %b", cyc,
-                             pair_member(k, m), inj.core_hold[pair_member(k, m)], held[k]));
-      end
-    end
+    // the members' hold is compared with the recovery controller model (step_recovery)
+    cyc_mismatch[k] = full;
     if (held[k]) begin
       if (inj.spm_req_valid[s]) begin
         grpt.error($sformatf("cycle %0d: held pair %0d requests the scratchpad", cyc, k));
@@ -647,7 +671,6 @@ class top_group_base extends top_test_base;
       add_event(CodeDual, pair_member(k, 0), k, 1'b0, cyc);
       held[k]      = 1'b1;
       held_from[k] = cyc + 1;
-      start_recovery(k, 1'b0, cyc);
     end
   endfunction
 
@@ -774,9 +797,11 @@ class top_group_base extends top_test_base;
       if (i == 0) begin
         first_stamp = stamp;
       end else begin
-        grpt.check(stamp - first_stamp === 32'(want[i].cycle - want[0].cycle),
-                   $sformatf("log entry %0d: stamp %0d cycles after the first, events %0d", i,
-                             stamp - first_stamp, want[i].cycle - want[0].cycle));
+        grpt.check((stamp - first_stamp) >= 32'(want[i].cycle - want[0].cycle)
+                   && (stamp - first_stamp) <= 32'(want[i].cycle - want[0].cycle + want[i].slack),
+                   $sformatf("log entry %0d: stamp %0d cycles after the first, events %0d (+%0d)",
+                             i, stamp - first_stamp, want[i].cycle - want[0].cycle,
+                             want[i].slack));
       end
       // reading never pops
       hmr_expect($sformatf("FAULT_HEAD %0d read again", i), HmrFaultHead, head);

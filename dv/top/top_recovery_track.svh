@@ -1,48 +1,90 @@
-// top_recovery_track: the test bench's view of one group's rapid recovery (architecture, Commit,
-// backup and rollback; unit interfaces, Redundancy and recovery), written from those documents:
-// a mismatch in cycle t freezes the backup set before the report of cycle t, so the state that
-// the rollback restores is the state after the commits of cycles up to t - 2 (their reports,
-// cycles up to t - 1, passed the compare). From the mismatch on the group is held; every member
-// is cleared in the same cycle (a clear restarts the restore: a second mismatch during
-// recovery); restore writes come only while held and after a clear, bit-identical to every
-// member; they write every register x1 .. x31 with the value Spike's run of the program holds
-// there at the rollback point, the PC of Spike's next record and the machine state at least
-// once; the hold stays at least one cycle after the last machine-state write. At the release
-// the members' commit monitors go back to the rollback record. The figure of the recovery is
-// the count of cycles from the mismatch to the first fetch request of the main slot after the
-// release.
+// top_recovery_track: the test bench's view of one group slot's rapid recovery (architecture,
+// Commit, backup and rollback; unit interfaces, Redundancy and recovery; rapid recovery unit
+// document), written from those documents.
+// Every cycle of an active group, step() runs the recovery controller model (C++ over DPI,
+// top_recovery_model) on what the test bench itself observed: the members' bundles differ
+// (mismatch, from the boundary model's own compare), two members differ (no majority), the
+// accesses the main slot has forwarded without their response (counted at the slot), the log
+// replaying after a release (counted here), RESYNC writes and backup-word upsets the test made.
+// The model's hold, clear, restore beats and release are compared with the cores' hold, clear
+// and restore ports in the same cycle, and its fault events are handed to the boundary model.
+// A sequence freezes the backup set before the report of its trigger cycle t, so the state the
+// rollback restores is the state after the commits of cycle t - 2 with the core's registered
+// backup report (cycle t - 1 while the report is combinational; the test bench takes the
+// registered form once a report carries mem_retire). Restore writes come only while held and
+// after a clear, bit-identical to every member; beat k writes x(2k + 1) and x(2k + 2) (beat 15
+// x31 only), beat 0 the machine state and the PC; together they write every register with the
+// value Spike's run holds there at the rollback point and the PC of Spike's next record. At
+// the release the members' commit monitors go back to the rollback record. The replay log
+// holds the accesses that left the group after the rollback point: the accesses the slot sent
+// minus the memory instructions of Spike's records before it (each sends exactly one, once).
+// The figure of a recovery: cycles from the mismatch to the first fetch request of the main
+// slot after the release.
 class top_recovery_track;
-  dl_common_tb_pkg::dl_tb_report        rpt;
-  int unsigned                          group;
-  int unsigned                          main_core;
-  logic                          [ 7:0] members;
-  bit                                   active;
-  longint                               t_mismatch;
-  int unsigned                          rollback_idx;
-  logic                          [31:0] want_regs      [32];
-  logic                          [31:0] want_pc;
-  // restore seen since the last clear
-  longint                               clear_cycle;
-  int unsigned                          clears;
-  logic                          [31:0] rf_seen;
-  logic                          [31:0] got_regs       [32];
-  bit                                   pc_seen;
-  logic                          [31:0] got_pc;
-  bit                                   csr_seen;
-  longint                               last_csr_cycle;
-  longint                               release_cycle;
-  bit                                   want_fetch;
-  // results
-  int unsigned                          recoveries;
-  longint                               latency        [ $];
-  bit                                   outstanding    [ $];
+  localparam int unsigned ReplayEntries = 4;
+  localparam int unsigned RestoreBeats = 16;
 
-  function new(int unsigned group, dl_common_tb_pkg::dl_tb_report rpt);
-    this.group = group;
-    this.rpt   = rpt;
-    active     = 1'b0;
-    recoveries = 0;
-    want_fetch = 1'b0;
+  dl_common_tb_pkg::dl_tb_report rpt;
+  top_recovery_model             model;
+  int unsigned                   group;
+  int unsigned                   main_core;
+  logic          [7:0]           members;
+  bit                            active;
+  bit                            held_forever;
+  longint                        t_mismatch;
+  int unsigned                   rollback_idx;
+  logic          [31:0]          want_regs[32];
+  logic          [31:0]          want_pc;
+  // restore seen since the last clear
+  longint                        clear_cycle;
+  int unsigned                   clears;
+  logic          [31:0]          rf_seen;
+  logic          [31:0]          got_regs[32];
+  bit                            pc_seen;
+  logic          [31:0]          got_pc;
+  bit                            csr_seen;
+  longint                        last_csr_cycle;
+  longint                        release_cycle;
+  longint                        model_release;
+  bit                            want_fetch;
+  // the main slot's data port: forwarded accesses without their response, the replay log
+  int                            outstanding;
+  int unsigned                   log_entries;
+  int unsigned                   replayed;
+  bit                            replaying;
+  bit                            replay_rsp_next;
+  // inputs of the next model step that the test sets
+  bit                            resync_req;
+  int                            upset_corr;
+  int                            upset_uncorr;
+  // results
+  int unsigned                   recoveries;
+  int unsigned                   restarts;
+  int unsigned                   model_events[$];
+  longint                        latency[$];
+  bit                            outstanding_at[$];
+  bit                            triple_at[$];
+  // the core's backup report is registered (it carries mem_retire)
+  static bit                     registered_report = 1'b0;
+
+  function new(int unsigned group, dl_common_tb_pkg::dl_tb_report rpt, top_recovery_model model);
+    this.group   = group;
+    this.rpt     = rpt;
+    this.model   = model;
+    active       = 1'b0;
+    held_forever = 1'b0;
+    recoveries   = 0;
+    restarts     = 0;
+    want_fetch   = 1'b0;
+    outstanding  = 0;
+    log_entries  = 0;
+    replayed     = 0;
+    replaying    = 1'b0;
+    replay_rsp_next = 1'b0;
+    resync_req   = 1'b0;
+    upset_corr   = 0;
+    upset_uncorr = 0;
+    model_release = -1;
   endfunction
 
   // Spike's architectural registers before record idx of a program's trace (crt0 writes every
@@ -57,24 +99,49 @@ class top_recovery_track;
     end
   endfunction
 
-  // The mismatch of cycle cyc starts a recovery of the group whose main core's monitor is mon;
-  // outstanding: an access of the group had left without its response (the figure's target
-  // applies only without).
+  // Memory instructions (loads, stores, AMOs, LR/SC, compressed loads and stores) among Spike's
+  // records before idx: each sent exactly one access out of the group.
+  static function int unsigned spike_accesses_before(dl_core_scoreboard sb, int unsigned idx);
+    int unsigned cnt;
+    cnt = 0;
+    for (int unsigned i = 0; i < idx && i < sb.expected.size(); i++) begin
+      logic [31:0] w;
+      if (sb.expected[i].trap) continue;
+      w = sb.expected[i].insn;
+      if (w[1:0] == 2'b11) begin
+        if (w[6:0] == 7'h03 || w[6:0] == 7'h23 || w[6:0] == 7'h2f) cnt++;
+      end else if ((w[1:0] == 2'b00 || w[1:0] == 2'b10) &&
+                   (w[15:13] == 3'b010 || w[15:13] == 3'b110)) begin
+        cnt++;
+      end
+    end
+    return cnt;
+  endfunction
+
+  // A sequence started by the trigger of cycle cyc in the group whose main core's monitor is
+  // mon. A restart (a second trigger) keeps the frozen rollback point, except after the
+  // release, where the backup set has taken the reports checked since.
   function void start(longint cyc, int unsigned main_core, logic [7:0] members,
-                      top_core_monitor mon, bit outstanding_access);
-    if (active) return;
+                      top_core_monitor mon, bit outstanding_access, bit is_triple);
+    if (active) begin
+      restarts++;
+      $display("[cycle %0d] recovery of group %0d restarts", cyc, group);
+      return;
+    end
     this.main_core = main_core;
     this.members   = members;
     active         = 1'b1;
     t_mismatch     = cyc;
-    rollback_idx   = mon.index_at(cyc - 2);
+    rollback_idx   = mon.index_at(cyc - (registered_report ? 2 : 1));
     spike_regs(mon.sb, rollback_idx, want_regs);
-    want_pc       = (rollback_idx < mon.sb.expected.size()) ? mon.sb.expected[rollback_idx].pc : '0;
-    clears        = 0;
-    clear_cycle   = -1;
-    release_cycle = -1;
-    want_fetch    = 1'b0;
-    outstanding.push_back(outstanding_access);
+    want_pc = (rollback_idx < mon.sb.expected.size()) ? mon.sb.expected[rollback_idx].pc : '0;
+    clears         = 0;
+    clear_cycle    = -1;
+    release_cycle  = -1;
+    model_release  = -1;
+    want_fetch     = 1'b0;
+    outstanding_at.push_back(outstanding_access);
+    triple_at.push_back(is_triple);
     restart_restore();
     $display("[cycle %0d] recovery of group %0d: rollback to Spike record %0d, pc %h", cyc, group,
              rollback_idx, want_pc);
@@ -87,42 +154,132 @@ class top_recovery_track;
     last_csr_cycle = -1;
   endfunction
 
+  // One cycle of group slot `group` (active in mode 1 dual or 2 triple, main core m0, member
+  // mask mmask): steps the model and compares the cores' hold, clear and restore ports with it.
+  // mismatch / nomajority: the boundary model's compare of this cycle; acc_pending: the main
+  // slot's register-bus or fabric accesses without their response (for the figure's condition).
+  // Returns 1 in the cycle in which the model starts a sequence (a trigger).
+  function bit step(longint cyc, virtual top_inject_if inj, int unsigned n, int unsigned mode,
+                    int unsigned m0, logic [7:0] mmask, bit mismatch, bit nomajority,
+                    bit defer, top_core_monitor mon, bit acc_pending);
+    top_recovery_model::in_t  in;
+    top_recovery_model::out_t out;
+    int unsigned              st_after;
+    bit                       grant;
+    bit                       rsp;
+    bit                       started;
+    if (inj.core_out[m0].backup.mem_retire === 1'b1) registered_report = 1'b1;
+    if (!active) begin
+      main_core = m0;
+      members   = mmask;
+    end
+    in.mode         = mode;
+    in.mismatch     = mismatch;
+    in.nomajority   = nomajority;
+    in.replay_fault = 1'b0;
+    in.replaying    = replaying;
+    in.resync       = resync_req;
+    in.lock         = 1'b0;
+    in.defer_triple = defer;
+    in.sp_nonzero   = 1'b0;
+    in.sp_zero      = 1'b0;
+    in.asleep_idle  = 1'b0;
+    in.outstanding  = outstanding;
+    resync_req      = 1'b0;
+    if (upset_corr != 0 || upset_uncorr != 0) begin
+      model.upset_words(group, upset_corr, upset_uncorr);
+      upset_corr   = 0;
+      upset_uncorr = 0;
+    end
+    model.step(group, in, out);
+    st_after = model.group_state(group, 1'b0) & 7;
+    started  = (out.state == 0 || out.state == 3) && st_after == 1;
+    foreach (out.events[i]) model_events.push_back(out.events[i]);
+    // the main slot's data port, as the group sees it (slot side of the redundancy unit)
+    grant = inj.slot_out[m0].data_req_valid === 1'b1 && inj.slot_in[m0].data_gnt === 1'b1;
+    rsp   = inj.slot_in[m0].data_rsp_valid === 1'b1;
+    if (rsp && !replay_rsp_next) outstanding--;
+    if (rsp && replay_rsp_next) replay_rsp_next = 1'b0;
+    if (grant && replaying && !out.hold) begin
+      replayed++;
+      replay_rsp_next = 1'b1;
+      if (replayed >= log_entries) replaying = 1'b0;
+    end else if (grant) begin
+      outstanding++;
+    end
+    if (started) begin
+      replaying = 1'b0;
+      start(cyc, m0, mmask, mon, acc_pending, mode == 2);
+    end
+    if (out.state == 6 && !held_forever) begin
+      held_forever = 1'b1;
+      $display("[cycle %0d] group %0d held by the recovery unit (model)", cyc, group);
+    end
+    compare(cyc, inj, n, out);
+    return started;
+  endfunction
+
+  // The cores' recovery ports in this cycle against the model's outputs.
+  function void compare(longint cyc, virtual top_inject_if inj, int unsigned n,
+                        top_recovery_model::out_t out);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!members[c]) continue;
+      if (inj.core_hold[c] !== out.hold && !(model_release >= 0 && cyc == model_release + 1)) begin
+        rpt.error($sformatf("cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d)",
+                            cyc, group, c, inj.core_hold[c], out.hold, out.state));
+      end
+      if (inj.core_clear[c] !== out.clear) begin
+        rpt.error($sformatf("cycle %0d: group %0d: clear of core %0d is %b, the model's %b", cyc,
+                            group, c, inj.core_clear[c], out.clear));
+      end
+      if (inj.restore_valid[c] !== (out.restore_beat >= 0)) begin
+        rpt.error($sformatf("cycle %0d: group %0d: restore valid of core %0d is %b, model beat %0d",
+                            cyc, group, c, inj.restore_valid[c], out.restore_beat));
+      end
+    end
+    if (out.restore_beat >= 0 && inj.restore_valid[main_core] === 1'b1) begin
+      dl_pkg::dl_restore_t r;
+      int unsigned         k;
+      r = inj.restore[main_core];
+      k = out.restore_beat;
+      if (r.rf_we[0] !== 1'b1 || 32'(r.rf_waddr[0]) != 2 * k + 1 ||
+          r.rf_we[1] !== (k < RestoreBeats - 1) ||
+          (k < RestoreBeats - 1 && 32'(r.rf_waddr[1]) != 2 * k + 2) ||
+          r.csr_we !== (k == 0) || r.pc_we !== (k == 0)) begin
+        rpt.error($sformatf({"cycle %0d: group %0d: restore beat %0d writes x%0d (%b) x%0d (%b)",
+                             " csr %b pc %b"}, cyc, group, k, r.rf_waddr[0], r.rf_we[0],
+                            r.rf_waddr[1], r.rf_we[1], r.csr_we, r.pc_we));
+      end
+    end
+    if (out.released) model_release = cyc;
+    sample(cyc, inj, n);
+  endfunction
+
   // One cycle of the members' clear and restore inputs (the test bench's view of the core
-  // ports); hold is the main core's hold input.
-  function void sample (longint cyc, virtual top_inject_if inj, int unsigned n);
+  // ports).
+  function void sample(longint cyc, virtual top_inject_if inj, int unsigned n);
     for (int unsigned c = 0; c < n; c++) begin
       if (!members[c] || c == main_core) continue;
       if (inj.core_clear[c] !== inj.core_clear[main_core]) begin
-        rpt.error($sformatf(
-                  "cycle %0d: group %0d: clear of core %0d differs from core %0d's",
-                  cyc,
-                  group,
-                  c,
-                  main_core
-                  ));
+        rpt.error($sformatf("cycle %0d: group %0d: clear of core %0d differs from core %0d's",
+                            cyc, group, c, main_core));
       end
       if (inj.restore_valid[c] !== inj.restore_valid[main_core] ||
           (inj.restore_valid[c] === 1'b1 && inj.restore[c] !== inj.restore[main_core])) begin
-        rpt.error($sformatf(
-                  "cycle %0d: group %0d: restore of core %0d differs from core %0d's",
-                  cyc,
-                  group,
-                  c,
-                  main_core
-                  ));
+        rpt.error($sformatf("cycle %0d: group %0d: restore of core %0d differs from core %0d's",
+                            cyc, group, c, main_core));
       end
     end
     if (!active) begin
       if (inj.core_clear[main_core] === 1'b1 || inj.restore_valid[main_core] === 1'b1) begin
-        rpt.error($sformatf("cycle %0d: group %0d: clear or restore outside a recovery", cyc, group
-                  ));
+        rpt.error($sformatf("cycle %0d: group %0d: clear or restore outside a recovery", cyc,
+                            group));
       end
       if (want_fetch && inj.slot_out[main_core].fetch_req_valid === 1'b1) begin
         latency.push_back(cyc - t_mismatch);
         want_fetch = 1'b0;
-        $display(
-          "[cycle %0d] group %0d: first fetch after the recovery, %0d cycles after the mismatch",
-          cyc, group, cyc - t_mismatch);
+        $display("[cycle %0d] group %0d: first fetch after the recovery, %0d cycles after the %s",
+                 cyc, group, cyc - t_mismatch, "mismatch");
       end
       return;
     end
@@ -138,9 +295,8 @@ class top_recovery_track;
       dl_pkg::dl_restore_t r;
       r = inj.restore[main_core];
       if (inj.core_hold[main_core] !== 1'b1 || clear_cycle < 0) begin
-        rpt.error($sformatf(
-                  "cycle %0d: group %0d: restore write while not held or before a clear", cyc, group
-                  ));
+        rpt.error($sformatf("cycle %0d: group %0d: restore write while not held or before a clear",
+                            cyc, group));
       end
       for (int w = 0; w < 2; w++) begin
         if (r.rf_we[w]) begin
@@ -157,7 +313,15 @@ class top_recovery_track;
         last_csr_cycle = cyc;
       end
     end
-    if (inj.core_hold[main_core] === 1'b0 && cyc > t_mismatch + 1) finish_recovery(cyc);
+  endfunction
+
+  // The release of a running sequence: the members' hold fell (called before the boundary
+  // model's checks of the cycle). Returns 1 in that cycle.
+  function bit poll_release(longint cyc, virtual top_inject_if inj);
+    if (!active || held_forever || cyc <= t_mismatch + 1) return 1'b0;
+    if (inj.core_hold[main_core] !== 1'b0) return 1'b0;
+    finish_recovery(cyc);
+    return 1'b1;
   endfunction
 
   // The release: the restore was complete and held on after the last machine-state write.
@@ -165,30 +329,36 @@ class top_recovery_track;
     active        = 1'b0;
     release_cycle = cyc;
     recoveries++;
-    want_fetch = 1'b1;
+    want_fetch    = 1'b1;
     rpt.check(clears > 0, $sformatf("group %0d released without a clear", group));
-    rpt.check(
-      pc_seen && got_pc === want_pc, $sformatf(
-      "group %0d: restored pc %h (written %0d), Spike's next pc %h", group, got_pc, pc_seen, want_pc
-      ));
-    rpt.check(csr_seen && last_csr_cycle < cyc, $sformatf(
-              "group %0d: machine state written %0d, last at %0d, released at %0d",
-              group,
-              csr_seen,
-              last_csr_cycle,
-              cyc
-              ));
+    rpt.check(model_release == cyc - 1,
+              $sformatf("group %0d: hold fell at %0d, the model released in cycle %0d", group,
+                        cyc, model_release));
+    rpt.check(pc_seen && got_pc === want_pc,
+              $sformatf("group %0d: restored pc %h (written %0d), Spike's next pc %h", group,
+                        got_pc, pc_seen, want_pc));
+    rpt.check(csr_seen && last_csr_cycle < cyc,
+              $sformatf("group %0d: machine state written %0d, last at %0d, released at %0d",
+                        group, csr_seen, last_csr_cycle, cyc));
     for (int r = 1; r < 32; r++) begin
-      rpt.check(rf_seen[r] && got_regs[r] === want_regs[r], $sformatf(
-                "group %0d: restored x%0d = %h (written %0d), Spike holds %h",
-                group,
-                r,
-                got_regs[r],
-                rf_seen[r],
-                want_regs[r]
-                ));
+      rpt.check(rf_seen[r] && got_regs[r] === want_regs[r],
+                $sformatf("group %0d: restored x%0d = %h (written %0d), Spike holds %h", group,
+                          r, got_regs[r], rf_seen[r], want_regs[r]));
     end
     $display("[cycle %0d] group %0d released, %0d cycles after the mismatch, %0d clears", cyc,
              group, cyc - t_mismatch, clears);
+  endfunction
+
+  // The replay log at the release: the accesses the slot sent (acc_left) that Spike's records
+  // before the rollback point do not account for. Called by the boundary model at the release.
+  function void set_log(longint acc_left, dl_core_scoreboard sb);
+    longint n_before;
+    n_before = longint'(spike_accesses_before(sb, rollback_idx));
+    rpt.check(acc_left >= n_before && acc_left - n_before <= ReplayEntries,
+              $sformatf("group %0d: %0d accesses left, %0d before the rollback point: %0d %s",
+                        group, acc_left, n_before, acc_left - n_before, "in the replay log"));
+    log_entries = (acc_left >= n_before) ? int'(acc_left - n_before) : 0;
+    replayed    = 0;
+    replaying   = log_entries > 0;
   endfunction
 endclass
