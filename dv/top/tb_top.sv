@@ -192,7 +192,8 @@ module tb_top #(
     always begin
       @(posedge clk_core);
       #0.2;
-      if (inj.force_req[c] && (!inj.force_need_data || u_dut.core_out[c].data_req_valid)) begin
+      if (inj.force_req[c] && (!inj.force_need_data || u_dut.core_out[c].data_req_valid) &&
+          (!inj.force_need_fetch || u_dut.core_out[c].fetch_req_valid)) begin
         forced = u_dut.core_out[c] ^ inj.force_mask;
         force u_dut.core_out[c] = forced;
         inj.force_cycle  = ctrl.cycle;

@@ -30,6 +30,14 @@ class top_core_monitor;
   longint                        idx_cycle[$];
   int unsigned                   rollbacks;
   bit                            tentative;
+  // LR/SC across a recovery: the SC at sc_pc must fail (rd non-zero, no write) once
+  // sc_fail_expected is set; that failure stands for Spike's successful record, the program's
+  // retry (outside Spike's trace) then performs the write
+  logic                  [31:0]  sc_pc;
+  bit                            sc_fail_expected;
+  int unsigned                   sc_failed;
+  // memory instructions among the commits outside Spike's trace (the scoreboard's skip range)
+  int unsigned                   skipped_mem;
   int                            first_bad;
   string                         first_bad_what;
 
@@ -44,6 +52,7 @@ class top_core_monitor;
     sb          = new(rpt, $sformatf("core%0d", core));
     sb.load(exp_file);
     log_fd = $fopen(log_file, "w");
+    sc_pc  = '0;
     restart();
   endfunction
 
@@ -54,10 +63,19 @@ class top_core_monitor;
     rollbacks = 0;
     tentative = 1'b0;
     first_bad = -1;
+    sc_fail_expected = 1'b0;
+    sc_failed = 0;
+    skipped_mem = 0;
     done    = 1'b0;
     retired = 0;
     masked  = 0;
     if (log_fd != 0) $fdisplay(log_fd, "# run from reset at cycle %0d", ctrl.cycle);
+  endfunction
+
+  // A load, store, AMO, LR or SC (also compressed loads and stores): one data access.
+  static function bit is_mem_insn(logic [31:0] w);
+    if (w[1:0] == 2'b11) return w[6:0] == 7'h03 || w[6:0] == 7'h23 || w[6:0] == 7'h2f;
+    return (w[1:0] == 2'b00 || w[1:0] == 2'b10) && (w[15:13] == 3'b010 || w[15:13] == 3'b110);
   endfunction
 
   static function bit is_shared_amoadd(dl_core_commit_rec rec);
@@ -84,11 +102,24 @@ class top_core_monitor;
       if (log_fd != 0) $fdisplay(log_fd, "%s", rec.to_spike());
       if (done) continue;
       if (!rec.trap) retired++;
+      if (!rec.trap && (rec.pc >= sb.skip_lo) && (rec.pc < sb.skip_hi) && is_mem_insn(rec.insn))
+        skipped_mem++;
       if (rec.mem_we && !rec.trap && (rec.mem_addr == shared) && is_shared_amoadd(rec) &&
           (sb.index < sb.expected.size()) && sb.expected[sb.index].mem_we &&
           (sb.expected[sb.index].mem_addr == shared)) begin
         rec.mem_wdata = sb.expected[sb.index].mem_wdata;
         masked++;
+      end
+      if (sc_pc != '0 && rec.pc == sc_pc && !rec.trap && sc_fail_expected &&
+          sb.index < sb.expected.size() && sb.expected[sb.index].pc == sc_pc) begin
+        sc_fail_expected = 1'b0;
+        if (rec.rd_we && rec.rd_wdata != '0 && !rec.mem_we) begin
+          sc_failed++;
+          rec = sb.expected[sb.index];
+        end else begin
+          rpt.error($sformatf("core%0d: cycle %0d: the SC after a recovery succeeded: %s", core,
+                              ctrl.cycle, rec.to_spike()));
+        end
       end
       if (tentative && sb.enabled && !sb.failed && sb.index < sb.expected.size() &&
           !((rec.pc >= sb.skip_lo) && (rec.pc < sb.skip_hi)) &&

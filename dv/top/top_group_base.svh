@@ -507,13 +507,18 @@ class top_group_base extends top_test_base;
     end else begin
       held[k] = 1'b0;
     end
-    rtrack[k].set_log(acc_left[rtrack[k].main_core], env.mon[rtrack[k].main_core].sb);
+    rtrack[k].set_log(acc_left[rtrack[k].main_core], env.mon[rtrack[k].main_core]);
     for (int unsigned c = 0; c < n; c++) begin
       if (!rtrack[k].members[c]) continue;
       env.mon[c].rollback(rtrack[k].rollback_idx);
       free_from[c] = -1;
       ends[c]      = 1'b1;
     end
+    after_release(k);
+  endfunction
+
+  // A test's own checks at the release of group k's recovery.
+  virtual function void after_release(int unsigned k);
   endfunction
 
   function void check_triple(int unsigned k, longint cyc);
@@ -728,13 +733,14 @@ class top_group_base extends top_test_base;
   endtask
 
   // Forces core's output bundle to its value XOR mask for one cycle (with a data request
-  // presented when need_data); returns the cycle.
+  // presented when need_data, a fetch request when need_fetch); returns the cycle.
   task upset_bundle(int unsigned core, dl_hmr_pkg::core_out_t mask, bit need_data,
-                    output longint cyc);
+                    output longint cyc, input bit need_fetch = 1'b0);
     longint waited;
     inj.force_done      = 1'b0;
     inj.force_mask      = mask;
     inj.force_need_data = need_data;
+    inj.force_need_fetch = need_fetch;
     inj.force_req[core] = 1'b1;
     waited = 0;
     while (!inj.force_done && waited < 5000) begin
@@ -910,7 +916,8 @@ class top_group_base extends top_test_base;
     for (int unsigned p = 0; p < n; p++) begin
       int unsigned want;
       if (main_of[p] != p || !ends[p]) continue;
-      want = spike_accesses(env.mon[p].sb);
+      // with the accesses of commits outside Spike's trace (a test's retry routine)
+      want = spike_accesses(env.mon[p].sb) + env.mon[p].skipped_mem;
       grpt.check(acc_left[p] == longint'(want),
                  $sformatf("slot %0d: %0d data accesses left the slot, Spike's run has %0d", p,
                            acc_left[p], want));

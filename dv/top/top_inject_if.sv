@@ -6,7 +6,8 @@
 // lines, the slot's reservation clear and its L0's invalidate when its core leaves a group.
 // Upsets are served by tb_top just after a rising clk_core edge: force_req[c] forces core c's
 // whole output bundle to its value of that cycle XOR force_mask until just after the next edge
-// (one cycle); force_need_data waits for a cycle where that core presents a data request.
+// (one cycle); force_need_data waits for a cycle where that core presents a data request,
+// force_need_fetch for one where it presents a fetch request.
 // rf_req[c] inverts bit rf_bit of register rf_reg of core c's register file once. force_cycle
 // and rf_cycle give the cycle (ctrl.cycle) in which each took effect.
 // Recovery view: per core its clear input and its restore port (valid and payload). Pipeline
@@ -46,6 +47,7 @@ interface top_inject_if (
   logic                  [MaxCores-1:0] force_req;
   dl_hmr_pkg::core_out_t                force_mask;
   bit                                   force_need_data;
+  bit                                   force_need_fetch;
   longint                               force_cycle;
   bit                                   force_done;
 
@@ -74,6 +76,7 @@ interface top_inject_if (
     force_req       = '0;
     force_mask      = '0;
     force_need_data = 1'b0;
+    force_need_fetch = 1'b0;
     force_cycle     = -1;
     force_done      = 1'b0;
     rf_req          = '0;

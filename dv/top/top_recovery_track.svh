@@ -53,6 +53,7 @@ class top_recovery_track;
   int unsigned                   replayed;
   bit                            replaying;
   bit                            replay_rsp_next;
+  int                            cur_beat;  // the model's restore beat in the last cycle, or -1
   // inputs of the next model step that the test sets
   bit                            resync_req;
   int                            upset_corr;
@@ -81,6 +82,7 @@ class top_recovery_track;
     replayed     = 0;
     replaying    = 1'b0;
     replay_rsp_next = 1'b0;
+    cur_beat     = -1;
     resync_req   = 1'b0;
     upset_corr   = 0;
     upset_uncorr = 0;
@@ -105,15 +107,8 @@ class top_recovery_track;
     int unsigned cnt;
     cnt = 0;
     for (int unsigned i = 0; i < idx && i < sb.expected.size(); i++) begin
-      logic [31:0] w;
       if (sb.expected[i].trap) continue;
-      w = sb.expected[i].insn;
-      if (w[1:0] == 2'b11) begin
-        if (w[6:0] == 7'h03 || w[6:0] == 7'h23 || w[6:0] == 7'h2f) cnt++;
-      end else if ((w[1:0] == 2'b00 || w[1:0] == 2'b10) &&
-                   (w[15:13] == 3'b010 || w[15:13] == 3'b110)) begin
-        cnt++;
-      end
+      if (top_core_monitor::is_mem_insn(sb.expected[i].insn)) cnt++;
     end
     return cnt;
   endfunction
@@ -192,6 +187,7 @@ class top_recovery_track;
       upset_uncorr = 0;
     end
     model.step(group, in, out);
+    cur_beat = out.restore_beat;
     st_after = model.group_state(group, 1'b0) & 7;
     started  = (out.state == 0 || out.state == 3) && st_after == 1;
     foreach (out.events[i]) model_events.push_back(out.events[i]);
@@ -351,9 +347,9 @@ class top_recovery_track;
 
   // The replay log at the release: the accesses the slot sent (acc_left) that Spike's records
   // before the rollback point do not account for. Called by the boundary model at the release.
-  function void set_log(longint acc_left, dl_core_scoreboard sb);
+  function void set_log(longint acc_left, top_core_monitor mon);
     longint n_before;
-    n_before = longint'(spike_accesses_before(sb, rollback_idx));
+    n_before = longint'(spike_accesses_before(mon.sb, rollback_idx) + mon.skipped_mem);
     rpt.check(acc_left >= n_before && acc_left - n_before <= ReplayEntries,
               $sformatf("group %0d: %0d accesses left, %0d before the rollback point: %0d %s",
                         group, acc_left, n_before, acc_left - n_before, "in the replay log"));
