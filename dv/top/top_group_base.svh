@@ -395,7 +395,15 @@ class top_group_base extends top_test_base;
       cyc_mismatch[k] = 1'b0;
       cyc_nomaj[k]    = 1'b0;
       if (!group_active(k)) continue;
-      if (rtrack[k].poll_release(cyc, inj)) on_release(k);
+      case (rtrack[k].poll_release(cyc, inj))
+        1: on_release(k);
+        2: begin
+          // no rollback: the triple runs on from where it was held
+          held_t[k] = 1'b0;
+          held[k]   = 1'b0;
+        end
+        default: ;
+      endcase
     end
     for (int unsigned k = 0; k < num_triples; k++) begin
       if (triple_on[k]) check_triple(k, cyc);

@@ -25,68 +25,70 @@ class top_recovery_track;
   localparam int unsigned RestoreBeats = 16;
 
   dl_common_tb_pkg::dl_tb_report rpt;
-  top_recovery_model             model;
-  int unsigned                   group;
-  int unsigned                   main_core;
-  logic          [7:0]           members;
-  bit                            active;
-  bit                            held_forever;
-  longint                        t_mismatch;
-  int unsigned                   rollback_idx;
-  logic          [31:0]          want_regs[32];
-  logic          [31:0]          want_pc;
+  top_recovery_model model;
+  int unsigned group;
+  int unsigned main_core;
+  logic [7:0] members;
+  bit active;
+  bit held_forever;
+  bit sw_wait;
+  longint t_mismatch;
+  int unsigned rollback_idx;
+  logic [31:0] want_regs[32];
+  logic [31:0] want_pc;
   // restore seen since the last clear
-  longint                        clear_cycle;
-  int unsigned                   clears;
-  logic          [31:0]          rf_seen;
-  logic          [31:0]          got_regs[32];
-  bit                            pc_seen;
-  logic          [31:0]          got_pc;
-  bit                            csr_seen;
-  longint                        last_csr_cycle;
-  longint                        release_cycle;
-  longint                        model_release;
-  bit                            want_fetch;
+  longint clear_cycle;
+  int unsigned clears;
+  logic [31:0] rf_seen;
+  logic [31:0] got_regs[32];
+  bit pc_seen;
+  logic [31:0] got_pc;
+  bit csr_seen;
+  longint last_csr_cycle;
+  longint release_cycle;
+  longint model_release;
+  bit want_fetch;
   // the main slot's data port: forwarded accesses without their response, the replay log
-  int                            outstanding;
-  int unsigned                   log_entries;
-  int unsigned                   replayed;
-  bit                            replaying;
-  bit                            replay_rsp_next;
-  int                            cur_beat;  // the model's restore beat in the last cycle, or -1
+  int outstanding;
+  int unsigned log_entries;
+  int unsigned replayed;
+  bit replaying;
+  bit replay_rsp_next;
+  int cur_beat;  // the model's restore beat in the last cycle, or -1
   // inputs of the next model step that the test sets
-  bit                            resync_req;
-  int                            upset_corr;
-  int                            upset_uncorr;
+  bit resync_req;
+  int upset_corr;
+  int upset_uncorr;
   // results
-  int unsigned                   recoveries;
-  int unsigned                   restarts;
-  int unsigned                   model_events[$];
-  longint                        latency[$];
-  bit                            outstanding_at[$];
-  bit                            triple_at[$];
+  int unsigned recoveries;
+  int unsigned restarts;
+  int unsigned model_events[$];
+  longint latency[$];
+  bit outstanding_at[$];
+  bit triple_at[$];
   // the core's backup report is registered (it carries mem_retire)
-  static bit                     registered_report = 1'b0;
+  static bit registered_report = 1'b0;
 
   function new(int unsigned group, dl_common_tb_pkg::dl_tb_report rpt, top_recovery_model model);
-    this.group   = group;
-    this.rpt     = rpt;
-    this.model   = model;
-    active       = 1'b0;
-    held_forever = 1'b0;
-    recoveries   = 0;
-    restarts     = 0;
-    want_fetch   = 1'b0;
-    outstanding  = 0;
-    log_entries  = 0;
-    replayed     = 0;
-    replaying    = 1'b0;
+    this.group      = group;
+    this.rpt        = rpt;
+    this.model      = model;
+    active          = 1'b0;
+    held_forever    = 1'b0;
+    sw_wait         = 1'b0;
+    recoveries      = 0;
+    restarts        = 0;
+    want_fetch      = 1'b0;
+    outstanding     = 0;
+    log_entries     = 0;
+    replayed        = 0;
+    replaying       = 1'b0;
     replay_rsp_next = 1'b0;
-    cur_beat     = -1;
-    resync_req   = 1'b0;
-    upset_corr   = 0;
-    upset_uncorr = 0;
-    model_release = -1;
+    cur_beat        = -1;
+    resync_req      = 1'b0;
+    upset_corr      = 0;
+    upset_uncorr    = 0;
+    model_release   = -1;
   endfunction
 
   // Spike's architectural registers before record idx of a program's trace (crt0 writes every
@@ -129,12 +131,12 @@ class top_recovery_track;
     t_mismatch     = cyc;
     rollback_idx   = mon.index_at(cyc - (registered_report ? 2 : 1));
     spike_regs(mon.sb, rollback_idx, want_regs);
-    want_pc = (rollback_idx < mon.sb.expected.size()) ? mon.sb.expected[rollback_idx].pc : '0;
-    clears         = 0;
-    clear_cycle    = -1;
-    release_cycle  = -1;
-    model_release  = -1;
-    want_fetch     = 1'b0;
+    want_pc       = (rollback_idx < mon.sb.expected.size()) ? mon.sb.expected[rollback_idx].pc : '0;
+    clears        = 0;
+    clear_cycle   = -1;
+    release_cycle = -1;
+    model_release = -1;
+    want_fetch    = 1'b0;
     outstanding_at.push_back(outstanding_access);
     triple_at.push_back(is_triple);
     restart_restore();
@@ -155,8 +157,8 @@ class top_recovery_track;
   // slot's register-bus or fabric accesses without their response (for the figure's condition).
   // Returns 1 in the cycle in which the model starts a sequence (a trigger).
   function bit step(longint cyc, virtual top_inject_if inj, int unsigned n, int unsigned mode,
-                    int unsigned m0, logic [7:0] mmask, bit mismatch, bit nomajority,
-                    bit defer, top_core_monitor mon, bit acc_pending);
+                    int unsigned m0, logic [7:0] mmask, bit mismatch, bit nomajority, bit defer,
+                    top_core_monitor mon, bit acc_pending);
     top_recovery_model::in_t  in;
     top_recovery_model::out_t out;
     int unsigned              st_after;
@@ -221,16 +223,35 @@ class top_recovery_track;
     for (int unsigned c = 0; c < n; c++) begin
       if (!members[c]) continue;
       if (inj.core_hold[c] !== out.hold && !(model_release >= 0 && cyc == model_release + 1)) begin
-        rpt.error($sformatf("cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d)",
-                            cyc, group, c, inj.core_hold[c], out.hold, out.state));
+        rpt.error($sformatf(
+                  "cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d)",
+                  cyc,
+                  group,
+                  c,
+                  inj.core_hold[c],
+                  out.hold,
+                  out.state
+                  ));
       end
       if (inj.core_clear[c] !== out.clear) begin
-        rpt.error($sformatf("cycle %0d: group %0d: clear of core %0d is %b, the model's %b", cyc,
-                            group, c, inj.core_clear[c], out.clear));
+        rpt.error($sformatf(
+                  "cycle %0d: group %0d: clear of core %0d is %b, the model's %b",
+                  cyc,
+                  group,
+                  c,
+                  inj.core_clear[c],
+                  out.clear
+                  ));
       end
       if (inj.restore_valid[c] !== (out.restore_beat >= 0)) begin
-        rpt.error($sformatf("cycle %0d: group %0d: restore valid of core %0d is %b, model beat %0d",
-                            cyc, group, c, inj.restore_valid[c], out.restore_beat));
+        rpt.error($sformatf(
+                  "cycle %0d: group %0d: restore valid of core %0d is %b, model beat %0d",
+                  cyc,
+                  group,
+                  c,
+                  inj.restore_valid[c],
+                  out.restore_beat
+                  ));
       end
     end
     if (out.restore_beat >= 0 && inj.restore_valid[main_core] === 1'b1) begin
@@ -242,34 +263,56 @@ class top_recovery_track;
           r.rf_we[1] !== (k < RestoreBeats - 1) ||
           (k < RestoreBeats - 1 && 32'(r.rf_waddr[1]) != 2 * k + 2) ||
           r.csr_we !== (k == 0) || r.pc_we !== (k == 0)) begin
-        rpt.error($sformatf({"cycle %0d: group %0d: restore beat %0d writes x%0d (%b) x%0d (%b)",
-                             " csr %b pc %b"}, cyc, group, k, r.rf_waddr[0], r.rf_we[0],
-                            r.rf_waddr[1], r.rf_we[1], r.csr_we, r.pc_we));
+        rpt.error($sformatf(
+                  {
+                    "cycle %0d: group %0d: restore beat %0d writes x%0d (%b) x%0d (%b)",
+                    " csr %b pc %b"
+                  },
+                  cyc,
+                  group,
+                  k,
+                  r.rf_waddr[0],
+                  r.rf_we[0],
+                  r.rf_waddr[1],
+                  r.rf_we[1],
+                  r.csr_we,
+                  r.pc_we
+                  ));
       end
     end
     if (out.released) model_release = cyc;
-    sample(cyc, inj, n);
+    sample (cyc, inj, n);
   endfunction
 
   // One cycle of the members' clear and restore inputs (the test bench's view of the core
   // ports).
-  function void sample(longint cyc, virtual top_inject_if inj, int unsigned n);
+  function void sample (longint cyc, virtual top_inject_if inj, int unsigned n);
     for (int unsigned c = 0; c < n; c++) begin
       if (!members[c] || c == main_core) continue;
       if (inj.core_clear[c] !== inj.core_clear[main_core]) begin
-        rpt.error($sformatf("cycle %0d: group %0d: clear of core %0d differs from core %0d's",
-                            cyc, group, c, main_core));
+        rpt.error($sformatf(
+                  "cycle %0d: group %0d: clear of core %0d differs from core %0d's",
+                  cyc,
+                  group,
+                  c,
+                  main_core
+                  ));
       end
       if (inj.restore_valid[c] !== inj.restore_valid[main_core] ||
           (inj.restore_valid[c] === 1'b1 && inj.restore[c] !== inj.restore[main_core])) begin
-        rpt.error($sformatf("cycle %0d: group %0d: restore of core %0d differs from core %0d's",
-                            cyc, group, c, main_core));
+        rpt.error($sformatf(
+                  "cycle %0d: group %0d: restore of core %0d differs from core %0d's",
+                  cyc,
+                  group,
+                  c,
+                  main_core
+                  ));
       end
     end
     if (!active) begin
       if (inj.core_clear[main_core] === 1'b1 || inj.restore_valid[main_core] === 1'b1) begin
-        rpt.error($sformatf("cycle %0d: group %0d: clear or restore outside a recovery", cyc,
-                            group));
+        rpt.error($sformatf("cycle %0d: group %0d: clear or restore outside a recovery", cyc, group
+                  ));
       end
       if (want_fetch && inj.slot_out[main_core].fetch_req_valid === 1'b1) begin
         latency.push_back(cyc - t_mismatch);
@@ -291,8 +334,9 @@ class top_recovery_track;
       dl_pkg::dl_restore_t r;
       r = inj.restore[main_core];
       if (inj.core_hold[main_core] !== 1'b1 || clear_cycle < 0) begin
-        rpt.error($sformatf("cycle %0d: group %0d: restore write while not held or before a clear",
-                            cyc, group));
+        rpt.error($sformatf(
+                  "cycle %0d: group %0d: restore write while not held or before a clear", cyc, group
+                  ));
       end
       for (int w = 0; w < 2; w++) begin
         if (r.rf_we[w]) begin
@@ -312,12 +356,21 @@ class top_recovery_track;
   endfunction
 
   // The release of a running sequence: the members' hold fell (called before the boundary
-  // model's checks of the cycle). Returns 1 in that cycle.
-  function bit poll_release(longint cyc, virtual top_inject_if inj);
-    if (!active || held_forever || cyc <= t_mismatch + 1) return 1'b0;
-    if (inj.core_hold[main_core] !== 1'b0) return 1'b0;
+  // model's checks of the cycle). Returns 1 in that cycle, 2 when the model waits for software
+  // re-synchronization (an uncorrectable word in a triple: released without a clear, no
+  // rollback), 0 otherwise.
+  function int unsigned poll_release(longint cyc, virtual top_inject_if inj);
+    if (!active || held_forever || cyc <= t_mismatch + 1) return 0;
+    if (inj.core_hold[main_core] !== 1'b0) return 0;
+    if ((model.group_state(group, 1'b0) & 7) == 4) begin
+      active  = 1'b0;
+      sw_wait = 1'b1;
+      rpt.check(clears == 0, $sformatf("group %0d cleared before its software recovery", group));
+      $display("[cycle %0d] group %0d released for software re-synchronization", cyc, group);
+      return 2;
+    end
     finish_recovery(cyc);
-    return 1'b1;
+    return 1;
   endfunction
 
   // The release: the restore was complete and held on after the last machine-state write.
@@ -325,21 +378,31 @@ class top_recovery_track;
     active        = 1'b0;
     release_cycle = cyc;
     recoveries++;
-    want_fetch    = 1'b1;
+    want_fetch = 1'b1;
     rpt.check(clears > 0, $sformatf("group %0d released without a clear", group));
-    rpt.check(model_release == cyc - 1,
-              $sformatf("group %0d: hold fell at %0d, the model released in cycle %0d", group,
-                        cyc, model_release));
-    rpt.check(pc_seen && got_pc === want_pc,
-              $sformatf("group %0d: restored pc %h (written %0d), Spike's next pc %h", group,
-                        got_pc, pc_seen, want_pc));
-    rpt.check(csr_seen && last_csr_cycle < cyc,
-              $sformatf("group %0d: machine state written %0d, last at %0d, released at %0d",
-                        group, csr_seen, last_csr_cycle, cyc));
+    rpt.check(
+      model_release == cyc - 1, $sformatf(
+      "group %0d: hold fell at %0d, the model released in cycle %0d", group, cyc, model_release));
+    rpt.check(
+      pc_seen && got_pc === want_pc, $sformatf(
+      "group %0d: restored pc %h (written %0d), Spike's next pc %h", group, got_pc, pc_seen, want_pc
+      ));
+    rpt.check(csr_seen && last_csr_cycle < cyc, $sformatf(
+              "group %0d: machine state written %0d, last at %0d, released at %0d",
+              group,
+              csr_seen,
+              last_csr_cycle,
+              cyc
+              ));
     for (int r = 1; r < 32; r++) begin
-      rpt.check(rf_seen[r] && got_regs[r] === want_regs[r],
-                $sformatf("group %0d: restored x%0d = %h (written %0d), Spike holds %h", group,
-                          r, got_regs[r], rf_seen[r], want_regs[r]));
+      rpt.check(rf_seen[r] && got_regs[r] === want_regs[r], $sformatf(
+                "group %0d: restored x%0d = %h (written %0d), Spike holds %h",
+                group,
+                r,
+                got_regs[r],
+                rf_seen[r],
+                want_regs[r]
+                ));
     end
     $display("[cycle %0d] group %0d released, %0d cycles after the mismatch, %0d clears", cyc,
              group, cyc - t_mismatch, clears);
@@ -350,9 +413,14 @@ class top_recovery_track;
   function void set_log(longint acc_left, top_core_monitor mon);
     longint n_before;
     n_before = longint'(spike_accesses_before(mon.sb, rollback_idx) + mon.skipped_mem);
-    rpt.check(acc_left >= n_before && acc_left - n_before <= ReplayEntries,
-              $sformatf("group %0d: %0d accesses left, %0d before the rollback point: %0d %s",
-                        group, acc_left, n_before, acc_left - n_before, "in the replay log"));
+    rpt.check(acc_left >= n_before && acc_left - n_before <= ReplayEntries, $sformatf(
+              "group %0d: %0d accesses left, %0d before the rollback point: %0d %s",
+              group,
+              acc_left,
+              n_before,
+              acc_left - n_before,
+              "in the replay log"
+              ));
     log_entries = (acc_left >= n_before) ? int'(acc_left - n_before) : 0;
     replayed    = 0;
     replaying   = log_entries > 0;

@@ -33,6 +33,7 @@ package top_tb_pkg;
   `include "top_test_shared_miss.svh"
   `include "top_test_periph.svh"
   `include "top_test_recovery.svh"
+  `include "top_test_rec_fetch_diverge.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -114,6 +115,11 @@ package top_tb_pkg;
       end
       "recovery": begin
         top_test_recovery t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_fetch_diverge": begin
+        top_test_rec_fetch_diverge t;
         t = new(tc);
         test = t;
       end

@@ -14,10 +14,11 @@
 // starts the cores; a split of the running pair, an enable of another group and a triple
 // overlapping it are rejected (REJECTED, FaultModeReject, EN unchanged), a rewrite with EN = 1
 // is accepted; then a cluster reset. Last, groups formed with a helper whose boot address
-// differs from the main core's (redundancy unit document, Mode registers): in the first cycle
-// of the new mode the bundles differ, so triple 0 logs FaultTripleOutvote for that helper and
-// sets its OUTVOTED bit, then pair 0 is held and logs FaultDualMismatch; group slot 0's fault
-// output keeps the first code; the accepted disable (a clearing split) clears OUTVOTED and HELD.
+// differs from the main core's (redundancy unit document, Mode requests): in the first cycle
+// of the new mode the bundles differ, so triple 0 logs FaultTripleOutvote for that helper, then
+// pair 0 logs FaultDualMismatch; each is re-synchronized by the rapid recovery unit (one
+// sequence, GROUP_CAUSE of the recovery page, reservation clears at the release), after which
+// OUTVOTED and HELD are clear; group slot 0's fault output keeps the first code.
 class top_test_hmr_modes extends top_group_base;
   function new(top_cfg cfg);
     super.new(cfg);
@@ -200,38 +201,69 @@ class top_test_hmr_modes extends top_group_base;
     hmr_expect("GROUP_STATUS after the reset", HmrGroupStatus, 32'h0);
   endtask
 
+  // A group formed before startup from a helper whose boot address differs: its bundle differs
+  // in the first cycle of the new mode (redundancy unit document, Mode requests), the group is
+  // held and the rapid recovery unit restores every member from the main core's backup set and
+  // releases it (one sequence; the members then agree: a helper takes its main slot's inputs,
+  // boot address included). Returns once the release is visible in the recovery page.
+  task form_mismatching(bit is_triple, int unsigned h, logic [31:0] completed_before);
+    logic [11:0] offset;
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    longint      cyc;
+    int unsigned waited;
+    offset = is_triple ? HmrTripleMode0 : HmrPairMode0;
+    cyc    = env.ctrl.cycle;
+    hmr_write(offset, 32'h1);
+    if (is_triple) triple_on[0] = 1'b1;
+    else pair_on[0] = 1'b1;
+    update_groups();
+    // the mode change and the release of the recovery pulse every member's reservation clear
+    for (int unsigned m = 0; m < (is_triple ? 3 : 2); m++) begin
+      resv_want[is_triple ? triple_member(0, m) : pair_member(0, m)] += 2;
+    end
+    add_event(is_triple ? CodeTriple : CodeDual, is_triple ? h : 0, 0, 1'b0, cyc);
+    waited = 0;
+    do begin
+      repeat (20) @(posedge env.ctrl.clk_core_i);
+      waited += 20;
+      env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h020), value, resp);
+    end while (value[31:16] == completed_before[15:0] && waited < 2000);
+    grpt.check(resp === 2'b00 && value === ((completed_before + 1) << 16 |
+                                            32'(is_triple ? CodeTriple : CodeDual)),
+               $sformatf("GROUP_CAUSE[0] %h after the mismatch of the new %s", value,
+                         is_triple ? "triple" : "pair"));
+    repeat (50) @(posedge env.ctrl.clk_core_i);
+    hmr_expect($sformatf("%s_MODE[0] after its recovery", is_triple ? "TRIPLE" : "PAIR"), offset,
+               32'h1);
+    hmr_expect("GROUP_STATUS after the recovery", HmrGroupStatus, group_status());
+    check_pulses("mode change and recovery of a mismatching group");
+  endtask
+
   task boot_mismatch();
     fault_rec_t  want[$];
     int unsigned h;
-    longint      cyc;
     env.fault_allowed = 1;
-    // triple 0 with its member 2's boot address changed
+    // triple 0 with its member 2's boot address changed: outvoted, re-synchronized at once
+    // (policy DEFER_TRIPLE = 0), OUTVOTED cleared by the release
     h = triple_member(0, 2);
     set_boot(h, dl_pkg::BootAddrDefault + 32'h2000);
-    cyc = env.ctrl.cycle;
-    request(1, 0, 1, 3'b100);
-    add_event(CodeTriple, h, 0, 1'b0, cyc);
-    hmr_expect("TRIPLE_MODE[0] formed with a differing boot address", HmrTripleMode0, 32'h4_0001);
-    hmr_expect("GROUP_STATUS with triple 0", HmrGroupStatus, group_status());
+    form_mismatching(1'b1, h, 32'h0);
     check_fault_regs();
     request(1, 0, 0);
     hmr_expect("TRIPLE_MODE[0] after the split", HmrTripleMode0, 32'h0);
     set_boot(h, dl_pkg::BootAddrDefault);
-    // pair 0 with its helper's boot address changed
+    // pair 0 with its helper's boot address changed: held, recovered, released
     h = pair_member(0, 1);
     set_boot(h, dl_pkg::BootAddrDefault + 32'h1000);
-    cyc = env.ctrl.cycle;
-    request(0, 0, 1, 3'b001);
-    add_event(CodeDual, pair_member(0, 0), 0, 1'b0, cyc);
-    hmr_expect("PAIR_MODE[0] formed with differing boot addresses", HmrPairMode0, 32'h1_0001);
-    hmr_expect("GROUP_STATUS with pair 0 held", HmrGroupStatus, group_status());
+    form_mismatching(1'b0, h, 32'h1);
     grpt.check(env.ctrl.fault_valid[0] === 1'b1
                && env.ctrl.fault_code[0] == dl_pkg::FaultTripleOutvote,
                $sformatf("fault_valid_o[0] %b code %0d after the pair mismatch",
                          env.ctrl.fault_valid[0], env.ctrl.fault_code[0]));
-    // a rewrite with EN = 1 keeps HELD; the split of the held pair is accepted and clears it
+    // a rewrite with EN = 1 is accepted without a change; the split of the pair (not started)
     request(0, 0, 1);
-    hmr_expect("PAIR_MODE[0] after a rewrite of the held pair", HmrPairMode0, 32'h1_0001);
+    hmr_expect("PAIR_MODE[0] after a rewrite of the recovered pair", HmrPairMode0, 32'h1);
     request(0, 0, 0);
     hmr_expect("PAIR_MODE[0] after the split", HmrPairMode0, 32'h0);
     hmr_expect("GROUP_STATUS after the split", HmrGroupStatus, 32'h0);

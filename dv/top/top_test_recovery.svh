@@ -7,9 +7,10 @@
 //   member's whole output bundle for one cycle, one bit of the backup report's next PC,
 //   register-write data or the data request), rf (one bit of register a2, the loop's state),
 //   pipe (one bit of the EX/MEM register: a register-writing result, a data address or store
-//   data), bk1 / bk2 (one or two bits of a valid backup word of the group's set, then an output
-//   upset that starts the recovery: corrected and counted, or uncorrectable: a pair stays held,
-//   a triple waits for software re-synchronization);
+//   data), bk1 / bk2 (an output upset that starts a recovery, then in its drain, with the set
+//   frozen, one or two bits of a PC or machine-state word of the group's backup set: corrected
+//   in place and counted, or uncorrectable: a pair stays held, a triple is released without a
+//   rollback and waits for software re-synchronization);
 // * latency: output upsets of a helper in cycles where the main slot has no access
 //   outstanding; prints the figure of each recovery (mismatch to the first fetch request of the
 //   main slot after the release) and fails if one with nothing outstanding exceeds 30 cycles
@@ -36,18 +37,18 @@ class top_test_recovery extends top_group_base;
   localparam int unsigned LatencyTarget = 30;
   localparam logic [31:0] RecIdValue = 32'h444C_5252;
 
-  bit          triples;
-  string       mode;
-  int unsigned upsets;
-  int unsigned again;
-  string       targets[$];
-  logic [31:0] loop_lo[MaxCores];
-  logic [31:0] loop_hi[MaxCores];
-  logic [31:0] lr_pc[MaxCores];
-  int unsigned done_upsets;
-  int unsigned masked_upsets;
-  int unsigned sc_fail_expected;
-  bit          group_held[MaxSlots];
+  bit                 triples;
+  string              mode;
+  int unsigned        upsets;
+  int unsigned        again;
+  string              targets          [       $];
+  logic        [31:0] loop_lo          [MaxCores];
+  logic        [31:0] loop_hi          [MaxCores];
+  logic        [31:0] lr_pc            [MaxCores];
+  int unsigned        done_upsets;
+  int unsigned        masked_upsets;
+  int unsigned        sc_fail_expected;
+  bit                 group_held       [MaxSlots];
 
   function new(top_cfg cfg);
     string kind;
@@ -102,9 +103,11 @@ class top_test_recovery extends top_group_base;
     top_core_monitor mon;
     mon = env.mon[member(k, 0)];
     if (mon.done || mon.sb.index + 40 >= mon.sb.expected.size()) return 1'b0;
-    return mon.sb.expected[mon.sb.index].pc >= loop_lo[member(k, 0)] &&
-           mon.sb.expected[mon.sb.index].pc < loop_hi[member(k, 0)] &&
-           (mon.sb.index + 200 < mon.sb.expected.size());
+    return mon.sb.expected[mon.sb.index].pc >= loop_lo[member(
+      k, 0
+    )] && mon.sb.expected[mon.sb.index].pc < loop_hi[member(
+      k, 0
+    )] && (mon.sb.index + 200 < mon.sb.expected.size());
   endfunction
 
   // The group's last commit is the LR of the program's LR/SC pair.
@@ -112,7 +115,9 @@ class top_test_recovery extends top_group_base;
     top_core_monitor mon;
     mon = env.mon[member(k, 0)];
     return mon.sb.index > 0 && mon.sb.index < mon.sb.expected.size() &&
-           mon.sb.expected[mon.sb.index-1].pc == lr_pc[member(k, 0)];
+           mon.sb.expected[mon.sb.index-1].pc == lr_pc[member(
+      k, 0
+    )];
   endfunction
 
   // The main slot of group k has nothing outstanding and presents no data request.
@@ -132,13 +137,15 @@ class top_test_recovery extends top_group_base;
     upset_bundle(c, mask, 1'b0, cyc);
   endtask
 
-  // A backup-word upset of group slot k: bits (one or two) of a random word of its set. The
-  // words hold x1 .. x31, the PC and the machine state, every one valid while the program runs.
+  // A backup-word upset of group slot k: bits (one or two) of a random word of its set among
+  // the PC and machine-state words (32 .. 81: valid once a report was taken). Made in the
+  // drain of a sequence, while the set is frozen, two cycles after the trigger, so that the
+  // check (beat b reads words 16b .. 16b + 15 in the b-th cycle of the drain) reads it.
   task upset_backup(int unsigned k, int unsigned bits);
     int unsigned w;
     int unsigned b0;
     int unsigned b1;
-    w  = $urandom_range(81, 0);
+    w = $urandom_range(81, 32);
     b0 = $urandom_range(38, 0);
     b1 = (b0 + $urandom_range(38, 1)) % 39;
     inj.bk_done = 1'b0;
@@ -173,7 +180,9 @@ class top_test_recovery extends top_group_base;
     waited     = 0;
     expect_rec = 1'b1;
     if (group_held[k]) return;
-    while (!in_loop(k) && waited < 20000) begin
+    while (!in_loop(
+      k
+    ) && waited < 20000) begin
       @(posedge env.ctrl.clk_core_i);
       waited++;
     end
@@ -181,7 +190,9 @@ class top_test_recovery extends top_group_base;
     repeat ($urandom_range(200, 20)) @(posedge env.ctrl.clk_core_i);
     if (mode == "lrsc") begin
       waited = 0;
-      while (!after_lr(k) && waited < 5000) begin
+      while (!after_lr(
+        k
+      ) && waited < 5000) begin
         @(posedge env.ctrl.clk_core_i);
         waited++;
       end
@@ -190,7 +201,9 @@ class top_test_recovery extends top_group_base;
     end
     if (mode == "latency") begin
       waited = 0;
-      while (!slot_quiet(k) && waited < 1000) begin
+      while (!slot_quiet(
+        k
+      ) && waited < 1000) begin
         @(posedge env.ctrl.clk_core_i);
         waited++;
       end
@@ -199,12 +212,11 @@ class top_test_recovery extends top_group_base;
     rec_before = rtrack[k].recoveries;
     mark_upset(k, triples, env.ctrl.cycle);
     case (kind)
-      "rf": upset_regfile(c, 12, $urandom_range(31, 0), cyc);
+      "rf":   upset_regfile(c, 12, $urandom_range(31, 0), cyc);
       "pipe": upset_pipe(c, $urandom_range(2, 0), $urandom_range(31, 2), cyc);
       "bk1", "bk2": begin
-        upset_backup(k, (kind == "bk2") ? 2 : 1);
-        repeat ($urandom_range(20, 1)) @(posedge env.ctrl.clk_core_i);
         upset_next_pc(c, cyc);
+        upset_backup(k, (kind == "bk2") ? 2 : 1);
         // an uncorrectable word: a pair stays held, a triple runs on without a rollback and
         // waits for software (the program has no handler for it)
         if (kind == "bk2") expect_rec = 1'b0;
@@ -214,7 +226,9 @@ class top_test_recovery extends top_group_base;
           upset_next_pc(c, cyc);
         end else begin
           mask = '0;
-          case ($urandom_range(2, 0))
+          case ($urandom_range(
+            2, 0
+          ))
             0: mask.backup.next_pc[$urandom_range(31, 1)] = 1'b1;
             1: mask.backup.rf_wdata[0][$urandom_range(31, 0)] = 1'b1;
             default: mask.data_req.addr[$urandom_range(9, 2)] = 1'b1;
@@ -229,10 +243,14 @@ class top_test_recovery extends top_group_base;
     if (!expect_rec) begin
       repeat (200) @(posedge env.ctrl.clk_core_i);
       if (!triples) begin
-        grpt.check(rtrack[k].held_forever,
-                   $sformatf("pair %0d with an uncorrectable backup word is not held", k));
+        grpt.check(rtrack[k].held_forever, $sformatf(
+                   "pair %0d with an uncorrectable backup word is not held", k));
         hold_group(k);
       end else begin
+        grpt.check(rtrack[k].sw_wait, $sformatf(
+                   "triple %0d with an uncorrectable backup word: no software wait", k));
+        // it waits for software, which the program does not run: no more upsets there
+        group_held[k] = 1'b1;
         end_upset(k, triples);
       end
       return;
@@ -251,8 +269,9 @@ class top_test_recovery extends top_group_base;
         masked_upsets++;
         end_upset(k, triples);
       end else begin
-        grpt.error($sformatf("group %0d: no recovery within 3000 cycles of the %s upset at %0d",
-                             k, kind, cyc));
+        grpt.error($sformatf(
+                   "group %0d: no recovery within 3000 cycles of the %s upset at %0d", k, kind, cyc
+                   ));
         end_upset(k, triples);
       end
     end
@@ -291,9 +310,8 @@ class top_test_recovery extends top_group_base;
       upset_next_pc(member(k, (m + 1) % (triples ? 3 : 2)), cyc);
       $display("[cycle %0d] second upset of group %0d in restore beat %0d", cyc, k, target);
       repeat (2) @(posedge env.ctrl.clk_core_i);
-      grpt.check(rtrack[k].restarts == restarts0 + 1 || rtrack[k].held_forever,
-                 $sformatf("group %0d: the upset in restore beat %0d did not restart it", k,
-                           target));
+      grpt.check(rtrack[k].restarts == restarts0 + 1 || rtrack[k].held_forever, $sformatf(
+                 "group %0d: the upset in restore beat %0d did not restart it", k, target));
       if (i == 0 && !rtrack[k].held_forever) begin
         longint rcyc;
         upset_regfile(member(k, m), $urandom_range(31, 1), $urandom_range(31, 0), rcyc);
@@ -302,14 +320,13 @@ class top_test_recovery extends top_group_base;
   endtask
 
   // Inverts one bit of a field of core's EX/MEM register (top_inject_if pipe_*).
-  task upset_pipe(int unsigned core, int unsigned field, int unsigned bit_idx,
-                  output longint cyc);
+  task upset_pipe(int unsigned core, int unsigned field, int unsigned bit_idx, output longint cyc);
     int unsigned waited;
     inj.pipe_done      = 1'b0;
     inj.pipe_field     = field;
     inj.pipe_bit       = bit_idx;
     inj.pipe_req[core] = 1'b1;
-    waited = 0;
+    waited             = 0;
     while (!inj.pipe_done && waited < 2000) begin
       @(posedge env.ctrl.clk_core_i);
       waited++;
@@ -364,8 +381,9 @@ class top_test_recovery extends top_group_base;
     for (int unsigned m = 0; m < (triples ? 3 : 2); m++) begin
       env.mon[member(k, m)].sc_fail_expected = 1'b1;
     end
-    $display("group %0d: the SC after this recovery must fail (LR record %0d, SC %0d, rollback %0d)",
-             k, lr_i, sc_i, r);
+    $display(
+      "group %0d: the SC after this recovery must fail (LR record %0d, SC %0d, rollback %0d)", k,
+      lr_i, sc_i, r);
   endfunction
 
   // The recovery page's registers against the recovery controller model (rapid recovery
@@ -375,43 +393,42 @@ class top_test_recovery extends top_group_base;
     logic [ 1:0] resp;
     logic [31:0] want;
     env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h000), value, resp);
-    grpt.check(resp === 2'b00 && value === RecIdValue,
-               $sformatf("recovery ID %h (response %0d)", value, resp));
+    grpt.check(resp === 2'b00 && value === RecIdValue, $sformatf(
+               "recovery ID %h (response %0d)", value, resp));
     want = 32'(n / 2) | (32'(4) << 4) | (32'(82) << 8) | (32'(16) << 16) | (32'(6) << 24);
     env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h004), value, resp);
-    grpt.check(resp === 2'b00 && value === want,
-               $sformatf("recovery CONFIG %h, expected %h", value, want));
+    grpt.check(resp === 2'b00 && value === want, $sformatf(
+               "recovery CONFIG %h, expected %h", value, want));
     for (int unsigned g = 0; g < n / 2; g++) begin
       logic [31:0] st;
       st = rmodel.group_state(g, 1'b0);
       st = rmodel.group_state(g, st[2:0] == 3'd4);
       env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h010 + 12'(4 * g)), value, resp);
-      grpt.check(resp === 2'b00 && (value & 32'h0001_3017) === st,
-                 $sformatf("GROUP_STATE[%0d] %h, the model's %h (fields 16, 13:12, 4, 2:0)", g,
-                           value, st));
+      grpt.check(resp === 2'b00 && (value & 32'h0001_3017) === st, $sformatf(
+                 "GROUP_STATE[%0d] %h, the model's %h (fields 16, 13:12, 4, 2:0)", g, value, st));
       want = rmodel.group_cause(g);
       env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h020 + 12'(4 * g)), value, resp);
-      grpt.check(resp === 2'b00 && value === want,
-                 $sformatf("GROUP_CAUSE[%0d] %h, the model's %h", g, value, want));
+      grpt.check(resp === 2'b00 && value === want, $sformatf(
+                 "GROUP_CAUSE[%0d] %h, the model's %h", g, value, want));
       want = rmodel.corr_count(g);
       env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h030 + 12'(4 * g)), value, resp);
-      grpt.check(resp === 2'b00 && value === want,
-                 $sformatf("CORR_COUNT[%0d] %h, the model's %h", g, value, want));
+      grpt.check(resp === 2'b00 && value === want, $sformatf(
+                 "CORR_COUNT[%0d] %h, the model's %h", g, value, want));
       want = rmodel.uncorr_count(g);
       env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h040 + 12'(4 * g)), value, resp);
-      grpt.check(resp === 2'b00 && value === want,
-                 $sformatf("UNCORR_COUNT[%0d] %h, the model's %h", g, value, want));
+      grpt.check(resp === 2'b00 && value === want, $sformatf(
+                 "UNCORR_COUNT[%0d] %h, the model's %h", g, value, want));
     end
     want = '0;
     for (int unsigned g = 0; g < n / 2; g++) begin
       logic [1:0] s;
-      s = rmodel.status(g);
-      want[g]     = s[0];
-      want[8 + g] = s[1];
+      s         = rmodel.status(g);
+      want[g]   = s[0];
+      want[8+g] = s[1];
     end
     env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h054), value, resp);
-    grpt.check(resp === 2'b00 && value === want,
-               $sformatf("recovery STATUS %h, the model's %h", value, want));
+    grpt.check(resp === 2'b00 && value === want, $sformatf(
+               "recovery STATUS %h, the model's %h", value, want));
   endtask
 
   // The figures of the latency mode: per kind, the worst and mean cycles from the mismatch to
@@ -436,12 +453,13 @@ class top_test_recovery extends top_group_base;
         if (rtrack[k].latency[i] > worst) worst = rtrack[k].latency[i];
       end
     end
-    $display("FIGURE recovery %s: mismatch to first resumed fetch, nothing outstanding: worst %0d cycles, mean %0.1f over %0d recoveries (target <= %0d); %0d more with an access outstanding",
-             triples ? "triple" : "dual", worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt,
-             LatencyTarget, other);
+    $display(
+      "FIGURE recovery %s: mismatch to first resumed fetch, nothing outstanding: worst %0d cycles, mean %0.1f over %0d recoveries (target <= %0d); %0d more with an access outstanding",
+      triples ? "triple" : "dual", worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt, LatencyTarget,
+      other);
     grpt.check(cnt >= 3, $sformatf("only %0d recoveries with nothing outstanding", cnt));
-    grpt.check(worst <= LatencyTarget,
-               $sformatf("recovery took %0d cycles, target %0d", worst, LatencyTarget));
+    grpt.check(worst <= LatencyTarget, $sformatf(
+               "recovery took %0d cycles, target %0d", worst, LatencyTarget));
   endfunction
 
   virtual task body();
@@ -461,8 +479,8 @@ class top_test_recovery extends top_group_base;
     if (mode == "lrsc") begin
       for (int unsigned c = 0; c < n; c++) begin
         int unsigned p;
-        p        = main_of[c];
-        lr_pc[c] = env.prog_symbol(p, "tb_lrsc_lr");
+        p                     = main_of[c];
+        lr_pc[c]              = env.prog_symbol(p, "tb_lrsc_lr");
         env.mon[c].sc_pc      = env.prog_symbol(p, "tb_lrsc_sc");
         env.mon[c].sb.skip_lo = env.prog_symbol(p, "tb_lrsc_fix");
         env.mon[c].sb.skip_hi = env.prog_symbol(p, "tb_lrsc_fix_end");
@@ -474,8 +492,8 @@ class top_test_recovery extends top_group_base;
       bit          applied;
       int unsigned k;
       k = $urandom_range(num_groups() - 1, 0);
-      one_upset(k, $urandom_range(triples ? 2 : 1, 0), targets[$urandom_range(targets.size() - 1,
-                                                                                 0)], applied);
+      one_upset(k, $urandom_range(triples ? 2 : 1, 0), targets[$urandom_range(targets.size()-1, 0)],
+                applied);
       if (!applied) $display("upset %0d: group %0d had left its loop or is held", i, k);
     end
     wait_ends();
@@ -485,13 +503,13 @@ class top_test_recovery extends top_group_base;
     for (int unsigned k = 0; k < num_groups(); k++) recovered += rtrack[k].recoveries;
     for (int unsigned c = 0; c < n; c++) begin
       if (!helper[c]) failed_sc += env.mon[c].sc_failed;
-      grpt.check(!env.mon[c].sc_fail_expected,
-                 $sformatf("core %0d: an SC expected to fail after a recovery never came", c));
+      grpt.check(!env.mon[c].sc_fail_expected, $sformatf(
+                 "core %0d: an SC expected to fail after a recovery never came", c));
     end
     $display("recovery: %0d upsets applied, %0d recoveries, %0d restarts, %0d latent at the end",
              done_upsets, recovered, rtrack[0].restarts, masked_upsets);
-    grpt.check(done_upsets >= (upsets + 1) / 2,
-               $sformatf("only %0d of %0d upsets applied", done_upsets, upsets));
+    grpt.check(done_upsets >= (upsets + 1) / 2, $sformatf(
+               "only %0d of %0d upsets applied", done_upsets, upsets));
     if (mode == "latency") report_latency();
     if (mode == "second") begin
       int unsigned restarts;
@@ -500,12 +518,10 @@ class top_test_recovery extends top_group_base;
       grpt.check(restarts > 0, "no recovery restarted");
     end
     if (mode == "lrsc") begin
-      $display("LR/SC: %0d SCs failed after a recovery, %0d expected", failed_sc,
-               sc_fail_expected);
+      $display("LR/SC: %0d SCs failed after a recovery, %0d expected", failed_sc, sc_fail_expected);
       grpt.check(sc_fail_expected > 0, "no reservation spanned a recovery");
-      grpt.check(failed_sc == sc_fail_expected,
-                 $sformatf("%0d SCs failed after recoveries, %0d expected", failed_sc,
-                           sc_fail_expected));
+      grpt.check(failed_sc == sc_fail_expected, $sformatf(
+                 "%0d SCs failed after recoveries, %0d expected", failed_sc, sc_fail_expected));
     end
     check_recovery_regs();
     check_log(events);

@@ -3,12 +3,14 @@
 // data request, a quarter into the program plus a seeded random part: in one bit of the backup
 // report's next PC (+upset_field=full: the request fields agree, so the request leaves and
 // must be cancelled) or of the data request address (+upset_field=req: no data request may
-// leave). In that cycle nothing of the pair
-// leaves (checked on the main slot's L0 and data router inputs and on what the router passes
-// on), the pair is held afterwards and its cores commit nothing more; FaultDualMismatch with the
-// main core and group slot is logged, FAULT_OUT/FAULT_CODE, the fault output and code and the
-// host interrupt (enabled) follow, HELD and GROUP_STATUS show the held pair. The other groups
-// and cores run on to Spike's result; every store the held pair committed is in memory.
+// leave). In that cycle nothing of the pair leaves (checked on the main slot's L0 and data
+// router inputs and on what the router passes on); FaultDualMismatch with the main core and
+// group slot is logged, FAULT_OUT/FAULT_CODE, the fault output and code and the host interrupt
+// (enabled) follow. The pair is held from the next cycle and recovers by rollback (rapid
+// recovery unit: the recovery controller model and the tracker check hold, drain, clear,
+// restore to Spike's state at the rollback point and release); its cores commit nothing while
+// held. After the release HELD is clear, the pair runs its program to Spike's result like every
+// other group, and the memory image is that of the fault-free run.
 class top_test_upset_pair extends top_group_base;
   int unsigned k;
   string       field;
@@ -29,9 +31,6 @@ class top_test_upset_pair extends top_group_base;
     int unsigned           main;
     int unsigned           help;
     int unsigned           total;
-    longint                retired_held[2];
-    top_mem_ref            prefix;
-    dl_core_commit_rec     committed[$];
     fork
       model_run();
     join_none
@@ -47,15 +46,17 @@ class top_test_upset_pair extends top_group_base;
     mask = '0;
     if (field == "req") mask.data_req.addr[$urandom_range(9, 2)] = 1'b1;
     else mask.backup.next_pc[$urandom_range(31, 1)] = 1'b1;
+    mark_upset(k, 1'b0, env.ctrl.cycle);
     upset_bundle(help, mask, 1'b1, t_up);
-    ends[main] = 1'b0;
-    ends[help] = 1'b0;
     repeat (IrqLatency + 4) @(posedge env.ctrl.clk_core_i);
-    retired_held[0] = env.mon[main].retired;
-    retired_held[1] = env.mon[help].retired;
-    check_mode_regs("after the upset");
     check_fault_regs();
     grpt.check(env.ctrl.irq_host === 1'b1, "irq_host_o low after the pair mismatch");
+    while (rtrack[k].recoveries == 0 && env.ctrl.cycle < t_up + 3000) begin
+      @(posedge env.ctrl.clk_core_i);
+    end
+    grpt.check(rtrack[k].recoveries == 1,
+               $sformatf("pair %0d: %0d recoveries after the mismatch", k, rtrack[k].recoveries));
+    check_mode_regs("after the recovery");
     wait_ends();
     end_run();
     grpt.check(events.size() == 1, $sformatf("%0d fault events, expected 1", events.size()));
@@ -74,18 +75,7 @@ class top_test_upset_pair extends top_group_base;
                  $sformatf("mismatch cycle: data request valid %b cancel %b, expected 1 1",
                            ev_slot_valid[k], ev_slot_cancel[k]));
     end
-    grpt.check(held[k], $sformatf("pair %0d not held in the model", k));
-    grpt.check(env.mon[main].retired == retired_held[0] && env.mon[help].retired == retired_held[1],
-               "a core of the held pair retired instructions while held");
-    grpt.check(!env.mon[main].sb.failed && !env.mon[help].sb.failed,
-               "the held pair's commits before the upset differ from Spike's");
-    // every store the held pair committed (Spike's records up to its last commit) took effect
-    prefix = new(cfg.spm_shared());
-    for (int unsigned i = 0; i < env.mon[main].sb.index; i++) begin
-      committed.push_back(env.mon[main].sb.expected[i]);
-    end
-    prefix.add_trace(committed);
-    check_region(main, prefix, 16);
+    grpt.check(!held[k], $sformatf("pair %0d still held in the model", k));
     check_log(events);
     clear_faults();
     finish();
