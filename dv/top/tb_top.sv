@@ -229,6 +229,21 @@ module tb_top #(
     end
   end
 
+  // Backup-word upsets (top_inject_if bk_*): the bits of bk_mask inverted in word bk_word of
+  // backup set g (the recovery unit's word flops, {check, data}), 0.2 ns after a rising edge.
+  for (genvar g = 0; g < NumCores / 2; g++) begin : gen_backup_upset
+    always begin
+      @(posedge clk_core);
+      #0.2;
+      if (inj.bk_req[g]) begin
+        u_dut.u_recovery.gen_group[g].u_backup.words_q[inj.bk_word] ^= 39'(inj.bk_mask);
+        inj.bk_cycle  = ctrl.cycle;
+        inj.bk_req[g] = 1'b0;
+        inj.bk_done   = 1'b1;
+      end
+    end
+  end
+
   // The instruction kinds of a pipeline upset (top_inject_if): 0 writes a register and is no
   // load or access, 1 sends a data access, 2 is a store.
   function automatic bit pipe_fits(dl_core_backend_pkg::mem_instr_t m);
