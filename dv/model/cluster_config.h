@@ -23,7 +23,7 @@ struct ClusterConfig {
   int mst_data_bits = 128;
   int fault_log_depth = 8;          // dl_hmr FaultLogDepth (redundancy document default)
   int irq_sources = 32;             // cluster control's host interrupt sources (top level)
-  uint32_t pages_present = 0x0183;  // bit p: page p has a register target
+  uint32_t pages_present = 0x0187;  // bit p: page p has a register target
   uint32_t fault_mode_reject = 7;   // dl_pkg::FaultModeReject
 
   uint32_t spm_bytes() const { return static_cast<uint32_t>(num_banks * bank_words * 4); }

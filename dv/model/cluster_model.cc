@@ -17,11 +17,13 @@ ClusterModel::ClusterModel(const ClusterConfig& cfg)
       image_(cfg.spm_bytes()),
       ctrl_(new ClusterCtrlPage(cfg)),
       hmr_(new HmrPage(cfg)),
+      recovery_(new RecoveryPage(cfg, &hmr_->groups())),
       fabric_(new FabricPage(cfg)),
       spm_counters_(new SpmCounterPage(cfg)) {
   RegisterPage* all[kNumPages] = {};
   all[0x0] = ctrl_.get();
   all[0x1] = hmr_.get();
+  all[0x2] = recovery_.get();
   all[0x7] = fabric_.get();
   all[0x8] = spm_counters_.get();
   for (int p = 0; p < kNumPages; ++p) pages_[p] = cfg.page_present(p) ? all[p] : nullptr;
@@ -46,13 +48,17 @@ bool ClusterModel::irq_host() const { return ctrl_->irq_level(); }
 
 void ClusterModel::set_faults_unknown() {
   hmr_->set_faults_unknown();
-  ctrl_->set_unknown_sources(1u);
+  recovery_->set_faults_unknown();
+  ctrl_->set_unknown_sources(3u);
 }
 
 void ClusterModel::apply_sources() {
   // source 0: the redundancy unit's host interrupt (cluster top-level document)
+  // source 1: the rapid recovery unit's (its sequences are not followed once one ran unseen)
   const bool hmr = pages_[0x1] != nullptr && hmr_->irq_level();
-  ctrl_->set_sources(hmr ? 1u : 0u);
+  const bool rec = pages_[0x2] != nullptr && recovery_->irq_level();
+  if (pages_[0x2] != nullptr && !recovery_->irq_known()) ctrl_->set_unknown_sources(2u);
+  ctrl_->set_sources((hmr ? 1u : 0u) | (rec ? 2u : 0u));
 }
 
 int ClusterModel::begin(bool is_write, uint64_t addr, int len, int size, int burst, int qos) {

@@ -20,6 +20,7 @@
 #include "cluster_ctrl_page.h"
 #include "fabric_page.h"
 #include "hmr_page.h"
+#include "recovery_page.h"
 #include "reg_prediction.h"
 #include "register_page.h"
 #include "spm_counter_page.h"
@@ -72,6 +73,7 @@ class ClusterModel {
   SpmImage image_;
   std::unique_ptr<ClusterCtrlPage> ctrl_;
   std::unique_ptr<HmrPage> hmr_;
+  std::unique_ptr<RecoveryPage> recovery_;
   std::unique_ptr<FabricPage> fabric_;
   std::unique_ptr<SpmCounterPage> spm_counters_;
   RegisterPage* pages_[kNumPages] = {};

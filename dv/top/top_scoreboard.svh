@@ -121,8 +121,9 @@ typedef class top_env;
 
 class top_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
   // Register pages with a target at the top level (registers document; the redundancy unit's
-  // page since dl_hmr is part of dl_cluster). +reg_pages=<hex> overrides.
-  localparam logic [15:0] PagesPresent = 16'h0183;
+  // page since dl_hmr is part of dl_cluster, the rapid recovery unit's since dl_recovery is).
+  // +reg_pages=<hex> overrides.
+  localparam logic [15:0] PagesPresent = 16'h0187;
   // dl_hmr's fault-log depth (redundancy document, parameter FaultLogDepth, default 8).
   localparam int unsigned FaultLogDepth = 8;
 
