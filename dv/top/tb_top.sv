@@ -141,7 +141,7 @@ module tb_top #(
     if (c < NumCores) begin : gen_core
       assign inj.core_out[c]      = u_dut.core_out[c];
       assign inj.core_in[c]       = u_dut.core_in[c];
-      assign inj.core_hold[c]     = u_dut.core_hold[c];
+      assign inj.core_hold[c]     = u_dut.gen_slot[c].u_core.hold_i;
       assign inj.core_clk[c]      = u_dut.gen_slot[c].clk_gated;
       assign inj.slot_out[c]      = u_dut.slot_out[c];
       assign inj.slot_in[c]       = u_dut.slot_in[c];
@@ -152,7 +152,7 @@ module tb_top #(
       assign inj.fab_req_valid[c] = u_dut.fab_req_valid[c];
       assign inj.resv_clear[c]    = u_dut.resv_clear[c];
       assign inj.l0_inval[c]      = u_dut.l0_helper_inval[c];
-      assign inj.core_clear[c]    = u_dut.core_clear[c];
+      assign inj.core_clear[c]    = u_dut.gen_slot[c].u_core.clear_i;
       assign inj.reg_req_ready[c] = u_dut.reg_src_req_ready[c];
       assign inj.reg_rsp_valid[c] = u_dut.reg_src_rsp_valid[c];
       assign inj.fab_gnt[c]       = u_dut.fab_gnt[c];

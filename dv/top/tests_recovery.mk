@@ -80,3 +80,14 @@ perf_top_recovery: FORCE
 	  $(MAKE) --no-print-directory test_top_$$t > $(TOP_BUILD)/run/rec_latency/$$t.log 2>&1 \
 	    || rc=1; \
 	  grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/rec_latency/$$t.log; done; exit $$rc
+
+# Corner case: a fault arrives while a queue pop is outstanding (blocking pops parked in dl_wq,
+# withdrawn by the drain, answered from the replay log, re-issued by software). Spike runs the
+# reference build, whose pop routine of the same size loads the descriptors the host pushes.
+$(foreach p,0 1,$(call top_prog_set,rec_wqpop,$p,$(call top_all,top_rec_wqpop.S,$p),, \
+  -DTOP_SPIKE_REF))
+$(eval $(call top_test,rec_wq_pop,0,+test=rec_wq_pop +seed=171 +rec_kind=pair \
+  +rec_upsets=4,rec_wqpop))
+$(eval $(call top_test,rec_wq_pop_triple_bm,1,+test=rec_wq_pop +seed=172 +rec_kind=triple \
+  +rec_upsets=3,rec_wqpop))
+XFAIL += top_rec_wq_pop top_rec_wq_pop_triple_bm

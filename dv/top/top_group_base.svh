@@ -536,6 +536,7 @@ class top_group_base extends top_test_base;
     logic            [2:0] fresh;
     bit                    two_differ;
     bit                    block_all;
+    bit                    rec_kill;
     int unsigned           s;
     dl_hmr_pkg::core_out_t want;
     dl_hmr_pkg::core_out_t got;
@@ -555,13 +556,17 @@ class top_group_base extends top_test_base;
       want.dbg_reg_req_ready = 1'b0;
       want.dbg_reg_rsp_valid = 1'b0;
     end
+    // the recovery's clear cycle forces the main slot's fetch kill (redundancy unit, Hold and
+    // clear)
+    rec_kill = rtrack[k].active && inj.core_clear[s] === 1'b1;
+    if (rec_kill) want.fetch_kill = 1'b1;
     // the voted data request valid is gated by the held state only (the flags are late)
     if (held_t[k]) want.data_req_valid = 1'b0;
     want.data_cancel = want.data_req_valid && (want.data_cancel || block_all);
     got = inj.slot_out[s];
     compare_slot(s, got, want, $sformatf("triple %0d main", k), cyc);
     if (block_all) begin
-      if (got.fetch_req_valid || got.fetch_kill || got.icache_flush) begin
+      if (got.fetch_req_valid || (got.fetch_kill && !rec_kill) || got.icache_flush) begin
         grpt.error($sformatf("cycle %0d: triple %0d fetch request, kill or flush left", cyc, k));
       end
       if (got.data_req_valid && !got.data_cancel) begin
@@ -617,6 +622,7 @@ class top_group_base extends top_test_base;
     bit                    req;
     bit                    block_all;
     bit                    block_req;
+    bit                    rec_kill;
     int unsigned           s;
     s    = pair_member(k, 0);
     a    = inj.core_out[pair_member(k, 0)];
@@ -635,13 +641,15 @@ class top_group_base extends top_test_base;
       want.dbg_reg_req_ready = 1'b0;
       want.dbg_reg_rsp_valid = 1'b0;
     end
+    rec_kill = rtrack[k].active && inj.core_clear[s] === 1'b1;
+    if (rec_kill) want.fetch_kill = 1'b1;
     if (block_req) want.data_req_valid = 1'b0;
     want.data_cancel = a.data_cancel || block_all;
     compare_slot(s, got, want, $sformatf("pair %0d main", k), cyc);
     // Nothing leaves: the L0 and data router inputs of the main slot, then what the data
     // router passes on (scratchpad grant cancelled, no register-bus or fabric request).
     if (block_all) begin
-      if (got.fetch_req_valid || got.fetch_kill || got.icache_flush) begin
+      if (got.fetch_req_valid || (got.fetch_kill && !rec_kill) || got.icache_flush) begin
         grpt.error($sformatf("cycle %0d: pair %0d fetch request, kill or flush left", cyc, k));
       end
       if (got.data_req_valid && !got.data_cancel) begin

@@ -34,6 +34,7 @@ package top_tb_pkg;
   `include "top_test_periph.svh"
   `include "top_test_recovery.svh"
   `include "top_test_rec_fetch_diverge.svh"
+  `include "top_test_rec_wq_pop.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -115,6 +116,11 @@ package top_tb_pkg;
       end
       "recovery": begin
         top_test_recovery t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_wq_pop": begin
+        top_test_rec_wq_pop t;
         t = new(tc);
         test = t;
       end

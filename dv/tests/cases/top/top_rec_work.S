@@ -32,6 +32,14 @@ main:
   li s8, FAB_RES + 0x20
   li a2, 0x6b8b4567 + CORE_ID * 0x1000193
   li a7, 0
+  # the 16 words start at 0 (Spike's memory does; the scratchpad's initial state is undefined)
+  li a3, 16
+  mv a4, s7
+1:
+  sw zero, 0(a4)
+  addi a4, a4, 4
+  addi a3, a3, -1
+  bnez a3, 1b
 tb_rec_loop:
   # xorshift state in a2, a running sum in a7
   slli a3, a2, 13
