@@ -91,3 +91,60 @@ $(eval $(call top_test,rec_wq_pop,0,+test=rec_wq_pop +seed=171 +rec_kind=pair \
 $(eval $(call top_test,rec_wq_pop_triple_bm,1,+test=rec_wq_pop +seed=172 +rec_kind=triple \
   +rec_upsets=3,rec_wqpop))
 XFAIL += top_rec_wq_pop top_rec_wq_pop_triple_bm
+
+# ---------------------------------------------------------------------------------------------
+# Split-lock at run time (the split-lock state machines of dl_hmr with sw/boot.S and
+# sw/split_lock.S). top_sl_switch.S links with the software's start code instead of the test
+# start code, and Spike does not run it (the helper interrupt and the redundancy unit's
+# registers are outside Spike's platform): its .exp is empty and the test compares no trace.
+# ---------------------------------------------------------------------------------------------
+TOP_SL_DEPS := $(TOP_CASES)/top_sl_switch.S sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h \
+               $(TOP_DV)/sw/top_link.ld
+
+# top_sl_rules <preset>, <core>, <set>, <flags>
+define top_sl_rules
+$(TOP_BUILD)/p$1/$3/core$2.elf: $(TOP_SL_DEPS)
+	@mkdir -p $$(@D)
+	$(TOP_CC) $(TOP_ARCH) -mno-relax -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments -Isw \
+	  -DCORE_ID=$2 -DNUM_CORES=$(words $(TOP_CORES_$1)) -DSPM_OWN=$(call top_spm_own,$1,$2) \
+	  -DSPM_REGION=$(call top_region,$1) $4 -T $(TOP_DV)/sw/top_link.ld \
+	  -Wl,--defsym=FABRIC_ORIGIN=$(call top_fab,$1,$2) \
+	  -Wl,--defsym=SPM_ORIGIN=$(call top_spm_own,$1,$2) \
+	  -Wl,--defsym=SPM_LENGTH=$(call top_region,$1) $(TOP_CASES)/top_sl_switch.S sw/boot.S \
+	  sw/split_lock.S -o $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.img: $(TOP_BUILD)/p$1/$3/core$2.elf dv/core/scripts/elf2hex.py
+	$(TOP_PYTHON) dv/core/scripts/elf2hex.py $$< $(TOP_BUILD)/p$1/$3/core$2
+	@touch $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.exp: $(TOP_BUILD)/p$1/$3/core$2.elf
+	@: > $$@
+endef
+
+top_sl_set = $(foreach c,$(TOP_CORES_$2),$(eval $(call top_sl_rules,$2,$c,$1,$3)))
+$(foreach p,0 1,$(call top_sl_set,sl_triple,$p,-DSL_TRIPLE=1))
+$(foreach p,0 1,$(call top_sl_set,sl_pair,$p,-DSL_TRIPLE=0))
+$(foreach p,0 1,$(call top_sl_set,sl_barrier,$p,-DSL_TRIPLE=1 -DSL_BARRIER))
+
+$(eval $(call top_test,sl_mode_switch_triple,0,+test=split_lock +seed=181 +sl_kind=triple, \
+  sl_triple))
+$(eval $(call top_test,sl_mode_switch_pair,0,+test=split_lock +seed=182 +sl_kind=pair,sl_pair))
+$(eval $(call top_test,sl_mode_switch_triple_bm,1,+test=split_lock +seed=183 +sl_kind=triple, \
+  sl_triple))
+# Corner case: a mode switch while a helper sleeps at a barrier and the DMA writes its stack.
+$(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +seed=184 +sl_kind=triple \
+  +sl_barrier,sl_barrier))
+$(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +seed=185 +sl_kind=triple \
+  +sl_barrier,sl_barrier))
+XFAIL += top_sl_mode_switch_triple top_sl_mode_switch_pair top_sl_mode_switch_triple_bm \
+  top_sl_barrier_dma top_sl_barrier_dma_bm
+
+# The mode-switch measurement: independent to triple and back (and dual beside them), with the
+# software state save, at flow-offload; prints the figures and fails above 450 / 200 cycles.
+.PHONY: perf_top_mode_switch
+perf_top_mode_switch: FORCE
+	@mkdir -p $(TOP_BUILD)/run/mode_switch
+	@rc=0; for t in sl_mode_switch_triple sl_mode_switch_pair; do \
+	  $(MAKE) --no-print-directory test_top_$$t > $(TOP_BUILD)/run/mode_switch/$$t.log 2>&1 \
+	    || rc=1; \
+	  grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/mode_switch/$$t.log; done; exit $$rc

@@ -35,6 +35,7 @@ package top_tb_pkg;
   `include "top_test_recovery.svh"
   `include "top_test_rec_fetch_diverge.svh"
   `include "top_test_rec_wq_pop.svh"
+  `include "top_test_split_lock.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -116,6 +117,11 @@ package top_tb_pkg;
       end
       "recovery": begin
         top_test_recovery t;
+        t = new(tc);
+        test = t;
+      end
+      "split_lock": begin
+        top_test_split_lock t;
         t = new(tc);
         test = t;
       end
