@@ -153,6 +153,7 @@ module tb_top #(
       assign inj.resv_clear[c]    = u_dut.resv_clear[c];
       assign inj.l0_inval[c]      = u_dut.l0_helper_inval[c];
       assign inj.core_clear[c]    = u_dut.gen_slot[c].u_core.clear_i;
+      assign inj.l0_kill[c]       = u_dut.fetch_kill[c];
       assign inj.reg_req_ready[c] = u_dut.reg_src_req_ready[c];
       assign inj.reg_rsp_valid[c] = u_dut.reg_src_rsp_valid[c];
       assign inj.fab_gnt[c]       = u_dut.fab_gnt[c];
@@ -174,6 +175,7 @@ module tb_top #(
       assign inj.resv_clear[c]    = 1'b0;
       assign inj.l0_inval[c]      = 1'b0;
       assign inj.core_clear[c]    = 1'b0;
+      assign inj.l0_kill[c]       = 1'b0;
       assign inj.reg_req_ready[c] = 1'b0;
       assign inj.reg_rsp_valid[c] = 1'b0;
       assign inj.fab_gnt[c]       = 1'b0;

@@ -354,8 +354,19 @@ class top_group_base extends top_test_base;
       w.data_cancel = 1'b0;
     end
     if (g !== w) begin
-      grpt.error($sformatf("cycle %0d: slot %0d (%s) carries %h, expected %h", cyc, s, what,
-                           out_bits_t'(got), out_bits_t'(want)));
+      string f;
+      f = "";
+      if (g.fetch_req_valid !== w.fetch_req_valid) f = {f, " fetch_req_valid"};
+      if (g.fetch_req !== w.fetch_req) f = {f, " fetch_req"};
+      if (g.fetch_kill !== w.fetch_kill) f = {f, " fetch_kill"};
+      if (g.icache_flush !== w.icache_flush) f = {f, " icache_flush"};
+      if (g.data_req_valid !== w.data_req_valid) f = {f, " data_req_valid"};
+      if (g.data_req !== w.data_req) f = {f, " data_req"};
+      if (g.data_cancel !== w.data_cancel) f = {f, " data_cancel"};
+      if (g.backup !== w.backup) f = {f, " backup"};
+      if (g.sleep !== w.sleep || g.wake !== w.wake) f = {f, " sleep/wake"};
+      grpt.error($sformatf("cycle %0d: slot %0d (%s) differs in%s: carries %h, expected %h", cyc,
+                           s, what, f, out_bits_t'(got), out_bits_t'(want)));
     end
   endfunction
 
@@ -541,6 +552,7 @@ class top_group_base extends top_test_base;
     dl_hmr_pkg::core_out_t want;
     dl_hmr_pkg::core_out_t got;
     s = triple_member(k, 0);
+    got = inj.slot_out[s];
     for (int unsigned m = 0; m < 3; m++) o[m] = out_bits_t'(inj.core_out[triple_member(k, m)]);
     maj = (o[0] & o[1]) | (o[0] & o[2]) | (o[1] & o[2]);
     for (int unsigned m = 0; m < 3; m++) flags[m] = o[m] !== maj;
@@ -559,11 +571,17 @@ class top_group_base extends top_test_base;
     // the recovery's clear cycle forces the main slot's fetch kill (redundancy unit, Hold and
     // clear)
     rec_kill = rtrack[k].active && inj.core_clear[s] === 1'b1;
-    if (rec_kill) want.fetch_kill = 1'b1;
+    if (rec_kill) begin
+      // the kill reaches the main slot's L0 (dl_hmr's slot side or after it)
+      want.fetch_kill = got.fetch_kill;
+      if (inj.l0_kill[s] !== 1'b1) begin
+        grpt.error($sformatf("cycle %0d: group %0d: no fetch kill at the L0 in the clear cycle",
+                             cyc, k));
+      end
+    end
     // the voted data request valid is gated by the held state only (the flags are late)
     if (held_t[k]) want.data_req_valid = 1'b0;
     want.data_cancel = want.data_req_valid && (want.data_cancel || block_all);
-    got = inj.slot_out[s];
     compare_slot(s, got, want, $sformatf("triple %0d main", k), cyc);
     if (block_all) begin
       if (got.fetch_req_valid || (got.fetch_kill && !rec_kill) || got.icache_flush) begin
@@ -642,7 +660,14 @@ class top_group_base extends top_test_base;
       want.dbg_reg_rsp_valid = 1'b0;
     end
     rec_kill = rtrack[k].active && inj.core_clear[s] === 1'b1;
-    if (rec_kill) want.fetch_kill = 1'b1;
+    if (rec_kill) begin
+      // the kill reaches the main slot's L0 (dl_hmr's slot side or after it)
+      want.fetch_kill = got.fetch_kill;
+      if (inj.l0_kill[s] !== 1'b1) begin
+        grpt.error($sformatf("cycle %0d: group %0d: no fetch kill at the L0 in the clear cycle",
+                             cyc, k));
+      end
+    end
     if (block_req) want.data_req_valid = 1'b0;
     want.data_cancel = a.data_cancel || block_all;
     compare_slot(s, got, want, $sformatf("pair %0d main", k), cyc);

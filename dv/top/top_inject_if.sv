@@ -36,6 +36,7 @@ interface top_inject_if (
   logic                  [MaxCores-1:0] resv_clear;
   logic                  [MaxCores-1:0] l0_inval;
   logic                  [MaxCores-1:0] core_clear;
+  logic                  [MaxCores-1:0] l0_kill;
   logic                  [MaxCores-1:0] reg_req_ready;
   logic                  [MaxCores-1:0] reg_rsp_valid;
   logic                  [MaxCores-1:0] fab_gnt;

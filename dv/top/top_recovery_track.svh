@@ -18,8 +18,8 @@
 // the release the members' commit monitors go back to the rollback record. The replay log
 // holds the accesses that left the group after the rollback point: the accesses the slot sent
 // minus the memory instructions of Spike's records before it (each sends exactly one, once).
-// The figure of a recovery: cycles from the mismatch to the first fetch request of the main
-// slot after the release.
+// The figure of a recovery: cycles from the mismatch to the resumed fetch, the main slot's first
+// fetch request of the restored PC's block after the release.
 class top_recovery_track;
   localparam int unsigned ReplayEntries = 4;
   localparam int unsigned RestoreBeats = 16;
@@ -314,11 +314,13 @@ class top_recovery_track;
         rpt.error($sformatf("cycle %0d: group %0d: clear or restore outside a recovery", cyc, group
                   ));
       end
-      if (want_fetch && inj.slot_out[main_core].fetch_req_valid === 1'b1) begin
+      // the resumed fetch: the first fetch request of the restored PC's 8-byte block
+      if (want_fetch && inj.slot_out[main_core].fetch_req_valid === 1'b1 &&
+          inj.slot_out[main_core].fetch_req.addr === {want_pc[31:3], 3'b000}) begin
         latency.push_back(cyc - t_mismatch);
         want_fetch = 1'b0;
-        $display("[cycle %0d] group %0d: first fetch after the recovery, %0d cycles after the %s",
-                 cyc, group, cyc - t_mismatch, "mismatch");
+        $display("[cycle %0d] group %0d: resumed fetch at %h, %0d cycles after the mismatch", cyc,
+                 group, inj.slot_out[main_core].fetch_req.addr, cyc - t_mismatch);
       end
       return;
     end
