@@ -19,12 +19,18 @@ Cores of a group receive bit-identical inputs every cycle         top_group_pair
                                                                   in the same cycles); dl_hmr's
                                                                   fan-out assertions
 Dual mode: nothing leaves a pair in a cycle where copies differ   top_upset_pair (slot-side
-                                                                  monitor)
-Triple mode: one differing core outvoted and flagged, group runs  top_upset_triple
-Final memory image after any recovery equals a fault-free run     not yet written (needs
-                                                                  dl_recovery)
-No read with side effects performed twice                         not yet written (needs
-                                                                  dl_recovery, dl_wq)
+                                                                  monitor), every rec_* test
+Triple mode: one differing core outvoted and flagged, group runs  top_upset_triple,
+                                                                  rec_triple_*
+Final memory image after any recovery equals a fault-free run     every rec_* test: scratchpad
+                                                                  regions, fabric bytes and the
+                                                                  shared AMO word against
+                                                                  Spike's fault-free run
+No read with side effects performed twice                         every rec_* test: accesses
+                                                                  that left each group's slot
+                                                                  equal Spike's memory
+                                                                  instructions; rec_wq_pop
+                                                                  (pops, needs dl_wq)
 Independent core commits exactly Spike's instruction stream       core_* programs compared with
                                                                   Spike (*Core test plan*)
 Every AXI request gets one response, in order per ID              slave_* (slave port), icache_*
@@ -45,13 +51,15 @@ cores, bank-conflict stalls < 8 % of cycles              top_matmul; top_matmul_
                                                          6x6x6 kernel at board-mgmt, figures
                                                          not checked); the single core alone:
                                                          ``make perf_core_ipc``
-Recovery <= 30 cycles from mismatch to resumed fetch     not yet written (needs dl_recovery)
+Recovery <= 30 cycles from mismatch to resumed fetch     ``make perf_top_recovery`` (tests
+                                                         rec_latency_pair, rec_latency_triple)
 Hammer: urgent waits <= 3 cycles, other classes within   ``make perf_spm_hammer`` (test
 5 % of weights over 10,000 cycles                        spm_hammer)
 64 KiB 2D DMA copy, 120-cycle memory latency, >= 3.5     not yet written (needs dl_dma)
 words written per core cycle
-Independent to triple <= 450 cycles with software save,  not yet written (needs dl_hmr)
-back <= 200
+Independent to triple <= 450 cycles with software save,  ``make perf_top_mode_switch`` (tests
+back <= 200                                              sl_mode_switch_triple, dual beside
+                                                         it: sl_mode_switch_pair)
 =======================================================  ======================================
 
 Corner cases
@@ -60,15 +68,22 @@ Corner cases
 ==========================================================  ==================================
 corner case (requirements, Verification)                    test
 ==========================================================  ==================================
-A fault arrives while a queue pop is outstanding            not yet written (needs dl_recovery,
-                                                            dl_wq)
-A second fault hits the same group during recovery          not yet written (needs dl_recovery)
-A mode switch while a helper sleeps at a barrier and the    not yet written (needs dl_hmr,
-DMA writes its stack                                        dl_event, dl_dma)
-An LR/SC reservation spans a recovery                       spm_random covers the reservation
-                                                            clear input; the recovery itself
-                                                            is not yet written
-Grouped fetches diverge on a shared L1 miss                 top_shared_miss (triple 0 beside
+A fault arrives while a queue pop is outstanding            rec_wq_pop, rec_wq_pop_triple_bm
+                                                            (needs dl_wq)
+A second fault hits the same group during recovery          rec_second_fault,
+                                                            rec_second_fault_triple_bm,
+                                                            rec_restart_limit_bm
+A mode switch while a helper sleeps at a barrier and the    sl_barrier_dma, sl_barrier_dma_bm
+DMA writes its stack                                        (need the split-lock state
+                                                            machines, dl_event, dl_dma)
+An LR/SC reservation spans a recovery                       rec_lrsc, rec_lrsc_triple_bm;
+                                                            spm_random covers the reservation
+                                                            clear input
+Grouped fetches diverge on a shared L1 miss                 rec_fetch_diverge,
+                                                            rec_fetch_diverge_bm (a member's
+                                                            fetch address upset under a
+                                                            shared refill, recovered);
+                                                            top_shared_miss (triple 0 beside
                                                             independent cores 1, 3, 5),
                                                             top_shared_miss_bm (pair 0 beside
                                                             core 2): cold caches, code shared
@@ -120,14 +135,96 @@ mismatch, helper slots never request the L1            stream, Spike and memory 
                                                        whose requesters include the main slot
                                                        and an independent slot (at least one)
 One upset in a triple: outvoted, flagged, the group    top_upset_triple (and _bm)
-runs on to the right result
+runs on and is re-synchronized by rollback
 One upset in a pair: nothing of that cycle leaves,     top_upset_pair (and _bm)
 the pair is held, fault log, fault output and host
-interrupt
-Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm)
-GROUP_STATUS
+interrupt, then recovered by rollback
+Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm); groups
+GROUP_STATUS; a group formed with a differing helper   formed with a differing boot
+recovers                                               address are re-synchronized
 Top-level functional coverage (host access kinds and   every top_* run, merged by
 responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
+=====================================================  ========================================
+
+Rapid recovery and split-lock
+-----------------------------
+
+Written from the rapid recovery document, the redundancy unit's *Split-lock* and the unit
+interfaces' *Redundancy and recovery*. Every test runs on the one top-level test bench of its
+Preset, selected by plusargs (``dv/top/tests_recovery.mk``). The reference is the recovery
+controller model (``dv/model/recovery_ctrl``, C++ over DPI), stepped every cycle from the test
+bench's own compare of the members' bundles and its count of the main slot's outstanding
+accesses; the tracker (``dv/top/top_recovery_track.svh``) compares the cores' hold, clear and
+restore ports with it cycle by cycle. Spike gives the architectural state at the rollback point.
+
+=====================================================  ========================================
+feature                                                test and what it checks
+=====================================================  ========================================
+Recovery of a pair or a triple after an upset of a     rec_pair_out, rec_pair_rf,
+member's output bundle (one cycle), its register       rec_pair_pipe, rec_triple_out,
+file (one bit of the loop's state) or its EX/MEM       rec_triple_rf, rec_triple_pipe,
+register (result, data address or store data), six     rec_pair_mix_bm, rec_triple_mix_bm:
+to eight upsets per run on fixed seeds                 hold from the cycle after the mismatch,
+                                                       drain and check (6 cycles), one clear
+                                                       of every member, 16 restore beats
+                                                       (beat k: x(2k+1), x(2k+2); beat 0 the
+                                                       machine state and PC), release, all
+                                                       against the model; restored registers
+                                                       and PC equal Spike's state at the
+                                                       rollback point (the commits up to two
+                                                       cycles before the mismatch, one while
+                                                       the report is combinational); members
+                                                       bit-identical; commits against Spike
+                                                       from the rollback record; memory image,
+                                                       accesses sent once, fault log, fault
+                                                       outputs, recovery page
+Backup words upset (single bit corrected in place and  rec_pair_backup, rec_triple_backup
+counted; double bit: pair held, triple released for    (single), rec_pair_backup2_bm,
+software re-synchronization)                           rec_triple_backup2_bm (double):
+                                                       CORR_COUNT, UNCORR_COUNT, STATUS,
+                                                       GROUP_STATE against the model, the
+                                                       fault log's FaultBackupCorr/Uncorr
+Second mismatch in a restore beat 3 .. 15: the         rec_second_fault (pair),
+sequence restarts from the frozen set                  rec_second_fault_triple_bm; a register
+(FaultRecoveryAgain); a register-file upset during     upset of a member in the restarted
+the restarted drain is overwritten; past three         drain; rec_restart_limit_bm (four
+restarts the group stays held                          second mismatches: RecHeld)
+LR/SC reservation across a recovery                    rec_lrsc, rec_lrsc_triple_bm: the SC
+                                                       after the release fails unless the SC
+                                                       is answered from the replay log or its
+                                                       LR runs afresh; the retry outside
+                                                       Spike's trace makes the final word
+                                                       Spike's
+Fetch divergence on a shared L1 miss                   rec_fetch_diverge (triple),
+                                                       rec_fetch_diverge_bm (pair): the
+                                                       recovery clear's fetch kill at the L0,
+                                                       shared refills still serve the
+                                                       independent cores
+Recovery latency with nothing outstanding              rec_latency_pair, rec_latency_triple:
+                                                       ``make perf_top_recovery`` prints the
+                                                       worst and mean cycles from the
+                                                       mismatch to the resumed fetch (the
+                                                       restored PC's block) and fails above 30
+Fault while a queue pop is parked                      rec_wq_pop, rec_wq_pop_triple_bm: the
+                                                       drain withdraws the pop (retry value),
+                                                       the replay answers it, software pops
+                                                       again; QPOPPED equals the pushes,
+                                                       every descriptor stored once, in order
+Split-lock entry and exit at run time with sw/boot.S   sl_mode_switch_triple,
+and sw/split_lock.S: helper interrupt, save, SP        sl_mode_switch_pair,
+registers, lock, restore from the backup set, exit,    sl_mode_switch_triple_bm:
+helper reload                                          ``make perf_top_mode_switch`` prints
+                                                       entry and back cycles (fails above
+                                                       450 / 200 for a triple); every kept
+                                                       register of each helper's thread, the
+                                                       critical section's result, SP
+                                                       registers and split-lock state 0 at
+                                                       the end
+Mode switch while a helper sleeps at a barrier and     sl_barrier_dma, sl_barrier_dma_bm:
+the DMA writes its stack                               barrier wait withdrawn by the helper
+                                                       interrupt and re-issued after the
+                                                       reload, DMA completion OK and its data
+                                                       in the helper's stack buffer
 =====================================================  ========================================
 
 Common cells

@@ -65,10 +65,12 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
       if (in.replaying && !lock) {
         // a second mismatch while the log replays: the sequence starts again
         out.events.push_back(kFaultRecoveryAgain);
-        if (++restarts_ > kMaxRestarts) {
+        // the restart limit: the fourth second mismatch is no restart, the group stays held
+        if (restarts_ >= kMaxRestarts) {
           state_ = State::kHeld;
           break;
         }
+        ++restarts_;
         const uint32_t keep = cause_;
         start_sequence(keep, false);
         break;
@@ -126,9 +128,10 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
       out.restore_beat = beat_;
       if (trigger && !lock && beat_ >= 3) {
         out.events.push_back(kFaultRecoveryAgain);
-        if (++restarts_ > kMaxRestarts) {
+        if (restarts_ >= kMaxRestarts) {
           state_ = State::kHeld;
         } else {
+          ++restarts_;
           const uint32_t keep = cause_;
           const bool keep_lock = lock_seq_;
           start_sequence(keep, keep_lock);

@@ -281,8 +281,16 @@ class top_test_recovery extends top_group_base;
   // end, its commits so far stand.
   function void hold_group(int unsigned k);
     group_held[k] = 1'b1;
-    end_upset(k, triples);
-    for (int unsigned m = 0; m < (triples ? 3 : 2); m++) ends[member(k, m)] = 1'b0;
+    // the commits since the rollback point are discarded with the held state: no comparison
+    for (int unsigned m = 0; m < (triples ? 3 : 2); m++) begin
+      int unsigned c;
+      c = member(k, m);
+      ends[c]                 = 1'b0;
+      free_from[c]            = -1;
+      env.mon[c].tentative    = 1'b0;
+      env.mon[c].first_bad    = -1;
+      env.mon[c].done         = 1'b1;
+    end
     $display("group %0d stays held", k);
   endfunction
 
