@@ -17,12 +17,18 @@ Units and features not yet built
 ==================  ===========================================================================
 unit or feature     state, and the ports it will drive
 ==================  ===========================================================================
-``dl_recovery``     Not built. SECDED backup sets, rollback controller and replay log. Today
-                    every core's ``restore_valid_i`` is 0 and the backup report is compared by
-                    the redundancy unit but stored nowhere; a mismatching pair is held (see
-                    *Redundancy unit*), a triple runs on with the outvoted core unsynchronized
-                    (and is held when a second member differs).
-                    The recovery-latency target is therefore not measured.
+``dl_recovery``     Built: backup sets with in-place SECDED correction and their counts,
+                    replay logs on the main slots' data ports, the sequence controller
+                    (hold, drain with withdraw, check, clear, restore, release, replay,
+                    restarts, lock sequences, software recovery of a triple, held groups),
+                    the register page and the host interrupt; wired into the cluster. Not
+                    done: no test bench of its own and no repository test of a recovery
+                    (the recovery-latency target is not measured); the core's WFI between
+                    the rollback point and a logged access sleeps with interrupts masked
+                    during the replay, so the replay watchdog fires and the group ends held
+                    after its restarts; a pair's second uncorrectable check and a triple
+                    whose check finds an uncorrectable word after it was held end held (no
+                    software path).
 ``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
                     the 64-line interrupt controller. Today every core's interrupt inputs are 0;
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
@@ -46,8 +52,6 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     it); a held pair emits no fetch kill, so its L0 may still answer fetches
                     accepted before the hold. The mode-switch targets (independent to triple
                     450 cycles, back 200) are not measured.
-Core                ``tcontrol``, trigger chaining and ``dcsr.stopcount`` are not implemented
-                    (the debug subset does not need them; they read 0).
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -113,8 +117,7 @@ Weaknesses
 * Core: byte and halfword loads have a two-cycle load-use distance (word loads, AMOs, LR and SC
   one cycle), for timing. A CSR write to either half of a 64-bit counter cancels the whole
   counter's increment in that cycle.
-* Core: a 32-bit instruction that straddles a PMP granule is checked on its first halfword
-  only. Debug register accesses take two cycles (the interface allows any latency).
+* Core: debug register accesses take two cycles (the interface allows any latency).
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
@@ -132,9 +135,7 @@ Weaknesses
   registers, whose offsets are not specified yet. The driver has run only against the register
   model of ``dv/sw/driver_check.c``, and its check that a group's members are not fetching reads
   FETCH_EN only (fetch enable is sticky in the core).
-* Top-level measurement: the matmul's bank-conflict stall figure comes from the core's own
-  grant-wait counter (the cycle and instruction counts are checked against the test bench, the
-  stall count is not); the counter-reading routine and the fence.i handshake routine are left out
+* Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine are left out
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
