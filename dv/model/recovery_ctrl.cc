@@ -24,7 +24,7 @@ void RecoveryCtrl::clear_status(bool done, bool uncorr) {
   if (uncorr) uncorr_flag_ = false;
 }
 
-void RecoveryCtrl::start_sequence(uint32_t cause, bool lock) {
+void RecoveryCtrl::start_sequence(uint32_t cause, bool lock, bool hold) {
   state_ = State::kDrain;
   beat_ = 0;
   check_done_ = false;
@@ -33,108 +33,140 @@ void RecoveryCtrl::start_sequence(uint32_t cause, bool lock) {
   cause_ = cause;
   lock_cause_ = lock;
   found_uncorr_ = false;
+  hold_ = hold;
+  was_held_ = hold;
+}
+
+bool RecoveryCtrl::hold_now() const {
+  switch (state_) {
+    case State::kDrain:
+      return hold_;
+    case State::kClear:
+    case State::kRestore:
+    case State::kHeld:
+      return true;
+    case State::kSwReload:
+      return sw_clear_now_;
+    default:
+      return false;
+  }
 }
 
 RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
   Outputs out;
   out.state = state_;
   mode_ = in.mode;
+  out.hold = hold_now();
   // the trigger of this cycle, by priority: a replay fault, a mismatch of the mode, RESYNC, a lock
   uint32_t cause = kFaultNone;
   bool trigger = false;
   bool lock = false;
+  bool standing = false;  // a triple whose majority stands: held only after its check
   if (in.replay_fault) {
     trigger = true;
     cause = kFaultReplay;
   } else if (in.mode == Mode::kDual && in.mismatch) {
     trigger = true;
     cause = kFaultDual;
-  } else if (in.mode == Mode::kTriple && (in.nomajority || (in.mismatch && !in.defer_triple))) {
+  } else if (in.mode == Mode::kTriple && in.nomajority) {
     trigger = true;
     cause = kFaultTriple;
-  } else if (in.mode == Mode::kTriple && in.resync) {
+  } else if (in.mode == Mode::kTriple && in.mismatch && !in.defer_triple) {
     trigger = true;
+    cause = kFaultTriple;
+    standing = true;
+  } else if (in.mode == Mode::kTriple && in.resync && !in.replaying) {
+    trigger = true;
+    standing = true;
   } else if (in.lock) {
     trigger = true;
     lock = true;
   }
+  // a second mismatch is FaultRecoveryAgain, or FaultReplay when a replay fault alone triggers
+  const bool replay_alone = in.replay_fault && !in.mismatch && !in.nomajority;
   if (in.replay_fault) out.events.push_back(kFaultReplay);
+  sw_clear_now_ = false;
   switch (state_) {
     case State::kIdle: {
       if (!trigger) break;
       if (in.replaying && !lock) {
-        // a second mismatch while the log replays: the sequence starts again
-        out.events.push_back(kFaultRecoveryAgain);
+        // a second mismatch while the log replays: the sequence starts again, held at once
+        if (!replay_alone) out.events.push_back(kFaultRecoveryAgain);
         // the restart limit: the fourth second mismatch is no restart, the group stays held
         if (restarts_ >= kMaxRestarts) {
           state_ = State::kHeld;
           break;
         }
         ++restarts_;
-        const uint32_t keep = cause_;
-        start_sequence(keep, false);
+        start_sequence(cause_, false, true);
         break;
       }
       restarts_ = 0;
-      start_sequence(cause, lock);
+      start_sequence(cause, lock, !standing);
       break;
     }
     case State::kDrain: {
-      out.hold = true;
       out.busy = true;
-      if (in.outstanding == 0) drain_done_ = true;
+      // an unheld triple: held from the cycle after a second member differs
+      if (!hold_ && in.nomajority) {
+        hold_ = true;
+        was_held_ = true;
+      }
+      // the drain counts once the members are held
+      if (out.hold && in.outstanding == 0) drain_done_ = true;
       if (!check_done_ && ++beat_ >= kCheckBeats) {
         check_done_ = true;
-        if (pend_corr_ > 0) {
-          corr_count_ = saturate_add(corr_count_, pend_corr_);
-          out.events.push_back(kFaultBackupCorr);
-        }
         if (pend_uncorr_ > 0) {
           uncorr_count_ = saturate_add(uncorr_count_, pend_uncorr_);
           found_uncorr_ = true;
           uncorr_flag_ = true;
           out.events.push_back(kFaultBackupUncorr);
+        } else if (pend_corr_ > 0) {
+          out.events.push_back(kFaultBackupCorr);
         }
+        if (pend_corr_ > 0) corr_count_ = saturate_add(corr_count_, pend_corr_);
         pend_corr_ = 0;
         pend_uncorr_ = 0;
-      }
-      if (check_done_ && drain_done_) {
-        if (found_uncorr_) {
-          if (lock_seq_) {
-            out.sync_fail = true;
-            state_ = State::kIdle;
-          } else if (in.mode == Mode::kTriple) {
-            state_ = State::kSwWait;
-            sw_cleared_ = false;
-          } else {
-            state_ = State::kHeld;
-          }
-        } else {
-          state_ = State::kClear;
+        // a triple whose majority stands is held from the cycle after a clean check
+        if (!found_uncorr_ && !hold_) {
+          hold_ = true;
+          was_held_ = true;
         }
+      }
+      if (check_done_ && found_uncorr_) {
+        if (lock_seq_) {
+          out.sync_fail = true;
+          state_ = State::kIdle;
+          hold_ = false;
+        } else if (in.mode == Mode::kTriple && !was_held_) {
+          state_ = State::kSwWait;
+          sw_saved_ = false;
+        } else {
+          state_ = State::kHeld;
+        }
+      } else if (check_done_ && drain_done_) {
+        state_ = State::kClear;
       }
       break;
     }
     case State::kClear:
-      out.hold = true;
       out.busy = true;
       out.clear = true;
       state_ = State::kRestore;
       beat_ = 0;
       break;
     case State::kRestore:
-      out.hold = true;
       out.busy = true;
       out.restore_beat = beat_;
       if (trigger && !lock && beat_ >= 3) {
-        out.events.push_back(kFaultRecoveryAgain);
+        if (!replay_alone) out.events.push_back(kFaultRecoveryAgain);
         if (restarts_ >= kMaxRestarts) {
           state_ = State::kHeld;
         } else {
           ++restarts_;
           const uint32_t keep = cause_;
           const bool keep_lock = lock_seq_;
-          start_sequence(keep, keep_lock);
+          start_sequence(keep, keep_lock, true);
           lock_cause_ = keep_lock;
         }
         break;
@@ -142,6 +174,7 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
       if (beat_ == kRestoreBeats - 1) {
         out.release = true;
         state_ = State::kIdle;
+        hold_ = false;
         completed_ = (completed_ + 1) & 0xFFFFu;
         done_flag_ = true;
       } else {
@@ -151,17 +184,25 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
     case State::kSwWait:
       out.busy = true;
       out.sw_irq = true;
-      if (in.sp_write_nonzero) {
+      if (in.nomajority) {
+        out.events.push_back(kFaultRecoveryAgain);
+        state_ = State::kHeld;
+        break;
+      }
+      if (in.sp_write_nonzero) sw_saved_ = true;
+      if (sw_saved_ && in.asleep_idle && in.outstanding == 0) {
+        // one cycle of hold and clear of every member, then the software reload runs
         state_ = State::kSwReload;
-        sw_cleared_ = false;
+        sw_clear_now_ = true;
       }
       break;
     case State::kSwReload:
       out.busy = true;
-      if (!sw_cleared_ && in.asleep_idle) {
-        out.clear = true;
-        out.hold = true;
-        sw_cleared_ = true;
+      out.clear = out.hold;
+      if (in.nomajority) {
+        out.events.push_back(kFaultRecoveryAgain);
+        state_ = State::kHeld;
+        break;
       }
       if (in.sp_write_zero) {
         out.release = true;
@@ -171,7 +212,6 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
       }
       break;
     case State::kHeld:
-      out.hold = true;
       out.busy = true;
       break;
   }

@@ -10,14 +10,18 @@
 // sequences completed, corrected and uncorrectable words, restarts, the cause of the last
 // sequence) are those of the recovery page's registers.
 //
-// Timing (mismatch in cycle t): Drain from t + 1 (hold from t + 1, check beats t + 1 .. t + 6,
-// drain done in the first cycle from t + 1 with nothing outstanding), Clear in the cycle after
-// both are done, Restore the 16 following cycles (beat 0 carries x1, x2, the CSR state and the
-// PC; beat 15 the release), Idle from the next cycle. A trigger in restore beats 3 .. 15 (or
-// while the log replays after a release, which the test bench reports) restarts at Drain from
-// the same frozen set, up to MaxRestarts times; the next goes to Held. An uncorrectable word
-// found by the check sends a pair to Held and a triple to SwWait (hold released without a
-// clear); a lock aborts.
+// Timing (trigger in cycle t): Drain from t + 1 (hold from t + 1, check beats t + 1 .. t + 6,
+// drain done in the first held cycle with nothing outstanding), Clear in the cycle after both
+// are done, Restore the 16 following cycles (beat 0 carries x1, x2, the CSR state and the PC;
+// beat 15 the release), Idle from the next cycle. A first trigger of a triple whose majority
+// stands (one outvoted member with DEFER_TRIPLE = 0, or RESYNC) is held only from the cycle
+// after a clean check (t + 7) or after a second member differs. A trigger in restore beats
+// 3 .. 15 (or while the log replays after a release, which the test bench reports) restarts
+// at Drain from the same frozen set, held at once, up to MaxRestarts times; the next goes to
+// Held. An uncorrectable word found by the check sends a pair, or a triple that was held, to
+// Held, a never-held triple to SwWait (software re-synchronization: one cycle of hold and clear
+// once SP[g] was written and the group sleeps with nothing outstanding, then SwReload until
+// SP[g] is written 0); a lock aborts. Rapid recovery document, "Sequence controller".
 #ifndef DL_MODEL_RECOVERY_CTRL_H
 #define DL_MODEL_RECOVERY_CTRL_H
 
@@ -93,6 +97,8 @@ class RecoveryCtrl {
   }
 
   State state() const { return state_; }
+  // The members' hold in the cycle about to be stepped (a function of the state only).
+  bool hold_now() const;
   uint32_t completed() const { return completed_; }  // GROUP_CAUSE[31:16]
   uint32_t cause() const { return cause_; }          // GROUP_CAUSE[3:0]
   bool lock_cause() const { return lock_cause_; }    // GROUP_CAUSE[4]
@@ -105,14 +111,13 @@ class RecoveryCtrl {
   void clear_status(bool done, bool uncorr);
 
  private:
-  void start_sequence(uint32_t cause, bool lock);
+  void start_sequence(uint32_t cause, bool lock, bool hold);
 
   State state_ = State::kIdle;
   int beat_ = 0;           // check beat in Drain, restore beat in Restore
   bool check_done_ = false;
   bool drain_done_ = false;
   bool lock_seq_ = false;
-  bool sw_cleared_ = false;
   int restarts_ = 0;
   uint32_t cause_ = 0;
   bool lock_cause_ = false;
@@ -122,6 +127,10 @@ class RecoveryCtrl {
   int pend_corr_ = 0;
   int pend_uncorr_ = 0;
   bool found_uncorr_ = false;
+  bool hold_ = false;       // the members are held in Drain
+  bool was_held_ = false;   // held at some point of this sequence
+  bool sw_saved_ = false;   // software recovery: SP[g] written non-zero
+  bool sw_clear_now_ = false;  // the software reload's clear cycle (the step after SwWait)
   bool done_flag_ = false;
   bool uncorr_flag_ = false;
   Mode mode_ = Mode::kIndependent;

@@ -80,6 +80,11 @@ void dl_recovery_model_upset_words(void* handle, int g, int corrected, int uncor
 
 void dl_recovery_model_split(void* handle, int g) { model_of(handle)->ctrl[g].split(); }
 
+// The members' hold of group slot g in the cycle about to be stepped.
+svBit dl_recovery_model_hold_now(void* handle, int g) {
+  return model_of(handle)->ctrl[g].hold_now() ? 1 : 0;
+}
+
 // GROUP_STATE[g] and GROUP_CAUSE[g] as the recovery page shows them (REPLAYING and the log
 // entries, which the model does not keep, read 0 here), CORR_COUNT[g], UNCORR_COUNT[g], and
 // STATUS bits of g ([0] DONE, [1] UNCORR).

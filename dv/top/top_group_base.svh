@@ -548,6 +548,7 @@ class top_group_base extends top_test_base;
     bit                    two_differ;
     bit                    block_all;
     bit                    rec_kill;
+    bit                    rec_hold;
     int unsigned           s;
     dl_hmr_pkg::core_out_t want;
     dl_hmr_pkg::core_out_t got;
@@ -559,7 +560,9 @@ class top_group_base extends top_test_base;
     fresh = flags & ~outvoted[k];
     // no majority to trust: two members differ now, or a new one after an outvoted one
     two_differ = ($countones(flags) > 1) || ((fresh != 3'b000) && (outvoted[k] != 3'b000));
-    block_all = two_differ || held_t[k];
+    // the recovery unit's hold (its model, this cycle)
+    rec_hold  = rmodel.hold_now(k);
+    block_all = two_differ || held_t[k] || rec_hold;
     want = dl_hmr_pkg::core_out_t'(maj);
     if (block_all) begin
       want.fetch_req_valid   = 1'b0;
@@ -580,7 +583,7 @@ class top_group_base extends top_test_base;
       end
     end
     // the voted data request valid is gated by the held state only (the flags are late)
-    if (held_t[k]) want.data_req_valid = 1'b0;
+    if (held_t[k] || rec_hold) want.data_req_valid = 1'b0;
     want.data_cancel = want.data_req_valid && (want.data_cancel || block_all);
     compare_slot(s, got, want, $sformatf("triple %0d main", k), cyc);
     if (block_all) begin
@@ -597,7 +600,7 @@ class top_group_base extends top_test_base;
     // the members' hold is compared with the recovery controller model (step_recovery)
     cyc_mismatch[k] = flags != 3'b000;
     cyc_nomaj[k]    = two_differ;
-    if (held_t[k]) begin
+    if (held_t[k] || rec_hold) begin
       if (inj.spm_req_valid[s]) begin
         grpt.error($sformatf("cycle %0d: held triple %0d requests the scratchpad", cyc, k));
       end
@@ -616,16 +619,18 @@ class top_group_base extends top_test_base;
       end
     end
     if (flags != 3'b000) mismatch_cycles++;
-    // the members of a held triple differ until they are restored: no new flag is an event
-    if (held_t[k]) fresh = 3'b000;
+    // the members of a held triple differ until they are restored, and during a recovery
+    // sequence the recovery unit decides what a difference means: no new flag is an event
+    if (held_t[k] || rtrack[k].active) fresh = 3'b000;
     if (fresh != 3'b000) begin
       int unsigned first;
       first = 0;
       for (int m = 2; m >= 0; m--) if (fresh[m]) first = m;
       add_event(CodeTriple, triple_member(k, first), k, two_differ, cyc);
     end
-    if (!held_t[k]) outvoted[k] |= flags;
-    if ((two_differ || (flags != 3'b000 && !resync_defer[k])) && !held_t[k]) begin
+    if (!held_t[k] && !rtrack[k].active) outvoted[k] |= flags;
+    // the redundancy unit's own held state: two members differ outside a sequence
+    if (two_differ && !held_t[k] && !rtrack[k].active) begin
       held_t[k]      = 1'b1;
       held_t_from[k] = cyc + 1;
     end
@@ -649,8 +654,8 @@ class top_group_base extends top_test_base;
     full = a !== b;
     req  = {a.data_req_valid, a.data_req} !== {b.data_req_valid, b.data_req};
     if (full) mismatch_cycles++;
-    block_all = full || held[k];
-    block_req = req || held[k];
+    block_all = full || held[k] || rmodel.hold_now(k);
+    block_req = req || held[k] || rmodel.hold_now(k);
     want = a;
     if (block_all) begin
       want.fetch_req_valid   = 1'b0;
@@ -690,7 +695,7 @@ class top_group_base extends top_test_base;
     end
     // the members' hold is compared with the recovery controller model (step_recovery)
     cyc_mismatch[k] = full;
-    if (held[k]) begin
+    if (held[k] || rmodel.hold_now(k)) begin
       if (inj.spm_req_valid[s]) begin
         grpt.error($sformatf("cycle %0d: held pair %0d requests the scratchpad", cyc, k));
       end

@@ -60,6 +60,8 @@ import "DPI-C" function void dl_recovery_model_clear(
   bit status_uncorr
 );
 
+import "DPI-C" function bit dl_recovery_model_hold_now(chandle h, int g);
+
 class top_recovery_model;
   // inputs of one step (flags of dl_recovery_model_step)
   typedef struct {
@@ -124,6 +126,11 @@ class top_recovery_model;
 
   function void upset_words(int unsigned g, int corrected, int uncorrectable);
     dl_recovery_model_upset_words(handle, int'(g), corrected, uncorrectable);
+  endfunction
+
+  // The members' hold of group slot g in the cycle about to be stepped.
+  function bit hold_now(int unsigned g);
+    return dl_recovery_model_hold_now(handle, int'(g));
   endfunction
 
   function void split(int unsigned g);

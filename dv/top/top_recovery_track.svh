@@ -222,7 +222,7 @@ class top_recovery_track;
                         top_recovery_model::out_t out);
     for (int unsigned c = 0; c < n; c++) begin
       if (!members[c]) continue;
-      if (inj.core_hold[c] !== out.hold && !(model_release >= 0 && cyc == model_release + 1)) begin
+      if (inj.core_hold[c] !== out.hold) begin
         rpt.error($sformatf(
                   "cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d)",
                   cyc,
@@ -362,8 +362,7 @@ class top_recovery_track;
   // re-synchronization (an uncorrectable word in a triple: released without a clear, no
   // rollback), 0 otherwise.
   function int unsigned poll_release(longint cyc, virtual top_inject_if inj);
-    if (!active || held_forever || cyc <= t_mismatch + 1) return 0;
-    if (inj.core_hold[main_core] !== 1'b0) return 0;
+    if (!active || held_forever) return 0;
     if ((model.group_state(group, 1'b0) & 7) == 4) begin
       active  = 1'b0;
       sw_wait = 1'b1;
@@ -371,6 +370,8 @@ class top_recovery_track;
       $display("[cycle %0d] group %0d released for software re-synchronization", cyc, group);
       return 2;
     end
+    // the model released in the cycle before (the cores' hold is compared with it every cycle)
+    if (model_release < 0 || cyc != model_release + 1) return 0;
     finish_recovery(cyc);
     return 1;
   endfunction
@@ -382,9 +383,6 @@ class top_recovery_track;
     recoveries++;
     want_fetch = 1'b1;
     rpt.check(clears > 0, $sformatf("group %0d released without a clear", group));
-    rpt.check(
-      model_release == cyc - 1, $sformatf(
-      "group %0d: hold fell at %0d, the model released in cycle %0d", group, cyc, model_release));
     rpt.check(
       pc_seen && got_pc === want_pc, $sformatf(
       "group %0d: restored pc %h (written %0d), Spike's next pc %h", group, got_pc, pc_seen, want_pc
