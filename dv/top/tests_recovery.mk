@@ -148,3 +148,11 @@ perf_top_mode_switch: FORCE
 	  $(MAKE) --no-print-directory test_top_$$t > $(TOP_BUILD)/run/mode_switch/$$t.log 2>&1 \
 	    || rc=1; \
 	  grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/mode_switch/$$t.log; done; exit $$rc
+
+# One pair recovering beside independent cores, which must still match Spike.
+$(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
+  +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
+
+# One pair recovering beside independent cores, which must still match Spike.
+$(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
+  +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))

@@ -198,9 +198,18 @@ class top_recovery_track;
     rsp   = inj.slot_in[m0].data_rsp_valid === 1'b1;
     if (rsp && !replay_rsp_next) outstanding--;
     if (rsp && replay_rsp_next) replay_rsp_next = 1'b0;
+    // while the log replays nothing is forwarded (rapid recovery document, Replay)
+    if (replaying && ((inj.spm_req_valid[m0] === 1'b1 && inj.spm_gnt[m0] === 1'b1) ||
+                      (inj.reg_req_valid[m0] === 1'b1 && inj.reg_req_ready[m0] === 1'b1) ||
+                      (inj.fab_req_valid[m0] === 1'b1 && inj.fab_gnt[m0] === 1'b1))) begin
+      rpt.error($sformatf("cycle %0d: group %0d: an access was forwarded while the log replays %s",
+                          cyc, group, $sformatf("(%0d of %0d entries replayed)", replayed,
+                                                log_entries)));
+    end
     if (grant && replaying && !out.hold) begin
-      replayed++;
+      // a cancelled replay grant consumes no entry
       replay_rsp_next = 1'b1;
+      if (inj.slot_out[m0].data_cancel !== 1'b1) replayed++;
       if (replayed >= log_entries) replaying = 1'b0;
     end else if (grant) begin
       outstanding++;
@@ -424,5 +433,6 @@ class top_recovery_track;
     log_entries = (acc_left >= n_before) ? int'(acc_left - n_before) : 0;
     replayed    = 0;
     replaying   = log_entries > 0;
+    $display("group %0d: %0d entries in the replay log at the release", group, log_entries);
   endfunction
 endclass

@@ -38,6 +38,7 @@ class top_test_recovery extends top_group_base;
   localparam logic [31:0] RecIdValue = 32'h444C_5252;
 
   bit                 triples;
+  logic        [ 7:0] groups;  // +rec_groups: groups formed (default all), the rest run alone
   string              mode;
   int unsigned        upsets;
   int unsigned        again;
@@ -64,12 +65,14 @@ class top_test_recovery extends top_group_base;
     void'($value$plusargs("rec_upsets=%d", upsets));
     void'($value$plusargs("rec_mode=%s", mode));
     void'($value$plusargs("rec_again=%d", again));
+    groups = '1;
+    void'($value$plusargs("rec_groups=%h", groups));
     triples = kind == "triple";
     split_list(list, targets);
     if (triples) begin
-      for (int unsigned k = 0; k < num_triples; k++) triple_on[k] = 1'b1;
+      for (int unsigned k = 0; k < num_triples; k++) triple_on[k] = groups[k];
     end else begin
-      for (int unsigned k = 0; k < num_pairs; k++) pair_on[k] = 1'b1;
+      for (int unsigned k = 0; k < num_pairs; k++) pair_on[k] = groups[k];
     end
     update_groups();
     follow_mains();
@@ -173,6 +176,7 @@ class top_test_recovery extends top_group_base;
     longint                cyc;
     dl_hmr_pkg::core_out_t mask;
     int unsigned           rec_before;
+    longint                mism_before;
     int unsigned           waited;
     bit                    expect_rec;
     c          = member(k, m);
@@ -210,6 +214,7 @@ class top_test_recovery extends top_group_base;
     end
     if (!in_loop(k) || rtrack[k].active) return;
     rec_before = rtrack[k].recoveries;
+    mism_before = mismatch_cycles;
     mark_upset(k, triples, env.ctrl.cycle);
     case (kind)
       "rf":   upset_regfile(c, 12, $urandom_range(31, 0), cyc);
@@ -264,9 +269,11 @@ class top_test_recovery extends top_group_base;
     if (rtrack[k].held_forever) begin
       hold_group(k);
     end else if (rtrack[k].recoveries == rec_before) begin
-      if (env.mon[member(k, 0)].done) begin
-        // the program ended first: the upset stayed latent in a register nobody read
+      if (env.mon[member(k, 0)].done || mismatch_cycles == mism_before) begin
+        // the program ended first, or the upset register was overwritten before any use: no
+        // bundle ever differed (the tentative comparison then finds no differing commit)
         masked_upsets++;
+        $display("group %0d: the %s upset at %0d never reached an output", k, kind, cyc);
         end_upset(k, triples);
       end else begin
         grpt.error($sformatf(
@@ -500,6 +507,7 @@ class top_test_recovery extends top_group_base;
       bit          applied;
       int unsigned k;
       k = $urandom_range(num_groups() - 1, 0);
+      while (!groups[k]) k = (k + 1) % num_groups();
       one_upset(k, $urandom_range(triples ? 2 : 1, 0), targets[$urandom_range(targets.size()-1, 0)],
                 applied);
       if (!applied) $display("upset %0d: group %0d had left its loop or is held", i, k);
@@ -518,6 +526,9 @@ class top_test_recovery extends top_group_base;
              done_upsets, recovered, rtrack[0].restarts, masked_upsets);
     grpt.check(done_upsets >= (upsets + 1) / 2, $sformatf(
                "only %0d of %0d upsets applied", done_upsets, upsets));
+    // most upsets reach an output and are recovered (a held group ends the run's recoveries)
+    grpt.check(recovered >= (done_upsets + 1) / 2 || group_held.or() != 0,
+               $sformatf("only %0d recoveries for %0d upsets", recovered, done_upsets));
     if (mode == "latency") report_latency();
     if (mode == "second") begin
       int unsigned restarts;
