@@ -98,7 +98,8 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
           break;
         }
         ++restarts_;
-        start_sequence(cause_, false, true);
+        // GROUP_CAUSE: the restart is the last sequence, started by the second mismatch's code
+        start_sequence(replay_alone ? kFaultReplay : kFaultRecoveryAgain, false, true);
         break;
       }
       restarts_ = 0;
@@ -164,9 +165,8 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
           state_ = State::kHeld;
         } else {
           ++restarts_;
-          const uint32_t keep = cause_;
           const bool keep_lock = lock_seq_;
-          start_sequence(keep, keep_lock, true);
+          start_sequence(replay_alone ? kFaultReplay : kFaultRecoveryAgain, keep_lock, true);
           lock_cause_ = keep_lock;
         }
         break;
