@@ -22,8 +22,9 @@ unit or feature     state, and the ports it will drive
                     (hold, drain with withdraw, check, clear, restore, release, replay,
                     restarts, lock sequences, software recovery of a triple, held groups),
                     the register page and the host interrupt; wired into the cluster. Not
-                    done: no test bench of its own and no repository test of a recovery
-                    (the recovery-latency target is not measured); the core's WFI between
+                    done: no test bench of its own; the top-level recovery tests
+                    (*Rapid recovery and split-lock* in the test plan) run, and those that
+                    fail are listed below; the core's WFI between
                     the rollback point and a logged access sleeps with interrupts masked
                     during the replay, so the replay watchdog fires and the group ends held
                     after its restarts; a pair's second uncorrectable check and a triple
@@ -61,11 +62,64 @@ Next release        The requirements' next-release features (FPU on Zfinx, SECDE
 Failing tests
 -------------
 
-==========================  =====================================================================
-test                        failure and reason
-==========================  =====================================================================
-(none at the time of writing; ``make test`` prints the current list)
-==========================  =====================================================================
+Every name below is in ``XFAIL`` of ``dv/top/unit.mk`` or ``dv/top/tests_recovery.mk``. Runs of
+the recovery tests on the branch that holds the recovery unit and its cluster wiring, before
+the split-lock state machines were merged with it (the two branches conflict in ``dl_hmr`` and
+``dl_cluster``), on fixed seeds:
+
+==============================  ===============================================================
+test                            failure and reason
+==============================  ===============================================================
+rec_lrsc, rec_pair_backup       RTL: an access is performed twice after a rollback.
+                                ``dl_cluster`` still instantiates ``dl_recovery`` with
+                                ``RetireOnResponse`` = 1 although the core's backup report is
+                                now registered and carries ``mem_retire``: the replay-log entry
+                                of an instruction that commits in the cycle before a mismatch
+                                is retired by a report the backup set took, one cycle ahead of
+                                its commit, so after the rollback the instruction runs again
+                                and its access is forwarded (seen: "an access was forwarded
+                                while the log replays (0 of 1 entries replayed)", one access
+                                more than Spike's memory instructions, an LR whose reservation
+                                is set again so that the SC after the recovery succeeds). For a
+                                store, AMO, SC or pop this breaks the requirement that no
+                                side-effecting access is performed twice. Fix: set
+                                ``RetireOnResponse`` to 0 now that the core drives
+                                ``mem_retire``.
+rec_triple_out, rec_triple_rf,  Integration: a triple held by a recovery is not gated at its
+rec_triple_pipe,                main slot (the voted ``dbg_reg_req_ready`` and the members'
+rec_triple_mix_bm,              own fetch kills leave during the restore), and its release
+rec_triple_backup,              does not clear OUTVOTED: ``dl_hmr`` on this branch has no
+rec_triple_backup2_bm,          ``rec_hold_i``/``rec_busy_i`` and passes the release to its
+rec_second_fault_triple_bm,     held state only (the cluster's interim bridge, rapid recovery
+rec_lrsc_triple_bm,             document, Integration in the cluster); the split-lock branch
+rec_latency_triple,             adds those inputs. rec_triple_backup also re-commits a store
+rec_fetch_diverge,              after a recovery and then hangs (watchdog); not analysed
+upset_triple, upset_triple_bm,  further while the bridge stands. hmr_modes(_bm): TRIPLE_MODE
+hmr_modes, hmr_modes_bm         keeps OUTVOTED after the recovery of a triple formed with a
+                                differing helper, and the release's reservation clear of the
+                                triple's members is missing (9 of 10 pulses).
+rec_pair_backup2_bm,            Integration: the recovery unit's own fault codes
+rec_triple_backup2_bm,          (``FaultBackupCorr``, ``FaultBackupUncorr``,
+rec_second_fault,               ``FaultRecoveryAgain``) reach no fault log and no fault output
+rec_restart_limit_bm            (``rec_event`` is not connected to ``dl_hmr`` on this branch);
+                                the log holds only the mismatch events. The sequences
+                                themselves (correction and counts, the held pair, the
+                                software wait of a triple, restarts, the restart limit) agree
+                                with the recovery controller model cycle by cycle.
+rec_wq_pop,                     needs dl_wq, not merged on this branch (and the cluster
+rec_wq_pop_triple_bm            model's work-queue page and push page for the host scoreboard)
+sl_mode_switch_triple,          needs the split-lock state machines of dl_hmr and the
+sl_mode_switch_pair,            split-lock software (branch splitlock), not merged on this
+sl_mode_switch_triple_bm        branch: the merge conflicts with the recovery unit's wiring in
+                                ``dl_hmr`` and ``dl_cluster``; never run
+sl_barrier_dma,                 needs the split-lock state machines, dl_event and dl_dma, not
+sl_barrier_dma_bm               merged on this branch; never run
+==============================  ===============================================================
+
+Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
+by its author): GROUP_CAUSE after a restart holds the second mismatch's code
+(``FaultRecoveryAgain``), the restart being the last sequence started; GROUP_STATE's restart
+count stays at 3 when the fourth second mismatch holds the group.
 
 Targets missed or not yet measured
 ----------------------------------
@@ -73,10 +127,21 @@ Targets missed or not yet measured
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Not measured: ``dl_recovery`` not built.
+Rapid recovery <= 30 cycles                     Dual: 24 cycles from the mismatch to the
+                                                resumed fetch (worst and mean of 8 recoveries
+                                                with nothing outstanding, flow-offload,
+                                                ``make perf_top_recovery``, test
+                                                rec_latency_pair). Triple: 25 cycles in 7
+                                                of 8 recoveries (35 in one whose upset
+                                                changed a data address, before the
+                                                measurement took output upsets only), but
+                                                rec_latency_triple fails (see Failing tests),
+                                                so the triple figure does not stand.
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
-Independent to triple <= 450 cycles, back       Not measured: split-lock state machines not
-<= 200                                          built.
+Independent to triple <= 450 cycles, back       Not measured: ``make perf_top_mode_switch``
+<= 200                                          (tests sl_mode_switch_*) needs the
+                                                split-lock branch, not merged with the
+                                                recovery unit yet.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
@@ -171,5 +236,17 @@ Weaknesses
   101 s, ``make test`` 1,072 s for 179 tests with two jobs, ``make elab`` 178 s), over the
   specification's ten-minute aim; most of ``make test`` is Verilator builds of the test
   benches.
+* Top-level recovery tests (test bench, by design review): the replay log's content is inferred
+  (accesses the main slot forwarded minus Spike's memory instructions before the rollback
+  point), not read; between an upset and its rollback the members' commits are compared
+  tentatively (a differing commit must be undone by the rollback); the recovery unit's log
+  stamps are allowed up to 8 cycles after the model's event cycle. Not exercised: a replay
+  fault (a re-executed access that differs from its entry) and the replay watchdog, RESYNC,
+  POLICY.DEFER_TRIPLE = 1, the software re-synchronization of a triple to its end (no program
+  with its handler; no SP register on this branch), backup upsets of register words and
+  upsets of backup words outside a sequence (the tests upset PC and machine-state words of the
+  frozen set during the drain), lock sequences, the split of a held group after an
+  uncorrectable word. The work-queue and split-lock tests (rec_wq_pop, sl_*) were written
+  from the specifications and have never run.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.

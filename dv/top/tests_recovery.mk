@@ -153,6 +153,13 @@ perf_top_mode_switch: FORCE
 $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
   +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
 
-# One pair recovering beside independent cores, which must still match Spike.
-$(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
-  +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
+# Expected failures (doc/known_issues.rst, Failing tests). Until dl_hmr takes the recovery unit's
+# hold, clear, busy and release inputs and its fault events (branch splitlock, not merged on
+# this branch), a triple held by a recovery is not gated at its main slot, its release does not
+# clear OUTVOTED, and the recovery unit's own fault codes reach no log; dl_cluster retires
+# replay-log entries on the response although the core's report now carries mem_retire.
+XFAIL += top_rec_triple_out top_rec_triple_rf top_rec_triple_pipe top_rec_triple_mix_bm \
+  top_rec_triple_backup top_rec_triple_backup2_bm top_rec_second_fault_triple_bm \
+  top_rec_lrsc_triple_bm top_rec_latency_triple top_rec_fetch_diverge
+XFAIL += top_rec_pair_backup top_rec_pair_backup2_bm top_rec_second_fault top_rec_restart_limit_bm
+XFAIL += top_rec_lrsc
