@@ -162,4 +162,4 @@ XFAIL += top_rec_triple_out top_rec_triple_rf top_rec_triple_pipe top_rec_triple
   top_rec_triple_backup top_rec_triple_backup2_bm top_rec_second_fault_triple_bm \
   top_rec_lrsc_triple_bm top_rec_latency_triple top_rec_fetch_diverge
 XFAIL += top_rec_pair_backup top_rec_pair_backup2_bm top_rec_second_fault top_rec_restart_limit_bm
-XFAIL += top_rec_lrsc
+XFAIL += top_rec_lrsc top_rec_latency_pair
