@@ -63,7 +63,7 @@ tb_wq_pop:
 #endif
   li t0, 0
   li t1, 0
-  .skip WQ_POP_BYTES - (. - tb_wq_pop)
+  .fill (WQ_POP_BYTES - (. - tb_wq_pop)) / 4, 4, 0x00000013
 tb_wq_pop_end:
   .option pop
   sw a0, 0(s7)
