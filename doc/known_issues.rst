@@ -22,14 +22,16 @@ unit or feature     state, and the ports it will drive
                     (hold, drain with withdraw, check, clear, restore, release, replay,
                     restarts, lock sequences, software recovery of a triple, held groups),
                     the register page and the host interrupt; wired into the cluster. Not
-                    done: no test bench of its own; the top-level recovery tests
-                    (*Rapid recovery and split-lock* in the test plan) run, and those that
-                    fail are listed below; the core's WFI between
-                    the rollback point and a logged access sleeps with interrupts masked
-                    during the replay, so the replay watchdog fires and the group ends held
-                    after its restarts; a pair's second uncorrectable check and a triple
-                    whose check finds an uncorrectable word after it was held end held (no
-                    software path).
+                    done: its directed test covers the sequences listed in *Rapid recovery
+                    unit*, What was run; the top-level recovery tests (test plan, *Rapid
+                    recovery and split-lock*) run, their failures are listed below.
+                    Weaknesses: a WFI of the
+                    re-executed stream before its last logged access sleeps with interrupts
+                    masked during the replay, so the replay watchdog fires and, after the
+                    restarts, the group ends held; a triple whose check finds an
+                    uncorrectable word after it was held (two members differed, or a
+                    restart) ends held, without the software path; ``rec_withdraw`` has no
+                    parking target to act on until the event unit and work queues exist.
 ``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
                     the 64-line interrupt controller. Today every core's interrupt inputs are 0;
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
@@ -43,16 +45,18 @@ unit or feature     state, and the ports it will drive
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
 Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs and triples,
-                    fault log, fault outputs. Not built: the split-lock state machines (entry
-                    and exit of the mission-critical and performance sections), helper
-                    interrupts and the per-ID stack-pointer registers. Groups are formed by the
-                    host before their cores first fetch, with every helper's BOOT_ADDR equal
-                    to its main core's (the driver copies it); a started group cannot be split
-                    unless it is held (the split clears its members). A mismatching pair, or a
-                    triple with two differing members, stays held (no recovery unit releases
-                    it); a held pair emits no fetch kill, so its L0 may still answer fetches
-                    accepted before the hold. The mode-switch targets (independent to triple
-                    450 cycles, back 200) are not measured.
+                    fault log with the recovery unit's sources, fault outputs, the split-lock
+                    state machines (entry with helper interrupts, lock, the lock sequence's
+                    request and end, abort, exit, returning helpers), per-ID stack-pointer
+                    registers, the inputs from the recovery unit (connected to ``dl_recovery``
+                    in the cluster). The helper interrupt reaches the
+                    cores directly (platform bit 0) until ``dl_event`` is wired; the group
+                    events go nowhere, so a main core whose entry was aborted sleeps in
+                    ``dl_split_enter`` until another interrupt wakes it. Groups of started
+                    cores form only through the split-lock entry; groups formed by the host
+                    before their cores start still need every helper's BOOT_ADDR equal to its
+                    main core's. The mode-switch targets (independent to triple 450 cycles,
+                    back 200) are not measured (estimate in *Redundancy unit*, Budget).
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -67,61 +71,7 @@ the recovery tests on the branch that holds the recovery unit and its cluster wi
 the split-lock state machines were merged with it (the two branches conflict in ``dl_hmr`` and
 ``dl_cluster``), on fixed seeds:
 
-==============================  ===============================================================
-test                            failure and reason
-==============================  ===============================================================
-rec_lrsc, rec_pair_backup,      RTL: an access is performed twice after a rollback.
-rec_latency_pair
-                                ``dl_cluster`` still instantiates ``dl_recovery`` with
-                                ``RetireOnResponse`` = 1 although the core's backup report is
-                                now registered and carries ``mem_retire``: the replay-log entry
-                                of an instruction that commits in the cycle before a mismatch
-                                is retired by a report the backup set took, one cycle ahead of
-                                its commit, so after the rollback the instruction runs again
-                                and its access is forwarded (seen: "an access was forwarded
-                                while the log replays (0 of 1 entries replayed)", one access
-                                more than Spike's memory instructions, an LR whose reservation
-                                is set again so that the SC after the recovery succeeds). For a
-                                store, AMO, SC or pop this breaks the requirement that no
-                                side-effecting access is performed twice. Fix: set
-                                ``RetireOnResponse`` to 0 now that the core drives
-                                ``mem_retire``.
-rec_triple_out, rec_triple_rf,  Integration: a triple held by a recovery is not gated at its
-rec_triple_pipe,                main slot (the voted ``dbg_reg_req_ready`` and the members'
-rec_triple_mix_bm,              own fetch kills leave during the restore), and its release
-rec_triple_backup,              does not clear OUTVOTED: ``dl_hmr`` on this branch has no
-rec_triple_backup2_bm,          ``rec_hold_i``/``rec_busy_i`` and passes the release to its
-rec_second_fault_triple_bm,     held state only (the cluster's interim bridge, rapid recovery
-rec_lrsc_triple_bm,             document, Integration in the cluster); the split-lock branch
-rec_latency_triple,             adds those inputs. rec_triple_backup also re-commits a store
-rec_fetch_diverge,              after a recovery and then hangs (watchdog); not analysed
-upset_triple, upset_triple_bm,  further while the bridge stands. hmr_modes(_bm): TRIPLE_MODE
-hmr_modes, hmr_modes_bm         keeps OUTVOTED after the recovery of a triple formed with a
-                                differing helper, and the release's reservation clear of the
-                                triple's members is missing (9 of 10 pulses).
-rec_pair_backup2_bm,            Integration: the recovery unit's own fault codes
-rec_triple_backup2_bm,          (``FaultBackupCorr``, ``FaultBackupUncorr``,
-rec_second_fault,               ``FaultRecoveryAgain``) reach no fault log and no fault output
-rec_restart_limit_bm            (``rec_event`` is not connected to ``dl_hmr`` on this branch);
-                                the log holds only the mismatch events. The sequences
-                                themselves (correction and counts, the held pair, the
-                                software wait of a triple, restarts, the restart limit) agree
-                                with the recovery controller model cycle by cycle.
-rec_wq_pop,                     needs dl_wq, not merged on this branch (and the cluster
-rec_wq_pop_triple_bm            model's work-queue page and push page for the host scoreboard)
-sl_mode_switch_triple,          needs the split-lock state machines of dl_hmr and the
-sl_mode_switch_pair,            split-lock software (branch splitlock), not merged on this
-sl_mode_switch_triple_bm        branch: the merge conflicts with the recovery unit's wiring in
-                                ``dl_hmr`` and ``dl_cluster``; never run
-sl_barrier_dma,                 needs the split-lock state machines, dl_event and dl_dma, not
-sl_barrier_dma_bm               merged on this branch; never run
-==============================  ===============================================================
-
-Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
-by its author): GROUP_CAUSE after a restart holds the second mismatch's code
-(``FaultRecoveryAgain``), the restart being the last sequence started; GROUP_STATE's restart
-count stays at 3 when the fourth second mismatch holds the group.
-
+==============================  ========================================================
 Targets missed or not yet measured
 ----------------------------------
 
@@ -141,8 +91,10 @@ Rapid recovery <= 30 cycles                     Met as measured, not signed off:
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
 Independent to triple <= 450 cycles, back       Not measured: ``make perf_top_mode_switch``
 <= 200                                          (tests sl_mode_switch_*) needs the
-                                                split-lock branch, not merged with the
-                                                recovery unit yet.
+                                                split-lock software and state machines;
+                                                estimated from the software path at about
+                                                165 and 130 cycles with warm caches
+                                                (*Redundancy unit*, Budget).
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
@@ -196,11 +148,14 @@ Weaknesses
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
 * Software: ``sw/boot.S`` has not executed anywhere and ``sw/split_lock.S`` has not run on the
-  RTL (test ``sw_build`` compiles and links them); the split-lock routines wait for the
-  redundancy unit's split-lock state machines, helper interrupt and per-ID stack-pointer
-  registers, whose offsets are not specified yet. The driver has run only against the register
-  model of ``dv/sw/driver_check.c``, and its check that a group's members are not fetching reads
-  FETCH_EN only (fetch enable is sticky in the core).
+  RTL (test ``sw_build`` compiles and links them; the split-lock routines need the recovery
+  unit's lock sequence in the cluster). The helper's saved frame leaves out the counters, their
+  event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper
+  whose PMP configuration differs from its main core's comes back with the main core's. The
+  software re-synchronization of a triple (recovery unit) saves a larger frame that the boot
+  code's reload does not read yet. The driver has run only against the register model of
+  ``dv/sw/driver_check.c``; its group functions still refuse groups whose members fetch
+  (FETCH_EN), which the split-lock entry now allows for the main core's own request.
 * Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine are left out
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
@@ -216,18 +171,20 @@ Weaknesses
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a
   pair and of a held triple are not timed (the cluster has not been synthesized); the checkers
-  compare payloads whose valid is low, so a group formed from cores whose state differs (boot
-  address, counters of a core that was held or whose clock was gated differently) mismatches at
-  once: until the split-lock state machines clear and restore every member, groups form only
-  from cores fresh from reset. A one-cycle output upset leaves its core OUTVOTED, so a later
-  single upset of another member holds the triple. A group whose members have started can be
-  split only when held (the split clears its members, which then run their boot code again); an
-  uncached access answered after such a split reaches the cleared core. In a triple with two
-  differing members only the first core's index is logged (MULTI set). Out of reset the host
-  interrupt of a lockstep mismatch is off until the host enables it (IRQ_ENABLE of cluster
-  control and of the redundancy unit). An outvoted core receives responses it did not request,
-  which the core's own response assertions would report. dl_hmr has no unit test bench of its
-  own; it is verified at the top level (*Top level* in the test plan).
+  compare payloads whose valid is low, so a group formed before start from cores whose state
+  differs (boot address) mismatches at once. A one-cycle output upset leaves its core
+  OUTVOTED, so a later single upset of another member holds the triple (until the recovery
+  unit's release clears OUTVOTED). In a triple with two differing members only the first
+  core's index is logged (MULTI and MEMBERS set). Out of reset the host interrupt of a lockstep
+  mismatch is off until the host enables it (IRQ_ENABLE of cluster control and of the
+  redundancy unit). An outvoted core receives responses it did not request, which the core's
+  own response assertions would report. Split-lock: a helper that is still returning (saved
+  after an aborted entry, not yet asleep) may be drawn into a new entry, which then waits for
+  it; during the recovery unit's software-recovery wait (triple running on, ``rec_busy_i``)
+  no mismatch event is logged and no held state is set, the recovery unit alone decides;
+  the lock waits while any member has an interrupt pending (``wake``), so an interrupt source
+  that stays pending at a helper with ``mie`` cleared cannot block it, but one pending at the
+  main core can. The unit's own test bench (``hmr_splitlock``) drives bundles, not cores.
 * Unit-level timing budgets (30 % of the cycle at each port) do not add up along a path that
   crosses several units in one cycle (the core's data request through the redundancy unit, the
   data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.

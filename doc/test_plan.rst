@@ -146,6 +146,13 @@ interrupt, then recovered by rollback
 Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm); groups
 GROUP_STATUS; a group formed with a differing helper   formed with a differing boot
 recovers                                               address are re-synchronized
+Split-lock state machines of dl_hmr alone: mode        hmr_splitlock, hmr_splitlock_bm
+requests before and after start, entry by the main     (directed, ``dv/hmr``: cores as bundle
+core with helper interrupts and SAVED, no lock before  drivers, a stub of the recovery unit's
+every member sleeps idle and saved, hold and sync      lock sequence; cycle-exact against the
+request at the lock, release, exit with the helpers    document)
+cleared, abort with returning helpers, failed lock,
+exit pending during the lock, overlap rejection
 Top-level functional coverage (host access kinds and   every top_* run, merged by
 responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
 =====================================================  ========================================

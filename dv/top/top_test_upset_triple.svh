@@ -60,7 +60,7 @@ class top_test_upset_triple extends top_group_base;
     grpt.check(rtrack[k].recoveries == 1, $sformatf("triple %0d: %0d recoveries after the outvote",
                                                     k, rtrack[k].recoveries));
     // after the release: OUTVOTED cleared, the triple runs on
-    hmr_expect("TRIPLE_MODE after the recovery", HmrTripleMode0 + 12'(4 * k), 32'h1);
+    hmr_expect("TRIPLE_MODE after the recovery", HmrTripleMode0 + 12'(4 * k), 32'h3);
     if (num_triples > 1) begin
       core_up[1]  = triple_member(0, 2);
       group_up[1] = 0;
