@@ -126,16 +126,17 @@ $(foreach p,0 1,$(call top_sl_set,sl_triple,$p,-DSL_TRIPLE=1))
 $(foreach p,0 1,$(call top_sl_set,sl_pair,$p,-DSL_TRIPLE=0))
 $(foreach p,0 1,$(call top_sl_set,sl_barrier,$p,-DSL_TRIPLE=1 -DSL_BARRIER))
 
-$(eval $(call top_test,sl_mode_switch_triple,0,+test=split_lock +seed=181 \
+$(eval $(call top_test,sl_mode_switch_triple,0,+test=split_lock +no_spike +seed=181 \
   +sl_kind=triple,sl_triple))
-$(eval $(call top_test,sl_mode_switch_pair,0,+test=split_lock +seed=182 +sl_kind=pair,sl_pair))
-$(eval $(call top_test,sl_mode_switch_triple_bm,1,+test=split_lock +seed=183 \
+$(eval $(call top_test,sl_mode_switch_pair,0,+test=split_lock +no_spike +seed=182 \
+  +sl_kind=pair,sl_pair))
+$(eval $(call top_test,sl_mode_switch_triple_bm,1,+test=split_lock +no_spike +seed=183 \
   +sl_kind=triple,sl_triple))
 # Corner case: a mode switch while a helper sleeps at a barrier and the DMA writes its stack.
-$(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +seed=184 +sl_kind=triple \
-  +sl_barrier,sl_barrier))
-$(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +seed=185 +sl_kind=triple \
-  +sl_barrier,sl_barrier))
+$(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
+  +sl_kind=triple +sl_barrier,sl_barrier))
+$(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
+  +sl_kind=triple +sl_barrier,sl_barrier))
 XFAIL += top_sl_mode_switch_triple top_sl_mode_switch_pair top_sl_mode_switch_triple_bm \
   top_sl_barrier_dma top_sl_barrier_dma_bm
 

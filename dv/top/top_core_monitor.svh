@@ -50,7 +50,8 @@ class top_core_monitor;
     this.shared = shared;
     rpt         = new($sformatf("core%0d", core));
     sb          = new(rpt, $sformatf("core%0d", core));
-    sb.load(exp_file);
+    // no expected trace: a program that Spike cannot run (its commits are not compared)
+    if (exp_file != "") sb.load(exp_file);
     log_fd = $fopen(log_file, "w");
     sc_pc  = '0;
     restart();

@@ -66,7 +66,9 @@ class top_env;
       base   = $sformatf("%s/core%0d", cfg.prog, c);
       tohost = read_tohost({base, ".plusargs"});
       load_hex({base, ".fabric.hex"}, dl_pkg::FabricBase);
-      m = new(c, top_vifs::trace[c], ctrl, tohost, cfg.spm_shared(), {base, ".exp"},
+      // +no_spike: the programs have no Spike trace (their tests compare none)
+      m = new(c, top_vifs::trace[c], ctrl, tohost, cfg.spm_shared(),
+              $test$plusargs("no_spike") ? "" : {base, ".exp"},
               $sformatf("%s/core%0d.rtl.log", cfg.out, c));
       mon.push_back(m);
       ref_mem.add_trace(m.sb.expected);

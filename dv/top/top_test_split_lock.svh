@@ -37,6 +37,7 @@ class top_test_split_lock extends top_group_base;
   longint      t_enter;
   longint      t_crit;
   longint      t_exit;
+  longint      t_exit_write;
   longint      t_back[MaxCores];
 
   function new(top_cfg cfg);
@@ -51,6 +52,7 @@ class top_test_split_lock extends top_group_base;
     t_enter   = -1;
     t_crit    = -1;
     t_exit    = -1;
+    t_exit_write = -1;
     foreach (t_back[c]) t_back[c] = -1;
   endfunction
 
@@ -65,6 +67,7 @@ class top_test_split_lock extends top_group_base;
         if (c == main_core) begin
           if (pc == pc_enter && t_enter < 0) t_enter = env.ctrl.cycle;
           if (pc == pc_crit && t_enter >= 0 && t_crit < 0) t_crit = env.ctrl.cycle;
+          if (t_exit >= 0 && t_exit_write < 0 && pc != pc_exit) t_exit_write = env.ctrl.cycle;
           if (pc == pc_exit && t_crit >= 0 && t_exit < 0) t_exit = env.ctrl.cycle;
         end else if (members[c] && t_exit >= 0 && t_back[c] < 0 && pc >= thread_lo[c] &&
                      pc < thread_hi[c]) begin
@@ -173,6 +176,10 @@ class top_test_split_lock extends top_group_base;
     $display("FIGURE mode switch %s%s: independent to %s %0d cycles (target <= %0d), back %0d cycles (target <= %0d)",
              triple ? "triple" : "dual", barrier ? " (barrier, DMA)" : "",
              triple ? "triple" : "dual", t_crit - t_enter, EntryTarget, back, BackTarget);
+    // the part of the way back after the mode register's write (dl_split_exit's store, the
+    // commit after the call), for reference
+    $display("mode switch back from dl_split_exit's mode-register store: %0d cycles",
+             back - (t_exit_write - t_exit));
     if (triple) begin
       grpt.check(t_crit - t_enter <= EntryTarget,
                  $sformatf("independent to triple took %0d cycles", t_crit - t_enter));
