@@ -33,10 +33,15 @@ $(eval $(call top_test,rec_triple_mix_bm,1,+test=recovery +seed=112 +rec_kind=tr
 # Backup-word upsets in the frozen set of a running recovery: single bits (corrected in place,
 # counted, FaultBackupCorr), double bits (FaultBackupUncorr: a pair stays held, a triple is
 # released for software re-synchronization).
+# Three upsets a run: each logs two events, and the fault log holds eight (and one waiting).
 $(eval $(call top_test,rec_pair_backup,0,+test=recovery +seed=121 +rec_kind=pair \
-  +rec_targets=bk1 +rec_upsets=6,rec_work))
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_pair_backup_s2,0,+test=recovery +seed=125 +rec_kind=pair \
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
 $(eval $(call top_test,rec_triple_backup,0,+test=recovery +seed=122 +rec_kind=triple \
-  +rec_targets=bk1 +rec_upsets=6,rec_work))
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_triple_backup_s2,0,+test=recovery +seed=126 +rec_kind=triple \
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
 $(eval $(call top_test,rec_pair_backup2_bm,1,+test=recovery +seed=123 +rec_kind=pair \
   +rec_targets=bk2 +rec_upsets=1,rec_work))
 $(eval $(call top_test,rec_triple_backup2_bm,1,+test=recovery +seed=124 +rec_kind=triple \

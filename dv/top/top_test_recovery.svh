@@ -181,8 +181,9 @@ class top_test_recovery extends top_group_base;
     bit                    expect_rec;
     c          = member(k, m);
     applied    = 1'b0;
-    // the latency figure's upsets change no state and start no access
-    if (mode == "latency") kind = "out";
+    // the latency figure's upsets and the first mismatch of a second-fault run: output upsets,
+    // which change no state, start no access and mismatch at once
+    if (mode == "latency" || mode == "second") kind = "out";
     waited     = 0;
     expect_rec = 1'b1;
     if (group_held[k]) return;
