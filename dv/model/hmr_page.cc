@@ -14,6 +14,8 @@ constexpr uint32_t kFaultPop = 0x04C;
 constexpr uint32_t kFaultOut = 0x050;
 constexpr uint32_t kFaultCode = 0x054;
 constexpr uint32_t kIrqEnable = 0x058;
+constexpr uint32_t kSplitStatus = 0x060;
+constexpr uint32_t kSp0 = 0x080;
 constexpr uint32_t kPairBits = 0x00010101u;    // EN, REJECTED, HELD
 constexpr uint32_t kTripleBits = 0x01070101u;  // EN, REJECTED, OUTVOTED, HELD
 constexpr uint32_t kHeadBits = 0x8107070Fu;    // code, core, group slot, MULTI, VALID
@@ -50,6 +52,11 @@ HmrPage::HmrPage(const ClusterConfig& cfg)
   add(kFaultOut, "FAULT_OUT", Access::kRW1C, 0, 0, low_bits(cfg.group_slots()));
   add(kFaultCode, "FAULT_CODE", Access::kRO, 0, 0, low_bits(4 * cfg.group_slots()));
   add(kIrqEnable, "IRQ_ENABLE", Access::kRW, 0, 0x3, 0x3);
+  add(kSplitStatus, "SPLIT_STATUS", Access::kRO, 0, 0, 0x00FFFFFFu);
+  for (int i = 0; i < cfg.num_cores; ++i) {
+    add(kSp0 + 4u * static_cast<uint32_t>(i), "SP[" + std::to_string(i) + "]", Access::kRW, 0,
+        all, all);
+  }
 }
 
 void HmrPage::reset() {
@@ -121,6 +128,12 @@ void HmrPage::predict(const Register& reg, RegPrediction& p) {
   }
   if (!groups_.modes_known() &&
       (off == kGroupStatus || (off >= kPairMode && off < kTripleMode + 0x10u))) {
+    p.mask = 0;
+  }
+  // the split-lock state and the SP registers follow the cores' software once a core started
+  if ((off == kSplitStatus || (off >= kSp0 && off < kSp0 + 4u * static_cast<uint32_t>(
+                                                          cfg_.num_cores))) &&
+      groups_.started() != 0) {
     p.mask = 0;
   }
   if (!faults_unknown_) return;

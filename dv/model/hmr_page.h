@@ -1,6 +1,7 @@
 // HmrPage: the redundancy unit's register target (page 0x1) of the redundancy document: ID,
 // CONFIG, GROUP_STATUS, PAIR_MODE[k], TRIPLE_MODE[k], the fault log (FAULT_STATUS, FAULT_HEAD,
-// FAULT_STAMP, FAULT_POP), FAULT_OUT, FAULT_CODE and IRQ_ENABLE. Mode writes go through
+// FAULT_STAMP, FAULT_POP), FAULT_OUT, FAULT_CODE, IRQ_ENABLE, SPLIT_STATUS and SP[i] (not
+// compared once a core has started: the cores' split-lock software drives them). Mode writes go through
 // HmrGroups (overlap and started-core rejection, HELD kept by accepted requests); a rejected
 // request logs FaultModeReject. Lockstep mismatches are not predicted (the host-level model
 // sees no core outputs): until set_faults_unknown() (the test bench saw a fault output set)
