@@ -66,35 +66,88 @@ Next release        The requirements' next-release features (FPU on Zfinx, SECDE
 Failing tests
 -------------
 
-Every name below is in ``XFAIL`` of ``dv/top/unit.mk`` or ``dv/top/tests_recovery.mk``. Runs of
-the recovery tests on the branch that holds the recovery unit and its cluster wiring, before
-the split-lock state machines were merged with it (the two branches conflict in ``dl_hmr`` and
-``dl_cluster``), on fixed seeds:
+Every name below is in ``XFAIL`` of ``dv/top/unit.mk`` or ``dv/top/tests_recovery.mk``. Results
+of the top-level recovery and split-lock tests on the branch that holds the recovery unit merged
+with the split-lock state machines (before the split-lock branch's fixes of the lock's fetch
+kill and the work-queue merge, which conflict with it in ``dl_cluster``), fixed seeds:
 
-==============================  ========================================================
+==============================  ===============================================================
+test                            failure and reason
+==============================  ===============================================================
+rec_triple_pipe                 RTL (core, with the recovery unit's hold after the check): the
+                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
+                                outvoted member of a triple. An EX/MEM upset of a result makes
+                                the member's control flow differ; a triple with one outvoted
+                                member keeps running on its voted outputs while its check runs
+                                (rapid recovery document, When the hold starts), and the
+                                fan-out gives the outvoted member the response of an access
+                                only the majority made. Either the core's response assertions
+                                must allow a core that is outvoted, or the outvoted member must
+                                be held at once (the majority alone running on).
+rec_latency_triple              Target missed: 34 cycles from the mismatch to the resumed fetch
+                                in one of 8 triple recoveries with nothing outstanding at the
+                                mismatch (mean 26.1; 25 in the other seven), ``make
+                                perf_top_recovery``. The triple runs on during its check and
+                                issued an access then, which the drain waits for (2 entries in
+                                the replay log at the release). With the hold from the cycle
+                                after the trigger it would be the pair's 24. (rec_triple_pipe
+                                saw 36 with an outstanding access, outside the target's
+                                condition.)
+sl_mode_switch_triple           Target missed: back to independent 202 cycles (201 from
+                                ``dl_split_exit``'s mode-register store) against 200; the entry
+                                takes 304 cycles (target 450), ``make perf_top_mode_switch``.
+                                The pair beside it (sl_mode_switch_pair, no target): 273 and
+                                199.
+sl_mode_switch_triple_bm        RTL (fixed on the split-lock branch, not merged here): the
+                                assertion ``a_rsp_expected`` of ``dl_core_frontend`` fires in
+                                helper 2 after the lock: it receives the answer to a fetch that
+                                only another member sent (the split-lock branch now forces the
+                                fetch kill at the lock and in every clear).
+sl_barrier_dma,                 needs dl_event and dl_dma, not merged on this branch (the
+sl_barrier_dma_bm               event page answers DECERR); never run to the end
+rec_wq_pop,                     needs dl_wq, not merged on this branch (merged in main, but its
+rec_wq_pop_triple_bm            wiring conflicts with the recovery unit's in ``dl_cluster``; the
+                                work-queue page answers DECERR); never run to the end
+top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
+top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
+                                (``dv/model``) does too; the redundancy unit now accepts it as a
+                                split-lock exit (mode requests, case 10). The test and the
+                                model need the new cases. Its last step (groups formed with a
+                                helper whose boot address differs, now re-synchronized by the
+                                recovery unit) has not run past that point.
+==============================  ===============================================================
+
+RTL fault found and fixed meanwhile on the recovery branch: ``dl_cluster`` instantiated
+``dl_recovery`` with ``RetireOnResponse`` = 1 after the core's backup report became registered,
+so an access whose instruction committed in the cycle before a mismatch was retired from the
+replay log but not taken by the backup set, and was performed a second time after the rollback
+(rec_lrsc: an LR re-executed and forwarded, its SC succeeding across the recovery;
+rec_pair_backup and rec_latency_pair: one access more than Spike's memory instructions).
+Before the redundancy unit took the recovery unit's hold, release and fault events, a triple
+held by a recovery was not gated, its release kept OUTVOTED and the recovery unit's fault codes
+reached no log; those tests pass now.
+
+Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
+by its author): GROUP_CAUSE after a restart holds the second mismatch's code
+(``FaultRecoveryAgain``), the restart being the last sequence started; GROUP_STATE's restart
+count stays at 3 when the fourth second mismatch holds the group.
+
 Targets missed or not yet measured
 ----------------------------------
 
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Met as measured, not signed off: from the
-                                                mismatch to the resumed fetch (the restored
-                                                PC's block) with nothing outstanding, 8
-                                                recoveries each at flow-offload (``make
-                                                perf_top_recovery``): dual 24 cycles worst
-                                                and mean (rec_latency_pair), triple 25
-                                                (rec_latency_triple). Both tests fail on
-                                                other checks (Failing tests: the replay-log
-                                                retire, the triple's gating), so they stand
-                                                as expected failures until those are fixed.
+Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and mean over 8
+                                                recoveries (``make perf_top_recovery``,
+                                                rec_latency_pair). Triple missed: 34 cycles
+                                                worst, mean 26.1 over 8 (rec_latency_triple,
+                                                Failing tests).
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
-Independent to triple <= 450 cycles, back       Not measured: ``make perf_top_mode_switch``
-<= 200                                          (tests sl_mode_switch_*) needs the
-                                                split-lock software and state machines;
-                                                estimated from the software path at about
-                                                165 and 130 cycles with warm caches
-                                                (*Redundancy unit*, Budget).
+Independent to triple <= 450 cycles, back       Entry met: 304 cycles; back missed: 202
+<= 200                                          cycles (``make perf_top_mode_switch``,
+                                                sl_mode_switch_triple; the dual switch beside
+                                                it: 273 and 199).
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
@@ -200,11 +253,13 @@ Weaknesses
   tentatively (a differing commit must be undone by the rollback); the recovery unit's log
   stamps are allowed up to 8 cycles after the model's event cycle. Not exercised: a replay
   fault (a re-executed access that differs from its entry) and the replay watchdog, RESYNC,
-  POLICY.DEFER_TRIPLE = 1, the software re-synchronization of a triple to its end (no program
-  with its handler; no SP register on this branch), backup upsets of register words and
+  POLICY.DEFER_TRIPLE = 1, the software re-synchronization of a triple to its end (no test
+  program has its handler), backup upsets of register words and
   upsets of backup words outside a sequence (the tests upset PC and machine-state words of the
   frozen set during the drain), lock sequences, the split of a held group after an
-  uncorrectable word. The work-queue and split-lock tests (rec_wq_pop, sl_*) were written
-  from the specifications and have never run.
+  uncorrectable word, an abort of a split-lock entry. The work-queue and barrier tests
+  (rec_wq_pop, sl_barrier_dma) were written from the specifications and have not run to their
+  end (their units are not on this branch). The split-lock test compares no commit trace with
+  Spike (its checks are the programs' own and the measurement points).
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.

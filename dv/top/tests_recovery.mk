@@ -142,8 +142,9 @@ $(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
   +sl_kind=triple +sl_barrier,sl_barrier))
 $(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
   +sl_kind=triple +sl_barrier,sl_barrier))
-XFAIL += top_sl_mode_switch_triple top_sl_mode_switch_pair top_sl_mode_switch_triple_bm \
-  top_sl_barrier_dma top_sl_barrier_dma_bm
+# board-mgmt: a helper receives a fetch answer it did not request after the lock (fixed on the
+# split-lock branch, not merged here); the barrier case needs dl_event and dl_dma.
+XFAIL += top_sl_mode_switch_triple_bm top_sl_barrier_dma top_sl_barrier_dma_bm
 
 # The mode-switch measurement: independent to triple and back (and dual beside them), with the
 # software state save, at flow-offload; prints the figures and fails above 450 / 200 cycles.
@@ -159,13 +160,7 @@ perf_top_mode_switch: FORCE
 $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
   +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
 
-# Expected failures (doc/known_issues.rst, Failing tests). Until dl_hmr takes the recovery unit's
-# hold, clear, busy and release inputs and its fault events (branch splitlock, not merged on
-# this branch), a triple held by a recovery is not gated at its main slot, its release does not
-# clear OUTVOTED, and the recovery unit's own fault codes reach no log; dl_cluster retires
-# replay-log entries on the response although the core's report now carries mem_retire.
-XFAIL += top_rec_triple_out top_rec_triple_rf top_rec_triple_pipe top_rec_triple_mix_bm \
-  top_rec_triple_backup top_rec_triple_backup2_bm top_rec_second_fault_triple_bm \
-  top_rec_lrsc_triple_bm top_rec_latency_triple top_rec_fetch_diverge
-XFAIL += top_rec_pair_backup top_rec_pair_backup2_bm top_rec_second_fault top_rec_restart_limit_bm
-XFAIL += top_rec_lrsc top_rec_latency_pair
+# Expected failures (doc/known_issues.rst, Failing tests): an outvoted triple member that runs on
+# during its triple's check receives a response it did not request (the core's own assertion);
+# the triple's recovery and the split-lock exit miss their targets (34 > 30, 202 > 200 cycles).
+XFAIL += top_rec_triple_pipe top_rec_latency_triple top_sl_mode_switch_triple

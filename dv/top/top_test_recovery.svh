@@ -452,10 +452,12 @@ class top_test_recovery extends top_group_base;
   // The figures of the latency mode: per kind, the worst and mean cycles from the mismatch to
   // the first fetch of recoveries with nothing outstanding.
   function void report_latency();
+    string       kind_name;
     longint      worst;
     longint      sum;
     int unsigned cnt;
     int unsigned other;
+    kind_name = triples ? "triple" : "dual";
     worst = 0;
     sum   = 0;
     cnt   = 0;
@@ -473,7 +475,7 @@ class top_test_recovery extends top_group_base;
     end
     $display(
       "FIGURE recovery %s: mismatch to first resumed fetch, nothing outstanding: worst %0d cycles, mean %0.1f over %0d recoveries (target <= %0d); %0d more with an access outstanding",
-      triples ? "triple" : "dual", worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt, LatencyTarget,
+      kind_name, worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt, LatencyTarget,
       other);
     grpt.check(cnt >= 3, $sformatf("only %0d recoveries with nothing outstanding", cnt));
     grpt.check(worst <= LatencyTarget, $sformatf(

@@ -129,6 +129,8 @@ class top_test_split_lock extends top_group_base;
     longint      back;
     logic [31:0] value;
     bit          all_done;
+    string       kind_name;
+    string       barrier_name;
     for (int unsigned c = 0; c < n; c++) begin
       env.mon[c].sb.enabled = 1'b0;  // no Spike trace for this program
       thread_lo[c] = env.prog_symbol(c, "tb_sl_thread");
@@ -164,6 +166,8 @@ class top_test_split_lock extends top_group_base;
       grpt.check(env.mon[c].exit_value == 32'h1,
                  $sformatf("core%0d exit value %h, expected 1 (pass)", c, env.mon[c].exit_value));
     end
+    kind_name    = triple ? "triple" : "dual";
+    barrier_name = barrier ? " (barrier, DMA)" : "";
     back = -1;
     for (int unsigned c = 0; c < n; c++) begin
       if (!members[c] || c == main_core) continue;
@@ -174,8 +178,7 @@ class top_test_split_lock extends top_group_base;
                $sformatf("measurement points: enter %0d critical %0d exit %0d", t_enter, t_crit,
                          t_exit));
     $display("FIGURE mode switch %s%s: independent to %s %0d cycles (target <= %0d), back %0d cycles (target <= %0d)",
-             triple ? "triple" : "dual", barrier ? " (barrier, DMA)" : "",
-             triple ? "triple" : "dual", t_crit - t_enter, EntryTarget, back, BackTarget);
+             kind_name, barrier_name, kind_name, t_crit - t_enter, EntryTarget, back, BackTarget);
     // the part of the way back after the mode register's write (dl_split_exit's store, the
     // commit after the call), for reference
     $display("mode switch back from dl_split_exit's mode-register store: %0d cycles",
