@@ -175,8 +175,10 @@ Recovery of a pair or a triple after an upset of a     rec_pair_out, rec_pair_rf
 member's output bundle (one cycle), its register       rec_pair_pipe, rec_triple_out,
 file (one bit of the loop's state) or its EX/MEM       rec_triple_rf, rec_triple_pipe,
 register (result, data address or store data), six     rec_pair_mix_bm, rec_triple_mix_bm:
-to eight upsets per run on fixed seeds                 hold from the cycle after the mismatch,
-                                                       drain and check (6 cycles), one clear
+to eight upsets per run on fixed seeds                 hold from the cycle after the mismatch
+                                                       (a triple with one outvoted member:
+                                                       after its check), drain and check (6
+                                                       cycles), one clear
                                                        of every member, 16 restore beats
                                                        (beat k: x(2k+1), x(2k+2); beat 0 the
                                                        machine state and PC), release, all
@@ -189,12 +191,15 @@ to eight upsets per run on fixed seeds                 hold from the cycle after
                                                        from the rollback record; memory image,
                                                        accesses sent once, fault log, fault
                                                        outputs, recovery page
-Backup words upset (single bit corrected in place and  rec_pair_backup, rec_triple_backup
-counted; double bit: pair held, triple released for    (single), rec_pair_backup2_bm,
-software re-synchronization)                           rec_triple_backup2_bm (double):
+Backup words upset (single bit corrected in place and  rec_pair_backup(_s2),
+counted; double bit: pair held, triple released for    rec_triple_backup(_s2) (single, two
+software re-synchronization)                           seeds each), rec_pair_backup2_bm,
+                                                       rec_triple_backup2_bm (double):
                                                        CORR_COUNT, UNCORR_COUNT, STATUS,
                                                        GROUP_STATE against the model, the
                                                        fault log's FaultBackupCorr/Uncorr
+One pair recovering beside independent cores          rec_pair_indep: the independent cores'
+                                                       commits and memory against Spike
 Second mismatch in a restore beat 3 .. 15: the         rec_second_fault (pair),
 sequence restarts from the frozen set                  rec_second_fault_triple_bm; a register
 (FaultRecoveryAgain); a register-file upset during     upset of a member in the restarted
