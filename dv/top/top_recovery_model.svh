@@ -60,7 +60,10 @@ import "DPI-C" function void dl_recovery_model_clear(
   bit status_uncorr
 );
 
-import "DPI-C" function bit dl_recovery_model_hold_now(chandle h, int g);
+import "DPI-C" function bit dl_recovery_model_hold_now(
+  chandle h,
+  int g
+);
 
 class top_recovery_model;
   // inputs of one step (flags of dl_recovery_model_step)

@@ -202,9 +202,14 @@ class top_recovery_track;
     if (replaying && ((inj.spm_req_valid[m0] === 1'b1 && inj.spm_gnt[m0] === 1'b1) ||
                       (inj.reg_req_valid[m0] === 1'b1 && inj.reg_req_ready[m0] === 1'b1) ||
                       (inj.fab_req_valid[m0] === 1'b1 && inj.fab_gnt[m0] === 1'b1))) begin
-      rpt.error($sformatf("cycle %0d: group %0d: an access was forwarded while the log replays %s",
-                          cyc, group, $sformatf("(%0d of %0d entries replayed)", replayed,
-                                                log_entries)));
+      rpt.error($sformatf(
+                "cycle %0d: group %0d: an access was forwarded while the log replays %s",
+                cyc,
+                group,
+                $sformatf(
+                  "(%0d of %0d entries replayed)", replayed, log_entries
+                )
+                ));
     end
     if (grant && replaying && !out.hold) begin
       // a cancelled replay grant consumes no entry

@@ -33,8 +33,8 @@ class top_test_rec_wq_pop extends top_test_recovery;
     logic [31:0] value;
     logic [ 1:0] resp;
     env.host.read32(cfg.slv_reg(dl_pkg::PageWq, offset), value, resp);
-    grpt.check(resp === 2'b00 && (value & mask) === (want & mask),
-               $sformatf("%s reads %h (response %0d), expected %h", name, value, resp, want));
+    grpt.check(resp === 2'b00 && (value & mask) === (want & mask), $sformatf(
+               "%s reads %h (response %0d), expected %h", name, value, resp, want));
   endtask
 
   // The i-th descriptor for the main core c (top_rec_wqpop.S).
@@ -48,10 +48,10 @@ class top_test_rec_wq_pop extends top_test_recovery;
       repeat ($urandom_range(900, 300)) @(posedge env.ctrl.clk_core_i);
       d[31:0]  = 32'hA000_0000 + (32'(c) << 16) + 32'(i);
       d[63:32] = 32'hD000_0000 + (32'(c) << 16) + 32'(i);
-      env.host.write(64'(dl_pkg::SlvPeriphOffset) + 64'({dl_pkg::PageWqPush, 12'(512 * k)}), 3,
-                     d, resp, aborted);
-      grpt.check(resp === 2'b00 && !aborted,
-                 $sformatf("push %0d into queue %0d: response %0d", i, k, resp));
+      env.host.write(64'(dl_pkg::SlvPeriphOffset) + 64'({dl_pkg::PageWqPush, 12'(512 * k)}), 3, d,
+                     resp, aborted);
+      grpt.check(resp === 2'b00 && !aborted, $sformatf(
+                 "push %0d into queue %0d: response %0d", i, k, resp));
     end
   endtask
 
@@ -83,8 +83,8 @@ class top_test_rec_wq_pop extends top_test_recovery;
       @(posedge env.ctrl.clk_core_i);
       waited++;
     end
-    grpt.check(rtrack[k].recoveries > rec_before,
-               $sformatf("group %0d: no recovery after the upset with a parked pop", k));
+    grpt.check(rtrack[k].recoveries > rec_before, $sformatf(
+               "group %0d: no recovery after the upset with a parked pop", k));
   endtask
 
   virtual task body();
@@ -95,13 +95,13 @@ class top_test_rec_wq_pop extends top_test_recovery;
     env.irq_allowed   = 1'b1;
     enable_fault_irq();
     for (int unsigned c = 0; c < n; c++) begin
-      env.skip_range(c, env.prog_symbol(main_of[c], "tb_wq_pop"),
-                     env.prog_symbol(main_of[c], "tb_wq_pop_end"));
+      env.skip_range(c, env.prog_symbol(main_of[c], "tb_wq_pop"), env.prog_symbol(
+                     main_of[c], "tb_wq_pop_end"));
     end
     set_modes();
     for (int unsigned k = 0; k < num_groups(); k++) begin
-      wq_write(WqQcfg0 + 12'(32 * k), 32'h1 | (32'h1 << 4) | (32'h1 << 8) |
-                                      (32'(1 << member(k, 0)) << 16));
+      wq_write(WqQcfg0 + 12'(32 * k), 32'h1 | (32'h1 << 4) | (32'h1 << 8) | (32'(1 << member(k, 0
+               )) << 16));
     end
     env.boot();
     fork

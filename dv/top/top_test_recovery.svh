@@ -37,19 +37,19 @@ class top_test_recovery extends top_group_base;
   localparam int unsigned LatencyTarget = 30;
   localparam logic [31:0] RecIdValue = 32'h444C_5252;
 
-  bit                 triples;
-  logic        [ 7:0] groups;  // +rec_groups: groups formed (default all), the rest run alone
-  string              mode;
-  int unsigned        upsets;
-  int unsigned        again;
-  string              targets          [       $];
-  logic        [31:0] loop_lo          [MaxCores];
-  logic        [31:0] loop_hi          [MaxCores];
-  logic        [31:0] lr_pc            [MaxCores];
-  int unsigned        done_upsets;
-  int unsigned        masked_upsets;
-  int unsigned        sc_fail_expected;
-  bit                 group_held       [MaxSlots];
+  bit triples;
+  logic [7:0] groups;  // +rec_groups: groups formed (default all), the rest run alone
+  string mode;
+  int unsigned upsets;
+  int unsigned again;
+  string targets[$];
+  logic [31:0] loop_lo[MaxCores];
+  logic [31:0] loop_hi[MaxCores];
+  logic [31:0] lr_pc[MaxCores];
+  int unsigned done_upsets;
+  int unsigned masked_upsets;
+  int unsigned sc_fail_expected;
+  bit group_held[MaxSlots];
 
   function new(top_cfg cfg);
     string kind;
@@ -179,8 +179,8 @@ class top_test_recovery extends top_group_base;
     longint                mism_before;
     int unsigned           waited;
     bit                    expect_rec;
-    c          = member(k, m);
-    applied    = 1'b0;
+    c       = member(k, m);
+    applied = 1'b0;
     // the latency figure's upsets and the first mismatch of a second-fault run: output upsets,
     // which change no state, start no access and mismatch at once
     if (mode == "latency" || mode == "second") kind = "out";
@@ -216,7 +216,7 @@ class top_test_recovery extends top_group_base;
       end
     end
     if (!in_loop(k) || rtrack[k].active) return;
-    rec_before = rtrack[k].recoveries;
+    rec_before  = rtrack[k].recoveries;
     mism_before = mismatch_cycles;
     mark_upset(k, triples, env.ctrl.cycle);
     case (kind)
@@ -294,12 +294,12 @@ class top_test_recovery extends top_group_base;
     // the commits since the rollback point are discarded with the held state: no comparison
     for (int unsigned m = 0; m < (triples ? 3 : 2); m++) begin
       int unsigned c;
-      c = member(k, m);
-      ends[c]                 = 1'b0;
-      free_from[c]            = -1;
-      env.mon[c].tentative    = 1'b0;
-      env.mon[c].first_bad    = -1;
-      env.mon[c].done         = 1'b1;
+      c                    = member(k, m);
+      ends[c]              = 1'b0;
+      free_from[c]         = -1;
+      env.mon[c].tentative = 1'b0;
+      env.mon[c].first_bad = -1;
+      env.mon[c].done      = 1'b1;
     end
     $display("group %0d stays held", k);
   endfunction
@@ -459,8 +459,8 @@ class top_test_recovery extends top_group_base;
     int unsigned other;
     kind_name = triples ? "triple" : "dual";
     worst = 0;
-    sum   = 0;
-    cnt   = 0;
+    sum = 0;
+    cnt = 0;
     other = 0;
     for (int unsigned k = 0; k < num_groups(); k++) begin
       foreach (rtrack[k].latency[i]) begin
@@ -475,8 +475,7 @@ class top_test_recovery extends top_group_base;
     end
     $display(
       "FIGURE recovery %s: mismatch to first resumed fetch, nothing outstanding: worst %0d cycles, mean %0.1f over %0d recoveries (target <= %0d); %0d more with an access outstanding",
-      kind_name, worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt, LatencyTarget,
-      other);
+      kind_name, worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt, LatencyTarget, other);
     grpt.check(cnt >= 3, $sformatf("only %0d recoveries with nothing outstanding", cnt));
     grpt.check(worst <= LatencyTarget, $sformatf(
                "recovery took %0d cycles, target %0d", worst, LatencyTarget));
@@ -532,8 +531,8 @@ class top_test_recovery extends top_group_base;
     grpt.check(done_upsets >= (upsets + 1) / 2, $sformatf(
                "only %0d of %0d upsets applied", done_upsets, upsets));
     // most upsets reach an output and are recovered (a held group ends the run's recoveries)
-    grpt.check(recovered >= (done_upsets + 1) / 2 || group_held.or() != 0,
-               $sformatf("only %0d recoveries for %0d upsets", recovered, done_upsets));
+    grpt.check(recovered >= (done_upsets + 1) / 2 || group_held.or() != 0, $sformatf(
+               "only %0d recoveries for %0d upsets", recovered, done_upsets));
     if (mode == "latency") report_latency();
     if (mode == "second") begin
       int unsigned restarts;

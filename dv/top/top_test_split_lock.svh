@@ -25,20 +25,20 @@ class top_test_split_lock extends top_group_base;
   localparam logic [11:0] HmrSplitStatus = 12'h060;
   localparam logic [31:0] SlWords = 32'h100;
 
-  bit          triple;
-  bit          barrier;
-  logic [7:0]  members;
-  int unsigned main_core;
-  logic [31:0] pc_enter;
-  logic [31:0] pc_crit;
-  logic [31:0] pc_exit;
-  logic [31:0] thread_lo[MaxCores];
-  logic [31:0] thread_hi[MaxCores];
-  longint      t_enter;
-  longint      t_crit;
-  longint      t_exit;
-  longint      t_exit_write;
-  longint      t_back[MaxCores];
+  bit                 triple;
+  bit                 barrier;
+  logic        [ 7:0] members;
+  int unsigned        main_core;
+  logic        [31:0] pc_enter;
+  logic        [31:0] pc_crit;
+  logic        [31:0] pc_exit;
+  logic        [31:0] thread_lo    [MaxCores];
+  logic        [31:0] thread_hi    [MaxCores];
+  longint             t_enter;
+  longint             t_crit;
+  longint             t_exit;
+  longint             t_exit_write;
+  longint             t_back       [MaxCores];
 
   function new(top_cfg cfg);
     string kind;
@@ -94,7 +94,7 @@ class top_test_split_lock extends top_group_base;
   task barrier_dma();
     int unsigned h;
     logic [31:0] buf_addr;
-    logic [ 1:0] resp;
+    logic [1:0] resp;
     int unsigned parked;
     logic [31:0] src;
     h      = triple ? triple_member(0, 1) : pair_member(0, 1);
@@ -121,16 +121,16 @@ class top_test_split_lock extends top_group_base;
     host_write(dl_pkg::PageDma, 12'h024, 32'd0);
     host_write(dl_pkg::PageDma, 12'h104, 32'h1);
     env.host.write32(cfg.slv_spm(cfg.spm_own(main_core) + SlWords + 32'h14), 32'h1, resp);
-    $display("[cycle %0d] DMA into core %0d's stack buffer %h started, core 0 goes", env.ctrl.cycle,
-             h, buf_addr);
+    $display("[cycle %0d] DMA into core %0d's stack buffer %h started, core 0 goes",
+             env.ctrl.cycle, h, buf_addr);
   endtask
 
   virtual task body();
-    longint      back;
-    logic [31:0] value;
-    bit          all_done;
-    string       kind_name;
-    string       barrier_name;
+    longint        back;
+    logic   [31:0] value;
+    bit            all_done;
+    string         kind_name;
+    string         barrier_name;
     for (int unsigned c = 0; c < n; c++) begin
       env.mon[c].sb.enabled = 1'b0;  // no Spike trace for this program
       thread_lo[c] = env.prog_symbol(c, "tb_sl_thread");
@@ -163,8 +163,8 @@ class top_test_split_lock extends top_group_base;
     end
     grpt.check(all_done, "not every core reached its exit");
     for (int unsigned c = 0; c < n; c++) begin
-      grpt.check(env.mon[c].exit_value == 32'h1,
-                 $sformatf("core%0d exit value %h, expected 1 (pass)", c, env.mon[c].exit_value));
+      grpt.check(env.mon[c].exit_value == 32'h1, $sformatf(
+                 "core%0d exit value %h, expected 1 (pass)", c, env.mon[c].exit_value));
     end
     kind_name    = triple ? "triple" : "dual";
     barrier_name = barrier ? " (barrier, DMA)" : "";
@@ -174,25 +174,25 @@ class top_test_split_lock extends top_group_base;
       grpt.check(t_back[c] >= 0, $sformatf("helper %0d never resumed its thread", c));
       if (t_back[c] - t_exit > back) back = t_back[c] - t_exit;
     end
-    grpt.check(t_enter >= 0 && t_crit >= 0 && t_exit >= 0,
-               $sformatf("measurement points: enter %0d critical %0d exit %0d", t_enter, t_crit,
-                         t_exit));
-    $display("FIGURE mode switch %s%s: independent to %s %0d cycles (target <= %0d), back %0d cycles (target <= %0d)",
-             kind_name, barrier_name, kind_name, t_crit - t_enter, EntryTarget, back, BackTarget);
+    grpt.check(t_enter >= 0 && t_crit >= 0 && t_exit >= 0, $sformatf(
+               "measurement points: enter %0d critical %0d exit %0d", t_enter, t_crit, t_exit));
+    $display(
+      "FIGURE mode switch %s%s: independent to %s %0d cycles (target <= %0d), back %0d cycles (target <= %0d)",
+      kind_name, barrier_name, kind_name, t_crit - t_enter, EntryTarget, back, BackTarget);
     // the part of the way back after the mode register's write (dl_split_exit's store, the
     // commit after the call), for reference
     $display("mode switch back from dl_split_exit's mode-register store: %0d cycles",
              back - (t_exit_write - t_exit));
     if (triple) begin
-      grpt.check(t_crit - t_enter <= EntryTarget,
-                 $sformatf("independent to triple took %0d cycles", t_crit - t_enter));
+      grpt.check(t_crit - t_enter <= EntryTarget, $sformatf(
+                 "independent to triple took %0d cycles", t_crit - t_enter));
       grpt.check(back <= BackTarget, $sformatf("back to independent took %0d cycles", back));
     end
     if (barrier) begin
       // CH_DONE_HEAD: [2:0] STATUS 1 (OK), [31:16] TAG 1
       host_read(dl_pkg::PageDma, 12'h110, value);
-      grpt.check(value[2:0] === 3'd1 && value[31:16] === 16'd1,
-                 $sformatf("DMA channel 0 CH_DONE_HEAD %h, expected status OK, tag 1", value));
+      grpt.check(value[2:0] === 3'd1 && value[31:16] === 16'd1, $sformatf(
+                 "DMA channel 0 CH_DONE_HEAD %h, expected status OK, tag 1", value));
     end
     hmr_expect("mode register at the end", triple ? HmrTripleMode0 : HmrPairMode0, 32'h0,
                32'h0000_0033);
