@@ -26,19 +26,28 @@ unit or feature     state, and the ports it will drive
                     unit*, What was run; the top-level recovery tests (test plan, *Rapid
                     recovery and split-lock*) run, their failures are listed below.
                     Weaknesses: a WFI of the
-                    re-executed stream before its last logged access sleeps with interrupts
-                    masked during the replay, so the replay watchdog fires and, after the
-                    restarts, the group ends held; a triple whose check finds an
-                    uncorrectable word after it was held (two members differed, or a
-                    restart) ends held, without the software path; ``rec_withdraw`` has no
-                    parking target to act on until the event unit and work queues exist.
+                    re-executed stream before its last logged access gets the slot's
+                    interrupts back, but if the interrupt that woke it the first time is no
+                    longer pending, or another one is taken first, the replay watchdog or a
+                    replay fault restarts the sequence and, after the restarts, the group
+                    ends held (not seen in a run: no test has such a stream); a triple whose
+                    check finds an uncorrectable word after it was held (two members
+                    differed, or a restart) ends held, without the software path; the
+                    drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
+                    level.
 ``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
                     the 64-line interrupt controller. Today every core's interrupt inputs are 0;
                     ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
                     interrupt-controller pages answer err. WFI therefore sleeps until reset in
                     the cluster (the core's own tests drive its interrupt inputs).
-``dl_wq``           Not built. Work-queue dispatcher; its page answers err (DECERR from the
-                    slave port); no blocking pop exists.
+``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
+                    page, park into the slot clock gates, withdraw from the slot's wake, host
+                    interrupt source 2). Lint and elaboration clean at both presets. Not yet
+                    verified: its reference model and top-level tests are being written from
+                    *Work-queue dispatcher*; the designer's smoke runs (outside the
+                    repository, not make targets) are the only simulation so far. Its event
+                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
+                    ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
                     fabric master's DMA sources are idle. The DMA target is not measured.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
@@ -71,67 +80,7 @@ of the top-level recovery and split-lock tests on the branch that holds the reco
 with the split-lock state machines (before the split-lock branch's fixes of the lock's fetch
 kill and the work-queue merge, which conflict with it in ``dl_cluster``), fixed seeds:
 
-==============================  ===============================================================
-test                            failure and reason
-==============================  ===============================================================
-rec_triple_pipe                 RTL (core, with the recovery unit's hold after the check): the
-                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
-                                outvoted member of a triple. An EX/MEM upset of a result makes
-                                the member's control flow differ; a triple with one outvoted
-                                member keeps running on its voted outputs while its check runs
-                                (rapid recovery document, When the hold starts), and the
-                                fan-out gives the outvoted member the response of an access
-                                only the majority made. Either the core's response assertions
-                                must allow a core that is outvoted, or the outvoted member must
-                                be held at once (the majority alone running on).
-rec_latency_triple              Target missed: 34 cycles from the mismatch to the resumed fetch
-                                in one of 8 triple recoveries with nothing outstanding at the
-                                mismatch (mean 26.1; 25 in the other seven), ``make
-                                perf_top_recovery``. The triple runs on during its check and
-                                issued an access then, which the drain waits for (2 entries in
-                                the replay log at the release). With the hold from the cycle
-                                after the trigger it would be the pair's 24. (rec_triple_pipe
-                                saw 36 with an outstanding access, outside the target's
-                                condition.)
-sl_mode_switch_triple           Target missed: back to independent 202 cycles (201 from
-                                ``dl_split_exit``'s mode-register store) against 200; the entry
-                                takes 304 cycles (target 450), ``make perf_top_mode_switch``.
-                                The pair beside it (sl_mode_switch_pair, no target): 273 and
-                                199.
-sl_mode_switch_triple_bm        RTL (fixed on the split-lock branch, not merged here): the
-                                assertion ``a_rsp_expected`` of ``dl_core_frontend`` fires in
-                                helper 2 after the lock: it receives the answer to a fetch that
-                                only another member sent (the split-lock branch now forces the
-                                fetch kill at the lock and in every clear).
-sl_barrier_dma,                 needs dl_event and dl_dma, not merged on this branch (the
-sl_barrier_dma_bm               event page answers DECERR); never run to the end
-rec_wq_pop,                     needs dl_wq, not merged on this branch (merged in main, but its
-rec_wq_pop_triple_bm            wiring conflicts with the recovery unit's in ``dl_cluster``; the
-                                work-queue page answers DECERR); never run to the end
-top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
-top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
-                                (``dv/model``) does too; the redundancy unit now accepts it as a
-                                split-lock exit (mode requests, case 10). The test and the
-                                model need the new cases. Its last step (groups formed with a
-                                helper whose boot address differs, now re-synchronized by the
-                                recovery unit) has not run past that point.
-==============================  ===============================================================
-
-RTL fault found and fixed meanwhile on the recovery branch: ``dl_cluster`` instantiated
-``dl_recovery`` with ``RetireOnResponse`` = 1 after the core's backup report became registered,
-so an access whose instruction committed in the cycle before a mismatch was retired from the
-replay log but not taken by the backup set, and was performed a second time after the rollback
-(rec_lrsc: an LR re-executed and forwarded, its SC succeeding across the recovery;
-rec_pair_backup and rec_latency_pair: one access more than Spike's memory instructions).
-Before the redundancy unit took the recovery unit's hold, release and fault events, a triple
-held by a recovery was not gated, its release kept OUTVOTED and the recovery unit's fault codes
-reached no log; those tests pass now.
-
-Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
-by its author): GROUP_CAUSE after a restart holds the second mismatch's code
-(``FaultRecoveryAgain``), the restart being the last sequence started; GROUP_STATE's restart
-count stays at 3 when the fourth second mismatch holds the group.
-
+==============================  ========================================================
 Targets missed or not yet measured
 ----------------------------------
 
@@ -192,9 +141,13 @@ Weaknesses
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
-* Slave port: the register path takes about five core cycles per word. A burst that crosses a
-  4 KiB boundary (an AXI violation by the master) is not rejected: its beat addresses wrap inside
-  the first 4 KiB page.
+* Slave port: the register path takes about five core cycles per word.
+* Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
+  urgent queue holds back every other class for as long as it stays non-empty (as specified;
+  there is no urgent-grant limit as in the scratchpad). With several answers buffered in one
+  cycle (withdraws of several cores, empty try-pops, a descriptor) they leave one per cycle, so
+  the last withdraw answer can exceed the protocol's two-cycle bound by up to ``NumRegSrcs - 1``
+  cycles. The pop and push counters wrap at 2**32.
 * The Spike platform of the core tests fixes the scratchpad at 128 KiB, also at board-mgmt.
 * Instruction cache: an L1 refill is an INCR burst from beat 0, so a fetch that misses in the L1
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at

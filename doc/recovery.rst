@@ -112,14 +112,14 @@ the last ones whose report was checked (cycle ``t - 1``). Every data access that
 (granted, not cancelled at the main slot) and whose instruction was not among those commits has
 a replay-log entry that no accepted ``mem_retire`` has retired: an entry is retired exactly by the
 accepted report that carries the instruction's commit (or trap). The restored state plus the log
-is therefore exactly the state before those accesses plus their responses. With the core report
-of today (combinational: the report of cycle ``t`` describes the commits of cycle ``t``, and
-``mem_retire`` is 0), the same holds with every index one lower, except that ``mem_retire`` is not
-there; ``dl_recovery`` then derives it (parameter ``RetireOnResponse`` = 1, set by ``dl_cluster``
-until the core drives ``mem_retire``): the retire of the report of cycle ``t`` is "the oldest
-logged entry received its response in cycle ``t``". That is exact for this core, whose
-instruction with a granted, uncancelled access leaves WB in its response cycle (WB stalls only
-for an outstanding response or ``hold_i``).
+is therefore exactly the state before those accesses plus their responses. With a combinational
+report (the report of cycle ``t`` describes the commits of cycle ``t``, and ``mem_retire`` is
+0, as the core had it before its report was registered), the same holds with every index one lower, except that ``mem_retire`` is not
+there; ``dl_recovery`` can then derive it (parameter ``RetireOnResponse`` = 1): the retire of
+the report of cycle ``t`` is "the oldest logged entry received its response in cycle ``t``".
+That is exact for such a core, whose instruction with a granted, uncancelled access leaves WB in
+its response cycle (WB stalls only for an outstanding response or ``hold_i``). ``dl_cluster``
+sets ``RetireOnResponse`` = 0: the core registers its report and drives ``mem_retire``.
 
 Check with in-place correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -199,7 +199,10 @@ is empty: the main core slept with every access committed and retired); *replayi
   retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
   ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``), so that the re-executed stream
-  reaches its logged accesses before any interrupt is taken; they are delivered after the replay;
+  reaches its logged accesses before any interrupt is taken; they are delivered after the replay,
+  and from the cycle after the main slot sleeps (``slot_sleep_i``) until the replay ends: a WFI
+  of the re-executed stream was left by an interrupt the first time, whose handler may have made
+  the logged accesses that follow;
 * a watchdog of ``ReplayTimeout = 1024`` cycles without a replay grant, counted only while the
   controller is idle and the group is not held, is a replay fault.
 
@@ -497,8 +500,9 @@ Integration in the cluster
 * ``rec_sw_irq[c]`` enters the slot's platform interrupt bit ``IrqPlatRecovery`` directly until
   the event unit exists, and ``rec_irq_mask[c]`` masks the slot's interrupts while its log
   replays (the debug module's halt request is to be masked the same way once it exists);
-* ``rec_withdraw`` is for the withdraw input of the parking targets (event unit, work queues),
-  which do not exist yet.
+* ``rec_withdraw`` enters ``reg_withdraw`` (``rec_withdraw[s] | slot_out[s].wake`` for core
+  slots), the withdraw input of every parking target: today ``dl_wq`` (blocking pop); the event
+  unit's barrier and event waits once it exists.
 
 ``dl_hmr``'s recovery inputs (``rec_hold_i``, ``rec_clear_i``, ``rec_busy_i``, ``rec_held_i``,
 ``sync_fail_i``, ``group_release_i``, ``rec_event_valid_i``, ``rec_event_i``) and its outputs
@@ -526,13 +530,28 @@ cycle 7 until SP[0] is written, one clear cycle with the hold once the group sle
 release when SP[0] is written 0); a rollback over a logged store (answered from the log with
 its first response, not forwarded, interrupts masked while replaying, the next access
 forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed access
-(FaultReplay, restart, then answered from the log). The bench was checked against two
-deliberate RTL faults (in-place correction disabled, replay answer taken from the router),
-which it reported. Not covered by it: lock sequences, restarts in the restore beats and the
-restart limit, RESYNC, DEFER_TRIPLE, the drain of outstanding accesses and withdraw, a full
-log, cancelled replay grants, the watchdog, helper cores' invalid words.
+(FaultReplay, restart, then answered from the log); a lock sequence (cause LOCK, the request
+ended by the release) and a lock whose check finds an uncorrectable word (one ``sync_fail_o``
+in cycle 7, no clear); second mismatches in restore beat 5 (restart from the drain with the
+restart count, the fourth one held, FaultRecoveryAgain each time); an access outstanding for 12
+cycles at the mismatch (withdraw high in every drain cycle, clear two cycles after the
+response, the response replayed after the rollback); a cancelled replay grant (answered, no
+entry consumed). The bench was checked against two deliberate RTL faults (in-place correction
+disabled, replay answer taken from the router), which it reported. Also covered: with
+DEFER_TRIPLE an outvoted member starts nothing and its reports are taken, two members without a
+majority start a sequence held from the next cycle; RESYNC re-synchronizes an idle triple like
+an outvote (cause 0); a full log holds the fifth access ungranted until a retire has been
+written; a group that sleeps while it replays gets its interrupts back until the replay ends.
+Not covered by it: the watchdog, two members differing during a sequence, helper
+cores' invalid words, group slots other than 0.
 
-No repository test checks a recovery at the top level yet. The existing top-level tests were run; those
+No repository test checks a recovery at the top level yet.
+
+``make BUILD=build-recovery synth-dl_recovery`` (flow-offload, slow corner, before placement):
+151,762 cells, 19,657 um2, 16,548 flip-flops, worst setup slack +518.0 ps at 2.5 ns (input
+``group_mode_i`` to ``group_release_o``), worst register-to-register slack +667.5 ps (a check
+beat through a decoder and the corrected-word count into CORR_COUNT), no failing endpoint
+(*Implementation*, Results). The existing top-level tests were run; those
 that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
 now see it recovered (*Known issues*).
 
