@@ -32,6 +32,8 @@ class top_recovery_track;
   bit active;
   bit held_forever;
   bit sw_wait;
+  logic [31:0] skip_lo;  // the main core's scoreboard skip range
+  logic [31:0] skip_hi;
   longint t_mismatch;
   int unsigned rollback_idx;
   logic [31:0] want_regs[32];
@@ -130,6 +132,8 @@ class top_recovery_track;
     active         = 1'b1;
     t_mismatch     = cyc;
     rollback_idx   = mon.index_at(cyc - (registered_report ? 2 : 1));
+    skip_lo        = mon.sb.skip_lo;
+    skip_hi        = mon.sb.skip_hi;
     spike_regs(mon.sb, rollback_idx, want_regs);
     want_pc       = (rollback_idx < mon.sb.expected.size()) ? mon.sb.expected[rollback_idx].pc : '0;
     clears        = 0;
@@ -392,11 +396,19 @@ class top_recovery_track;
 
   // The release: the restore was complete and held on after the last machine-state write.
   function void finish_recovery(longint cyc);
+    bit in_skip;
     active        = 1'b0;
     release_cycle = cyc;
     recoveries++;
     want_fetch = 1'b1;
     rpt.check(clears > 0, $sformatf("group %0d released without a clear", group));
+    // a rollback point inside a routine outside Spike's trace (the scoreboard's skip range):
+    // Spike has no state there; the restore is checked for completeness only
+    in_skip = pc_seen && got_pc >= skip_lo && got_pc < skip_hi;
+    if (in_skip) begin
+      $display("group %0d: restored pc %h inside a routine outside Spike's trace", group, got_pc);
+      want_pc = got_pc;
+    end
     rpt.check(
       pc_seen && got_pc === want_pc, $sformatf(
       "group %0d: restored pc %h (written %0d), Spike's next pc %h", group, got_pc, pc_seen, want_pc
@@ -409,7 +421,7 @@ class top_recovery_track;
               cyc
               ));
     for (int r = 1; r < 32; r++) begin
-      rpt.check(rf_seen[r] && got_regs[r] === want_regs[r], $sformatf(
+      rpt.check(rf_seen[r] && (in_skip || got_regs[r] === want_regs[r]), $sformatf(
                 "group %0d: restored x%0d = %h (written %0d), Spike holds %h",
                 group,
                 r,

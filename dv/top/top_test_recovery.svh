@@ -474,10 +474,12 @@ class top_test_recovery extends top_group_base;
       end
     end
     $display(
-      {"FIGURE recovery %s: mismatch to first resumed fetch, nothing outstanding: worst %0d ",
-       "cycles, mean %0.1f over %0d recoveries (target <= %0d); %0d more with an access ",
-       "outstanding"},
-      kind_name, worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt, LatencyTarget, other);
+      "%s",
+      $sformatf(
+        {"FIGURE recovery %s: mismatch to first resumed fetch, nothing outstanding: worst %0d ",
+         "cycles, mean %0.1f over %0d recoveries (target <= %0d); %0d more with an access ",
+         "outstanding"}, kind_name, worst, (cnt > 0) ? real'(sum) / cnt : 0.0, cnt, LatencyTarget,
+          other));
     grpt.check(cnt >= 3, $sformatf("only %0d recoveries with nothing outstanding", cnt));
     grpt.check(worst <= LatencyTarget, $sformatf(
                "recovery took %0d cycles, target %0d", worst, LatencyTarget));

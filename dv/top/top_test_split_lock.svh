@@ -177,9 +177,11 @@ class top_test_split_lock extends top_group_base;
     grpt.check(t_enter >= 0 && t_crit >= 0 && t_exit >= 0, $sformatf(
                "measurement points: enter %0d critical %0d exit %0d", t_enter, t_crit, t_exit));
     $display(
-      {"FIGURE mode switch %s%s: independent to %s %0d cycles (target <= %0d), back %0d cycles ",
-       "(target <= %0d)"},
-      kind_name, barrier_name, kind_name, t_crit - t_enter, EntryTarget, back, BackTarget);
+      "%s",
+      $sformatf(
+        {"FIGURE mode switch %s%s: independent to %s %0d cycles (target <= %0d), back %0d cycles ",
+         "(target <= %0d)"}, kind_name, barrier_name, kind_name, t_crit - t_enter, EntryTarget,
+          back, BackTarget));
     // the part of the way back after the mode register's write (dl_split_exit's store, the
     // commit after the call), for reference
     $display("mode switch back from dl_split_exit's mode-register store: %0d cycles",
