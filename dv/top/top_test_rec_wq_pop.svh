@@ -19,6 +19,8 @@ class top_test_rec_wq_pop extends top_test_recovery;
   localparam logic [11:0] WqQstatus0 = 12'h108;
   localparam logic [11:0] WqQpopped0 = 12'h110;
 
+  int unsigned pushes_done;
+
   function new(top_cfg cfg);
     super.new(cfg);
   endfunction
@@ -104,16 +106,18 @@ class top_test_rec_wq_pop extends top_test_recovery;
                )) << 16));
     end
     env.boot();
-    fork
-      for (int unsigned k = 0; k < num_groups(); k++) begin
-        automatic int unsigned kk = k;
-        fork
+    pushes_done = 0;
+    for (int unsigned k = 0; k < num_groups(); k++) begin
+      automatic int unsigned kk = k;
+      fork
+        begin
           push_all(kk);
-        join_none
-      end
-      for (int unsigned i = 0; i < upsets; i++) upset_parked(i % num_groups());
-    join
-    wait fork;
+          pushes_done++;
+        end
+      join_none
+    end
+    for (int unsigned i = 0; i < upsets; i++) upset_parked(i % num_groups());
+    wait (pushes_done == num_groups());
     wait_ends();
     end_run();
     for (int unsigned k = 0; k < num_groups(); k++) begin
