@@ -77,10 +77,80 @@ Failing tests
 
 Every name below is in ``XFAIL`` of ``dv/top/unit.mk`` or ``dv/top/tests_recovery.mk``. Results
 of the top-level recovery and split-lock tests on the branch that holds the recovery unit merged
-with the split-lock state machines (before the split-lock branch's fixes of the lock's fetch
-kill and the work-queue merge, which conflict with it in ``dl_cluster``), fixed seeds:
+with the split-lock state machines and the work queues (before the split-lock branch's later
+fixes of the lock's fetch kill, whose merge conflicts with it in ``dl_cluster``), fixed seeds:
 
-==============================  ========================================================
+==============================  ===============================================================
+test                            failure and reason
+==============================  ===============================================================
+rec_triple_pipe                 RTL (core, with the recovery unit's hold after the check): the
+                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
+                                outvoted member of a triple. An EX/MEM upset of a result makes
+                                the member's control flow differ; a triple with one outvoted
+                                member keeps running on its voted outputs while its check runs
+                                (rapid recovery document, When the hold starts), and the
+                                fan-out gives the outvoted member the response of an access
+                                only the majority made. Either the core's response assertions
+                                must allow a core that is outvoted, or the outvoted member must
+                                be held at once (the majority alone running on).
+rec_latency_triple              Target missed: 36 cycles worst from the mismatch to the resumed
+                                fetch over 8 triple recoveries with nothing outstanding at the
+                                mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
+                                The triple runs on during its check and issued an access then,
+                                which the drain waits for (entries in the replay log at the
+                                release). With the hold from the cycle after the trigger it
+                                would be the pair's 24.
+sl_mode_switch_triple           Target missed: back to independent 209 cycles (208 from
+                                ``dl_split_exit``'s mode-register store) against 200; the entry
+                                takes 257 cycles (target 450), ``make perf_top_mode_switch``.
+                                The pair beside it (sl_mode_switch_pair, no target): 233 and
+                                180. A build before the work-queue merge gave 304 and 202 for
+                                the triple.
+sl_mode_switch_triple_bm,       RTL (fixed on the split-lock branch, not merged here): the
+sl_barrier_dma_bm               assertion ``a_rsp_expected`` of ``dl_core_frontend`` fires in a
+                                helper after the lock: it receives the answer to a fetch that
+                                only another member sent (the split-lock branch now forces the
+                                fetch kill at the lock and in every clear). sl_barrier_dma_bm
+                                also needs dl_event and dl_dma.
+sl_barrier_dma                  needs dl_event and dl_dma, not merged on this branch (the
+                                event page answers DECERR); never run to the end
+rec_wq_pop,                     needs the cluster model's work-queue page and push page (being
+rec_wq_pop_triple_bm            written on the event and work-queue verification branch, not
+                                merged here): the host scoreboard expects DECERR for every push
+                                and QCFG access that ``dl_wq`` answers. At flow-offload the
+                                rest runs: four upsets with a pop parked, each recovered with
+                                the rollback point inside the pop routine, and every core's
+                                program to its end with Spike's trace matched outside the
+                                routine (the run's own end checks: see the result of the last
+                                run in the final report).
+top_regs, top_regs_bm           The register walk compares the host's view with the cluster
+                                model, which has the recovery unit's page (``dv/model``) but
+                                not yet the work queues: it expects DECERR from page 0x5 and
+                                from the push page 0x10, where ``dl_wq`` now answers.
+top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
+top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
+                                (``dv/model``) does too; the redundancy unit now accepts it as a
+                                split-lock exit (mode requests, case 10). The test and the
+                                model need the new cases. Its last step (groups formed with a
+                                helper whose boot address differs, now re-synchronized by the
+                                recovery unit) has not run past that point.
+==============================  ===============================================================
+
+RTL fault found and fixed meanwhile on the recovery branch: ``dl_cluster`` instantiated
+``dl_recovery`` with ``RetireOnResponse`` = 1 after the core's backup report became registered,
+so an access whose instruction committed in the cycle before a mismatch was retired from the
+replay log but not taken by the backup set, and was performed a second time after the rollback
+(rec_lrsc: an LR re-executed and forwarded, its SC succeeding across the recovery;
+rec_pair_backup and rec_latency_pair: one access more than Spike's memory instructions).
+Before the redundancy unit took the recovery unit's hold, release and fault events, a triple
+held by a recovery was not gated, its release kept OUTVOTED and the recovery unit's fault codes
+reached no log; those tests pass now.
+
+Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
+by its author): GROUP_CAUSE after a restart holds the second mismatch's code
+(``FaultRecoveryAgain``), the restart being the last sequence started; GROUP_STATE's restart
+count stays at 3 when the fourth second mismatch holds the group.
+
 Targets missed or not yet measured
 ----------------------------------
 
@@ -89,14 +159,14 @@ target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and mean over 8
                                                 recoveries (``make perf_top_recovery``,
-                                                rec_latency_pair). Triple missed: 34 cycles
-                                                worst, mean 26.1 over 8 (rec_latency_triple,
+                                                rec_latency_pair). Triple missed: 36 cycles
+                                                worst, mean 26.4 over 8 (rec_latency_triple,
                                                 Failing tests).
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
-Independent to triple <= 450 cycles, back       Entry met: 304 cycles; back missed: 202
+Independent to triple <= 450 cycles, back       Entry met: 257 cycles; back missed: 209
 <= 200                                          cycles (``make perf_top_mode_switch``,
                                                 sl_mode_switch_triple; the dual switch beside
-                                                it: 273 and 199).
+                                                it: 233 and 180).
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
