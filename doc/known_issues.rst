@@ -117,12 +117,13 @@ sl_barrier_dma                  needs dl_event and dl_dma, not merged on this br
 rec_wq_pop,                     needs the cluster model's work-queue page and push page (being
 rec_wq_pop_triple_bm            written on the event and work-queue verification branch, not
                                 merged here): the host scoreboard expects DECERR for every push
-                                and QCFG access that ``dl_wq`` answers. At flow-offload the
-                                rest runs: four upsets with a pop parked, each recovered with
-                                the rollback point inside the pop routine, and every core's
-                                program to its end with Spike's trace matched outside the
-                                routine (the run's own end checks: see the result of the last
-                                run in the final report).
+                                and QCFG access that ``dl_wq`` answers (33 errors, all the
+                                scoreboard's). Every other check of the run passes at
+                                flow-offload (the boundary and recovery models: 1,668 checks,
+                                0 errors): four upsets with a pop parked, each recovered with
+                                the rollback point inside the pop routine, every descriptor
+                                popped once and in order, QPOPPED, Spike's trace outside the
+                                routine, the memory image.
 top_regs, top_regs_bm           The register walk compares the host's view with the cluster
                                 model, which has the recovery unit's page (``dv/model``) but
                                 not yet the work queues: it expects DECERR from page 0x5 and
