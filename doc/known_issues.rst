@@ -83,7 +83,7 @@ fixes of the lock's fetch kill, whose merge conflicts with it in ``dl_cluster``)
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-rec_triple_pipe                 RTL (core, with the recovery unit's hold after the check): the
+top_rec_triple_pipe             RTL (core, with the recovery unit's hold after the check): the
                                 assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
                                 outvoted member of a triple. An EX/MEM upset of a result makes
                                 the member's control flow differ; a triple with one outvoted
@@ -93,29 +93,29 @@ rec_triple_pipe                 RTL (core, with the recovery unit's hold after t
                                 only the majority made. Either the core's response assertions
                                 must allow a core that is outvoted, or the outvoted member must
                                 be held at once (the majority alone running on).
-rec_latency_triple              Target missed: 36 cycles worst from the mismatch to the resumed
+top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch to the resumed
                                 fetch over 8 triple recoveries with nothing outstanding at the
                                 mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
                                 The triple runs on during its check and issued an access then,
                                 which the drain waits for (entries in the replay log at the
                                 release). With the hold from the cycle after the trigger it
                                 would be the pair's 24.
-sl_mode_switch_triple           Target missed: back to independent 209 cycles (208 from
+top_sl_mode_switch_triple       Target missed: back to independent 209 cycles (208 from
                                 ``dl_split_exit``'s mode-register store) against 200; the entry
                                 takes 257 cycles (target 450), ``make perf_top_mode_switch``.
                                 The pair beside it (sl_mode_switch_pair, no target): 233 and
                                 180. A build before the work-queue merge gave 304 and 202 for
                                 the triple.
-sl_mode_switch_triple_bm,       RTL (fixed on the split-lock branch, not merged here): the
-sl_barrier_dma_bm               assertion ``a_rsp_expected`` of ``dl_core_frontend`` fires in a
+top_sl_mode_switch_triple_bm,   RTL (fixed on the split-lock branch, not merged here): the
+top_sl_barrier_dma_bm           assertion ``a_rsp_expected`` of ``dl_core_frontend`` fires in a
                                 helper after the lock: it receives the answer to a fetch that
                                 only another member sent (the split-lock branch now forces the
                                 fetch kill at the lock and in every clear). sl_barrier_dma_bm
                                 also needs dl_event and dl_dma.
-sl_barrier_dma                  needs dl_event and dl_dma, not merged on this branch (the
+top_sl_barrier_dma              needs dl_event and dl_dma, not merged on this branch (the
                                 event page answers DECERR); never run to the end
-rec_wq_pop,                     needs the cluster model's work-queue page and push page (being
-rec_wq_pop_triple_bm            written on the event and work-queue verification branch, not
+top_rec_wq_pop,                 needs the cluster model's work-queue page and push page (being
+top_rec_wq_pop_triple_bm        written on the event and work-queue verification branch, not
                                 merged here): the host scoreboard expects DECERR for every push
                                 and QCFG access that ``dl_wq`` answers (33 errors, all the
                                 scoreboard's). Every other check of the run passes at
