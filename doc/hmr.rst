@@ -26,9 +26,13 @@ file                   function
 =====================  =========================================================================
 dl_hmr_pkg             core output and input bundles, register offsets, fault-log entry, group
                        membership functions
-dl_hmr                 top: group decode, voters and checkers per group, output selection and
-                       gating, held state of groups, clear of a split held group, started
-                       state of the cores, fault events; assertions
+dl_hmr                 top: split-lock state machine, triple and pair per group slot, group
+                       decode, output selection, hold and clear of the cores, started,
+                       returning and outstanding-access state of the cores and slots, fault
+                       events; assertions
+dl_hmr_triple          one triple: majority voter, OUTVOTED mask, two-member detection, output
+                       gating, held state
+dl_hmr_pair            one pair: request check and full check, output gating, held state
 dl_hmr_fanout          input fan-out: each core takes its own slot's bundle or its group's main
                        slot's bundle
 dl_hmr_voter           bitwise majority of three vectors with a mismatch flag per input
@@ -310,7 +314,10 @@ clear of the helpers at an exit or an aborted entry, the clear of a returning he
 (*Split-lock*) and the clear of a held group's split. Every term is a flop; the ORs are the only
 logic. In a cycle where ``rec_clear_i[g]`` is 1, the main slot's ``fetch_kill`` is forced to 1
 (the members are held, so no fetch request leaves): it discards every answer the slot's L0 still
-owes to fetches accepted before the hold, because a cleared core expects none. While a sequence
+owes to fetches accepted before the hold, because a cleared core expects none. The same forced
+kill comes at the main slot in the first cycle of a lock (*Split-lock*) and at the core's own
+slot in every clear of an independent core by this unit (exit, failed lock, returning core,
+split of a held group), where the slot's request valids and flush are also 0. While a sequence
 holds the group (``rec_hold_i[g]`` or the lock of slot ``g``, both flops) the main slot is gated
 as for a held group: no fetch valid, kill (except the forced one), flush, debug handshake or data
 request valid leaves, and a presented data request is cancelled.
@@ -487,7 +494,11 @@ unit locks once every member sleeps with nothing outstanding.* In detail:
      the slot outstanding (``dl_hmr`` counts the slot's grants and responses),
    * the recovery unit of slot ``k`` is idle,
 
-   the group is locked at the end of cycle ``t``: from cycle ``t + 1`` the mode is active
+   the group is locked at the end of cycle ``t``. In cycle ``t + 1`` the main slot's
+   ``fetch_kill`` is forced to 1: from then on every member receives the main slot's answers,
+   and a fetch that the main core's L0 still owes (a sleeping core's gated clock may even have
+   missed its acceptance) must reach no member; the members are held, so no fetch request
+   leaves. From cycle ``t + 1`` the mode is active
    (ACTIVE = 1: fan-out, voters or checkers, ID remap), SL_STATE = SYNC, every member is held,
    SAVED of the members is cleared, and ``sync_req_o[k]`` asks the recovery unit for its lock
    sequence (check of the main core's backup set, synchronous clear of every member, restore of
@@ -555,11 +566,11 @@ the mode is independent one cycle after the write; the helper's clear is in that
 
 The software of ``sw/`` (*Software*, Split-lock routines) keeps both paths short: the helper's
 save reuses the trap entry's frame of the caller-saved registers, ``mepc`` and ``mstatus`` and
-adds 14 registers and 7 CSRs; the reload is the boot code's first step, before ``mtvec`` and the
-stack. Estimate from the instruction counts and the core's issue rules (a CSR instruction and a
-fence serialize, about 4 cycles each; one store or load per cycle; an uncached register access
-about 6 cycles), with every fetch hitting in the L0 or L1; **not measured** (the top-level
-measurement needs the recovery unit, which performs the lock sequence):
+adds 14 registers and 5 CSRs; the reload is the boot code's first step, before ``gp``, ``mtvec``
+and the stack, loads the CSR values ahead of their writes and returns straight to the trap
+entry's epilogue. Estimate from the instruction counts and the core's issue rules (a CSR
+instruction and a fence serialize, about 4 cycles each; one store or load per cycle; an uncached
+register access about 6 cycles), with every fetch hitting in the L0 or L1:
 
 =========================================  ===============  ================================
 step                                        cycles           from
@@ -567,23 +578,43 @@ step                                        cycles           from
 main core: mode write accepted              0                ``dl_split_enter``
 helper interrupt up, helper wakes, traps    1 .. 8
 trap entry: 18 stores, 3 CSR reads          about 35         ``dl_trap_entry``
-save: 16 stores, 8 CSR reads, fence, SP     about 75         ``dl_split_helper_save``
+save: 16 stores, 6 CSR reads, fence, SP     about 65         ``dl_split_helper_save``
 write, ``mie`` write, WFI
 lock (last member asleep) to release        28               above
 members read the mode register, return      about 15         ``dl_split_enter``
-**independent to triple**                   **about 165**    target 450
+**independent to triple**                   **about 155**    target 450
 group: mode write (EN = 0) accepted         0                ``dl_split_exit``
-helpers cleared, boot code, SP read         about 25         ``boot.S``
-reload: 7 CSR writes, 16 loads, fence,      about 70         ``dl_split_helper_restore``
-SP write of 0
-trap-entry epilogue: 2 CSR writes, 16       about 35         ``dl_trap_entry``
+helpers cleared, boot code, SP read         about 20         ``boot.S``
+reload: 5 CSR writes, 16 loads, SP write    about 45         ``dl_split_helper_restore``
+of 0
+trap-entry epilogue: 2 CSR writes, 17       about 30         ``dl_trap_entry``
 loads, ``mret``
-**back to independent**                     **about 130**    target 200
+**back to independent**                     **about 100**    target 200
 =========================================  ===============  ================================
 
 Cold instruction fetches add the L1 or fabric latency per 32-byte line (the entry path is about
 six lines, the exit path about five); with ``DL_SPLIT_SAVE_PMP`` (PMP registers saved and
 reloaded) each path takes about 100 cycles more.
+
+Measured (``make test_top_sl_mode_switch_triple`` and ``test_top_sl_mode_switch_pair``, the
+verification branch's top-level tests of the mission-critical section, flow-offload, run on a
+local merge of this branch with the recovery unit's branch and the verification branch, before
+the event unit was merged, with the helper interrupt wired straight to the cores; this branch
+alone has no recovery unit to perform the lock sequence, so the figures are not reproducible
+here): independent to triple 301 cycles, back 158; independent to dual 240,
+back 156 (from the main core's call of ``dl_split_enter`` to its first instruction in the
+section, and from its call of ``dl_split_exit`` to the last helper's first instruction back in
+its thread; cold caches). Board-mgmt (``test_top_sl_mode_switch_triple_bm``, same setting; the
+requirements measure the targets at flow-offload only): 495 and 189 cycles. There, by a probe
+of the unit's signals in the same run, the helpers' SP writes came 246 and 425 cycles after
+their helper interrupts (the estimate above: about 110), the lock 9 cycles after the last one
+and the release 23 cycles after the lock: the entry is dominated by the helpers' first, cold
+fetches of the trap entry and the save (each core runs its own copy of the routines) through
+the smaller L1 with two refill slots and the 64-bit master port. The figures
+move by tens of cycles with the code's placement in the caches: two other placements of the
+same routines measured 258 and 164, and 288 and 181 cycles at flow-offload. An earlier version
+of the exit path (``mcause`` and ``mtval`` reloaded, a fence before the SP write, the reload
+after ``gp``) measured 202 cycles back.
 
 Timing budget
 -------------
@@ -620,11 +651,13 @@ into its report stage register and writes the backup set in cycle ``t + 1`` only
 passed; a mismatch in cycle ``t`` therefore freezes the set before the report of cycle ``t`` is
 written, and the set holds the state after the last commits whose report was checked. The replay
 log is retired by the same accepted reports (``mem_retire``), so it holds exactly the accesses of
-the instructions after that state. Until the core's registered report lands, the report is
-combinational (the commits of cycle ``t`` in the report of cycle ``t``, its register write data
-behind the scratchpad's RAM output and the load alignment); the argument is the same with the
-indices one lower, and the recovery unit derives the retire from the response cycle (*Rapid
-recovery unit*, Writing). Where the full check ends, three kinds of paths start:
+the instructions after that state. ``dl_hmr`` itself takes no timing from the report: it
+compares the bundle of each cycle as it comes, ``mem_retire`` included, and passes the main
+slot's (voted or checked) report on. At a lock the report of the main core's WFI commit comes in
+the same cycle as its registered ``sleep``, so the report of the lock cycle, which the recovery
+unit still writes (the trigger is the sync request of the next cycle), already holds the WFI:
+the restored next PC is the instruction after it. Where the full check ends, three kinds of
+paths start:
 
 * the pair's data cancel, through the data router and the scratchpad crossbar to the bank's
   write enable, the reservation update and the registered targets' commit. This path exists by
@@ -675,9 +708,8 @@ hierarchical names. In short:
   ``rec_hold``, ``rec_clear``, ``rec_busy``, ``rec_held``, ``sync_fail``, ``group_release`` and
   fault events come back (``u_recovery``);
 * ``helper_irq_o`` is ``hmr_helper_irq`` and ``group_event_o`` is ``hmr_group_event`` of the
-  cluster (to ``dl_event``; until it is wired the helper interrupt goes straight into the slot's
-  platform interrupt bit ``IrqPlatHelper`` and the group events go nowhere). Until
-  ``dl_recovery`` is wired, the inputs from it are 0: a lock then stays in SYNC (no lock
+  cluster, into ``dl_event`` (platform interrupt ``IrqPlatHelper`` of each core, event lines
+  ``EvLineGroup0 + g``). Until ``dl_recovery`` is wired, the inputs from it are 0: a lock then stays in SYNC (no lock
   sequence ends it), and a held group is left only by its split, which clears it (case 9).
   The restore port of each core comes from ``dl_recovery`` directly, which selects the members
   of each group slot itself (*Rapid recovery unit*, Outputs to the cores and to dl_hmr).
@@ -779,19 +811,28 @@ member's commits equal to Spike's trace of the main core's program, and one upse
 (``FaultDualMismatch``).
 
 With the split-lock state machines, the SP registers and the recovery-unit inputs (recovery
-inputs tied to 0 in the cluster):
+inputs tied to 0 in the cluster), on this branch after its last merge of main:
 
 * ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1
   elab-dl_hmr_lint.0 elab-dl_hmr_lint.1 elab-dl_cluster_lint.0 elab-dl_cluster_lint.1
-  lint-format lint-verible`` pass.
-* ``test_hmr_splitlock`` and ``test_hmr_splitlock_bm`` (``dv/hmr``, *Test plan*) pass. Two
-  one-line faults were tried by hand on a copy and each made it fail: the exit clearing the
-  main core as well as the helpers; the lock not waiting for the helpers' saves (caught by
-  the module's assertion).
+  lint-format lint-verible`` pass; ``test_sw_build`` passes.
+* ``test_hmr_splitlock`` and ``test_hmr_splitlock_bm`` (``dv/hmr``, *Test plan*) pass. Four
+  one-line faults were tried by hand and each made it fail: the exit clearing the main core as
+  well as the helpers; the lock not waiting for the helpers' saves (caught by the module's
+  assertion); the lock not waiting for an idle fetch port once that rule existed; no forced
+  fetch kill in the first cycle of a lock.
 * Top-level, both presets: ``test_top_smoke``, ``test_top_group_pairs``,
   ``test_top_group_triples``, ``test_top_upset_pair``, ``test_top_upset_triple`` pass with the
   mode-register expectations extended by ACTIVE (and the fault-log MEMBERS field).
   ``test_top_hmr_modes`` (and ``_bm``) fails only in its started-rule step, which expects the
   host's split of a running pair to be rejected; it is now a split-lock exit (*Known issues*).
-* Not run: any split-lock entry or exit in the cluster (the lock sequence needs the recovery
-  unit), the mode-switch measurements, synthesis.
+* On a local merge with the recovery unit's and the verification branches (not in this
+  branch): ``test_top_sl_mode_switch_triple``, ``_pair`` and ``_triple_bm`` ran the entry, the
+  lock sequence, the section and the exit end to end with every core's exit value and the
+  split-lock checks of the test passing (figures in *Budget*; those tests fail there only on
+  checks outside this unit: the empty Spike traces they do not use, and the cluster model's
+  missing SP and split-status registers; the board-mgmt entry exceeds the 450 cycles that the
+  test also applies there). That run found a member receiving the answer to a fetch that only
+  the main core had sent (the core's fetch assertion), fixed by the forced kill at the lock.
+  ``test_top_sl_barrier_dma`` needs the event unit and was not run.
+* Not run: synthesis.

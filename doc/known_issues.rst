@@ -35,21 +35,32 @@ unit or feature     state, and the ports it will drive
                     differed, or a restart) ends held, without the software path; the
                     drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
                     level.
-``dl_event``        Not built. Barriers, events, sleep and wake, timer, software interrupts,
-                    the 64-line interrupt controller. Today every core's interrupt inputs are 0;
-                    ``irq_i`` passes its two-flop synchronizers and goes nowhere; the event and
-                    interrupt-controller pages answer err. WFI therefore sleeps until reset in
-                    the cluster (the core's own tests drive its interrupt inputs).
+``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
+                    interrupts, park and withdraw, host source 4, the work queues' event
+                    lines; the helper and software-recovery interrupts, the group events and
+                    ``rec_withdraw`` of the redundancy and recovery units). Not
+                    done: no unit test bench; its top-level tests and its pages in the cluster
+                    model are written separately from the specification and have not landed,
+                    so nothing in the repository yet checks barriers, event waits, withdraw,
+                    the timer, the interrupt controller or the host event buffer (the
+                    designer's runs outside the repository, not make targets, are the only
+                    simulation so far), and ``top_regs`` fails on pages 0x3 and 0x4 (below).
+                    The parked participants of a barrier wake in the same cycle but their
+                    responses leave one per cycle (*Event unit*, Deviations). No ``mtime``
+                    prescaler.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
                     interrupt source 2). Lint and elaboration clean at both presets. Not yet
                     verified: its reference model and top-level tests are being written from
                     *Work-queue dispatcher*; the designer's smoke runs (outside the
-                    repository, not make targets) are the only simulation so far. Its event
-                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
+                    repository, not make targets) are the only simulation so far. The driver in
                     ``sw/`` has no work-queue routines (the register header has the map).
-``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
-                    fabric master's DMA sources are idle. The DMA target is not measured.
+``dl_dma``          Built and wired at the top (page 0x6, the fabric master's DMA sources, the
+                    scratchpad's DMA word ports, host interrupt source 3). Its completion
+                    events (``dma_event``) go nowhere until ``dl_event`` exists. Its unit
+                    bench, reference model and throughput tests are being written from *DMA*
+                    on their own branch (their runs against this RTL: *DMA*, What was run);
+                    no top-level test moves data through the DMA yet.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
                     halt, resume and register-access ports are idle (the core's debug logic is
                     built and tested in dv/core).
@@ -58,14 +69,13 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     state machines (entry with helper interrupts, lock, the lock sequence's
                     request and end, abort, exit, returning helpers), per-ID stack-pointer
                     registers, the inputs from the recovery unit (connected to ``dl_recovery``
-                    in the cluster). The helper interrupt reaches the
-                    cores directly (platform bit 0) until ``dl_event`` is wired; the group
-                    events go nowhere, so a main core whose entry was aborted sleeps in
-                    ``dl_split_enter`` until another interrupt wakes it. Groups of started
+                    in the cluster). A main core whose entry was aborted sleeps in
+                    ``dl_split_enter`` until an enabled interrupt wakes it (its group's event
+                    line through ``dl_event``, if its mask takes it). Groups of started
                     cores form only through the split-lock entry; groups formed by the host
                     before their cores start still need every helper's BOOT_ADDR equal to its
                     main core's. The mode-switch targets (independent to triple 450 cycles,
-                    back 200) are not measured (estimate in *Redundancy unit*, Budget).
+                    back 200): see *Targets missed or not yet measured*.
 Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
                     banks and L1, hardware state save for split-lock entry, delayed lockstep,
                     lockstep-checked DMA channel, scatter-gather DMA) are not started, as
@@ -80,78 +90,7 @@ of the top-level recovery and split-lock tests on the branch that holds the reco
 with the split-lock state machines and the work queues (before the split-lock branch's later
 fixes of the lock's fetch kill, whose merge conflicts with it in ``dl_cluster``), fixed seeds:
 
-==============================  ===============================================================
-test                            failure and reason
-==============================  ===============================================================
-top_rec_triple_pipe             RTL (core, with the recovery unit's hold after the check): the
-                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
-                                outvoted member of a triple. An EX/MEM upset of a result makes
-                                the member's control flow differ; a triple with one outvoted
-                                member keeps running on its voted outputs while its check runs
-                                (rapid recovery document, When the hold starts), and the
-                                fan-out gives the outvoted member the response of an access
-                                only the majority made. Either the core's response assertions
-                                must allow a core that is outvoted, or the outvoted member must
-                                be held at once (the majority alone running on).
-top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch to the resumed
-                                fetch over 8 triple recoveries with nothing outstanding at the
-                                mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
-                                The triple runs on during its check and issued an access then,
-                                which the drain waits for (entries in the replay log at the
-                                release). With the hold from the cycle after the trigger it
-                                would be the pair's 24.
-top_sl_mode_switch_triple       Target missed: back to independent 209 cycles (208 from
-                                ``dl_split_exit``'s mode-register store) against 200; the entry
-                                takes 257 cycles (target 450), ``make perf_top_mode_switch``.
-                                The pair beside it (sl_mode_switch_pair, no target): 233 and
-                                180. A build before the work-queue merge gave 304 and 202 for
-                                the triple.
-top_sl_mode_switch_triple_bm,   RTL (fixed on the split-lock branch, not merged here): the
-top_sl_barrier_dma_bm           assertion ``a_rsp_expected`` of ``dl_core_frontend`` fires in a
-                                helper after the lock: it receives the answer to a fetch that
-                                only another member sent (the split-lock branch now forces the
-                                fetch kill at the lock and in every clear). sl_barrier_dma_bm
-                                also needs dl_event and dl_dma.
-top_sl_barrier_dma              needs dl_event and dl_dma, not merged on this branch (the
-                                event page answers DECERR); never run to the end
-top_rec_wq_pop,                 needs the cluster model's work-queue page and push page (being
-top_rec_wq_pop_triple_bm        written on the event and work-queue verification branch, not
-                                merged here): the host scoreboard expects DECERR for every push
-                                and QCFG access that ``dl_wq`` answers (33 errors, all the
-                                scoreboard's). Every other check of the run passes at
-                                flow-offload (the boundary and recovery models: 1,668 checks,
-                                0 errors): four upsets with a pop parked, each recovered with
-                                the rollback point inside the pop routine, every descriptor
-                                popped once and in order, QPOPPED, Spike's trace outside the
-                                routine, the memory image.
-top_regs, top_regs_bm           The register walk compares the host's view with the cluster
-                                model, which has the recovery unit's page (``dv/model``) but
-                                not yet the work queues: it expects DECERR from page 0x5 and
-                                from the push page 0x10, where ``dl_wq`` now answers.
-top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
-top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
-                                (``dv/model``) does too; the redundancy unit now accepts it as a
-                                split-lock exit (mode requests, case 10). The test and the
-                                model need the new cases. Its last step (groups formed with a
-                                helper whose boot address differs, now re-synchronized by the
-                                recovery unit) has not run past that point.
-==============================  ===============================================================
-
-RTL fault found and fixed meanwhile on the recovery branch: ``dl_cluster`` instantiated
-``dl_recovery`` with ``RetireOnResponse`` = 1 after the core's backup report became registered,
-so an access whose instruction committed in the cycle before a mismatch was retired from the
-replay log but not taken by the backup set, and was performed a second time after the rollback
-(rec_lrsc: an LR re-executed and forwarded, its SC succeeding across the recovery;
-rec_pair_backup and rec_latency_pair: one access more than Spike's memory instructions).
-Before the redundancy unit took the recovery unit's hold, release and fault events, a triple
-held by a recovery was not gated, its release kept OUTVOTED and the recovery unit's fault codes
-reached no log; those tests pass now.
-
-Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
-by its author): GROUP_CAUSE after a restart holds the second mismatch's code
-(``FaultRecoveryAgain``), the restart being the last sequence started; GROUP_STATE's restart
-count stays at 3 when the fourth second mismatch holds the group.
-
+==============================  ========================================================
 Targets missed or not yet measured
 ----------------------------------
 
@@ -163,7 +102,12 @@ Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and me
                                                 rec_latency_pair). Triple missed: 36 cycles
                                                 worst, mean 26.4 over 8 (rec_latency_triple,
                                                 Failing tests).
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured: ``dl_dma`` not built.
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Not measured (no throughput test yet). The
+                                                design arithmetic (*DMA*, Performance) gives
+                                                3.89 words per cycle for beat-aligned rows and
+                                                about 2.2 for 256-byte rows from an unaligned
+                                                source, where eight bursts in flight per
+                                                channel cannot cover the round trip.
 Independent to triple <= 450 cycles, back       Entry met: 257 cycles; back missed: 209
 <= 200                                          cycles (``make perf_top_mode_switch``,
                                                 sl_mode_switch_triple; the dual switch beside
@@ -174,12 +118,18 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); nine other
-                                                unit tops pass (*Implementation*, Results).
+                                                request to its same-cycle ready); the other
+                                                unit tops pass, ``dl_wq``, ``dl_event`` and
+                                                ``dl_dma`` among them (*Implementation*,
+                                                Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;
                                                 register the per-class weight-not-zero flag;
                                                 answer a burst source from a registered grant.
+                                                ``dl_dma`` drives every AR and AW field from a
+                                                register, so in the cluster that path starts at
+                                                a flip-flop rather than at the 30 % input
+                                                budget; the cluster is not timed as a whole.
                                                 Not signed off: see *Sign-off steps not run*.
 ==============================================  ================================================
 
@@ -224,9 +174,9 @@ Weaknesses
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
-* Software: ``sw/boot.S`` has not executed anywhere and ``sw/split_lock.S`` has not run on the
-  RTL (test ``sw_build`` compiles and links them; the split-lock routines need the recovery
-  unit's lock sequence in the cluster). The helper's saved frame leaves out the counters, their
+* Software: ``sw/boot.S`` and ``sw/split_lock.S`` have run on the RTL only on a local merge
+  with the recovery unit's and the verification branches (*Software*); in this branch test
+  ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
   event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper
   whose PMP configuration differs from its main core's comes back with the main core's. The
   software re-synchronization of a triple (recovery unit) saves a larger frame that the boot
@@ -237,13 +187,18 @@ Weaknesses
   of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
   bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
-  the cores, not writes, and not the per-core alias page (its event unit is not built);
+  the cores, not writes, and not the per-core alias page;
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's
   ports (reached by hierarchical references), and its fetches that hit a line under refill are
   few (4 at flow-offload) and counted, not checked. The upset tests force one whole output
   bundle for a cycle and one register-file bit; sleep and wake in lockstep, debug handshakes
   and the release input are not exercised, and no top-level test holds a triple on purpose (two
   differing members), so the boundary model's check of that case has not fired yet.
+* Event unit (design review): withdraw follows the core's ``wake``, which ignores
+  ``mstatus.MIE``; a core whose enabled interrupt is pending while ``mstatus.MIE`` is 0 gets the
+  retry value from every blocking read at once and cannot arrive at a barrier until it clears
+  the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
+  the retry value to the helper's idle slot, which no core reads.
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a
@@ -287,3 +242,8 @@ Weaknesses
   Spike (its checks are the programs' own and the measurement points).
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
+* DMA (design review): one descriptor is active per channel, so between two descriptors of a
+  channel its pipeline empties (about one memory round trip); rows from an unaligned source are
+  limited by the eight bursts in flight per channel (*DMA*, Performance); the scratchpad port
+  engine takes one beat per cycle for all channels together, so a scratchpad-to-scratchpad copy
+  runs at half a beat per cycle.

@@ -251,27 +251,27 @@ Sequence controller (``dl_recovery_ctrl``)
 
 States (``rec_state_e``, also GROUP_STATE[g].STATE):
 
-=====  ==============  =========================================================================
-code   state           behaviour
-=====  ==============  =========================================================================
-0      ``RecIdle``     backup written from accepted reports; triggers evaluated
-1      ``RecDrain``    members held (a first trigger of a triple whose majority stands: only
-                       once the check is done, below); withdraw while held; check beats
-                       0 .. 5 run in parallel with the drain; leaves when both are done
-2      ``RecClear``    one cycle: ``rec_clear_o[g]`` (synchronous clear of every member, with
-                       the hold; ``dl_hmr`` forces the main slot's fetch kill in this cycle)
-3      ``RecRestore``  16 restore beats to every member; ``group_release_o[g]`` in beat 15
-4      ``RecSwWait``   triple, uncorrectable word, never held: ``sw_recovery_irq_o[g]`` = 1
-                       until the group writes a non-zero value to its SP register; then, in
-                       the first cycle the main slot sleeps (``sleep`` and not ``wake``) with
-                       nothing outstanding, one cycle of hold and clear of every member
-5      ``RecSwReload`` software re-synchronization running (members cleared at entry to the
-                       state, then running); ends when the group writes 0 to its SP
-                       register, with ``group_release_o``
-6      ``RecHeld``     pair with an uncorrectable word, or restart limit reached: the group stays
-                       held; left only by the split of the group (EN = 0, which clears every
-                       member)
-=====  ==============  =========================================================================
+=====  ================  =======================================================================
+code   state             behaviour
+=====  ================  =======================================================================
+0      ``RecIdle``       backup written from accepted reports; triggers evaluated
+1      ``RecDrain``      members held (a first trigger of a triple whose majority stands: only
+                         once the check is done, below); withdraw while held; check beats
+                         0 .. 5 run in parallel with the drain; leaves when both are done
+2      ``RecClear``      one cycle: ``rec_clear_o[g]`` (synchronous clear of every member, with
+                         the hold; ``dl_hmr`` forces the main slot's fetch kill in this cycle)
+3      ``RecRestore``    16 restore beats to every member; ``group_release_o[g]`` in beat 15
+4      ``RecSwWait``     triple, uncorrectable word, never held: ``sw_recovery_irq_o[g]`` = 1
+                         until the group writes a non-zero value to its SP register; then, in
+                         the first cycle the main slot sleeps (``sleep`` and not ``wake``) with
+                         nothing outstanding, one cycle of hold and clear of every member
+5      ``RecSwReload``   software re-synchronization running (members cleared at entry to the
+                         state, then running); ends when the group writes 0 to its SP
+                         register, with ``group_release_o``
+6      ``RecHeld``       pair with an uncorrectable word, or restart limit reached: the group stays
+                         held; left only by the split of the group (EN = 0, which clears every
+                         member)
+=====  ================  =======================================================================
 
 Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t``:
 
@@ -551,7 +551,8 @@ No repository test checks a recovery at the top level yet.
 151,762 cells, 19,657 um2, 16,548 flip-flops, worst setup slack +518.0 ps at 2.5 ns (input
 ``group_mode_i`` to ``group_release_o``), worst register-to-register slack +667.5 ps (a check
 beat through a decoder and the corrected-word count into CORR_COUNT), no failing endpoint
-(*Implementation*, Results). The existing top-level tests were run; those
+(*Implementation*, Results). The run predates the flop per group slot that lifts the replay's
+interrupt mask once the group sleeps. The existing top-level tests were run; those
 that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
 now see it recovered (*Known issues*).
 
@@ -560,8 +561,10 @@ comparison of the recovered group to the restored PC when the restore starts: at
 after a pair mismatch (upset of the helper's backup next PC) and after a triple's outvote
 (upset of the main core's request; at flow-offload also a register-file upset of a triple
 member, re-synchronized the same way), every member re-executed from the restored PC and
-matched Spike's trace to the end of its program (``test_top_upset_triple`` and
-``test_top_upset_triple_bm`` with that change: 0 errors, memory images included). In the same
+matched Spike's trace to the end of its program, and the memory images matched (the only
+errors left in those runs are the tests' redundancy-unit model, which expects no recovery hold
+and no rollback; last run on the merged tree with the event unit, DMA and split-lock state
+machines). In the same
 runs with ``+trace_fetch`` (board-mgmt, core report registered, no access outstanding at the
 mismatch), the first fetch at the restored PC left the main slot 24 cycles after a pair
 mismatch and 25 cycles after a triple's outvote; these are observations, not a measurement by a

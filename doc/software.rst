@@ -146,23 +146,26 @@ reference paper's split-lock mechanism). The SP register of hart ``i`` is at
   (the unit locks only with no interrupt pending at any member).
 * Entry, helper: the helper interrupt's trap entry has saved ``ra``, ``t0`` .. ``t6``,
   ``a0`` .. ``a7``, ``mepc`` and ``mstatus``; ``dl_split_helper_save`` pushes a 96-byte frame
-  (``ra`` into the trap entry, ``gp``, ``tp``, ``s0`` .. ``s11``, ``mepc``, ``mcause``, ``mtval``,
-  ``mscratch``, ``mie``, ``mtvec``, ``mcounteren``, ``mcountinhibit``), fences, writes the
+  (``ra`` into the trap entry, ``gp``, ``tp``, ``s0`` .. ``s11``, ``mepc``, ``mscratch``,
+  ``mie``, ``mtvec``, ``mcounteren``, ``mcountinhibit``), fences, writes the
   frame's address to SP[hart ID] (which marks the helper saved), writes 0 to ``mie`` and sleeps
   in a WFI loop. It does not return: the lock replaces its state with the main core's, and an
   aborted entry clears it once it sleeps, after which it boots and reloads.
 * Exit, the group: ``void dl_split_exit(volatile uint32_t *mode_reg)`` writes EN = 0; the main
   core goes on.
 * Exit, helper: cleared by the unit, it boots; ``boot.S`` finds SP[hart ID] non-zero and jumps
-  to ``dl_split_helper_restore(sp_reg, saved_sp)``, which reloads the CSRs (``mie`` last;
-  ``mstatus.MIE`` is 0 after the clear) and the registers, writes 0 to the SP register only after
-  every load and returns into the trap entry with ``a0`` = the saved ``mepc``; the trap entry's
+  to ``dl_split_helper_restore(sp_reg, saved_sp)``, which reloads the CSRs (all five loads
+  first, so that no CSR write waits for its load; ``mie`` last; ``mstatus.MIE`` is 0 after the
+  clear) and the registers, writes 0 to the SP register after every load in program order and
+  returns straight to the trap entry's epilogue with ``a0`` = the saved ``mepc``; the trap entry's
   epilogue reloads the caller-saved registers and ``mstatus`` and its ``mret`` resumes the
   helper's thread. Every register x1 .. x31 is written on the way, which makes the helper's
   backup set valid again.
 
-Not saved: the counters (``mcycle``, ``minstret``, ``mhpmcounter*``) and the ``mhpmevent``
-selectors, which come back with the group's values; the PMP registers unless the file is built
+Not saved: ``mcause`` and ``mtval`` (they report the last trap, here the helper interrupt, and
+the next trap overwrites them); the counters (``mcycle``, ``minstret``, ``mhpmcounter*``) and the
+``mhpmevent`` selectors, which come back with the group's values; the PMP registers unless the
+file is built
 with ``DL_SPLIT_SAVE_PMP`` (``pmpcfg0`` .. 3, ``pmpaddr0`` .. 15, 80 more bytes and about 100
 more cycles on each path); a helper whose PMP configuration differs from its main core's needs
 it. A clear that hits the reload before the zero store reboots into the same reload; one after
@@ -205,10 +208,12 @@ that returns). It passed; with the ``mepc`` reload or the zero store removed it 
 program is not in the repository.
 
 The hand run on Spike above was of the previous version of ``split_lock.S`` (save with an
-``arrive`` call); the present routines have been assembled (``-march=rv32imac_zba_zbb`` and
-the test's ISA string, with and without ``DL_SPLIT_SAVE_PMP``) and linked by ``sw_build`` only.
+``arrive`` call). The present routines assemble with ``-march=rv32imac_zba_zbb`` and with the
+test's ISA string, with and without ``DL_SPLIT_SAVE_PMP``, and ``sw_build`` links them. With
+``boot.S`` they ran on the RTL only on a local merge of the redundancy unit's branch with the
+recovery unit's and the verification branches: the verification branch's
+``test_top_sl_mode_switch_triple``, ``_pair`` and ``_triple_bm`` entered and left a triple and
+a pair with every helper's thread registers kept (*Redundancy unit*, What was run and Budget).
 
-Not run: ``boot.S`` has not executed anywhere; ``split_lock.S`` has not run on the RTL; the
-driver has not run against the RTL register targets. The split-lock routines need the recovery
-unit's lock sequence in the cluster; their cycle count toward the mode-switch targets is
-estimated, not measured.
+Not run in this branch: ``boot.S`` and ``split_lock.S`` on the RTL (the lock sequence needs the
+recovery unit); the driver against the RTL register targets.

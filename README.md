@@ -8,8 +8,8 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
 cores into pairs and triples through the redundancy unit, which the rapid recovery unit rolls
-back after a mismatch. The units not yet built (event unit and interrupt controller, DMA, debug
-module), the tests that fail and the targets not yet met are listed in `doc/known_issues.rst`.
+back after a mismatch. The units not yet built (debug module), the tests that fail and the
+targets not yet met are listed in `doc/known_issues.rst`.
 
 ## Block diagram
 
@@ -21,11 +21,11 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
  AXI4 slave --> async FIFOs -------+--> burst splitter --> 2 scratchpad lanes, register path
  APB4 debug --> CDC handshake -----+--> debug module*  (halt, resume, registers, bus master)
  AXI4 master <-- async FIFOs <-----+--- arbiter, ID remap, QoS regulators, class counters
-                                   |      ^ L1 refills  ^ DMA*  ^ uncached  ^ debug*
- irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller*
+                                   |      ^ L1 refills  ^ DMA   ^ uncached  ^ debug*
+ irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller
                                    |
                                    |   redundancy unit (grouping, fan-out, voters, checkers,
-                                   |                    fault log; split-lock FSMs*)
+                                   |                    fault log, split-lock FSMs)
                                    |   recovery (SECDED backups, rollback, replay log)
                                    |      |       |       |       |       |       |
                                    |    core0   core1   core2   core3   core4   core5
@@ -35,7 +35,7 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
                                    |   shared L1   scratchpad    register     fabric
                                    |   (MSHRs)     (16 banks,    crossbar     (uncached)
                                    |               QoS, AMO)     (ctrl, redundancy, fabric,
-                                   |                              counters; queues, DMA*)
+                                   |                              counters; queues, DMA)
  fault_valid_o/fault_code_o, irq_host_o <-- registered, clk_core
 ```
 
@@ -54,7 +54,9 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
 - Redundancy unit: run-time pairs and triples set by mode registers (overlaps rejected), the main
   slot's inputs fanned out to every member in the same cycle, bitwise majority voters for
   triples, checkers that block every output of a pair in a mismatch cycle, fault log, fault
-  outputs per group and the host interrupt.
+  outputs per group and the host interrupt; split-lock state machines that enter and leave a
+  group of running cores (helper interrupts, per-ID stack-pointer registers, lock, the
+  recovery unit's state copy, exit with the helpers cleared).
 - Rapid recovery: a SECDED backup set of each main core's registers, next PC and machine CSRs,
   written from the checked or voted report and corrected in place when checked; a replay log
   per group on the main slot's data port, so that no access is performed twice after a
@@ -66,6 +68,15 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   clock gated (withdrawn by a pending interrupt) or by try-pops; dispatch by class (urgent
   strict), weighted round-robin and affinity, one pop per cycle; watermark events, overflow and
   the host interrupt.
+- Event unit and interrupt controller: hardware barriers and per-core event buffers with
+  blocking waits that gate the waiting core's clock, machine timer and inter-core software
+  interrupts, a 64-line interrupt controller with eight priority levels, claim and complete and
+  a pipelined search per core, all addressed by logical core, so that a group receives them as
+  one.
+- DMA: channels with descriptor and completion FIFOs, 1D and 2D transfers at any byte
+  alignment through a realigning datapath (whole words into the scratchpad except at row edges),
+  bursts split at 16 beats, 4 KiB and row ends, eight bursts in flight per channel (two at
+  board-mgmt), a QoS class and a token bucket per channel, abort that drains every burst.
 - Software view in `sw/`: register header, a small host driver, boot and split-lock routines.
 
 ## Configurations
@@ -117,7 +128,7 @@ targets are the specification's.
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 36 (worst of 8, mean 26.4): missed | `make perf_top_recovery` |
-| 64 KiB 2D DMA copy, 120-cycle memory latency | >= 3.5 words per core cycle | not measured: DMA not built | |
+| 64 KiB 2D DMA copy, 120-cycle memory latency | >= 3.5 words per core cycle | not measured: no DMA throughput test yet | |
 | independent to triple with software save / back | <= 450 / <= 200 cycles | 257 / 209: back missed (dual beside it: 233 / 180) | `make perf_top_mode_switch` |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
@@ -127,7 +138,7 @@ targets are the specification's.
 | master port stream across the clock crossing, R and W | one beat per core cycle | 1.000 beat per core cycle | `make perf_fabric_stream` |
 | slave port into the scratchpad, write and read | one 64-bit beat per core cycle | 1.000 / 1.000 | `make perf_slave_write`, `make perf_slave_read` |
 | slave port into the work-queue push port (push model) | one 64-bit beat per core cycle | 1.000 | `make perf_slave_push` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; nine others +169.0 to +1002.4 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +925.3 | `make synth-<unit>` |
 
 Synthesis and timing results per unit are in `doc/implementation.rst` (`make synth-<unit>`); the
 clock targets (clk_core 400 MHz, clk_fabric 500 MHz) are not yet met by every unit and no layout
