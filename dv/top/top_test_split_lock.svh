@@ -152,6 +152,15 @@ class top_test_split_lock extends top_group_base;
         if (!env.in_reset && env.ctrl.rst_n === 1'b1) count_accesses();
       end
     join_none
+    // the programs' flag words start at 0 (the scratchpad's initial state is undefined)
+    for (int unsigned c = 0; c < n; c++) begin
+      for (int unsigned w = 0; w < 6; w++) begin
+        logic [1:0] resp;
+        env.host.write32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'(4 * w)), 32'h0, resp);
+        grpt.check(resp === 2'b00, $sformatf("flag word %0d of core %0d: response %0d", w, c,
+                                             resp));
+      end
+    end
     if (barrier) host_write(dl_pkg::PageEvent, 12'h100, 32'((64'(1) << n) - 1));
     env.boot();
     if (barrier) barrier_dma();

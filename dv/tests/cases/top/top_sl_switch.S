@@ -16,8 +16,9 @@
 # buffer against the DMA's source pattern. Every core ends through tohost: 1 pass, or a failure
 # code (2 the critical section's sum, 3 a kept register, 4 the DMA buffer, 5 the entry was
 # refused, 6 a barrier error).
-# Words of a core's region, from +0x100: +0x00 ready, +0x04 done, +0x08 exited (core 0), +0x0C
-# the thread's sum, +0x10 the buffer's address, +0x14 go (written by the test bench).
+# Words of a core's region, from +0x100 (the test bench zeroes them before the cores start):
+# +0x00 ready, +0x04 done, +0x08 exited (core 0), +0x0C the thread's sum, +0x10 the buffer's
+# address, +0x14 go (written by the test bench).
 #include "dl_cluster_regs.h"
 
   .option arch, +zicsr
