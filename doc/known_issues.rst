@@ -86,11 +86,78 @@ Failing tests
 -------------
 
 Every name below is in ``XFAIL`` of ``dv/top/unit.mk`` or ``dv/top/tests_recovery.mk``. Results
-of the top-level recovery and split-lock tests on the branch that holds the recovery unit merged
-with the split-lock state machines and the work queues (before the split-lock branch's later
-fixes of the lock's fetch kill, whose merge conflicts with it in ``dl_cluster``), fixed seeds:
+of the top-level recovery and split-lock tests on this branch with the recovery unit, the
+split-lock state machines, the work queues, the event unit and the DMA merged, fixed seeds:
 
-==============================  ========================================================
+==============================  ===============================================================
+test                            failure and reason
+==============================  ===============================================================
+top_rec_triple_pipe             RTL (core, with the recovery unit's hold after the check): the
+                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
+                                outvoted member of a triple. An EX/MEM upset of a result makes
+                                the member's control flow differ; a triple with one outvoted
+                                member keeps running on its voted outputs while its check runs
+                                (rapid recovery document, When the hold starts), and the
+                                fan-out gives the outvoted member the response of an access
+                                only the majority made. Either the core's response assertions
+                                must allow a core that is outvoted, or the outvoted member must
+                                be held at once (the majority alone running on).
+top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch to the resumed
+                                fetch over 8 triple recoveries with nothing outstanding at the
+                                mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
+                                The triple runs on during its check and issued an access then,
+                                which the drain waits for (entries in the replay log at the
+                                release). With the hold from the cycle after the trigger it
+                                would be the pair's 24.
+top_sl_mode_switch_triple_bm    RTL: the assertion ``a_rsp_expected`` of ``dl_core_frontend``
+                                fires in a helper after the lock at board-mgmt: it receives
+                                the answer to a fetch that only another member sent (seen
+                                before the split-lock branch's fetch-kill fix was merged; see
+                                the final report for the last run).
+top_sl_barrier_dma,             needs the cluster model's event pages (the event and
+top_sl_barrier_dma_bm           work-queue verification branch, not merged here): the host
+                                scoreboard expects DECERR for the BAR_MASK write that
+                                ``dl_event`` answers. The scenario itself: see the final report
+                                for the last run.
+top_rec_wq_pop,                 needs the cluster model's work-queue page and push page (same
+top_rec_wq_pop_triple_bm        branch): the host scoreboard expects DECERR for every push and
+                                QCFG access that ``dl_wq`` answers (33 errors, all the
+                                scoreboard's). Every other check of the run passes at
+                                flow-offload (the boundary and recovery models: 1,668 checks,
+                                0 errors): four upsets with a pop parked, each recovered with
+                                the rollback point inside the pop routine, every descriptor
+                                popped once and in order, QPOPPED, Spike's trace outside the
+                                routine, the memory image.
+top_regs, top_regs_bm           The register walk compares the host's view with the cluster
+                                model, which has the recovery unit's and the DMA's pages
+                                (``dv/model``) but not yet the work queues' and the event
+                                unit's: it expects DECERR from pages 0x3, 0x4, 0x5 and the push
+                                page 0x10, where ``dl_event`` and ``dl_wq`` now answer.
+top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
+top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
+                                (``dv/model``) does too; the redundancy unit now accepts it as a
+                                split-lock exit (mode requests, case 10). The test and the
+                                model need the new cases. Its last step (groups formed with a
+                                helper whose boot address differs, now re-synchronized by the
+                                recovery unit) has not run past that point.
+==============================  ===============================================================
+
+RTL faults found and fixed meanwhile: ``dl_cluster`` instantiated ``dl_recovery`` with
+``RetireOnResponse`` = 1 after the core's backup report became registered, so an access whose
+instruction committed in the cycle before a mismatch was retired from the replay log but not
+taken by the backup set, and was performed a second time after the rollback (rec_lrsc: an LR
+re-executed and forwarded, its SC succeeding across the recovery; rec_pair_backup and
+rec_latency_pair: one access more than Spike's memory instructions). Before the redundancy
+unit took the recovery unit's hold, release and fault events, a triple held by a recovery was
+not gated, its release kept OUTVOTED and the recovery unit's fault codes reached no log; before
+the split-lock fetch-kill fix the way back from a triple took 202 to 209 cycles. Those tests
+pass now.
+
+Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
+by its author): GROUP_CAUSE after a restart holds the second mismatch's code
+(``FaultRecoveryAgain``), the restart being the last sequence started; GROUP_STATE's restart
+count stays at 3 when the fourth second mismatch holds the group.
+
 Targets missed or not yet measured
 ----------------------------------
 
@@ -108,10 +175,12 @@ Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and me
                                                 about 2.2 for 256-byte rows from an unaligned
                                                 source, where eight bursts in flight per
                                                 channel cannot cover the round trip.
-Independent to triple <= 450 cycles, back       Entry met: 257 cycles; back missed: 209
-<= 200                                          cycles (``make perf_top_mode_switch``,
+Independent to triple <= 450 cycles, back       Met at flow-offload: 258 and 182 cycles
+<= 200                                          (``make perf_top_mode_switch``,
                                                 sl_mode_switch_triple; the dual switch beside
-                                                it: 233 and 180).
+                                                it: 248 and 149). Builds before the split-lock
+                                                branch's fetch-kill fix gave 257 / 209 and
+                                                304 / 202.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt

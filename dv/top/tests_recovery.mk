@@ -162,5 +162,5 @@ $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair 
 
 # Expected failures (doc/known_issues.rst, Failing tests): an outvoted triple member that runs on
 # during its triple's check receives a response it did not request (the core's own assertion);
-# the triple's recovery and the split-lock exit miss their targets (34 > 30, 202 > 200 cycles).
-XFAIL += top_rec_triple_pipe top_rec_latency_triple top_sl_mode_switch_triple
+# the triple's recovery misses its target (36 > 30 cycles).
+XFAIL += top_rec_triple_pipe top_rec_latency_triple
