@@ -109,16 +109,14 @@ top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch
                                 which the drain waits for (entries in the replay log at the
                                 release). With the hold from the cycle after the trigger it
                                 would be the pair's 24.
-top_sl_mode_switch_triple_bm    RTL: the assertion ``a_rsp_expected`` of ``dl_core_frontend``
-                                fires in a helper after the lock at board-mgmt: it receives
-                                the answer to a fetch that only another member sent (seen
-                                before the split-lock branch's fetch-kill fix was merged; see
-                                the final report for the last run).
-top_sl_barrier_dma,             needs the cluster model's event pages (the event and
-top_sl_barrier_dma_bm           work-queue verification branch, not merged here): the host
-                                scoreboard expects DECERR for the BAR_MASK write that
-                                ``dl_event`` answers. The scenario itself: see the final report
-                                for the last run.
+top_sl_barrier_dma,             The host scoreboard expects DECERR for the BAR_MASK write that
+top_sl_barrier_dma_bm           ``dl_event`` answers and predicts a flag word the cores wrote
+                                (the cluster model lacks the event pages: the event and
+                                work-queue verification branch, not merged here). The scenario
+                                itself hangs at flow-offload: the helper parks at barrier 0,
+                                the DMA into its stack buffer starts and core 0 enters, and no
+                                core reaches its end before the 200,000-cycle watchdog; not
+                                analysed (test bench or design).
 top_rec_wq_pop,                 needs the cluster model's work-queue page and push page (same
 top_rec_wq_pop_triple_bm        branch): the host scoreboard expects DECERR for every push and
                                 QCFG access that ``dl_wq`` answers (33 errors, all the
@@ -150,8 +148,9 @@ re-executed and forwarded, its SC succeeding across the recovery; rec_pair_backu
 rec_latency_pair: one access more than Spike's memory instructions). Before the redundancy
 unit took the recovery unit's hold, release and fault events, a triple held by a recovery was
 not gated, its release kept OUTVOTED and the recovery unit's fault codes reached no log; before
-the split-lock fetch-kill fix the way back from a triple took 202 to 209 cycles. Those tests
-pass now.
+the split-lock fetch-kill fix the way back from a triple took 202 to 209 cycles and a helper at
+board-mgmt received a fetch answer it had not requested (``a_rsp_expected`` of
+``dl_core_frontend``). Those tests pass now.
 
 Decisions of the recovery model where the rapid recovery document leaves room (to be confirmed
 by its author): GROUP_CAUSE after a restart holds the second mismatch's code
@@ -175,12 +174,12 @@ Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and me
                                                 about 2.2 for 256-byte rows from an unaligned
                                                 source, where eight bursts in flight per
                                                 channel cannot cover the round trip.
-Independent to triple <= 450 cycles, back       Met at flow-offload: 258 and 182 cycles
+Independent to triple <= 450 cycles, back       Met: 221 and 154 cycles at flow-offload
 <= 200                                          (``make perf_top_mode_switch``,
                                                 sl_mode_switch_triple; the dual switch beside
-                                                it: 248 and 149). Builds before the split-lock
-                                                branch's fetch-kill fix gave 257 / 209 and
-                                                304 / 202.
+                                                it: 220 and 179); board-mgmt 305 and 174.
+                                                Builds before the split-lock branch's
+                                                fetch-kill fix gave 257 / 209 and 304 / 202.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt

@@ -142,9 +142,9 @@ $(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
   +sl_kind=triple +sl_barrier,sl_barrier))
 $(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
   +sl_kind=triple +sl_barrier,sl_barrier))
-# board-mgmt: a helper receives a fetch answer it did not request after the lock (fixed on the
-# split-lock branch, not merged here); the barrier case needs dl_event and dl_dma.
-XFAIL += top_sl_mode_switch_triple_bm top_sl_barrier_dma top_sl_barrier_dma_bm
+# The barrier case (doc/known_issues.rst): the cluster model lacks the event pages, and the run
+# hangs after the entry.
+XFAIL += top_sl_barrier_dma top_sl_barrier_dma_bm
 
 # The mode-switch measurement: independent to triple and back (and dual beside them), with the
 # software state save, at flow-offload; prints the figures and fails above 450 / 200 cycles.

@@ -129,7 +129,7 @@ targets are the specification's.
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 36 (worst of 8, mean 26.4): missed | `make perf_top_recovery` |
 | 64 KiB 2D DMA copy, 120-cycle memory latency | >= 3.5 words per core cycle | not measured: no DMA throughput test yet | |
-| independent to triple with software save / back | <= 450 / <= 200 cycles | 258 / 182 (dual beside it: 248 / 149) | `make perf_top_mode_switch` |
+| independent to triple with software save / back | <= 450 / <= 200 cycles | 221 / 154 (dual beside it: 220 / 179) | `make perf_top_mode_switch` |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
 | core load-use interlock | (unit figure) | 1 cycle | `make perf_core_loaduse` |
