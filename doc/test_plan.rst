@@ -73,13 +73,13 @@ Corner cases
 corner case (requirements, Verification)                    test
 ==========================================================  ==================================
 A fault arrives while a queue pop is outstanding            rec_wq_pop, rec_wq_pop_triple_bm
-                                                            (needs dl_wq)
+                                                            (expected failures: Known issues)
 A second fault hits the same group during recovery          rec_second_fault,
                                                             rec_second_fault_triple_bm,
                                                             rec_restart_limit_bm
 A mode switch while a helper sleeps at a barrier and the    sl_barrier_dma, sl_barrier_dma_bm
-DMA writes its stack                                        (need the split-lock state
-                                                            machines, dl_event, dl_dma)
+DMA writes its stack                                        (expected failures: Known
+                                                            issues)
 An LR/SC reservation spans a recovery                       rec_lrsc, rec_lrsc_triple_bm;
                                                             spm_random covers the reservation
                                                             clear input
