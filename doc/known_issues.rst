@@ -23,8 +23,9 @@ unit or feature     state, and the ports it will drive
                     restarts, lock sequences, software recovery of a triple, held groups),
                     the register page and the host interrupt; wired into the cluster. Not
                     done: its directed test covers the sequences listed in *Rapid recovery
-                    unit*, What was run, and no more; no top-level test of a recovery, so
-                    the recovery-latency target is not measured. Weaknesses: a WFI of the
+                    unit*, What was run; the top-level recovery tests (test plan, *Rapid
+                    recovery and split-lock*) run, their failures are listed below.
+                    Weaknesses: a WFI of the
                     re-executed stream before its last logged access gets the slot's
                     interrupts back, but if the interrupt that woke it the first time is no
                     longer pending, or another one is taken first, the replay watchdog or a
@@ -32,8 +33,8 @@ unit or feature     state, and the ports it will drive
                     ends held (not seen in a run: no test has such a stream); a triple whose
                     check finds an uncorrectable word after it was held (two members
                     differed, or a restart) ends held, without the software path; the
-                    drain's withdraw has been run only in the unit test, against a delayed
-                    response (no test parks a pop in a group that recovers).
+                    drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
+                    level.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the work queues' event
                     lines; the helper and software-recovery interrupts, the group events and
@@ -83,49 +84,65 @@ Next release        The requirements' next-release features (FPU on Zfinx, SECDE
 Failing tests
 -------------
 
-==========================  =====================================================================
-test                        failure and reason
-==========================  =====================================================================
-top_hmr_modes,              Its started-rule step expects the host's split (EN = 0) of a running,
-top_hmr_modes_bm            unheld pair to be rejected, and the cluster model (``dv/model``) does
-                            too; the redundancy unit now accepts it as a split-lock exit (mode
-                            requests, case 10: the helper is cleared, the main core goes on). The
-                            test and the model follow the rule that predates the split-lock state
-                            machines and need the new cases. With the recovery unit wired, its
-                            last step (groups formed with a helper whose boot address differs)
-                            also sees the triple re-synchronized and the pair recovered instead
-                            of held (extra reservation clears at the releases).
-top_upset_pair,             Expect a mismatching pair to stay held and commit nothing more; the
-top_upset_pair_bm           recovery unit now rolls it back and it runs on (its re-executed
-                            commits follow Spike's from the restored PC, but the test's Spike
-                            comparison does not rewind to it). The test predates the recovery
-                            unit and needs its new expectations.
-top_upset_triple,           Expect a triple to run on with its outvoted member unsynchronized;
-top_upset_triple_bm         by default (POLICY.DEFER_TRIPLE = 0) it is now re-synchronized at
-                            once: the triple is held while it is restored and re-executes the
-                            commits after its backup, which the test's Spike comparison and
-                            redundancy-unit model do not expect. The test predates the recovery
-                            unit and needs its new expectations.
-top_dma_perf_unaligned      The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency)
-                            with every source row 3 bytes past a beat boundary writes 3.341
-                            words per core cycle into the scratchpad, below the 3.5 target
-                            (``make perf_top_dma``; the same copy from beat-aligned rows makes
-                            3.828). Each unaligned row reads 65 source beats, five bursts of
-                            which the last has one beat, and the eight bursts in flight per
-                            channel no longer cover the memory round trip (*DMA*,
-                            Performance). The unit bench measures 2.26 words per cycle for
-                            256-byte rows from an unaligned source (``make perf_dma_unit``).
-top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
-                            which does not have the work queues, the event unit and the recovery
-                            unit yet: it expects DECERR from pages 0x2, 0x3, 0x4, 0x5 and from
-                            the push page 0x10, where ``dl_recovery``, ``dl_event`` and
-                            ``dl_wq`` now answer (the recovery ID at 0x2000, EV_INFO at 0x3000,
-                            IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
-                            of the push page; the scoreboard's ``PagesPresent`` lacks them too).
-                            Both passed before those units were wired; they pass again once the
-                            model has those pages (being written from *Work-queue dispatcher*,
-                            *Event unit and interrupt controller* and *Rapid recovery unit*).
-==========================  =====================================================================
+==============================  ===============================================================
+test                            failure and reason
+==============================  ===============================================================
+top_rec_triple_pipe             RTL (core, with the recovery unit's hold after the check): the
+                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
+                                outvoted member of a triple. An EX/MEM upset of a result makes
+                                the member's control flow differ; a triple with one outvoted
+                                member keeps running on its voted outputs while its check runs
+                                (rapid recovery document, When the hold starts), and the
+                                fan-out gives the outvoted member the response of an access
+                                only the majority made. Either the core's response assertions
+                                must allow a core that is outvoted, or the outvoted member must
+                                be held at once (the majority alone running on).
+top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch to the resumed
+                                fetch over 8 triple recoveries with nothing outstanding at the
+                                mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
+                                The triple runs on during its check and issued an access then,
+                                which the drain waits for (entries in the replay log at the
+                                release). With the hold from the cycle after the trigger it
+                                would be the pair's 24.
+top_sl_barrier_dma,             The host scoreboard expects DECERR for the BAR_MASK write that
+top_sl_barrier_dma_bm           ``dl_event`` answers and predicts a flag word the cores wrote
+                                (the cluster model lacks the event pages: the event and
+                                work-queue verification branch, not merged here). The scenario
+                                itself hangs at flow-offload: the helper parks at barrier 0,
+                                the DMA into its stack buffer starts and core 0 enters, and no
+                                core reaches its end before the 200,000-cycle watchdog; not
+                                analysed (test bench or design).
+top_rec_wq_pop,                 needs the cluster model's work-queue page and push page (same
+top_rec_wq_pop_triple_bm        branch): the host scoreboard expects DECERR for every push and
+                                QCFG access that ``dl_wq`` answers (33 errors, all the
+                                scoreboard's). Every other check of the run passes at
+                                flow-offload (the boundary and recovery models: 1,668 checks,
+                                0 errors): four upsets with a pop parked, each recovered with
+                                the rollback point inside the pop routine, every descriptor
+                                popped once and in order, QPOPPED, Spike's trace outside the
+                                routine, the memory image.
+top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency) with
+                                every source row 3 bytes past a beat boundary writes 3.341 words per
+                                core cycle into the scratchpad, below the 3.5 target (``make
+                                perf_top_dma``; the same copy from beat-aligned rows makes 3.828).
+                                Each unaligned row reads 65 source beats, five bursts of which the
+                                last has one beat, and the eight bursts in flight per channel no
+                                longer cover the memory round trip (*DMA*, Performance). The unit
+                                bench measures 2.26 words per cycle for 256-byte rows from an
+                                unaligned source (``make perf_dma_unit``).
+top_regs, top_regs_bm           The register walk compares the host's view with the cluster
+                                model, which has the recovery unit's and the DMA's pages
+                                (``dv/model``) but not yet the work queues' and the event
+                                unit's: it expects DECERR from pages 0x3, 0x4, 0x5 and the push
+                                page 0x10, where ``dl_event`` and ``dl_wq`` now answer.
+top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
+top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
+                                (``dv/model``) does too; the redundancy unit now accepts it as a
+                                split-lock exit (mode requests, case 10). The test and the
+                                model need the new cases. Its last step (groups formed with a
+                                helper whose boot address differs, now re-synchronized by the
+                                recovery unit) has not run past that point.
+==============================  ===============================================================
 
 Targets missed or not yet measured
 ----------------------------------
@@ -133,27 +150,22 @@ Targets missed or not yet measured
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Not measured: no make target measures it
-                                                (24 and 25 cycles seen in trace runs, *Rapid
-                                                recovery unit*, What was run).
+Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and mean over 8
+                                                recoveries (``make perf_top_recovery``,
+                                                rec_latency_pair). Triple missed: 36 cycles
+                                                worst, mean 26.4 over 8 (rec_latency_triple,
+                                                Failing tests).
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
                                                 per core cycle for 64 rows of 1 KiB. Missed for
                                                 source rows 3 bytes past a beat boundary: 3.341
                                                 (both ``make perf_top_dma``; failing test
                                                 ``top_dma_perf_unaligned``, above).
-Independent to triple <= 450 cycles, back       Not measurable in the redundancy unit's
-<= 200                                          branch alone (the lock sequence needs
-                                                ``dl_recovery`` in the cluster). On a local
-                                                merge with the recovery unit's and the
-                                                verification branches,
-                                                ``test_top_sl_mode_switch_triple`` measured
-                                                301 and 158 cycles (pair: 240 and 156) at
-                                                flow-offload; board-mgmt, where the
-                                                requirements set no target, 495 and 189
-                                                (*Redundancy unit*, Budget). The margins
-                                                depend on cache placement of the routines
-                                                (tens of cycles); to be measured again once
-                                                the branches are merged.
+Independent to triple <= 450 cycles, back       Met: 221 and 154 cycles at flow-offload
+<= 200                                          (``make perf_top_mode_switch``,
+                                                sl_mode_switch_triple; the dual switch beside
+                                                it: 220 and 179); board-mgmt 305 and 174.
+                                                Builds before the split-lock branch's
+                                                fetch-kill fix gave 257 / 209 and 304 / 202.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
                                                 slow corner (``make synth-<unit>``, best
                                                 figures): ``dl_core`` -156.7 ps (interrupt
@@ -275,6 +287,24 @@ Weaknesses
   dcsr.stepie, triggers with action 0, the capture of hartsel by a command. The first PC
   trigger fires a few records ahead (the loop's PCs repeat), the second thousands of records
   later. No covergroup samples the debug module yet.
+* Top-level recovery tests (test bench, by design review): the replay log's content is inferred
+  (accesses the main slot forwarded minus Spike's memory instructions before the rollback
+  point), not read; between an upset and its rollback the members' commits are compared
+  tentatively (a differing commit must be undone by the rollback); the recovery unit's log
+  stamps are allowed up to 8 cycles after the model's event cycle. Not exercised: a replay
+  fault (a re-executed access that differs from its entry) and the replay watchdog, RESYNC,
+  POLICY.DEFER_TRIPLE = 1, the software re-synchronization of a triple to its end (no test
+  program has its handler), backup upsets of register words and
+  upsets of backup words outside a sequence (the tests upset PC and machine-state words of the
+  frozen set during the drain), lock sequences, the split of a held group after an
+  uncorrectable word, an abort of a split-lock entry. The work-queue and barrier tests
+  (rec_wq_pop, sl_barrier_dma) were written from the specifications and have not run to their
+  end (their units are not on this branch). The split-lock test compares no commit trace with
+  Spike (its checks are the programs' own and the measurement points).
+* Recovery model decisions where the rapid recovery document leaves room (to be confirmed in the
+  document): GROUP_CAUSE after a restart holds the second mismatch's code
+  (``FaultRecoveryAgain``); GROUP_STATE's restart count stays at 3 when the fourth second
+  mismatch holds the group.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
 * DMA verification: the cluster model's DMA page predicts a push with a non-zero staging

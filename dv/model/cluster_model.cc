@@ -17,12 +17,14 @@ ClusterModel::ClusterModel(const ClusterConfig& cfg)
       image_(cfg.spm_bytes()),
       ctrl_(new ClusterCtrlPage(cfg)),
       hmr_(new HmrPage(cfg)),
+      recovery_(new RecoveryPage(cfg, &hmr_->groups())),
       fabric_(new FabricPage(cfg)),
       spm_counters_(new SpmCounterPage(cfg)),
       dma_(new DmaPage(cfg)) {
   RegisterPage* all[kNumPages] = {};
   all[0x0] = ctrl_.get();
   all[0x1] = hmr_.get();
+  all[0x2] = recovery_.get();
   all[0x6] = dma_.get();
   all[0x7] = fabric_.get();
   all[0x8] = spm_counters_.get();
@@ -48,15 +50,19 @@ bool ClusterModel::irq_host() const { return ctrl_->irq_level(); }
 
 void ClusterModel::set_faults_unknown() {
   hmr_->set_faults_unknown();
-  ctrl_->set_unknown_sources(1u);
+  recovery_->set_faults_unknown();
+  ctrl_->set_unknown_sources(3u);
 }
 
 void ClusterModel::apply_sources() {
   // source 0: the redundancy unit's host interrupt (cluster top-level document)
+  // source 1: the rapid recovery unit's (its sequences are not followed once one ran unseen)
   const bool hmr = pages_[0x1] != nullptr && hmr_->irq_level();
+  const bool rec = pages_[0x2] != nullptr && recovery_->irq_level();
+  if (pages_[0x2] != nullptr && !recovery_->irq_known()) ctrl_->set_unknown_sources(2u);
   // source 3: the DMA's, 0 while the DMA page predicts it (DMA document, Host interrupt)
   if (pages_[0x6] != nullptr && !dma_->irq_known()) ctrl_->set_unknown_sources(1u << 3);
-  ctrl_->set_sources(hmr ? 1u : 0u);
+  ctrl_->set_sources((hmr ? 1u : 0u) | (rec ? 2u : 0u));
 }
 
 int ClusterModel::begin(bool is_write, uint64_t addr, int len, int size, int burst, int qos) {

@@ -155,7 +155,7 @@ module tb_top #(
     if (c < NumCores) begin : gen_core
       assign inj.core_out[c]      = u_dut.core_out[c];
       assign inj.core_in[c]       = u_dut.core_in[c];
-      assign inj.core_hold[c]     = u_dut.core_hold[c];
+      assign inj.core_hold[c]     = u_dut.gen_slot[c].u_core.hold_i;
       assign inj.core_clk[c]      = u_dut.gen_slot[c].clk_gated;
       assign inj.slot_out[c]      = u_dut.slot_out[c];
       assign inj.slot_in[c]       = u_dut.slot_in[c];
@@ -166,6 +166,14 @@ module tb_top #(
       assign inj.fab_req_valid[c] = u_dut.fab_req_valid[c];
       assign inj.resv_clear[c]    = u_dut.resv_clear[c];
       assign inj.l0_inval[c]      = u_dut.l0_helper_inval[c];
+      assign inj.core_clear[c]    = u_dut.gen_slot[c].u_core.clear_i;
+      assign inj.l0_kill[c]       = u_dut.fetch_kill[c];
+      assign inj.reg_req_ready[c] = u_dut.reg_src_req_ready[c];
+      assign inj.reg_rsp_valid[c] = u_dut.reg_src_rsp_valid[c];
+      assign inj.fab_gnt[c]       = u_dut.fab_gnt[c];
+      assign inj.fab_rsp_valid[c] = u_dut.fab_rsp_valid[c];
+      assign inj.restore_valid[c] = u_dut.gen_slot[c].u_core.restore_valid_i;
+      assign inj.restore[c]       = u_dut.gen_slot[c].u_core.restore_i;
     end else begin : gen_absent
       assign inj.core_out[c]      = '0;
       assign inj.core_in[c]       = '0;
@@ -180,6 +188,14 @@ module tb_top #(
       assign inj.fab_req_valid[c] = 1'b0;
       assign inj.resv_clear[c]    = 1'b0;
       assign inj.l0_inval[c]      = 1'b0;
+      assign inj.core_clear[c]    = 1'b0;
+      assign inj.l0_kill[c]       = 1'b0;
+      assign inj.reg_req_ready[c] = 1'b0;
+      assign inj.reg_rsp_valid[c] = 1'b0;
+      assign inj.fab_gnt[c]       = 1'b0;
+      assign inj.fab_rsp_valid[c] = 1'b0;
+      assign inj.restore_valid[c] = 1'b0;
+      assign inj.restore[c]       = '0;
     end
   end
 
@@ -192,7 +208,8 @@ module tb_top #(
     always begin
       @(posedge clk_core);
       #0.2;
-      if (inj.force_req[c] && (!inj.force_need_data || u_dut.core_out[c].data_req_valid)) begin
+      if (inj.force_req[c] && (!inj.force_need_data || u_dut.core_out[c].data_req_valid) &&
+          (!inj.force_need_fetch || u_dut.core_out[c].fetch_req_valid)) begin
         forced = u_dut.core_out[c] ^ inj.force_mask;
         force u_dut.core_out[c] = forced;
         inj.force_cycle  = ctrl.cycle;
@@ -207,6 +224,23 @@ module tb_top #(
         inj.rf_cycle  = ctrl.cycle;
         inj.rf_req[c] = 1'b0;
         inj.rf_done   = 1'b1;
+      end
+      // pipeline upset: the first slot of the EX/MEM register holding an instruction of the
+      // requested kind gets one bit inverted (the register reloads at the next edge)
+      if (inj.pipe_req[c]) begin
+        for (int s = 0; s < 2; s++) begin
+          if (inj.pipe_req[c] && u_dut.gen_slot[c].u_core.u_ex.mem_valid_q[s] &&
+              pipe_fits(u_dut.gen_slot[c].u_core.u_ex.mem_q[s])) begin
+            case (inj.pipe_field)
+              0: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].result ^= 32'(1) << inj.pipe_bit;
+              1: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].addr ^= 32'(1) << inj.pipe_bit;
+              default: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].wdata ^= 32'(1) << inj.pipe_bit;
+            endcase
+            inj.pipe_cycle  = ctrl.cycle;
+            inj.pipe_req[c] = 1'b0;
+            inj.pipe_done   = 1'b1;
+          end
+        end
       end
     end
   end
@@ -243,6 +277,31 @@ module tb_top #(
     end
   end
   assign dma_if.irq = u_dut.dma_irq_host;
+
+  // Backup-word upsets (top_inject_if bk_*): the bits of bk_mask inverted in word bk_word of
+  // backup set g (the recovery unit's word flops, {check, data}), 0.2 ns after a rising edge.
+  for (genvar g = 0; g < NumCores / 2; g++) begin : gen_backup_upset
+    always begin
+      @(posedge clk_core);
+      #0.2;
+      if (inj.bk_req[g]) begin
+        u_dut.u_recovery.gen_group[g].u_backup.words_q[inj.bk_word] ^= 39'(inj.bk_mask);
+        inj.bk_cycle  = ctrl.cycle;
+        inj.bk_req[g] = 1'b0;
+        inj.bk_done   = 1'b1;
+      end
+    end
+  end
+
+  // The instruction kinds of a pipeline upset (top_inject_if): 0 writes a register and is no
+  // load or access, 1 sends a data access, 2 is a store.
+  function automatic bit pipe_fits(dl_core_backend_pkg::mem_instr_t m);
+    case (inj.pipe_field)
+      0: return m.writes_rd && (m.rd != 5'd0) && !m.access && !m.mem_load;
+      1: return m.access;
+      default: return m.access && m.mem_store;
+    endcase
+  endfunction
 
   initial begin
     top_tb_pkg::top_dma_vifs::dma = dma_if;

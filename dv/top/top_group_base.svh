@@ -58,6 +58,7 @@ class top_group_base extends top_test_base;
     int unsigned group;
     bit          multi;
     longint      cycle;
+    int unsigned slack;  // the log's stamp may lie up to this many cycles after cycle
   } fault_rec_t;
 
   dl_common_tb_pkg::dl_tb_report grpt;
@@ -98,6 +99,18 @@ class top_group_base extends top_test_base;
   bit                            ev_spm_valid  [MaxSlots];
   logic                  [MaxCores-1:0] prev_reg_valid;
   logic                  [MaxCores-1:0] prev_fab_valid;
+  // rapid recovery: one tracker per group slot; a triple re-synchronizes at once on an outvote
+  // unless the test defers it (the policy bit of the recovery unit)
+  top_recovery_model             rmodel;
+  top_recovery_track             rtrack        [MaxSlots];
+  bit                            resync_defer  [MaxSlots];
+  // this cycle's compare of each group: members differ, two members differ (triple)
+  bit                            cyc_mismatch  [MaxSlots];
+  bit                            cyc_nomaj     [MaxSlots];
+  // per slot: data accesses that left the slot (scratchpad granted and not cancelled,
+  // register-bus and fabric requests accepted) and those still waiting for their response
+  longint                        acc_left      [MaxCores];
+  int                            acc_pending   [MaxCores];
 
   function new(top_cfg cfg);
     super.new(cfg);
@@ -115,6 +128,7 @@ class top_group_base extends top_test_base;
     cycles_checked  = 0;
     prev_reg_valid  = '0;
     prev_fab_valid  = '0;
+    rmodel          = new(MaxSlots);
     for (int unsigned g = 0; g < MaxSlots; g++) begin
       pair_on[g]     = 1'b0;
       triple_on[g]   = 1'b0;
@@ -126,10 +140,16 @@ class top_group_base extends top_test_base;
       fault_first[g] = -1;
       fault_code1[g] = 4'd0;
       fault_clear[g] = 1'b0;
+      rtrack[g]      = new(g, grpt, rmodel);
+      cyc_mismatch[g] = 1'b0;
+      cyc_nomaj[g]    = 1'b0;
+      resync_defer[g] = 1'b0;
     end
     for (int unsigned c = 0; c < MaxCores; c++) begin
       ends[c]      = c < n;
       free_from[c] = -1;
+      acc_left[c]  = 0;
+      acc_pending[c] = 0;
     end
     update_groups();
   endfunction
@@ -308,6 +328,7 @@ class top_group_base extends top_test_base;
     r.group = group;
     r.multi = multi;
     r.cycle = cyc;
+    r.slack = 0;
     events.push_back(r);
     // a rejected mode request is a software error, not a fault of the group
     if (code != CodeReject) begin
@@ -334,8 +355,19 @@ class top_group_base extends top_test_base;
       w.data_cancel = 1'b0;
     end
     if (g !== w) begin
-      grpt.error($sformatf("cycle %0d: slot %0d (%s) carries %h, expected %h", cyc, s, what,
-                           out_bits_t'(got), out_bits_t'(want)));
+      string f;
+      f = "";
+      if (g.fetch_req_valid !== w.fetch_req_valid) f = {f, " fetch_req_valid"};
+      if (g.fetch_req !== w.fetch_req) f = {f, " fetch_req"};
+      if (g.fetch_kill !== w.fetch_kill) f = {f, " fetch_kill"};
+      if (g.icache_flush !== w.icache_flush) f = {f, " icache_flush"};
+      if (g.data_req_valid !== w.data_req_valid) f = {f, " data_req_valid"};
+      if (g.data_req !== w.data_req) f = {f, " data_req"};
+      if (g.data_cancel !== w.data_cancel) f = {f, " data_cancel"};
+      if (g.backup !== w.backup) f = {f, " backup"};
+      if (g.sleep !== w.sleep || g.wake !== w.wake) f = {f, " sleep/wake"};
+      grpt.error($sformatf("cycle %0d: slot %0d (%s) differs in%s: carries %h, expected %h", cyc,
+                           s, what, f, out_bits_t'(got), out_bits_t'(want)));
     end
   endfunction
 
@@ -349,7 +381,7 @@ class top_group_base extends top_test_base;
         grpt.error($sformatf("cycle %0d: core %0d input bundle differs from slot %0d's", cyc, c,
                              src));
       end
-      if (helper[c] && !is_free(c, cyc)) begin
+      if (helper[c] && !is_free(c, cyc) && !is_free(main_of[c], cyc)) begin
         if (inj.core_clk[c] !== inj.core_clk[main_of[c]]) begin
           grpt.error($sformatf("cycle %0d: core %0d gated clock differs from core %0d's", cyc, c,
                                main_of[c]));
@@ -370,15 +402,143 @@ class top_group_base extends top_test_base;
       end
     end
     if (!inj.core_clk[0]) gated_cycles++;
+    count_accesses();
+    for (int unsigned k = 0; k < MaxSlots; k++) begin
+      cyc_mismatch[k] = 1'b0;
+      cyc_nomaj[k]    = 1'b0;
+      if (!group_active(k)) continue;
+      case (rtrack[k].poll_release(cyc, inj))
+        1: on_release(k);
+        2: begin
+          // no rollback: the triple runs on from where it was held
+          held_t[k] = 1'b0;
+          held[k]   = 1'b0;
+        end
+        default: ;
+      endcase
+    end
     for (int unsigned k = 0; k < num_triples; k++) begin
       if (triple_on[k]) check_triple(k, cyc);
     end
     for (int unsigned k = 0; k < num_pairs; k++) begin
       if (pair_on[k]) check_pair(k, cyc);
     end
+    for (int unsigned k = 0; k < MaxSlots; k++) begin
+      if (group_active(k)) step_recovery(k, cyc);
+    end
     check_fault_outputs(cyc);
     prev_reg_valid = inj.reg_req_valid;
     prev_fab_valid = inj.fab_req_valid;
+  endfunction
+
+  // Accesses that leave each slot this cycle, and the uncached ones still unanswered.
+  function void count_accesses();
+    for (int unsigned s = 0; s < n; s++) begin
+      if (inj.spm_req_valid[s] === 1'b1 && inj.spm_gnt[s] === 1'b1 && inj.spm_cancel[s] !== 1'b1)
+        acc_left[s]++;
+      if (inj.reg_req_valid[s] === 1'b1 && inj.reg_req_ready[s] === 1'b1) begin
+        acc_left[s]++;
+        acc_pending[s]++;
+      end
+      if (inj.fab_req_valid[s] === 1'b1 && inj.fab_gnt[s] === 1'b1) begin
+        acc_left[s]++;
+        acc_pending[s]++;
+      end
+      if (inj.reg_rsp_valid[s] === 1'b1) acc_pending[s]--;
+      if (inj.fab_rsp_valid[s] === 1'b1) acc_pending[s]--;
+    end
+  endfunction
+
+  // Memory instructions in a Spike trace (loads, stores, AMOs, LR/SC, compressed loads and
+  // stores): each sends exactly one access that leaves the group.
+  static function int unsigned spike_accesses(dl_core_scoreboard sb);
+    int unsigned cnt;
+    cnt = 0;
+    foreach (sb.expected[i]) begin
+      logic [31:0] w;
+      if (sb.expected[i].trap) continue;
+      w = sb.expected[i].insn;
+      if (w[1:0] == 2'b11) begin
+        if (w[6:0] == 7'h03 || w[6:0] == 7'h23 || w[6:0] == 7'h2f) cnt++;
+      end else if ((w[1:0] == 2'b00 || w[1:0] == 2'b10) &&
+                   (w[15:13] == 3'b010 || w[15:13] == 3'b110)) begin
+        cnt++;
+      end
+    end
+    return cnt;
+  endfunction
+
+  function bit group_active(int unsigned k);
+    return (k < num_pairs && pair_on[k]) || (k < num_triples && triple_on[k]);
+  endfunction
+
+  // One cycle of the recovery controller model of group slot k (top_recovery_track), from
+  // this cycle's compare of its members; its fault events join the boundary model's (their
+  // log stamps within a few cycles: the document does not fix the cycle of each).
+  localparam int unsigned RecEventSlack = 8;
+
+  function void step_recovery(int unsigned k, longint cyc);
+    bit          is_triple;
+    int unsigned m0;
+    is_triple = k < num_triples && triple_on[k];
+    m0        = is_triple ? triple_member(k, 0) : pair_member(k, 0);
+    void'(rtrack[k].step(cyc, inj, n, is_triple ? 2 : 1, m0,
+                         is_triple ? triple_mask(k) : pair_mask(k), cyc_mismatch[k],
+                         cyc_nomaj[k], resync_defer[k], env.mon[m0], acc_pending[m0] != 0));
+    while (rtrack[k].model_events.size() > 0) begin
+      logic [3:0] code;
+      code = 4'(rtrack[k].model_events.pop_front());
+      add_event(code, m0, k, 1'b0, cyc);
+      events[$].slack = RecEventSlack;
+    end
+  endfunction
+
+  // An upset of group k in cycle cyc: until the recovery that undoes it, the members' commits
+  // are compared tentatively and not with each other.
+  function void mark_upset(int unsigned k, bit is_triple, longint cyc);
+    logic [7:0] m;
+    m = is_triple ? triple_mask(k) : pair_mask(k);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!m[c]) continue;
+      if (free_from[c] < 0) free_from[c] = cyc;
+      env.mon[c].begin_tentative();
+    end
+  endfunction
+
+  // No recovery followed the upset of group k: every commit since counts.
+  function void end_upset(int unsigned k, bit is_triple);
+    logic [7:0] m;
+    m = is_triple ? triple_mask(k) : pair_mask(k);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!m[c]) continue;
+      free_from[c] = -1;
+      env.mon[c].end_tentative();
+    end
+  endfunction
+
+  // The group left its recovery: not held any more, every member's monitor back at the
+  // rollback record, members whose trace was free (an upset register file) compared again.
+  function void on_release(int unsigned k);
+    bit is_triple;
+    is_triple = k < num_triples && triple_on[k];
+    if (is_triple) begin
+      held_t[k]   = 1'b0;
+      outvoted[k] = 3'b000;
+    end else begin
+      held[k] = 1'b0;
+    end
+    rtrack[k].set_log(acc_left[rtrack[k].main_core], env.mon[rtrack[k].main_core]);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!rtrack[k].members[c]) continue;
+      env.mon[c].rollback(rtrack[k].rollback_idx);
+      free_from[c] = -1;
+      ends[c]      = 1'b1;
+    end
+    after_release(k);
+  endfunction
+
+  // A test's own checks at the release of group k's recovery.
+  virtual function void after_release(int unsigned k);
   endfunction
 
   function void check_triple(int unsigned k, longint cyc);
@@ -388,17 +548,22 @@ class top_group_base extends top_test_base;
     logic            [2:0] fresh;
     bit                    two_differ;
     bit                    block_all;
+    bit                    rec_kill;
+    bit                    rec_hold;
     int unsigned           s;
     dl_hmr_pkg::core_out_t want;
     dl_hmr_pkg::core_out_t got;
     s = triple_member(k, 0);
+    got = inj.slot_out[s];
     for (int unsigned m = 0; m < 3; m++) o[m] = out_bits_t'(inj.core_out[triple_member(k, m)]);
     maj = (o[0] & o[1]) | (o[0] & o[2]) | (o[1] & o[2]);
     for (int unsigned m = 0; m < 3; m++) flags[m] = o[m] !== maj;
     fresh = flags & ~outvoted[k];
     // no majority to trust: two members differ now, or a new one after an outvoted one
     two_differ = ($countones(flags) > 1) || ((fresh != 3'b000) && (outvoted[k] != 3'b000));
-    block_all = two_differ || held_t[k];
+    // the recovery unit's hold (its model, this cycle)
+    rec_hold  = rmodel.hold_now(k);
+    block_all = two_differ || held_t[k] || rec_hold;
     want = dl_hmr_pkg::core_out_t'(maj);
     if (block_all) begin
       want.fetch_req_valid   = 1'b0;
@@ -407,13 +572,23 @@ class top_group_base extends top_test_base;
       want.dbg_reg_req_ready = 1'b0;
       want.dbg_reg_rsp_valid = 1'b0;
     end
+    // the recovery's clear cycle forces the main slot's fetch kill (redundancy unit, Hold and
+    // clear)
+    rec_kill = rtrack[k].active && inj.core_clear[s] === 1'b1;
+    if (rec_kill) begin
+      // the kill reaches the main slot's L0 (dl_hmr's slot side or after it)
+      want.fetch_kill = got.fetch_kill;
+      if (inj.l0_kill[s] !== 1'b1) begin
+        grpt.error($sformatf("cycle %0d: group %0d: no fetch kill at the L0 in the clear cycle",
+                             cyc, k));
+      end
+    end
     // the voted data request valid is gated by the held state only (the flags are late)
-    if (held_t[k]) want.data_req_valid = 1'b0;
+    if (held_t[k] || rec_hold) want.data_req_valid = 1'b0;
     want.data_cancel = want.data_req_valid && (want.data_cancel || block_all);
-    got = inj.slot_out[s];
     compare_slot(s, got, want, $sformatf("triple %0d main", k), cyc);
     if (block_all) begin
-      if (got.fetch_req_valid || got.fetch_kill || got.icache_flush) begin
+      if (got.fetch_req_valid || (got.fetch_kill && !rec_kill) || got.icache_flush) begin
         grpt.error($sformatf("cycle %0d: triple %0d fetch request, kill or flush left", cyc, k));
       end
       if (got.data_req_valid && !got.data_cancel) begin
@@ -423,14 +598,10 @@ class top_group_base extends top_test_base;
         grpt.error($sformatf("cycle %0d: triple %0d scratchpad grant not cancelled", cyc, k));
       end
     end
-    for (int unsigned m = 0; m < 3; m++) begin
-      if (inj.core_hold[triple_member(k, m)] !== held_t[k]) begin
-        grpt.error($sformatf("cycle %0d: core_hold of core %0d is %b, expected %b", cyc,
-                             triple_member(k, m), inj.core_hold[triple_member(k, m)],
-                             held_t[k]));
-      end
-    end
-    if (held_t[k]) begin
+    // the members' hold is compared with the recovery controller model (step_recovery)
+    cyc_mismatch[k] = flags != 3'b000;
+    cyc_nomaj[k]    = two_differ;
+    if (held_t[k] || rec_hold) begin
       if (inj.spm_req_valid[s]) begin
         grpt.error($sformatf("cycle %0d: held triple %0d requests the scratchpad", cyc, k));
       end
@@ -449,14 +620,18 @@ class top_group_base extends top_test_base;
       end
     end
     if (flags != 3'b000) mismatch_cycles++;
+    // the members of a held triple differ until they are restored, and during a recovery
+    // sequence the recovery unit decides what a difference means: no new flag is an event
+    if (held_t[k] || rtrack[k].active) fresh = 3'b000;
     if (fresh != 3'b000) begin
       int unsigned first;
       first = 0;
       for (int m = 2; m >= 0; m--) if (fresh[m]) first = m;
       add_event(CodeTriple, triple_member(k, first), k, two_differ, cyc);
     end
-    outvoted[k] |= flags;
-    if (two_differ && !held_t[k]) begin
+    if (!held_t[k] && !rtrack[k].active) outvoted[k] |= flags;
+    // the redundancy unit's own held state: two members differ outside a sequence
+    if (two_differ && !held_t[k] && !rtrack[k].active) begin
       held_t[k]      = 1'b1;
       held_t_from[k] = cyc + 1;
     end
@@ -471,6 +646,7 @@ class top_group_base extends top_test_base;
     bit                    req;
     bit                    block_all;
     bit                    block_req;
+    bit                    rec_kill;
     int unsigned           s;
     s    = pair_member(k, 0);
     a    = inj.core_out[pair_member(k, 0)];
@@ -479,8 +655,8 @@ class top_group_base extends top_test_base;
     full = a !== b;
     req  = {a.data_req_valid, a.data_req} !== {b.data_req_valid, b.data_req};
     if (full) mismatch_cycles++;
-    block_all = full || held[k];
-    block_req = req || held[k];
+    block_all = full || held[k] || rmodel.hold_now(k);
+    block_req = req || held[k] || rmodel.hold_now(k);
     want = a;
     if (block_all) begin
       want.fetch_req_valid   = 1'b0;
@@ -489,13 +665,22 @@ class top_group_base extends top_test_base;
       want.dbg_reg_req_ready = 1'b0;
       want.dbg_reg_rsp_valid = 1'b0;
     end
+    rec_kill = rtrack[k].active && inj.core_clear[s] === 1'b1;
+    if (rec_kill) begin
+      // the kill reaches the main slot's L0 (dl_hmr's slot side or after it)
+      want.fetch_kill = got.fetch_kill;
+      if (inj.l0_kill[s] !== 1'b1) begin
+        grpt.error($sformatf("cycle %0d: group %0d: no fetch kill at the L0 in the clear cycle",
+                             cyc, k));
+      end
+    end
     if (block_req) want.data_req_valid = 1'b0;
     want.data_cancel = a.data_cancel || block_all;
     compare_slot(s, got, want, $sformatf("pair %0d main", k), cyc);
     // Nothing leaves: the L0 and data router inputs of the main slot, then what the data
     // router passes on (scratchpad grant cancelled, no register-bus or fabric request).
     if (block_all) begin
-      if (got.fetch_req_valid || got.fetch_kill || got.icache_flush) begin
+      if (got.fetch_req_valid || (got.fetch_kill && !rec_kill) || got.icache_flush) begin
         grpt.error($sformatf("cycle %0d: pair %0d fetch request, kill or flush left", cyc, k));
       end
       if (got.data_req_valid && !got.data_cancel) begin
@@ -509,13 +694,9 @@ class top_group_base extends top_test_base;
       grpt.error($sformatf("cycle %0d: pair %0d data request left with differing copies", cyc,
                            k));
     end
-    for (int unsigned m = 0; m < 2; m++) begin
-      if (inj.core_hold[pair_member(k, m)] !== held[k]) begin
-        grpt.error($sformatf("cycle %0d: core_hold of core %0d is %b, expected %b", cyc,
-                             pair_member(k, m), inj.core_hold[pair_member(k, m)], held[k]));
-      end
-    end
-    if (held[k]) begin
+    // the members' hold is compared with the recovery controller model (step_recovery)
+    cyc_mismatch[k] = full;
+    if (held[k] || rmodel.hold_now(k)) begin
       if (inj.spm_req_valid[s]) begin
         grpt.error($sformatf("cycle %0d: held pair %0d requests the scratchpad", cyc, k));
       end
@@ -599,13 +780,14 @@ class top_group_base extends top_test_base;
   endtask
 
   // Forces core's output bundle to its value XOR mask for one cycle (with a data request
-  // presented when need_data); returns the cycle.
+  // presented when need_data, a fetch request when need_fetch); returns the cycle.
   task upset_bundle(int unsigned core, dl_hmr_pkg::core_out_t mask, bit need_data,
-                    output longint cyc);
+                    output longint cyc, input bit need_fetch = 1'b0);
     longint waited;
     inj.force_done      = 1'b0;
     inj.force_mask      = mask;
     inj.force_need_data = need_data;
+    inj.force_need_fetch = need_fetch;
     inj.force_req[core] = 1'b1;
     waited = 0;
     while (!inj.force_done && waited < 5000) begin
@@ -668,9 +850,11 @@ class top_group_base extends top_test_base;
       if (i == 0) begin
         first_stamp = stamp;
       end else begin
-        grpt.check(stamp - first_stamp === 32'(want[i].cycle - want[0].cycle),
-                   $sformatf("log entry %0d: stamp %0d cycles after the first, events %0d", i,
-                             stamp - first_stamp, want[i].cycle - want[0].cycle));
+        grpt.check((stamp - first_stamp) >= 32'(want[i].cycle - want[0].cycle)
+                   && (stamp - first_stamp) <= 32'(want[i].cycle - want[0].cycle + want[i].slack),
+                   $sformatf("log entry %0d: stamp %0d cycles after the first, events %0d (+%0d)",
+                             i, stamp - first_stamp, want[i].cycle - want[0].cycle,
+                             want[i].slack));
       end
       // reading never pops
       hmr_expect($sformatf("FAULT_HEAD %0d read again", i), HmrFaultHead, head);
@@ -773,6 +957,17 @@ class top_group_base extends top_test_base;
     end
     for (int unsigned p = 0; p < n; p++) begin
       if (main_of[p] == p && ends[p]) check_region(p, done_mem, 300);
+    end
+    // every memory instruction of a program that ran sent one access out of its slot, once
+    // (an access answered from the replay log after a rollback does not leave again)
+    for (int unsigned p = 0; p < n; p++) begin
+      int unsigned want;
+      if (main_of[p] != p || !ends[p]) continue;
+      // with the accesses of commits outside Spike's trace (a test's retry routine)
+      want = spike_accesses(env.mon[p].sb) + env.mon[p].skipped_mem;
+      grpt.check(acc_left[p] == longint'(want),
+                 $sformatf("slot %0d: %0d data accesses left the slot, Spike's run has %0d", p,
+                           acc_left[p], want));
     end
     env.host.read32(cfg.slv_spm(cfg.spm_shared()), value, resp);
     grpt.check(resp === 2'b00 && value === total,

@@ -22,6 +22,8 @@ package top_tb_pkg;
   `include "top_test_regs.svh"
   `include "top_test_faults.svh"
   `include "top_test_fencei.svh"
+  `include "top_recovery_model.svh"
+  `include "top_recovery_track.svh"
   `include "top_group_base.svh"
   `include "top_test_matmul.svh"
   `include "top_test_group.svh"
@@ -61,6 +63,10 @@ package top_tb_pkg;
   `include "top_test_debug_ebreak.svh"
   `include "top_test_debug_watch.svh"
   `include "top_test_debug_steptrap.svh"
+  `include "top_test_recovery.svh"
+  `include "top_test_rec_fetch_diverge.svh"
+  `include "top_test_rec_wq_pop.svh"
+  `include "top_test_split_lock.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -247,6 +253,26 @@ package top_tb_pkg;
       end
       "debug_steptrap": begin
         top_test_debug_steptrap t;
+        t = new(tc);
+        test = t;
+      end
+      "recovery": begin
+        top_test_recovery t;
+        t = new(tc);
+        test = t;
+      end
+      "split_lock": begin
+        top_test_split_lock t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_wq_pop": begin
+        top_test_rec_wq_pop t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_fetch_diverge": begin
+        top_test_rec_fetch_diverge t;
         t = new(tc);
         test = t;
       end

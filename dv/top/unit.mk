@@ -63,9 +63,12 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
+# -Wno-MULTIDRIVEN: the pipeline upsets write a core's EX/MEM register from the test bench,
+# 0.2 ns after the edge at which the register loads (never at the same time).
 $(TOP_BUILD)/p%/sim/Vtb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT --coverage-user --binary --quiet-stats --Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT -Wno-MULTIDRIVEN --coverage-user --binary --quiet-stats \
+	  --Mdir $(@D) \
 	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 -GPreset=$* \
 	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
 	  $(TOP_MODEL) -o Vtb_top
@@ -195,11 +198,9 @@ $(eval $(call top_test,upset_pair,0,+test=upset_pair +seed=57 +upset_field=full)
 $(eval $(call top_test,upset_pair_bm,1,+test=upset_pair +seed=58 +upset_field=req))
 $(eval $(call top_test,hmr_modes,0,+test=hmr_modes +seed=59))
 $(eval $(call top_test,hmr_modes_bm,1,+test=hmr_modes +seed=60))
-# The started-rule step predates the split-lock exit of a running group (Known issues).
+# hmr_modes: the started-rule step predates the split-lock exit of a running group
+# (doc/known_issues.rst).
 XFAIL += top_hmr_modes top_hmr_modes_bm
-# The upset tests expect held pairs and unsynchronized triples, before the recovery unit rolled
-# them back (Known issues).
-XFAIL += top_upset_pair top_upset_pair_bm top_upset_triple top_upset_triple_bm
 
 # Register walk (cluster model): every register of every present page from the host, cores
 # idle, then a run of the programs and a read-only pass.

@@ -1,0 +1,166 @@
+# Top-level tests of rapid recovery and split-lock (dl_recovery, the split-lock state machines
+# of dl_hmr) and of the software routines in sw/. Included by dv/top/unit.mk, with its top_test
+# and top_prog_set rules. Every test selects its case by plusargs on the one test bench per
+# Preset.
+
+rec_c := ,
+REC_MIX := out$(rec_c)rf$(rec_c)pipe
+
+# The recovery workload: top_rec_work.S on every core (a loop of loads, stores, an AMO, divides
+# and uncached accesses, then top_prog.S's workload); the LR/SC workload top_rec_lrsc.S.
+$(foreach p,0 1,$(call top_prog_set,rec_work,$p,$(call top_all,top_rec_work.S,$p)))
+$(foreach p,0 1,$(call top_prog_set,rec_lrsc,$p,$(call top_all,top_rec_lrsc.S,$p)))
+
+# Upsets by force on fixed seeds, one at a time, each recovered by rollback: pairs and triples,
+# into a core's output bundle, its register file or its EX/MEM register.
+$(eval $(call top_test,rec_pair_out,0,+test=recovery +seed=101 +rec_kind=pair \
+  +rec_targets=out +rec_upsets=6,rec_work))
+$(eval $(call top_test,rec_pair_rf,0,+test=recovery +seed=102 +rec_kind=pair \
+  +rec_targets=rf +rec_upsets=6,rec_work))
+$(eval $(call top_test,rec_pair_pipe,0,+test=recovery +seed=103 +rec_kind=pair \
+  +rec_targets=pipe +rec_upsets=6,rec_work))
+$(eval $(call top_test,rec_triple_out,0,+test=recovery +seed=104 +rec_kind=triple \
+  +rec_targets=out +rec_upsets=6,rec_work))
+$(eval $(call top_test,rec_triple_rf,0,+test=recovery +seed=105 +rec_kind=triple \
+  +rec_targets=rf +rec_upsets=6,rec_work))
+$(eval $(call top_test,rec_triple_pipe,0,+test=recovery +seed=106 +rec_kind=triple \
+  +rec_targets=pipe +rec_upsets=6,rec_work))
+$(eval $(call top_test,rec_pair_mix_bm,1,+test=recovery +seed=111 +rec_kind=pair \
+  +rec_targets=$(REC_MIX) +rec_upsets=8,rec_work))
+$(eval $(call top_test,rec_triple_mix_bm,1,+test=recovery +seed=112 +rec_kind=triple \
+  +rec_targets=$(REC_MIX) +rec_upsets=8,rec_work))
+
+# Backup-word upsets in the frozen set of a running recovery: single bits (corrected in place,
+# counted, FaultBackupCorr), double bits (FaultBackupUncorr: a pair stays held, a triple is
+# released for software re-synchronization).
+# Three upsets a run: each logs two events, and the fault log holds eight (and one waiting).
+$(eval $(call top_test,rec_pair_backup,0,+test=recovery +seed=121 +rec_kind=pair \
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_pair_backup_s2,0,+test=recovery +seed=125 +rec_kind=pair \
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_triple_backup,0,+test=recovery +seed=122 +rec_kind=triple \
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_triple_backup_s2,0,+test=recovery +seed=126 +rec_kind=triple \
+  +rec_targets=bk1 +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_pair_backup2_bm,1,+test=recovery +seed=123 +rec_kind=pair \
+  +rec_targets=bk2 +rec_upsets=1,rec_work))
+$(eval $(call top_test,rec_triple_backup2_bm,1,+test=recovery +seed=124 +rec_kind=triple \
+  +rec_targets=bk2 +rec_upsets=1,rec_work))
+
+# Corner case: a second fault in the same group during recovery (a second mismatch in a
+# restore beat restarts the sequence from the same frozen set); past the restart limit the
+# group stays held.
+$(eval $(call top_test,rec_second_fault,0,+test=recovery +seed=131 +rec_kind=pair \
+  +rec_mode=second +rec_upsets=4,rec_work))
+$(eval $(call top_test,rec_second_fault_triple_bm,1,+test=recovery +seed=132 \
+  +rec_kind=triple +rec_mode=second +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_restart_limit_bm,1,+test=recovery +seed=133 +rec_kind=pair \
+  +rec_mode=second +rec_again=4 +rec_upsets=1,rec_work))
+
+# Corner case: an LR/SC reservation spans a recovery.
+$(eval $(call top_test,rec_lrsc,0,+test=recovery +seed=141 +rec_kind=pair +rec_mode=lrsc \
+  +rec_upsets=6,rec_lrsc))
+$(eval $(call top_test,rec_lrsc_triple_bm,1,+test=recovery +seed=142 +rec_kind=triple \
+  +rec_mode=lrsc +rec_upsets=5,rec_lrsc))
+
+# Corner case: grouped fetches diverge on a shared L1 miss (a member's fetch address upset
+# while the group's main slot misses in the L1 on a line that an independent core also
+# misses on); the shared_miss program set of unit.mk.
+$(eval $(call top_test,rec_fetch_diverge,0,+test=rec_fetch_diverge +seed=151 \
+  +mem_lat_max=40 +mem_ready_pct=60,shared_miss))
+$(eval $(call top_test,rec_fetch_diverge_bm,1,+test=rec_fetch_diverge +seed=152 \
+  +mem_lat_max=40 +mem_ready_pct=60,shared_miss))
+
+# The recovery-latency measurement: upsets with nothing outstanding in pairs and in triples;
+# prints the figures (mismatch to the first resumed fetch) and fails above 30 cycles.
+$(eval $(call top_test,rec_latency_pair,0,+test=recovery +seed=161 +rec_kind=pair \
+  +rec_mode=latency +rec_upsets=8,rec_work))
+$(eval $(call top_test,rec_latency_triple,0,+test=recovery +seed=162 +rec_kind=triple \
+  +rec_mode=latency +rec_upsets=8,rec_work))
+
+.PHONY: perf_top_recovery
+perf_top_recovery: FORCE
+	@mkdir -p $(TOP_BUILD)/run/rec_latency
+	@rc=0; for t in rec_latency_pair rec_latency_triple; do \
+	  $(MAKE) --no-print-directory test_top_$$t > $(TOP_BUILD)/run/rec_latency/$$t.log 2>&1 \
+	    || rc=1; \
+	  grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/rec_latency/$$t.log; done; exit $$rc
+
+# Corner case: a fault arrives while a queue pop is outstanding (blocking pops parked in dl_wq,
+# withdrawn by the drain, answered from the replay log, re-issued by software). Spike runs the
+# reference build, whose pop routine of the same size loads the descriptors the host pushes.
+$(foreach p,0 1,$(call top_prog_set,rec_wqpop,$p,$(call top_all,top_rec_wqpop.S,$p),, \
+  -DTOP_SPIKE_REF))
+$(eval $(call top_test,rec_wq_pop,0,+test=rec_wq_pop +seed=171 +rec_kind=pair \
+  +rec_upsets=4,rec_wqpop))
+$(eval $(call top_test,rec_wq_pop_triple_bm,1,+test=rec_wq_pop +seed=172 +rec_kind=triple \
+  +rec_upsets=3,rec_wqpop))
+XFAIL += top_rec_wq_pop top_rec_wq_pop_triple_bm
+
+# ---------------------------------------------------------------------------------------------
+# Split-lock at run time (the split-lock state machines of dl_hmr with sw/boot.S and
+# sw/split_lock.S). top_sl_switch.S links with the software's start code instead of the test
+# start code, and Spike does not run it (the helper interrupt and the redundancy unit's
+# registers are outside Spike's platform): its .exp is empty and the test compares no trace.
+# ---------------------------------------------------------------------------------------------
+TOP_SL_DEPS := $(TOP_CASES)/top_sl_switch.S sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h \
+               $(TOP_DV)/sw/top_link.ld
+
+# top_sl_rules <preset>, <core>, <set>, <flags>
+define top_sl_rules
+$(TOP_BUILD)/p$1/$3/core$2.elf: $(TOP_SL_DEPS)
+	@mkdir -p $$(@D)
+	$(TOP_CC) $(TOP_ARCH) -mno-relax -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments -Isw \
+	  -DCORE_ID=$2 -DNUM_CORES=$(words $(TOP_CORES_$1)) -DSPM_OWN=$(call top_spm_own,$1,$2) \
+	  -DSPM_REGION=$(call top_region,$1) $4 -T $(TOP_DV)/sw/top_link.ld \
+	  -Wl,--defsym=FABRIC_ORIGIN=$(call top_fab,$1,$2) \
+	  -Wl,--defsym=SPM_ORIGIN=$(call top_spm_own,$1,$2) \
+	  -Wl,--defsym=SPM_LENGTH=$(call top_region,$1) $(TOP_CASES)/top_sl_switch.S sw/boot.S \
+	  sw/split_lock.S -o $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.img: $(TOP_BUILD)/p$1/$3/core$2.elf dv/core/scripts/elf2hex.py
+	$(TOP_PYTHON) dv/core/scripts/elf2hex.py $$< $(TOP_BUILD)/p$1/$3/core$2
+	@touch $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.exp: $(TOP_BUILD)/p$1/$3/core$2.elf
+	@: > $$@
+endef
+
+top_sl_set = $(foreach c,$(TOP_CORES_$2),$(eval $(call top_sl_rules,$2,$c,$1,$3)))
+$(foreach p,0 1,$(call top_sl_set,sl_triple,$p,-DSL_TRIPLE=1))
+$(foreach p,0 1,$(call top_sl_set,sl_pair,$p,-DSL_TRIPLE=0))
+$(foreach p,0 1,$(call top_sl_set,sl_barrier,$p,-DSL_TRIPLE=1 -DSL_BARRIER))
+
+$(eval $(call top_test,sl_mode_switch_triple,0,+test=split_lock +no_spike +seed=181 \
+  +sl_kind=triple,sl_triple))
+$(eval $(call top_test,sl_mode_switch_pair,0,+test=split_lock +no_spike +seed=182 \
+  +sl_kind=pair,sl_pair))
+$(eval $(call top_test,sl_mode_switch_triple_bm,1,+test=split_lock +no_spike +seed=183 \
+  +sl_kind=triple,sl_triple))
+# Corner case: a mode switch while a helper sleeps at a barrier and the DMA writes its stack.
+$(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
+  +sl_kind=triple +sl_barrier,sl_barrier))
+$(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
+  +sl_kind=triple +sl_barrier,sl_barrier))
+# The barrier case (doc/known_issues.rst): the cluster model lacks the event pages, and the run
+# hangs after the entry.
+XFAIL += top_sl_barrier_dma top_sl_barrier_dma_bm
+
+# The mode-switch measurement: independent to triple and back (and dual beside them), with the
+# software state save, at flow-offload; prints the figures and fails above 450 / 200 cycles.
+.PHONY: perf_top_mode_switch
+perf_top_mode_switch: FORCE
+	@mkdir -p $(TOP_BUILD)/run/mode_switch
+	@rc=0; for t in sl_mode_switch_triple sl_mode_switch_pair; do \
+	  $(MAKE) --no-print-directory test_top_$$t > $(TOP_BUILD)/run/mode_switch/$$t.log 2>&1 \
+	    || rc=1; \
+	  grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/mode_switch/$$t.log; done; exit $$rc
+
+# One pair recovering beside independent cores, which must still match Spike.
+$(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
+  +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
+
+# Expected failures (doc/known_issues.rst, Failing tests): an outvoted triple member that runs on
+# during its triple's check receives a response it did not request (the core's own assertion);
+# the triple's recovery misses its target (36 > 30 cycles).
+XFAIL += top_rec_triple_pipe top_rec_latency_triple
