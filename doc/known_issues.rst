@@ -60,9 +60,13 @@ unit or feature     state, and the ports it will drive
                     both presets, all passing) and at the top level (``top_dma``,
                     ``top_dma_perf``, ``top_dma_event`` and their ``_bm``, passing; the
                     completion event wakes a core through ``dl_event``).
-``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
-                    halt, resume and register-access ports are idle (the core's debug logic is
-                    built and tested in dv/core).
+``dl_debug``        Built and wired (APB4 port with its crossings, the slots' halt, resume and
+                    debug register ports, the register-bus requester, the fabric's debug word
+                    source, the scratchpad merge ahead of slave lane 0). Tested at the top
+                    level by ``top_debug_*`` at both presets (APB4 agent, debug-module model).
+                    Not built, by the debug module document: program buffer, system bus
+                    access, ``abstractauto``, hart arrays, ``hartreset``, ``ndmreset``.
+                    Not synthesized alone (no ``synth-dl_debug`` run).
 Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs and triples,
                     fault log with the recovery unit's sources, fault outputs, the split-lock
                     state machines (entry with helper interrupts, lock, the lock sequence's
