@@ -170,25 +170,46 @@ Independent to triple <= 450 cycles, back       Met: 221 and 154 cycles at flow-
                                                 it: 220 and 179); board-mgmt 305 and 174.
                                                 Builds before the split-lock branch's
                                                 fetch-kill fix gave 257 / 209 and 304 / 202.
-clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before placement at the
-                                                slow corner (``make synth-<unit>``, best
-                                                figures): ``dl_core`` -156.7 ps (interrupt
-                                                input to the backup port's next PC),
-                                                ``dl_spm`` -44.1 ps (class weights to the
-                                                grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); the other
-                                                unit tops pass, ``dl_wq``, ``dl_event`` and
-                                                ``dl_dma`` among them (*Implementation*,
-                                                Results).
-                                                Suggested fixes: register the interrupt
-                                                request or precompute the trap target;
-                                                register the per-class weight-not-zero flag;
-                                                answer a burst source from a registered grant.
+clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one design (``make
+                                                synth-dl_cluster``, slow corner, before
+                                                placement, one run, on the RTL before the work
+                                                queues, event unit, DMA, debug module and
+                                                recovery unit were wired): -870.3 ps worst,
+                                                6,024 failing endpoints, all in clk_core on
+                                                one path class: a request (a core's, a slave
+                                                lane's, or a mode register of ``dl_hmr``
+                                                through the voters) -> the bank arbiter ->
+                                                the grant fanned out to the group -> the
+                                                core's stall chain (MEM, EX, issue) -> its
+                                                fetch buffer; -420.0 ps from a data request,
+                                                -870.3 ps from a mode register, 72 and 86
+                                                levels. The other named paths pass: the data
+                                                cancel to the bank write +124.5 ps, the fetch
+                                                kill +1134.2 ps, the bank response into the
+                                                core +681.6 ps, the backup report +765.0 ps;
+                                                clk_fabric +981.5 ps (*Implementation*, The
+                                                cluster as one design). Not yet fixed: the fix
+                                                is a registered grant boundary in the slot (a
+                                                one-entry request register, the core's stall
+                                                from its occupancy) or the fetch buffer's and
+                                                issue register's next state computed for both
+                                                grant outcomes; either changes the load-use
+                                                timing that the matmul IPC (1.128) depends on.
+                                                The cluster has not been re-timed since.
+                                                Unit tops (``make synth-<unit>``): ``dl_core``
+                                                -156.7 ps (interrupt input to the backup
+                                                port's next PC; the backup report is now
+                                                registered, which removes that path, not
+                                                re-run alone), ``dl_spm`` -44.1 ps (class
+                                                weights to the grant; the weights are now
+                                                registered, not re-run alone),
+                                                ``dl_fabric_mst`` -20.4 ps (a DMA request to
+                                                its same-cycle ready at the 30 % port budget;
                                                 ``dl_dma`` drives every AR and AW field from a
-                                                register, so in the cluster that path starts at
-                                                a flip-flop rather than at the 30 % input
-                                                budget; the cluster is not timed as a whole.
-                                                Not signed off: see *Sign-off steps not run*.
+                                                register). The other unit tops pass, ``dl_wq``,
+                                                ``dl_event``, ``dl_dma`` and ``dl_recovery``
+                                                among them. Not signed off: see *Sign-off
+                                                steps not run*.
 ==============================================  ================================================
 
 Sign-off steps not run
@@ -198,10 +219,11 @@ Sign-off steps not run
   exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
 * Coverage (90 % of lines and branches, the test plan's cover points), the formal target in CI
   and the 30 mutants join CI once every unit runs at the top level; none of them runs in CI yet.
-* ``make synth`` fails: three unit tops have negative setup slack (above); the cluster top is not
-  synthesized as one run; hold at the fast corner and the reset recovery and removal checks
-  belong to ``make pnr``, which has not been run. The ``dl_hmr`` figure predates its last
-  changes.
+* ``make synth`` fails: three unit tops and the cluster have negative setup slack (above); the
+  cluster was timed once, before the last units were wired; hold at the fast corner and the
+  reset recovery and removal checks belong to ``make pnr``, which has not been run. The
+  ``dl_hmr``, ``dl_core`` and ``dl_spm`` figures predate their last changes; ``dl_debug`` has
+  no unit synthesis.
 * ``make formal`` (*Formal proofs*) passes its 42 tasks but is not run by CI. The urgent-wait
   bound of the bank arbiter is proved with one urgent requester only; the weighted shares are
   not proved.
@@ -241,9 +263,9 @@ Weaknesses
   code's reload does not read yet. The driver has run only against the register model of
   ``dv/sw/driver_check.c``; its group functions still refuse groups whose members fetch
   (FETCH_EN), which the split-lock entry now allows for the main core's own request.
-* Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine are left out
-  of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad region holds 512
-  bytes).
+* Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine
+  are left out of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad
+  region holds 512 bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
   the cores, not writes, and not the per-core alias page;
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's

@@ -8,20 +8,17 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
 cores into pairs and triples through the redundancy unit, which the rapid recovery unit rolls
-back after a mismatch. The units not yet built (debug module), the tests that fail and the
-targets not yet met are listed in `doc/known_issues.rst`.
+back after a mismatch. Every unit the architecture names is built and wired; the tests that
+fail, the targets not yet met and the weaknesses found are listed in `doc/known_issues.rst`.
 
 ## Block diagram
-
-Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
-(`doc/known_issues.rst`).
 
 ```
              clk_fabric            |                    clk_core
  AXI4 slave --> async FIFOs -------+--> burst splitter --> 2 scratchpad lanes, register path
- APB4 debug --> CDC handshake -----+--> debug module*  (halt, resume, registers, bus master)
+ APB4 debug --> CDC handshake -----+--> debug module   (halt, resume, registers, bus master)
  AXI4 master <-- async FIFOs <-----+--- arbiter, ID remap, QoS regulators, class counters
-                                   |      ^ L1 refills  ^ DMA   ^ uncached  ^ debug*
+                                   |      ^ L1 refills  ^ DMA   ^ uncached  ^ debug
  irq_i[63:0] --> synchronizers ----+--> event unit and interrupt controller
                                    |
                                    |   redundancy unit (grouping, fan-out, voters, checkers,
@@ -77,6 +74,10 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   alignment through a realigning datapath (whole words into the scratchpad except at row edges),
   bursts split at 16 beats, 4 KiB and row ends, eight bursts in flight per channel (two at
   board-mgmt), a QoS class and a token bucket per channel, abort that drains every burst.
+- Debug module (RISC-V External Debug Support 0.13 subset) over APB4: halt, resume and single
+  step of logical harts (a group halts as one, helpers read unavailable), abstract register
+  access through the cores' debug ports, abstract memory access of 8, 16 and 32 bits with
+  postincrement to the scratchpad, registers and fabric, two triggers per core.
 - Software view in `sw/`: register header, a small host driver, boot and split-lock routines.
 
 ## Configurations
@@ -123,8 +124,8 @@ targets are the specification's.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| 24x24x24 int32 matmul from the scratchpad, six independent cores: IPC per core, averaged | >= 1.1 | 1.122 | `make perf_top_matmul` |
-| same run: bank-conflict stall cycles | < 8 % of cycles | 2.20 % | `make perf_top_matmul` |
+| 24x24x24 int32 matmul from the scratchpad, six independent cores: IPC per core, averaged | >= 1.1 | 1.128 | `make perf_top_matmul` |
+| same run: bank-conflict stall cycles (core counters checked against the scratchpad ports' waits) | < 8 % of cycles | 1.71 % (1.58 to 1.78 % per core) | `make perf_top_matmul` |
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 36 (worst of 8, mean 26.4): missed | `make perf_top_recovery` |
@@ -140,10 +141,13 @@ targets are the specification's.
 | slave port into the scratchpad, write and read | one 64-bit beat per core cycle | 1.000 / 1.000 | `make perf_slave_write`, `make perf_slave_read` |
 | slave port into the work-queue push port (push model) | one 64-bit beat per core cycle | 1.000 | `make perf_slave_push` |
 | setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +925.3 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, the cluster as one design (the RTL before the work queues, event unit, DMA, debug and recovery were wired) | >= 0 ps | -870.3 (clk_core; 6,024 failing endpoints, all on the scratchpad grant into the cores' stall logic); clk_fabric +981.5 | `make synth-dl_cluster` |
 
-Synthesis and timing results per unit are in `doc/implementation.rst` (`make synth-<unit>`); the
-clock targets (clk_core 400 MHz, clk_fabric 500 MHz) are not yet met by every unit and no layout
-has been run (`doc/known_issues.rst`).
+Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
+(`make synth-<unit>`, `make synth-dl_cluster`); the clock targets (clk_core 400 MHz, clk_fabric
+500 MHz) are not yet met and no layout has been run (`doc/known_issues.rst`). The unit figures
+of `dl_core` and `dl_spm` predate their last timing changes (registered backup report,
+registered class weights), which have not been re-synthesized alone.
 
 ## Documents
 
