@@ -60,7 +60,11 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-(none at the time of writing; ``make test`` prints the current list)
+``slave_cross4k``           The slave port does not yet answer a burst that crosses a 4 KiB
+                            boundary with SLVERR (every read beat, B) and still performs its
+                            beats; the test expects the rule of the design review (SLVERR,
+                            nothing written).
+``slave_cross4k_bm``        As ``slave_cross4k``, at board-mgmt.
 ==========================  =====================================================================
 
 Targets missed or not yet measured

@@ -77,6 +77,14 @@ int ClusterModel::begin(bool is_write, uint64_t addr, int len, int size, int bur
   }
   // Holes take precedence over burst-type errors.
   if (error_ == kOkay && (burst != kBurstIncr || size > 3)) error_ = kSlvErr;
+  // An INCR burst whose last byte lies in another 4 KiB page than its first is answered SLVERR
+  // on every beat (reads) or in B (writes) and performs nothing (fabric slave port, burst
+  // decode).
+  if (error_ == kOkay) {
+    const uint64_t aligned = addr & ~((1ull << size) - 1ull);
+    const uint64_t last = aligned + (static_cast<uint64_t>(len + 1) << size) - 1ull;
+    if ((last >> 12) != (addr >> 12)) error_ = kSlvErr;
+  }
   write_resp_ = error_;
   return error_;
 }

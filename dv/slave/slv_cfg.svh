@@ -12,6 +12,7 @@ class slv_cfg;
   int unsigned reg_pct    = 12;      // register bursts
   int unsigned hole_pct   = 6;       // DECERR bursts
   int unsigned type_pct   = 5;       // SLVERR bursts (FIXED, WRAP, reserved, AxSIZE > 3)
+  int unsigned cross_pct  = 0;       // SLVERR bursts that cross a 4 KiB boundary
   int unsigned gap_pct    = 20;      // AW/W/AR idle cycles
   int unsigned ready_pct  = 70;      // B and R ready
   int unsigned gnt_pct    = 70;      // lane grant per cycle
@@ -41,6 +42,7 @@ class slv_cfg;
     void'($value$plusargs("reg_pct=%d", reg_pct));
     void'($value$plusargs("hole_pct=%d", hole_pct));
     void'($value$plusargs("type_pct=%d", type_pct));
+    void'($value$plusargs("cross_pct=%d", cross_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gnt_pct=%d", gnt_pct));

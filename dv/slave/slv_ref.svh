@@ -1,6 +1,7 @@
 // slv_ref: the slave port's behaviour as the fabric slave port document states it, for the
 // scoreboard: burst decode (holes and pages without a target DECERR, taking precedence over
-// FIXED/WRAP/reserved bursts and AxSIZE above 3, which are SLVERR), beat byte masks and lane
+// FIXED/WRAP/reserved bursts, AxSIZE above 3 and INCR bursts that cross 4 KiB, which are
+// SLVERR), beat byte masks and lane
 // words, and the register model's fixed answers (which offsets answer err, initial contents).
 class slv_ref;
   typedef enum int unsigned {
@@ -40,7 +41,24 @@ class slv_ref;
     if ((t.burst != 2'b01) || (t.size > 3)) begin
       return KindSlvErr;
     end
+    if (crosses_4k(t)) begin
+      return KindSlvErr;
+    end
     return (off < dl_pkg::dl_spm_bytes(cfg)) ? KindSpm : KindReg;
+  endfunction
+
+  static function bit is_reg_off(int unsigned off);
+    return (off >= 32'h20_0000) && (off < 32'h30_0000);
+  endfunction
+
+  // An INCR burst whose last byte lies in another 4 KiB page than its first: SLVERR on every
+  // beat (reads) or in B (writes), nothing written (fabric slave port, burst decode).
+  static function bit crosses_4k(dl_axi_master_pkg::dl_axi_master_txn t);
+    logic [63:0] aligned;
+    logic [63:0] last;
+    aligned = t.addr & ~64'((1 << t.size) - 1);
+    last    = aligned + (64'(t.len + 1) << t.size) - 1;
+    return last[63:12] != t.addr[63:12];
   endfunction
 
   static function string kind_name(kind_e k);

@@ -2,8 +2,9 @@
 // length up to max_len, any AxSIZE, narrow and unaligned starts, WSTRB patterns), register bursts
 // (present pages, some offsets that answer err), holes (DECERR: past the scratchpad, past the
 // peripheral range, pages without a target, the alias page, with any burst type) and SLVERR
-// bursts (FIXED, WRAP, reserved, AxSIZE above 3), random IDs, AxQOS and undecoded address bits
-// 39:24. Bursts never cross 4 KiB. A listener of the agent, it keeps the 8-byte granules of open
+// bursts (FIXED, WRAP, reserved, AxSIZE above 3, and with cross_pct INCR bursts that cross a
+// 4 KiB boundary), random IDs, AxQOS and undecoded address bits 39:24. Other bursts never cross
+// 4 KiB. A listener of the agent, it keeps the 8-byte granules of open
 // bursts so that a read never overlaps an open write or a write an open read: every expected
 // read value is then the image after all earlier writes.
 class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
@@ -229,6 +230,30 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
     return t;
   endfunction
 
+  // An INCR burst that crosses a 4 KiB boundary: scratchpad (with a page boundary inside the
+  // scratchpad) or register page, one or more beats past the boundary.
+  function txn_t gen_cross(bit is_write);
+    txn_t        t;
+    int unsigned page_end;
+    int unsigned beats_lo;
+    int unsigned beats_hi;
+    bit          is_reg;
+    t      = chance(75) ? gen_spm(is_write) : gen_reg(is_write);
+    t.size   = $urandom_range(3);
+    beats_lo = $urandom_range(chance(50) ? 3 : 20, 1);  // beats before the boundary
+    beats_hi = $urandom_range(chance(50) ? 2 : 12, 1);  // beats from the boundary on
+    page_end = ((int'(t.addr[23:0]) | 12'hFFF) + 1) & 32'hFF_FFFF;
+    is_reg   = slv_ref::is_reg_off(int'(t.addr[23:0]));
+    if (!is_reg && (page_end >= dl_pkg::dl_spm_bytes(tcfg.cfg))) begin
+      page_end = 32'h1000;                              // the scratchpad's first boundary
+    end
+    t.addr = {t.addr[63:24], 24'(page_end - (beats_lo << t.size))};
+    if (chance(30)) t.addr |= 64'($urandom() & ((1 << t.size) - 1));   // unaligned start
+    t.len  = beats_lo + beats_hi - 1;
+    fill_data(t);
+    return t;
+  endfunction
+
   // A random burst that does not conflict with open ones, or null after a few tries.
   function txn_t next();
     txn_t        t;
@@ -239,7 +264,10 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
       r        = $urandom_range(99);
       if (r < tcfg.hole_pct) t = gen_hole(is_write);
       else if (r < tcfg.hole_pct + tcfg.type_pct) t = gen_type_err(is_write);
-      else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.reg_pct) t = gen_reg(is_write);
+      else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.cross_pct) t = gen_cross(is_write);
+      else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.cross_pct + tcfg.reg_pct) begin
+        t = gen_reg(is_write);
+      end
       else t = gen_spm(is_write);
       if (!conflicts(t)) begin
         claim(t);

@@ -33,7 +33,7 @@ $(SLAVE_DV_BASE)/port_p%/Vtb_slave_port: $(SLAVE_PORT_DEPS)
 
 # test name: preset, plusargs
 SLAVE_PORT_TESTS := random random_bp random_spm random_slow_fabric random_fast_fabric errors \
-                    reset perf_write perf_read random_bm random_bm_spm
+                    reset perf_write perf_read random_bm random_bm_spm cross4k cross4k_bm
 SLAVE_P_random             := 0
 SLAVE_ARGS_random          := +test=random +seed=101 +bursts=3000
 # heavy backpressure on every channel: AW/W/AR gaps, B/R ready, lane grants, register ready,
@@ -70,6 +70,15 @@ SLAVE_ARGS_random_bm       := +test=random +seed=110 +bursts=2000 +resets=2
 SLAVE_P_random_bm_spm      := 1
 SLAVE_ARGS_random_bm_spm   := +test=random +seed=111 +bursts=1500 +use_spm=1
 
+# bursts that cross a 4 KiB boundary (scratchpad and register pages, reads and writes, 1 to 20
+# beats before the boundary, 1 to 12 after) among good bursts to the same range: SLVERR on
+# every read beat and in B, nothing written (the read-back of the range shows it)
+SLAVE_P_cross4k            := 0
+SLAVE_ARGS_cross4k         := +test=random +seed=112 +bursts=1500 +cross_pct=30 +spm_span=16384
+SLAVE_P_cross4k_bm         := 1
+SLAVE_ARGS_cross4k_bm      := +test=random +seed=113 +bursts=1500 +cross_pct=30 +use_spm=1
+# until the slave port has the 4 KiB rule (known issues)
+XFAIL += slave_cross4k slave_cross4k_bm
 
 # `make test` runs each test in its own make: the build is made under a lock, so that tests
 # sharing a binary build it once.
