@@ -10,6 +10,9 @@ constexpr uint32_t kPeriphLo = 0x200000u;
 constexpr uint32_t kPeriphHi = 0x300000u;
 constexpr int kAliasPage = 0xF;
 constexpr int kBurstIncr = 1;
+constexpr uint32_t kPushLo = 0x210000u;  // PageWqPush of the slave port
+constexpr uint32_t kPushHi = 0x211000u;
+constexpr int kPageWq = 0x5;
 }  // namespace
 
 ClusterModel::ClusterModel(const ClusterConfig& cfg)
@@ -27,10 +30,18 @@ ClusterModel::ClusterModel(const ClusterConfig& cfg)
   for (int p = 0; p < kNumPages; ++p) pages_[p] = cfg.page_present(p) ? all[p] : nullptr;
 }
 
+void ClusterModel::add_unit(int p, UnitPage* unit) {
+  owned_units_[p].reset(unit);
+  if (!cfg_.page_present(p)) return;
+  units_[p] = unit;
+  pages_[p] = unit;
+}
+
 void ClusterModel::reset() {
   for (RegisterPage* p : pages_) {
     if (p != nullptr) p->reset();
   }
+  push_results_.clear();
   cores_started_ = false;
   overlap_ = false;
   spm_counters_->set_exact(true);
@@ -53,6 +64,15 @@ void ClusterModel::apply_sources() {
   // source 0: the redundancy unit's host interrupt (cluster top-level document)
   const bool hmr = pages_[0x1] != nullptr && hmr_->irq_level();
   ctrl_->set_sources(hmr ? 1u : 0u);
+  apply_unit_sources();
+}
+
+void ClusterModel::apply_unit_sources() {
+  // sources 2 (work queues) and 4 (event unit): unit interfaces, host interrupt sources
+  uint32_t level = 0;
+  if (units_[kPageWq] != nullptr && units_[kPageWq]->irq_level()) level |= 1u << 2;
+  if (units_[0x3] != nullptr && units_[0x3]->irq_level()) level |= 1u << 4;
+  ctrl_->set_sources(level);
 }
 
 int ClusterModel::begin(bool is_write, uint64_t addr, int len, int size, int burst, int qos) {
@@ -64,9 +84,15 @@ int ClusterModel::begin(bool is_write, uint64_t addr, int len, int size, int bur
   write_resp_ = kOkay;
   is_reg_ = false;
   page_ = 0;
+  is_push_ = false;
+  result_missing_ = false;
   const uint32_t off = static_cast<uint32_t>(addr) & kWindowMask;
   if (off < cfg_.spm_bytes()) {
     error_ = kOkay;
+  } else if (off >= kPushLo && off < kPushHi && units_[kPageWq] != nullptr) {
+    // the push page: writes push, reads answer SLVERR (unit interfaces, work-queue push port)
+    is_push_ = true;
+    error_ = is_write ? kOkay : kSlvErr;
   } else if (off >= kPeriphLo && off < kPeriphHi) {
     page_ = static_cast<int>((off >> 12) & 0xFFu);
     is_reg_ = true;
@@ -120,13 +146,35 @@ void ClusterModel::after_register_write() {
 void ClusterModel::write_beat(int beat, uint64_t data, uint32_t strb) {
   if (error_ != kOkay) return;
   const uint64_t a = beat_addr(beat);
+  if (is_push_) {
+    // a beat with all eight strobes is one push, answered by the queues; any other beat is
+    // dropped and makes the burst SLVERR
+    if ((beat_mask(a) & strb & 0xFFu) != 0xFFu) {
+      write_resp_ = kSlvErr;
+      return;
+    }
+    bool err = false;
+    if (push_results_.empty()) {
+      result_missing_ = true;
+    } else {
+      err = push_results_.front();
+      push_results_.pop_front();
+    }
+    if (err) write_resp_ = kSlvErr;
+    return;
+  }
   const uint32_t mask = beat_mask(a) & strb & 0xFFu;
   const uint32_t base = static_cast<uint32_t>(a) & kWindowMask & ~7u;
   for (int l = 0; l < 2; ++l) {
     const uint32_t be = (mask >> (4 * l)) & 0xFu;
     if (be == 0) continue;
     const uint32_t word = static_cast<uint32_t>(data >> (32 * l));
-    if (is_reg_) {
+    if (is_reg_ && units_[page_] != nullptr) {
+      // applied and compared at the unit's port; only the error flag is taken here
+      bool err = false;
+      if (!units_[page_]->host_result(err)) result_missing_ = true;
+      if (err) write_resp_ = kSlvErr;
+    } else if (is_reg_) {
       const uint32_t offset = (base + 4u * static_cast<uint32_t>(l)) & 0xFFFu;
       if (pages_[page_]->write(offset, word, be)) write_resp_ = kSlvErr;
       apply_sources();
@@ -169,7 +217,14 @@ int ClusterModel::read_beat(int beat) {
       p.name = "unused lane";
       continue;
     }
-    if (is_reg_) {
+    if (is_reg_ && units_[page_] != nullptr) {
+      bool err = false;
+      if (!units_[page_]->host_result(err)) result_missing_ = true;
+      p.err = err;
+      p.mask = 0;
+      p.name = units_[page_]->title() + " (compared at the unit's port)";
+      if (err) resp = kSlvErr;
+    } else if (is_reg_) {
       lane_offset_[l] = (base + 4u * static_cast<uint32_t>(l)) & 0xFFFu;
       lane_reg_[l] = true;
       apply_sources();

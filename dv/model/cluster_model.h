@@ -13,6 +13,7 @@
 #define DL_MODEL_CLUSTER_MODEL_H
 
 #include <cstdint>
+#include <deque>
 #include <memory>
 #include <string>
 
@@ -24,6 +25,7 @@
 #include "register_page.h"
 #include "spm_counter_page.h"
 #include "spm_image.h"
+#include "unit_page.h"
 
 namespace dl_model {
 
@@ -60,6 +62,18 @@ class ClusterModel {
 
   SpmImage& image() { return image_; }
   RegisterPage* page(int p) { return pages_[p]; }
+  // The units modelled at their register port (event unit, interrupt controller, work
+  // queues), null where the page has no target.
+  UnitPage* unit_page(int p) { return (p >= 0 && p < kNumPages) ? units_[p] : nullptr; }
+  // Error flag of every push the work queues answered (push port), in order; the next one
+  // for a full-strobe beat of a push burst.
+  void push_result(bool err) { push_results_.push_back(err); }
+  // A push beat or a unit-page lane of the last burst had no answer from the port yet.
+  bool result_missing() const { return result_missing_; }
+  // Host interrupt sources of the units (work queues, event unit), once per cycle.
+  void apply_unit_sources();
+  // Installs a unit page (takes ownership) if the page has a target.
+  void add_unit(int p, UnitPage* unit);
   const ClusterConfig& config() const { return cfg_; }
 
  private:
@@ -75,6 +89,11 @@ class ClusterModel {
   std::unique_ptr<FabricPage> fabric_;
   std::unique_ptr<SpmCounterPage> spm_counters_;
   RegisterPage* pages_[kNumPages] = {};
+  UnitPage* units_[kNumPages] = {};
+  std::unique_ptr<UnitPage> owned_units_[kNumPages];
+  std::deque<bool> push_results_;
+  bool is_push_ = false;
+  bool result_missing_ = false;
   bool cores_started_ = false;
   bool overlap_ = false;
 
