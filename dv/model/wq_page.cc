@@ -4,6 +4,8 @@
 
 #include <string>
 
+#include "cluster_config.h"
+
 namespace dl_model {
 
 namespace {

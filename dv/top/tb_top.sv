@@ -197,7 +197,13 @@ module tb_top #(
     end
   end
 
+  // The event unit's and the work queues' ports (top_unit_monitor). The make fragments of their
+  // tests define TOP_HAS_EVENT and TOP_HAS_WQ where dl_cluster instantiates u_event and u_wq.
+  top_unit_if uif (.clk_core_i(clk_core));
+  `include "top_unit_probe.svh"
+
   initial begin
+    top_tb_pkg::top_vifs::units = uif;
     top_tb_pkg::top_vifs::ctrl = ctrl;
     top_tb_pkg::top_vifs::mst  = mst_axi;
     top_tb_pkg::top_vifs::slv  = slv_axi;

@@ -7,6 +7,8 @@
 // recorded with its time, and settled() says whether no line has changed for long enough that
 // the synchronized levels inside the cluster equal the driven ones (two synchronizer stages and
 // the controller's registered gateway, with margin).
+// Every delay below is at least 50 ps (sub_cycle_ns), never zero.
+// verilator lint_off ZERODLY
 class top_irq_agent;
   // core cycles after a change before the cluster's view has settled
   localparam int unsigned SettleCycles = 8;
@@ -114,3 +116,4 @@ class top_irq_agent;
     return $sformatf("irq_agent: %0d raises, %0d lowers", raises, lowers);
   endfunction
 endclass
+// verilator lint_on ZERODLY

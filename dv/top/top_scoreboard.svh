@@ -158,7 +158,8 @@ class top_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
     this.ctrl = env.ctrl;
     c = cfg.cfg;
     rpt = new("scoreboard");
-    pages = PagesPresent;
+    // the event unit's and the work queues' pages where dl_cluster has them (top_unit_if)
+    pages = PagesPresent | ((top_vifs::units != null) ? top_vifs::units.pages : 16'h0);
     void'($value$plusargs("reg_pages=%h", pages));
     model = dl_cluster_model_create(
       c.NumCores,

@@ -12,6 +12,8 @@ package top_tb_pkg;
   `include "top_core_monitor.svh"
   `include "top_mem_ref.svh"
   `include "top_scoreboard.svh"
+  `include "top_irq_agent.svh"
+  `include "top_unit_monitor.svh"
   `include "top_coverage.svh"
   `include "top_env.svh"
   `include "top_host_traffic.svh"

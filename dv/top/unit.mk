@@ -44,6 +44,7 @@ TOP_TB_SRCS := -Irtl/include -Idv/common -Idv/agents/axi -Idv/agents/axi_master 
                dv/agents/axi_master/dl_axi_master_pkg.sv \
                dv/agents/axi_master/dl_axi_master_bridge.sv dv/assertions/dl_axi_master_checker.sv \
                $(TOP_DV)/top_trace_if.sv $(TOP_DV)/top_ctrl_if.sv $(TOP_DV)/top_inject_if.sv \
+               $(TOP_DV)/top_unit_if.sv \
                $(TOP_DV)/top_tb_pkg.sv $(TOP_DV)/tb_top.sv
 # The cluster model (C++ over DPI) that the host scoreboard compares with; the scratchpad
 # model's files build with it (dv/model/ is one library).
