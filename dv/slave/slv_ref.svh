@@ -1,8 +1,8 @@
 // slv_ref: the slave port's behaviour as the fabric slave port document states it, for the
 // scoreboard: burst decode (holes and pages without a target DECERR, taking precedence over
-// FIXED/WRAP/reserved bursts, AxSIZE above 3 and INCR bursts that cross 4 KiB, which are
-// SLVERR), beat byte masks and lane
-// words, and the register model's fixed answers (which offsets answer err, initial contents).
+// FIXED/WRAP/reserved bursts, AxSIZE above 3 and bursts that cross a 4 KiB boundary, which are
+// SLVERR), beat byte masks and lane words, and the register model's fixed answers (which offsets
+// answer err, initial contents).
 class slv_ref;
   typedef enum int unsigned {
     KindSpm,
@@ -38,27 +38,18 @@ class slv_ref;
     end else begin
       return KindDecErr;
     end
-    if ((t.burst != 2'b01) || (t.size > 3)) begin
-      return KindSlvErr;
-    end
-    if (crosses_4k(t)) begin
+    if ((t.burst != 2'b01) || (t.size > 3) || crosses_4k(t)) begin
       return KindSlvErr;
     end
     return (off < dl_pkg::dl_spm_bytes(cfg)) ? KindSpm : KindReg;
   endfunction
 
-  static function bit is_reg_off(int unsigned off);
-    return (off >= 32'h20_0000) && (off < 32'h30_0000);
-  endfunction
-
-  // An INCR burst whose last byte lies in another 4 KiB page than its first: SLVERR on every
-  // beat (reads) or in B (writes), nothing written (fabric slave port, burst decode).
+  // 4 KiB rule: the first address aligned down to the beat size plus the burst's bytes passes
+  // the end of the first address's 4 KiB page.
   static function bit crosses_4k(dl_axi_master_pkg::dl_axi_master_txn t);
-    logic [63:0] aligned;
-    logic [63:0] last;
-    aligned = t.addr & ~64'((1 << t.size) - 1);
-    last    = aligned + (64'(t.len + 1) << t.size) - 1;
-    return last[63:12] != t.addr[63:12];
+    int unsigned first;
+    first = int'(t.addr[11:0]) & ~((1 << t.size) - 1);
+    return first + ((int'(t.len) + 1) << t.size) > 4096;
   endfunction
 
   static function string kind_name(kind_e k);

@@ -2,9 +2,10 @@
 // length up to max_len, any AxSIZE, narrow and unaligned starts, WSTRB patterns), register bursts
 // (present pages, some offsets that answer err), holes (DECERR: past the scratchpad, past the
 // peripheral range, pages without a target, the alias page, with any burst type) and SLVERR
-// bursts (FIXED, WRAP, reserved, AxSIZE above 3, and with cross_pct INCR bursts that cross a
-// 4 KiB boundary), random IDs, AxQOS and undecoded address bits 39:24. Other bursts never cross
-// 4 KiB. A listener of the agent, it keeps the 8-byte granules of open
+// bursts (FIXED, WRAP, reserved, AxSIZE above 3), random IDs, AxQOS and undecoded address bits
+// 39:24. Bursts cross a 4 KiB boundary only when drawn to (cross_pct: scratchpad, register and
+// hole bursts that cross it, some that end exactly at it). A listener of the agent, it keeps the
+// 8-byte granules of open
 // bursts so that a read never overlaps an open write or a write an open read: every expected
 // read value is then the image after all earlier writes.
 class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
@@ -230,26 +231,40 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
     return t;
   endfunction
 
-  // An INCR burst that crosses a 4 KiB boundary: scratchpad (with a page boundary inside the
-  // scratchpad) or register page, one or more beats past the boundary.
+  // A burst that starts near the end of a 4 KiB page of the scratchpad, of a register page or
+  // of a hole: mostly one that crosses into the next page (SLVERR, or DECERR for a hole), else
+  // one that ends exactly at the boundary (an ordinary burst).
   function txn_t gen_cross(bit is_write);
     txn_t        t;
-    int unsigned page_end;
-    int unsigned beats_lo;
-    int unsigned beats_hi;
-    bit          is_reg;
-    t      = chance(75) ? gen_spm(is_write) : gen_reg(is_write);
-    t.size   = $urandom_range(3);
-    beats_lo = $urandom_range(chance(50) ? 3 : 20, 1);  // beats before the boundary
-    beats_hi = $urandom_range(chance(50) ? 2 : 12, 1);  // beats from the boundary on
-    page_end = ((int'(t.addr[23:0]) | 12'hFFF) + 1) & 32'hFF_FFFF;
-    is_reg   = slv_ref::is_reg_off(int'(t.addr[23:0]));
-    if (!is_reg && (page_end >= dl_pkg::dl_spm_bytes(tcfg.cfg))) begin
-      page_end = 32'h1000;                              // the scratchpad's first boundary
+    int unsigned off;
+    int unsigned first;
+    int unsigned room;
+    int unsigned spm;
+    int unsigned page;
+    spm = dl_pkg::dl_spm_bytes(tcfg.cfg);
+    t   = base_txn(is_write);
+    t.size = pick_size();
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4: off = $urandom_range(spm / 4096 - 1) << 12;
+      5, 6, 7: begin
+        do begin
+          page = $urandom_range(14);
+        end while (!rf.page_present[page]);
+        off = 32'h20_0000 | (page << 12);
+      end
+      default: off = 32'h20_0000 | ($urandom_range(255, 16) << 12);   // a hole
+    endcase
+    // the first beat 1 to 64 bytes before the page end, aligned or not
+    off   = off | (12'hFFF - 12'($urandom_range(63)));
+    if (chance(50)) off &= ~((1 << t.size) - 1);
+    first = off & ~((1 << t.size) - 1);
+    room  = (4096 - (first & 12'hFFF)) >> t.size;   // beats up to the page end, 1 to 64
+    if (chance(20)) begin
+      t.len = room - 1;                             // ends exactly at the boundary
+    end else begin
+      t.len = room + $urandom_range(chance(70) ? 3 : 255 - room, 0);
     end
-    t.addr = {t.addr[63:24], 24'(page_end - (beats_lo << t.size))};
-    if (chance(30)) t.addr |= 64'($urandom() & ((1 << t.size) - 1));   // unaligned start
-    t.len  = beats_lo + beats_hi - 1;
+    t.addr = with_upper(off);
     fill_data(t);
     return t;
   endfunction
@@ -262,12 +277,10 @@ class slv_seq extends dl_axi_master_pkg::dl_axi_master_listener;
     for (int unsigned tries = 0; tries < 8; tries++) begin
       is_write = chance(tcfg.write_pct);
       r        = $urandom_range(99);
-      if (r < tcfg.hole_pct) t = gen_hole(is_write);
+      if (chance(tcfg.cross_pct)) t = gen_cross(is_write);
+      else if (r < tcfg.hole_pct) t = gen_hole(is_write);
       else if (r < tcfg.hole_pct + tcfg.type_pct) t = gen_type_err(is_write);
-      else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.cross_pct) t = gen_cross(is_write);
-      else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.cross_pct + tcfg.reg_pct) begin
-        t = gen_reg(is_write);
-      end
+      else if (r < tcfg.hole_pct + tcfg.type_pct + tcfg.reg_pct) t = gen_reg(is_write);
       else t = gen_spm(is_write);
       if (!conflicts(t)) begin
         claim(t);

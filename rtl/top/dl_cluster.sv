@@ -7,8 +7,10 @@
 // APB ports; one reset synchronizer per domain (test_mode_i bypasses them and forces the core
 // clock gates on). irq_i enters through two-flop synchronizers. fault_* come from dl_hmr's
 // flops; irq_host_o from cluster control's, whose source 0 is dl_hmr's host interrupt.
+// dl_wq takes pushes from the slave port and pops from the register bus; its park flags gate
+// the clocks of cores that wait for work.
 // Units not yet built are tied off: recovery (no restore, no release of a held pair, no
-// withdraw), work queues, DMA (its scratchpad and fabric ports idle, no events) and debug
+// withdraw), DMA (its scratchpad and fabric ports idle, no events) and debug
 // (halt, resume and register ports idle; every APB access answered at once with PSLVERR).
 // Their register pages answer err.
 // Latency and handshakes are those of the units; the top adds no logic on any path between
@@ -97,16 +99,18 @@ module dl_cluster #(
   // Indices of the register targets that exist.
   localparam logic [TgtBits-1:0] TgtCtrl = TgtBits'(PageClusterCtrl);
   localparam logic [TgtBits-1:0] TgtHmr = TgtBits'(PageHmr);
+  localparam logic [TgtBits-1:0] TgtWq = TgtBits'(PageWq);
   localparam logic [TgtBits-1:0] TgtFabric = TgtBits'(PageFabric);
   localparam logic [TgtBits-1:0] TgtSpm = TgtBits'(PageSpm);
   localparam logic [TgtBits-1:0] TgtEvent = TgtBits'(PageEvent);
   localparam logic [TgtBits-1:0] TgtIrqCtrl = TgtBits'(PageIrqCtrl);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
   // Register pages with a target: cluster control, redundancy unit, event unit, interrupt
-  // controller, fabric regulators, scratchpad counters. The others (recovery, work queues, DMA)
+  // controller, work queues, fabric regulators, scratchpad counters. The others (recovery, DMA)
   // answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
+                                              | (NumPages'(1) << TgtWq)
                                               | (NumPages'(1) << TgtFabric)
                                               | (NumPages'(1) << TgtSpm)
                                               | (NumPages'(1) << TgtEvent)
@@ -175,8 +179,6 @@ module dl_cluster #(
   logic [Cfg.NumQueues-1:0] wq_event;
   logic event_irq_host;
 
-  // until dl_wq is wired
-  assign wq_park = '0;
   // until dl_recovery is wired
   assign rec_withdraw = '0;
   // until dl_recovery is wired
@@ -187,8 +189,6 @@ module dl_cluster #(
   assign hmr_group_event = '0;
   // until dl_dma is wired
   assign dma_event = '0;
-  // until dl_wq is wired
-  assign wq_event = '0;
 
   // ---------------------------------------------------------------------------------------------
   // Signals between the units
@@ -269,7 +269,7 @@ module dl_cluster #(
   logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
   dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
-  // The alias flag serves the event unit, interrupt controller and work queues (not yet built).
+  // The alias flag serves the event unit, interrupt controller and work queues.
   logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
   logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
@@ -287,6 +287,14 @@ module dl_cluster #(
   // L1 refill burst source
   dl_src_req_t                                                    refill_req;
   dl_src_resp_t                                                   refill_rsp;
+
+  // Work-queue dispatcher: push port and host interrupt (park, withdraw and events above)
+  logic                                                           wq_push_valid;
+  dl_wq_push_t                                                    wq_push;
+  logic                                                           wq_push_ready;
+  logic                                                           wq_push_rsp_valid;
+  logic                                                           wq_push_rsp_err;
+  logic                                                           wq_irq_host;
 
   // ---------------------------------------------------------------------------------------------
   // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
@@ -694,15 +702,48 @@ module dl_cluster #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Work-queue dispatcher (page PageWq, the alias sub-window and the slave port's push page)
+  // ---------------------------------------------------------------------------------------------
+
+  // In a group the main slot carries the group's accesses, so the group pops, parks and is
+  // withdrawn as its main core (reg_withdraw above).
+  dl_wq #(
+    .Cfg      (Cfg),
+    .reg_req_t(dl_reg_req_t),
+    .reg_rsp_t(dl_reg_rsp_t),
+    .push_t   (dl_wq_push_t)
+  ) u_wq (
+    .clk_i           (clk_core_i),
+    .rst_ni          (rst_core_n),
+    .reg_req_valid_i (reg_tgt_req_valid[TgtWq]),
+    .reg_req_ready_o (reg_tgt_req_ready[TgtWq]),
+    .reg_req_i       (reg_tgt_req[TgtWq]),
+    .reg_req_alias_i (reg_tgt_req_alias[TgtWq]),
+    .reg_rsp_valid_o (reg_tgt_rsp_valid[TgtWq]),
+    .reg_rsp_ready_i (reg_tgt_rsp_ready[TgtWq]),
+    .reg_rsp_o       (reg_tgt_rsp[TgtWq]),
+    .withdraw_i      (reg_withdraw),
+    .park_o          (wq_park),
+    .push_valid_i    (wq_push_valid),
+    .push_i          (wq_push),
+    .push_ready_o    (wq_push_ready),
+    .push_rsp_valid_o(wq_push_rsp_valid),
+    .push_rsp_err_o  (wq_push_rsp_err),
+    .event_o         (wq_event),
+    .irq_host_o      (wq_irq_host)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's and the event unit's; the work-queue watermarks and
-  // overflow, DMA errors and recovery faults come from units not yet built.
+  // Host interrupt sources: dl_hmr's, the event unit's and the work queues' (watermarks,
+  // overflow); DMA errors and recovery faults come from units not yet built.
   always_comb begin : proc_irq_source
     ctrl_irq_source               = '0;
     ctrl_irq_source[IrqSrcHmr]    = hmr_irq_host;
     ctrl_irq_source[HostIrqEvent] = event_irq_host;
+    ctrl_irq_source[HostIrqWq]    = wq_irq_host;
   end
 
   dl_cluster_ctrl #(
@@ -753,14 +794,15 @@ module dl_cluster #(
   end
 
   dl_fabric #(
-    .Cfg        (Cfg),
-    .slv_req_t  (axi_slv_req_t),
-    .slv_resp_t (axi_slv_resp_t),
-    .mst_req_t  (axi_mst_req_t),
-    .mst_resp_t (axi_mst_resp_t),
-    .src_req_t  (dl_src_req_t),
-    .src_resp_t (dl_src_resp_t),
-    .PagePresent(PagePresent)
+    .Cfg          (Cfg),
+    .slv_req_t    (axi_slv_req_t),
+    .slv_resp_t   (axi_slv_resp_t),
+    .mst_req_t    (axi_mst_req_t),
+    .mst_resp_t   (axi_mst_resp_t),
+    .src_req_t    (dl_src_req_t),
+    .src_resp_t   (dl_src_resp_t),
+    .PagePresent  (PagePresent),
+    .WqPushPresent(1'b1)
   ) u_fabric (
     .clk_i              (clk_core_i),
     .rst_ni             (rst_core_n),
@@ -803,7 +845,12 @@ module dl_cluster #(
     .slv_reg_req_page_o (reg_src_req_page[RegSrcSlave]),
     .slv_reg_req_ready_i(reg_src_req_ready[RegSrcSlave]),
     .slv_reg_rsp_valid_i(reg_src_rsp_valid[RegSrcSlave]),
-    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave])
+    .slv_reg_rsp_i      (reg_src_rsp[RegSrcSlave]),
+    .wq_push_valid_o    (wq_push_valid),
+    .wq_push_o          (wq_push),
+    .wq_push_ready_i    (wq_push_ready),
+    .wq_push_rsp_valid_i(wq_push_rsp_valid),
+    .wq_push_rsp_err_i  (wq_push_rsp_err)
   );
 
   // ---------------------------------------------------------------------------------------------
