@@ -16,13 +16,13 @@ constexpr uint32_t kBarBase = 0x100;
 constexpr uint32_t kBarStride = 0x10;
 constexpr uint32_t kBarMask = 0x0;
 constexpr uint32_t kBarArrived = 0x4;
-constexpr uint32_t kBarWait = 0x8;
+constexpr uint32_t kBarWaitOff = 0x8;
 constexpr uint32_t kCoreBase = 0x200;
 constexpr uint32_t kCoreStride = 0x20;
 constexpr uint32_t kEvMask = 0x00;
 constexpr uint32_t kEvBuffer = 0x04;
 constexpr uint32_t kEvClear = 0x08;
-constexpr uint32_t kEvWait = 0x0C;
+constexpr uint32_t kEvWaitOff = 0x0C;
 constexpr uint32_t kMsip = 0x10;
 constexpr uint32_t kCmpLo = 0x14;
 constexpr uint32_t kCmpHi = 0x18;
@@ -46,7 +46,7 @@ EventPage::EventPage(int num_cores, int num_srcs, int num_barriers)
     const std::string n = "[" + std::to_string(b) + "]";
     add(o + kBarMask, "BAR_MASK" + n, Access::kRW, 0, cores, all);
     add(o + kBarArrived, "BAR_ARRIVED" + n, Access::kRO, 0, 0, all);
-    add(o + kBarWait, "BAR_WAIT" + n, Access::kRO, 0, 0, all);
+    add(o + kBarWaitOff, "BAR_WAIT" + n, Access::kRO, 0, 0, all);
   }
   for (int c = 0; c < num_cores; ++c) {
     const uint32_t o = kCoreBase + kCoreStride * static_cast<uint32_t>(c);
@@ -54,7 +54,7 @@ EventPage::EventPage(int num_cores, int num_srcs, int num_barriers)
     add(o + kEvMask, "EV_MASK" + n, Access::kRW, 0, all, all);
     add(o + kEvBuffer, "EV_BUFFER" + n, Access::kRO, 0, 0, all);
     add(o + kEvClear, "EV_CLEAR" + n, Access::kWO, 0, all, all);
-    add(o + kEvWait, "EV_WAIT" + n, Access::kRO, 0, 0, all);
+    add(o + kEvWaitOff, "EV_WAIT" + n, Access::kRO, 0, 0, all);
     add(o + kMsip, "MSIP" + n, Access::kRW, 0, 0x1, all);
     add(o + kCmpLo, "MTIMECMP_LO" + n, Access::kRW, all, all, all);
     add(o + kCmpHi, "MTIMECMP_HI" + n, Access::kRW, all, all, all);
@@ -145,7 +145,7 @@ EventPage::Decoded EventPage::decode(const RegAccess& a) const {
     if (w <= kCmpHi) {
       o = kCoreBase + kCoreStride * static_cast<uint32_t>(a.src) + w;
     } else if (w >= kBarBase && w < kBarBase + kBarStride * static_cast<uint32_t>(num_barriers_) &&
-               (w & 0xFu) <= kBarWait) {
+               (w & 0xFu) <= kBarWaitOff) {
       o = w;
     } else {
       return d;
@@ -154,10 +154,10 @@ EventPage::Decoded EventPage::decode(const RegAccess& a) const {
   if (const_cast<EventPage*>(this)->find(o) == nullptr) return d;
   d.ok = true;
   d.offset = o;
-  if (o >= kBarBase && o < kCoreBase && (o & 0xFu) == kBarWait) {
+  if (o >= kBarBase && o < kCoreBase && (o & 0xFu) == kBarWaitOff) {
     d.kind = kBarWait;
     d.index = static_cast<int>((o - kBarBase) / kBarStride);
-  } else if (o >= kCoreBase && (o & 0x1Fu) == kEvWait) {
+  } else if (o >= kCoreBase && (o & 0x1Fu) == kEvWaitOff) {
     d.kind = kEvWait;
     d.index = static_cast<int>((o - kCoreBase) / kCoreStride);
   }

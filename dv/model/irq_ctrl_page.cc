@@ -58,7 +58,6 @@ void IrqCtrlPage::reset() {
   const size_t n = static_cast<size_t>(num_cores());
   lines_ = pending_ = claimed_ = 0;
   stage1_.assign(n, 0);
-  stage1_ext_.assign(n, false);
   top_.assign(n, 0);
   external_.assign(n, false);
   rsp_busy_ = false;
@@ -158,12 +157,15 @@ void IrqCtrlPage::unit_step() {
   const size_t n = static_cast<size_t>(num_cores());
   claim_clear_ = claim_set_ = complete_clear_ = 0;
   // the search of this cycle's registers (stage 1), TOP of the last stage 1 (stage 2)
+  // (stage 2 compares the stage-1 winner of the last cycle with this cycle's threshold, so
+  // that external in cycle n + 2 sees the registers of n and the threshold of n + 1)
   std::vector<uint32_t> s1(n);
-  std::vector<bool> s1_ext(n);
+  std::vector<bool> ext2(n);
   for (size_t t = 0; t < n; ++t) {
     const Search s = search(static_cast<int>(t));
     s1[t] = encode(s.valid, s.prio, s.line);
-    s1_ext[t] = s.valid && static_cast<uint32_t>(s.prio) > threshold(static_cast<int>(t));
+    const uint32_t w = stage1_[t];
+    ext2[t] = ((w >> 31) != 0) && ((w >> 8) & 7u) > threshold(static_cast<int>(t));
   }
   // the response register frees in the cycle its response leaves (response() came first)
   for (int s = 0; s < num_srcs(); ++s) {
@@ -187,9 +189,8 @@ void IrqCtrlPage::unit_step() {
   claimed_ = (claimed_ | claim_set_) & ~complete_clear_;
   for (size_t t = 0; t < n; ++t) {
     top_[t] = stage1_[t];
-    external_[t] = stage1_ext_[t];
+    external_[t] = ext2[t];
     stage1_[t] = s1[t];
-    stage1_ext_[t] = s1_ext[t];
   }
 }
 

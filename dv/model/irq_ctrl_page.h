@@ -51,7 +51,6 @@ class IrqCtrlPage : public UnitPage {
   uint64_t pending_ = 0;
   uint64_t claimed_ = 0;
   std::vector<uint32_t> stage1_;  // search result of the registers of the last cycle
-  std::vector<bool> stage1_ext_;
   std::vector<uint32_t> top_;     // TOP register (of two cycles ago)
   std::vector<bool> external_;
   bool rsp_busy_ = false;

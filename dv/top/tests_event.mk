@@ -6,3 +6,35 @@ TOP_HAS_EVENT := $(shell grep -qsE '^ *. u_event .$$' rtl/top/dl_cluster.sv && e
 TOP_TB_SRCS   += $(if $(TOP_HAS_EVENT),+define+TOP_HAS_EVENT)
 $(TOP_BUILD)/p0/sim/Vtb_top $(TOP_BUILD)/p1/sim/Vtb_top: $(wildcard rtl/event/*.sv rtl/event/*.f) \
   rtl/top/dl_cluster.sv
+
+# Programs of the unit tests: a C source whose unit part (tb_unit_begin .. tb_unit_end) Spike
+# does not run (reference build TOP_SPIKE_REF), ending with top_prog.S's workload
+# (top_unit_prog.S). Shared with tests_wq.mk.
+TOP_UNIT_CFLAGS_0 := $(TOP_CFLAGS) -fno-toplevel-reorder -DNUM_CORES=6 \
+                     $(TOP_CASES)/top_unit_prog.S
+TOP_UNIT_CFLAGS_1 := $(TOP_CFLAGS) -fno-toplevel-reorder -DNUM_CORES=3 -DTOP_BOARD_MGMT \
+                     $(TOP_CASES)/top_unit_prog.S
+TOP_PROG_DEPS += $(TOP_CASES)/top_unit.h $(TOP_CASES)/top_unit_prog.S
+
+# top_event: barriers (all cores sleeping and waking, a non-participant's access fault), event
+# masks and wait-for-event, software events from cores and host, claim and complete from every
+# core at once, nested interrupts, timer and software interrupts, register writes through the
+# alias page, asynchronous interrupt lines; every unit access and core interrupt input compared
+# with the unit models cycle by cycle.
+$(foreach p,0 1,$(call top_prog_set,event,$p,$(call top_all,top_event.c,$p), \
+  $(TOP_UNIT_CFLAGS_$p),-DTOP_SPIKE_REF))
+$(eval $(call top_test,event,0,+test=event +seed=81 +cycles=400000,event))
+$(eval $(call top_test,event_bm,1,+test=event +seed=82 +cycles=400000,event))
+# top_event_irq: phase 3 alone (interrupt controller, timer, software interrupts, nesting, WFI),
+# no blocking read
+$(eval $(call top_test,event_irq,0,+test=event +seed=83 +cycles=400000 +ev_mode=irq,event))
+$(eval $(call top_test,event_irq_bm,1,+test=event +seed=84 +cycles=400000 +ev_mode=irq,event))
+
+# The event unit's latencies (event-unit document, Latencies; Barriers, release latency): runs
+# top_event and prints its figure lines (interrupt pin to the core's external input, barrier
+# completion to the last sleeper's first fetch); fails where top_event fails.
+.PHONY: perf_top_event
+perf_top_event: FORCE
+	@mkdir -p $(TOP_BUILD)/run/event
+	@$(MAKE) --no-print-directory test_top_event > $(TOP_BUILD)/run/event/perf.log 2>&1; \
+	  rc=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/event/perf.log; exit $$rc

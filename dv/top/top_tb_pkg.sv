@@ -32,6 +32,10 @@ package top_tb_pkg;
   `include "top_test_hmr_modes.svh"
   `include "top_test_shared_miss.svh"
   `include "top_test_periph.svh"
+  `include "top_unit_base.svh"
+  `include "top_test_event.svh"
+  `include "top_wq_agent.svh"
+  `include "top_test_wq.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -108,6 +112,16 @@ package top_tb_pkg;
       end
       "periph": begin
         top_test_periph t;
+        t = new(tc);
+        test = t;
+      end
+      "event": begin
+        top_test_event t;
+        t = new(tc);
+        test = t;
+      end
+      "wq": begin
+        top_test_wq t;
         t = new(tc);
         test = t;
       end

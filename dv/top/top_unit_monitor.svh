@@ -103,7 +103,7 @@ class top_unit_monitor;
   localparam int PageEvent = 3;
   localparam int PageIrqCtrl = 4;
   localparam int PageWq = 5;
-  localparam int MaxErrors = 20;
+  int unsigned max_errors;
 
   top_cfg                        cfg;
   virtual top_unit_if            vif;
@@ -114,6 +114,9 @@ class top_unit_monitor;
   logic                   [31:0] queue_mask;   // queues present
   longint                        cycle;       // core cycles out of the core reset
   bit                            active;
+  bit                            trace;       // +unit_trace: print every access (debugging)
+  logic                   [31:0] park_trace_event;
+  logic                   [31:0] park_trace_wq;
   int unsigned                   errors;
   // the push of the last cycle, whose response is due now
   bit                            push_due;
@@ -136,6 +139,38 @@ class top_unit_monitor;
   longint                        fetch_after  [dl_pkg::MaxCores];
   logic [dl_pkg::MaxCores-1:0]   ext_last;
   logic [dl_pkg::MaxCores-1:0]   park_last;
+  // the last accepted request of each requester per target port (for the classification of
+  // its response) and whether it parked
+  localparam int MaxSrcs = dl_pkg::MaxCores + 3;
+  logic                   [11:0] last_offset  [3][MaxSrcs];
+  bit                            last_we      [3][MaxSrcs];
+  bit                            last_alias   [3][MaxSrcs];
+  longint                        last_accept  [3][MaxSrcs];
+  bit                            last_parked  [3][MaxSrcs];
+  // claims that returned a line, per requester; completes (IC_CLAIM writes) per requester
+  longint                        claims_valid [MaxSrcs];
+  longint                        claims_empty [MaxSrcs];
+  // descriptors popped: requester and low word, in response order
+  int unsigned                   pop_src      [$];
+  logic                   [31:0] pop_low      [$];
+  // descriptors the model stored (pushes it did not drop), in push order, and the core cycle
+  // of every accepted push
+  logic                   [63:0] push_stored  [$];
+  longint                        push_cycle   [$];
+  longint                        pops_retry;
+  longint                        pops_empty;
+  // barrier releases: the completing read's acceptance cycle a, the cores that were parked at
+  // that barrier; per release the cycles from a to the last park fall and to the last
+  // sleeper's first fetch
+  bit                            rel_open;
+  longint                        rel_a;
+  logic [dl_pkg::MaxCores-1:0]   rel_set;
+  longint                        rel_count;
+  longint                        rel_park_max;
+  longint                        rel_park_min;
+  longint                        rel_fetch_max;
+  longint                        rel_fetch_min;
+  longint                        rel_fetch_sum;
 
   function new(top_cfg cfg, virtual top_unit_if vif, chandle model);
     this.cfg   = cfg;
@@ -147,9 +182,19 @@ class top_unit_monitor;
     queue_mask = 32'((64'(1) << cfg.cfg.NumQueues) - 1);
     dl_cluster_model_add_units(model, cfg.cfg.NumBarriers, cfg.cfg.QueueDepth, num_srcs);
     active           = 1'b0;
+    trace            = $test$plusargs("unit_trace");
+    max_errors       = 20;
+    void'($value$plusargs("unit_max_errors=%d", max_errors));
     errors           = 0;
     push_first_cycle = -1;
     pop_first_cycle  = -1;
+    rel_open      = 1'b0;
+    rel_count     = 0;
+    rel_park_max  = -1;
+    rel_park_min  = -1;
+    rel_fetch_max = -1;
+    rel_fetch_min = -1;
+    rel_fetch_sum = 0;
     foreach (ext_rise[c]) begin
       ext_rise[c]    = -1;
       park_fall[c]   = -1;
@@ -163,7 +208,7 @@ class top_unit_monitor;
 
   function void fail(string msg);
     errors++;
-    if (errors <= MaxErrors) rpt.error($sformatf("cycle %0d: %s", cycle, msg));
+    if (errors <= max_errors) rpt.error($sformatf("cycle %0d: %s", cycle, msg));
     else rpt.check(1'b0, msg);
   endfunction
 
@@ -187,8 +232,18 @@ class top_unit_monitor;
       end
       ext_now[s]  = got[16];
       park_now[s] = vif.event_park[s] | vif.wq_park[s];
+      if (vif.event_park[s]) last_parked[0][s] = 1'b1;
+      if (vif.wq_park[s]) last_parked[2][s] = 1'b1;
     end
     irq_cycles_checked++;
+    if (trace && ((vif.event_park != park_trace_event) || (vif.wq_park != park_trace_wq) ||
+                  (vif.event_withdraw != '0))) begin
+      $display("[unit %0d] park event %b wq %b (model %b %b), withdraw event %b", cycle,
+               vif.event_park, vif.wq_park, dl_unit_park(model, PageEvent),
+               dl_unit_park(model, PageWq), vif.event_withdraw);
+      park_trace_event = vif.event_park;
+      park_trace_wq    = vif.wq_park;
+    end
     begin
       logic [31:0] got_park;
       logic [31:0] want_park;
@@ -232,6 +287,93 @@ class top_unit_monitor;
     end
     ext_last  = ext_now;
     park_last = park_now;
+    follow_release();
+  endfunction
+
+  // A barrier wait: BAR_WAIT[b] at 0x108 + 0x10 b of the page or of the alias event window.
+  function bit is_bar_wait(logic [11:0] off);
+    return (off >= 12'h100) && (off < 12'h100 + 12'(16 * cfg.cfg.NumBarriers)) &&
+        (off[3:0] == 4'h8);
+  endfunction
+
+  // A pop read of the requester's own pop block (page 0x400 + 0x80 c or the alias window):
+  // POP, TRYPOP, QPOP[q], QTRYPOP[q].
+  function bit is_pop(int src, logic [11:0] off, bit alias_flag);
+    logic [6:0] o;
+    if (alias_flag) begin
+      if (off >= 12'h080) return 1'b0;
+    end else begin
+      if ((off < 12'h400) || (int'((off - 12'h400) >> 7) != src)) return 1'b0;
+    end
+    o = off[6:0];
+    return (o == 7'h00) || (o == 7'h04) || ((o >= 7'h20) && (o < 7'h60));
+  endfunction
+
+  function void classify(int port, int src, logic [31:0] rdata, bit err);
+    logic [11:0] off;
+    if (src >= MaxSrcs) return;
+    off = last_offset[port][src];
+    if (last_we[port][src] || err) return;
+    case (port)
+      0: begin
+        // the read that completes a barrier is answered at once with 0
+        if (is_bar_wait(off) && (rdata == 0) && !last_parked[0][src] && (src < cfg.num_cores))
+            begin
+          rel_a   = last_accept[0][src];
+          rel_set = '0;
+          for (int unsigned c = 0; c < cfg.num_cores; c++) begin
+            if ((c != src) && (park_fall[c] >= rel_a) && last_parked[0][c] &&
+                (last_offset[0][c] == off)) begin
+              rel_set[c] = 1'b1;
+            end
+          end
+          rel_open = (rel_set != '0);
+        end
+      end
+      1: begin
+        // IC_CLAIM at 0x20C + 0x20 t of the page or 0x00C of the alias window
+        if ((last_alias[1][src] && (off == 12'h00C)) ||
+            (!last_alias[1][src] && (off >= 12'h200) && (off[4:0] == 5'h0C))) begin
+          if (rdata[31]) claims_valid[src]++;
+          else claims_empty[src]++;
+        end
+      end
+      default: begin
+        if (is_pop(src, off, last_alias[2][src])) begin
+          if (rdata != dl_pkg::RegRetryValue) begin
+            pop_src.push_back(src);
+            pop_low.push_back(rdata);
+            pops_seen++;
+            if (pop_first_cycle < 0) pop_first_cycle = cycle;
+            pop_last_cycle = cycle;
+          end else begin
+            pops_retry++;
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  // Closes a barrier-release measurement once every released sleeper has fetched.
+  function void follow_release();
+    longint park_max;
+    longint fetch_max;
+    if (!rel_open) return;
+    park_max  = -1;
+    fetch_max = -1;
+    for (int unsigned c = 0; c < cfg.num_cores; c++) begin
+      if (!rel_set[c]) continue;
+      if (fetch_after[c] < 0) return;
+      if (park_fall[c] - rel_a > park_max) park_max = park_fall[c] - rel_a;
+      if (fetch_after[c] - rel_a > fetch_max) fetch_max = fetch_after[c] - rel_a;
+    end
+    rel_open = 1'b0;
+    rel_count++;
+    rel_fetch_sum += fetch_max;
+    if ((rel_park_max < 0) || (park_max > rel_park_max)) rel_park_max = park_max;
+    if ((rel_park_min < 0) || (park_max < rel_park_min)) rel_park_min = park_max;
+    if ((rel_fetch_max < 0) || (fetch_max > rel_fetch_max)) rel_fetch_max = fetch_max;
+    if ((rel_fetch_min < 0) || (fetch_max < rel_fetch_min)) rel_fetch_min = fetch_max;
   endfunction
 
   function void take_accesses();
@@ -244,18 +386,38 @@ class top_unit_monitor;
                                vif.rsp[port].err, cycle);
         responses[port]++;
         if (msg != "") fail(msg);
+        classify(port, int'(vif.rsp[port].src), vif.rsp[port].rdata, vif.rsp[port].err);
+        if (trace) begin
+          $display("[unit %0d] page %0d rsp src %0d rdata %h err %b", cycle, page,
+                   vif.rsp[port].src, vif.rsp[port].rdata, vif.rsp[port].err);
+        end
       end
       if (vif.req_valid[port] && vif.req_ready[port]) begin
         dl_unit_request(model, page, int'(vif.req[port].src), int'(vif.req[port].offset),
                         vif.req[port].we, int'(vif.req[port].be), int'(vif.req[port].wdata),
                         vif.req[port].try_only, vif.req_alias[port], cycle);
         requests[port]++;
+        if (trace) begin
+          $display("[unit %0d] page %0d req src %0d off %h we %b be %h wdata %h try %b alias %b",
+                   cycle, page, vif.req[port].src, vif.req[port].offset, vif.req[port].we,
+                   vif.req[port].be, vif.req[port].wdata, vif.req[port].try_only,
+                   vif.req_alias[port]);
+        end
+        if (int'(vif.req[port].src) < MaxSrcs) begin
+          last_offset[port][vif.req[port].src] = vif.req[port].offset;
+          last_we[port][vif.req[port].src]     = vif.req[port].we;
+          last_alias[port][vif.req[port].src]  = vif.req_alias[port];
+          last_accept[port][vif.req[port].src] = cycle;
+          last_parked[port][vif.req[port].src] = 1'b0;
+        end
       end
     end
     push_due = 1'b0;
     if (vif.push_valid && vif.push_ready) begin
       push_err_due = dl_wq_push(model, int'(vif.push.queue_idx), longint'(vif.push.data));
       dl_cluster_model_push_result(model, push_err_due);
+      if (!push_err_due) push_stored.push_back(64'(vif.push.data));
+      push_cycle.push_back(cycle);
       push_due = 1'b1;
       pushes++;
       if (push_err_due) pushes_dropped++;
@@ -292,6 +454,7 @@ class top_unit_monitor;
         push_due  = 1'b0;
         ext_last  = '0;
         park_last = '0;
+        clear_records();
         continue;
       end
       active = 1'b1;
@@ -301,6 +464,29 @@ class top_unit_monitor;
       cycle++;
     end
   endtask
+
+  // Forgets what the records of pushes, pops and claims hold (cluster reset, or a test's new
+  // measurement window).
+  function void clear_records();
+    push_stored.delete();
+    push_cycle.delete();
+    pop_src.delete();
+    pop_low.delete();
+    foreach (claims_valid[s]) begin
+      claims_valid[s] = 0;
+      claims_empty[s] = 0;
+    end
+    rel_open = 1'b0;
+  endfunction
+
+  // The barrier-release figures (cycles from the completing read's acceptance).
+  function string release_figures();
+    if (rel_count == 0) return "no barrier release with a parked sleeper measured";
+    return $sformatf(
+        "%0d barrier releases: last park fall %0d..%0d cycles, last sleeper's first fetch %0d..%0d (mean %0.1f) cycles after the completing read's acceptance",
+        rel_count, rel_park_min, rel_park_max, rel_fetch_min, rel_fetch_max,
+        real'(rel_fetch_sum) / real'(rel_count));
+  endfunction
 
   function string stats();
     return $sformatf(
