@@ -194,11 +194,23 @@ class top_test_event extends top_unit_base;
                             ZeroLine, pending_lo[ZeroLine], claimed_lo[ZeroLine]));
   endtask
 
+  // The done flag, then a software interrupt to every core still running, repeated: a core may
+  // take one between its check of the flag and its WFI and then sleep again.
   task finish_cores();
+    bit all_done;
+    int unsigned rounds;
     flag_write(0, 32'h1);
-    for (int unsigned c = 0; c < cfg.num_cores; c++) begin
-      reg_write(dl_pkg::PageEvent, 12'h210 + 12'(32 * c), 1);
-    end
+    rounds = 0;
+    do begin
+      all_done = 1'b1;
+      for (int unsigned c = 0; c < cfg.num_cores; c++) begin
+        if (env.mon[c].done) continue;
+        all_done = 1'b0;
+        reg_write(dl_pkg::PageEvent, 12'h210 + 12'(32 * c), 1);
+      end
+      cycles(500);
+      rounds++;
+    end while (!all_done && (rounds < 100));
   endtask
 
   task check_results();
