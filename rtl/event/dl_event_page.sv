@@ -250,7 +250,8 @@ module dl_event_page #(
         arrived[b][c] = parked_q[c] && park_bar_q[c] && (park_idx_q[c] == BarIdxBits'(b));
       end
       arrived_all[b] = arrived[b] | (bar_sel[b] ? new_arrival : '0);
-      complete[b]    = (eff_mask[b] != '0) && ((eff_mask[b] & ~arrived_all[b]) == '0);
+      // An empty effective mask (after a mask write) releases the arrivals that are parked.
+      complete[b]    = (arrived_all[b] != '0) && ((eff_mask[b] & ~arrived_all[b]) == '0);
     end
   end
 
@@ -592,6 +593,15 @@ module dl_event_page #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    exec_q |-> ((rsp_busy & src_onehot) == '0) && !src_parked)
   else $error("dl_event_page: request from a requester with an access outstanding");
+  // The decoded selects are one-hot or empty; a request parks at most one core slot.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    bar_sel
+  ) && $onehot0(
+    core_sel
+  ) && $onehot0(
+    park_new
+  ))
+  else $error("dl_event_page: barrier, core or park select not one-hot");
   // A read parks only a core slot that is not parked, and a resolved read leaves the park state.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (park_new & parked_q) == '0)
   else $error("dl_event_page: second parked read of one core slot");
