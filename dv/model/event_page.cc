@@ -12,6 +12,9 @@ constexpr uint32_t kEvInfo = 0x000;
 constexpr uint32_t kEvTrigger = 0x004;
 constexpr uint32_t kMtimeLo = 0x010;
 constexpr uint32_t kMtimeHi = 0x014;
+constexpr uint32_t kHostMask = 0x020;
+constexpr uint32_t kHostBuffer = 0x024;
+constexpr uint32_t kHostClear = 0x028;
 constexpr uint32_t kBarBase = 0x100;
 constexpr uint32_t kBarStride = 0x10;
 constexpr uint32_t kBarMask = 0x0;
@@ -38,9 +41,12 @@ EventPage::EventPage(int num_cores, int num_srcs, int num_barriers)
       static_cast<uint32_t>(num_cores) | (static_cast<uint32_t>(num_barriers) << 4) |
           (static_cast<uint32_t>(kEventLines) << 8),
       0, all);
-  add(kEvTrigger, "EV_TRIGGER", Access::kWO, 0, 0x00FF00FFu, all);
+  add(kEvTrigger, "EV_TRIGGER", Access::kWO, 0, 0x01FF00FFu, all);
   add(kMtimeLo, "MTIME_LO", Access::kRW, 0, all, all);
   add(kMtimeHi, "MTIME_HI", Access::kRW, 0, all, all);
+  add(kHostMask, "EV_HOST_MASK", Access::kRW, 0, all, all);
+  add(kHostBuffer, "EV_HOST_BUFFER", Access::kRO, 0, 0, all);
+  add(kHostClear, "EV_HOST_CLEAR", Access::kWO, 0, all, all);
   for (int b = 0; b < num_barriers; ++b) {
     const uint32_t o = kBarBase + kBarStride * static_cast<uint32_t>(b);
     const std::string n = "[" + std::to_string(b) + "]";
@@ -76,6 +82,10 @@ void EventPage::reset() {
   helper_irq_out_ = 0;
   recovery_irq_out_ = 0;
   park_out_ = 0;
+  host_buffer_ = 0;
+  host_irq_out_ = false;
+  sw_pulse_host_ = false;
+  host_cleared_ = 0;
   pulses_ = helper_irq_ = recovery_irq_ = helper_ = 0;
 }
 
@@ -131,6 +141,7 @@ void EventPage::predict(const Register& reg, RegPrediction& p) {
       (o & 0xFu) == kBarArrived) {
     p.value = arrived(static_cast<int>((o - kBarBase) / kBarStride));
   }
+  if (o == kHostBuffer) p.value = host_buffer_;
   if (o >= kCoreBase && (o & 0x1Fu) == kEvBuffer) {
     p.value = buffer_[(o - kCoreBase) / kCoreStride];
   }
@@ -200,6 +211,9 @@ void EventPage::execute(int src) {
     } else if (d.offset == kEvTrigger) {
       sw_pulse_lines_ |= bits & 0xFFu;
       sw_pulse_cores_ |= (bits >> 16) & 0xFFu;
+      if ((bits >> 24) & 1u) sw_pulse_host_ = true;
+    } else if (d.offset == kHostClear) {
+      host_cleared_ |= bits;
     } else if (d.offset >= kCoreBase && (d.offset & 0x1Fu) == kEvClear) {
       cleared_[(d.offset - kCoreBase) / kCoreStride] |= bits;
     }
@@ -271,8 +285,8 @@ void EventPage::complete_barriers(int exec_src, int exec_bar) {
     const uint32_t e = effective_mask(b);
     uint32_t a_set = arrived(b);
     if (b == exec_bar) a_set |= 1u << exec_src;
-    if (e == 0 || (e & ~a_set) != 0) continue;
-    if (a_set == 0) continue;
+    // A != 0 and E & ~A == 0 (an emptied effective mask releases the parked arrivals)
+    if (a_set == 0 || (e & ~a_set) != 0) continue;
     for (int s = 0; s < num_cores(); ++s) {
       if (wait_bar_[static_cast<size_t>(s)] != b) continue;
       RegPrediction p;
@@ -324,6 +338,8 @@ void EventPage::unit_step() {
   }
   sw_pulse_lines_ = 0;
   sw_pulse_cores_ = 0;
+  sw_pulse_host_ = false;
+  host_cleared_ = 0;
   mtime_written_ = false;
   // Registered outputs of the next cycle from the registers of this one (before the writes
   // of this cycle take effect).
@@ -335,6 +351,7 @@ void EventPage::unit_step() {
     timer_next[c] = mtime_ >= cmp;
     event_next[c] = (buffer_[c] & reg_value(o + kEvMask)) != 0;
   }
+  const bool host_irq_next = (host_buffer_ & reg_value(kHostMask)) != 0;
   // The one request that executes in this cycle (accepted in an earlier cycle); the barrier
   // and wait evaluations of this cycle see the registers of this cycle.
   deferred_ = false;
@@ -355,6 +372,8 @@ void EventPage::unit_step() {
     timer_out_[c] = timer_next[c];
     event_out_[c] = event_next[c];
   }
+  host_buffer_ = (host_buffer_ & ~host_cleared_) | pulses_ | (sw_pulse_host_ ? sw_pulse_lines_ : 0u);
+  host_irq_out_ = host_irq_next;
   helper_irq_out_ = helper_irq_;
   recovery_irq_out_ = recovery_irq_;
   mtime_ = mtime_written_ ? mtime_next_ : mtime_ + 1;

@@ -5,7 +5,9 @@
 // withdraws), the event buffers and masks (software events, the unit's event lines, blocking
 // wait, consumption) and the platform interrupts it drives (helper, recovery, event). A request
 // accepted in cycle a executes in a + 1; writes take effect at its end. irq_out() is the
-// registered dl_irq_t of a slot without its external bit (the interrupt controller's).
+// registered dl_irq_t of a slot without its external bit (the interrupt controller's). The host
+// event buffer and mask (hardware lines, software lines of EV_TRIGGER with bit 24) drive the
+// host interrupt (irq_level()).
 #ifndef DL_MODEL_EVENT_PAGE_H
 #define DL_MODEL_EVENT_PAGE_H
 
@@ -30,6 +32,8 @@ class EventPage : public UnitPage {
   uint32_t park_out() const { return park_out_; }
   uint64_t mtime() const { return mtime_; }
   uint32_t ev_buffer(int c) const { return buffer_[static_cast<size_t>(c)]; }
+  // The host interrupt (host event buffer AND mask, registered): source HostIrqEvent.
+  bool irq_level() const override { return host_irq_out_; }
 
  protected:
   void unit_step() override;
@@ -63,6 +67,8 @@ class EventPage : public UnitPage {
   uint32_t helper_irq_out_ = 0;
   uint32_t recovery_irq_out_ = 0;
   uint32_t park_out_ = 0;
+  uint32_t host_buffer_ = 0;
+  bool host_irq_out_ = false;
   // inputs of the cycle
   uint32_t pulses_ = 0;
   uint32_t helper_irq_ = 0;
@@ -71,6 +77,8 @@ class EventPage : public UnitPage {
   // effects of the executing cycle, applied at its end
   uint32_t sw_pulse_lines_ = 0;
   uint32_t sw_pulse_cores_ = 0;
+  bool sw_pulse_host_ = false;
+  uint32_t host_cleared_ = 0;
   std::vector<uint32_t> consumed_;
   std::vector<uint32_t> cleared_;
   bool deferred_ = false;

@@ -126,6 +126,10 @@ int dl_event_irq(void* handle, int slot) {
   return static_cast<int>(v);
 }
 
+svBit dl_event_irq_host(void* handle) {
+  return event_of(handle) != nullptr && event_of(handle)->irq_level();
+}
+
 long long dl_event_mtime(void* handle) {
   return event_of(handle) == nullptr ? 0 : static_cast<long long>(event_of(handle)->mtime());
 }

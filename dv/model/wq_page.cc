@@ -58,7 +58,7 @@ WqPage::WqPage(int num_cores, int num_srcs, int num_queues, int depth, int num_c
   const uint32_t cfg_bits = 0x1u | 0x30u | 0xFF00u | (cores << 16) | (3u << 24);
   for (int q = 0; q < num_queues; ++q) {
     const std::string n = "[" + std::to_string(q) + "]";
-    add(qreg(q, kQCfg), "QCFG" + n, Access::kRW, 0x00000102u | (cores << 16), cfg_bits, all);
+    add(qreg(q, kQCfg), "QCFG" + n, Access::kRW, 0x00000110u | (cores << 16), cfg_bits, all);
     add(qreg(q, kQMark), "QMARK" + n, Access::kRW, static_cast<uint32_t>(depth), all, all);
     add(qreg(q, kQStatus), "QSTATUS" + n, Access::kRW1C, 0, 0x70000u, 0xFFFFFu);
     add(qreg(q, kQPushed), "QPUSHED" + n, Access::kRO, 0, 0, all);
@@ -190,6 +190,15 @@ void WqPage::accept(int src) {
   }
   Register* r = find(o);
   if (r == nullptr) {
+    // QPOP or QTRYPOP of an absent queue read by the block's own core: a directed pop of a
+    // queue that does not exist (ERROR); by anyone else an offset without a register
+    if (!a.we && o >= kPopBase && o < kPopBase + kPopStride * static_cast<uint32_t>(num_cores())) {
+      const int c = static_cast<int>((o - kPopBase) / kPopStride);
+      const uint32_t rr = (o - kPopBase) % kPopStride;
+      if (src == c && rr >= kQPop && rr < kQTryPop + 0x20u) {
+        set_pop_result(c, kResultError, static_cast<int>(((rr - kQPop) % 0x20u) / 4u), true, 0);
+      }
+    }
     answer(src, answer_value(0, true, "offset without a register"));
     return;
   }

@@ -4,7 +4,7 @@
 // cycle, are compared with the unit models by the unit monitor; this test drives the host's and
 // the interrupt lines' side and checks the end-to-end results.
 //   Before boot: BAR_MASK[0] = every core, BAR_MASK[1] = every core but the last; lines
-//   0 .. RandLines-1 get random priorities 1 .. MaxPrio (3 at board-mgmt, whose 512-byte stack
+//   0 .. RandLines-1 get random priorities 1 .. max_prio (2 at board-mgmt, whose 512-byte stack
 //   region limits the nesting depth) and a random non-empty set of targets; line ZeroLine gets
 //   priority 0 and every target (it must never interrupt); lines NestLow and NestHigh are
 //   enabled for core 0 only. Reads of EV_INFO and IC_INFO.
@@ -40,7 +40,7 @@ class top_test_event extends top_unit_base;
   function new(top_cfg cfg);
     super.new(cfg);
     rand_lines     = (cfg.num_cores > 3) ? 16 : 8;
-    max_prio       = (cfg.num_cores > 3) ? 7 : 3;
+    max_prio       = (cfg.num_cores > 3) ? 7 : 2;
     traffic_cycles = 20000;
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     begin

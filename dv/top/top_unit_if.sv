@@ -33,6 +33,7 @@ interface top_unit_if (
   logic                [  dl_pkg::MaxCores-1:0] recovery_irq;
   logic                [                 31:0] event_pulses;   // lines 8 .. 23 as the unit sees them
   dl_pkg::dl_irq_t     [  dl_pkg::MaxCores-1:0] core_irq;
+  logic                                        event_irq_host;  // host event buffer AND mask
   // work queues
   logic                                        push_valid;
   logic                                        push_ready;

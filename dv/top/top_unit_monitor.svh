@@ -71,6 +71,7 @@ import "DPI-C" function int dl_event_irq(
   int slot
 );
 import "DPI-C" function longint dl_event_mtime(chandle h);
+import "DPI-C" function bit dl_event_irq_host(chandle h);
 import "DPI-C" function int dl_irq_top(
   chandle h,
   int t
@@ -264,6 +265,10 @@ class top_unit_monitor;
       if (got_event !== want_event) begin
         fail($sformatf("work-queue event_o %b, the model %b", got_event, want_event));
       end
+    end
+    if (vif.event_irq_host !== dl_event_irq_host(model)) begin
+      fail($sformatf("event irq_host_o %b, the model %b", vif.event_irq_host,
+                     dl_event_irq_host(model)));
     end
     if (vif.wq_irq_host !== dl_wq_irq(model)) begin
       fail($sformatf("work-queue irq_host_o %b, the model %b", vif.wq_irq_host, dl_wq_irq(model)));

@@ -29,6 +29,7 @@ assign uif.recovery_irq                = dl_pkg::MaxCores'(u_dut.u_event.sw_reco
 assign uif.event_pulses = (32'(u_dut.u_event.dma_event_i) << dl_pkg::EvLineDma0)
                         | (32'(u_dut.u_event.wq_event_i) << dl_pkg::EvLineWq0)
                         | (32'(u_dut.u_event.group_event_i) << dl_pkg::EvLineGroup0);
+assign uif.event_irq_host = u_dut.u_event.irq_host_o;
 for (genvar c = 0; c < dl_pkg::MaxCores; c++) begin : gen_unit_irq
   if (c < NumCores) begin : gen_core
     assign uif.core_irq[c] = u_dut.u_event.irq_o[c];
@@ -52,6 +53,7 @@ assign uif.helper_irq       = '0;
 assign uif.recovery_irq     = '0;
 assign uif.event_pulses     = '0;
 assign uif.core_irq         = '0;
+assign uif.event_irq_host   = 1'b0;
 `endif
 
 `ifdef TOP_HAS_WQ
