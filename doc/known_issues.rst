@@ -24,24 +24,20 @@ unit or feature     state, and the ports it will drive
                     (and is held when a second member differs).
                     The recovery-latency target is therefore not measured.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
-                    interrupts, park and withdraw, host source 4). Its inputs from units not
-                    yet built are 0: helper and software-recovery interrupts, group, DMA and
-                    queue events, ``wq_park``, ``rec_withdraw``. Not done: no unit test bench;
-                    its top-level tests and its pages in the cluster model are written
-                    separately from the specification and have not landed, so nothing yet
-                    checks barriers, event waits, withdraw, the timer, the interrupt
-                    controller or the host event buffer, and ``top_regs`` skips pages 0x3 and
-                    0x4 (neither walked nor probed as holes). The parked participants of a
-                    barrier wake in the same cycle but their responses leave one per cycle
-                    (*Event unit*, Deviations). No ``mtime`` prescaler.
+                    interrupts, park and withdraw, host source 4, the queue events of
+                    ``dl_wq``). Its inputs from units not yet built are 0: helper and
+                    software-recovery interrupts, group and DMA events, ``rec_withdraw``. No
+                    unit test bench; verified at the top level by ``top_event*`` against the
+                    event and interrupt-controller models (*Test plan*, Event unit), with the
+                    failures listed below. ``top_regs`` skips pages 0x3 and 0x4. The parked
+                    participants of a barrier wake in the same cycle but their responses leave
+                    one per cycle (*Event unit*, Deviations). No ``mtime`` prescaler.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
-                    interrupt source 2). Lint and elaboration clean at both presets. Not yet
-                    verified: its reference model and top-level tests are being written from
-                    *Work-queue dispatcher*; the designer's smoke runs (outside the
-                    repository, not make targets) are the only simulation so far. Its event
-                    lines (``wq_event``) go nowhere until ``dl_event`` exists; the driver in
-                    ``sw/`` has no work-queue routines (the register header has the map).
+                    interrupt source 2, event lines into ``dl_event``). Verified at the top
+                    level by ``top_wq*`` against the work-queue model, which predicts every
+                    pop (*Test plan*, Work queues), with the failures listed below; the driver
+                    in ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
                     fabric master's DMA sources are idle. The DMA target is not measured.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
@@ -75,6 +71,24 @@ test                        failure and reason
                             beats; the test expects the rule of the design review (SLVERR,
                             nothing written).
 ``slave_cross4k_bm``        As ``slave_cross4k``, at board-mgmt.
+``top_event_bm``            RTL (``dl_cluster``, clock gating of a parked core): while a
+                            blocking read is parked (barrier, event wait, blocking pop) the
+                            slot's clock enable (``reg_park``) gates the core, but the core's
+                            fetch request stays valid and the slot's L0, on the ungated clock,
+                            accepts and answers it every cycle; when the park falls the core
+                            executes stale fetch data (seen in the trace: the fetch block of
+                            0x...238 answered for 0x...248; the instruction after a barrier read
+                            replaced by earlier ones, so the barrier read ran a second time, a
+                            read with a side effect performed twice, and that barrier never
+                            completed). The fetch handshake must be stopped or qualified with
+                            the slot clock enable while a read is parked, as for WFI.
+``top_wq_shares_bm``        The same RTL fault after a parked blocking pop: the core executed
+                            the halfword of a later instruction and stored through a wrong
+                            base (store access fault, exit 0x407). Its figures before the
+                            fault: push 1.000 beat per core cycle, shares 0.3333 / 0.6667 for
+                            weights 1 / 2, class 0 alone while backlogged.
+``top_wq_reset_bm``         The same RTL fault after parked blocking pops (store access faults
+                            on two cores before the reset, one after it).
 ==========================  =====================================================================
 
 Targets missed or not yet measured

@@ -130,17 +130,55 @@ the pair is held, fault log, fault output and host
 interrupt
 Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm)
 GROUP_STATUS
-Event unit: barriers (arrive and wait, every           not yet written (the event unit's
-participant released, clock gated while parked),       top-level tests and its pages in the
-event buffers, masks and waits, software events,       cluster model, written separately from
-withdraw by a wake and by a helper, timer and          *Event unit and interrupt controller*;
-software interrupts, the host event buffer and its     until then top_regs skips pages 0x3 and
-host interrupt, the alias windows                      0x4)
-Interrupt controller: lines from ``irq_i`` to the      not yet written (as above)
-cores' external interrupt, priorities, enables,
-thresholds, claim and complete, a group's main core
-interrupted with every member in the same cycle, a
-helper's interrupt delivered once it is independent
+Event unit and interrupt controller: every access to   every ``top_event*`` and ``top_wq*``
+pages 0x3, 0x4 and the alias windows, every core's     run: the unit monitor
+interrupt inputs, park flags and the host interrupt    (``top_unit_monitor``) against the
+compared with the unit models every core cycle         event and interrupt-controller models
+                                                       (``dv/model``, C++ over DPI)
+Barriers with every core sleeping (clock gated) and    top_event, top_event_bm (phase 1: eight
+waking, the completion counter checked by each core,   rounds of barrier 0 with per-core
+a subset barrier, a non-participant's access fault,    delays and an AMO counter, four of
+release latency                                        barrier 1, the last core's fault; the
+                                                       release figure of ``make
+                                                       perf_top_event``)
+Event masks and wait-for-event, software events from   top_event, top_event_bm (phase 2: a ring
+cores and host, masked lines, EV_BUFFER and EV_CLEAR   of triggers and blocking waits through
+through the alias page                                 the alias page, host line 7 masked)
+Interrupt controller: priorities, enables per target,  top_event_irq, top_event_irq_bm (and
+thresholds, claim and complete from every core at      phase 3 of top_event): random levels on
+once, a priority-0 line never interrupting, nested     16 / 8 lines from the interrupt agent
+interrupts (threshold raised in the handler), timer    (asynchronous to clk_core) with random
+and software interrupts, WFI, register writes through  targets and priorities, directed
+the alias page; interrupt pin to core input latency    nesting on core 0, timer and MSIP
+                                                       interrupts, drain (nothing pending or
+                                                       in service); each core's claim count
+                                                       against its slot's valid claims
+Routing while groups are formed, reset under event     not yet written
+traffic, timer and software interrupts against Spike   (Spike cannot follow asynchronous
+                                                       interrupts; the unit part of every
+                                                       program is left out of the Spike
+                                                       comparison)
+Work queues: every access to page 0x5 and the alias   every ``top_wq*`` run: the unit monitor
+pop window, park flags, queue events, host interrupt   against the work-queue model, which
+and push responses compared with the model every       predicts every pop's descriptor and
+core cycle; every push burst's B against the cluster   every push's drop
+model
+Descriptor agent: push bursts of 1 to 16 beats with    top_wq, top_wq_bm (two pushers, status
+back-pressure, incomplete strobes, absent and          reads and W1C of the sticky flags and
+disabled queues, overflow (SLVERR, sticky flag, host   of IRQ_STATUS, random classes, weights,
+interrupt); cores popping with blocking pops           affinity, watermarks with their
+(sleeping), try-pops and directed try-pops while the   interrupt enables; every stored
+host pushes; every stored descriptor popped once,      descriptor popped exactly once, by
+POP_STATUS, POP_HI, affinity checked by each core      serial); top_wq_try, top_wq_try_bm
+                                                       (try-pops only, no core parks);
+                                                       top_wq_room, top_wq_room_bm (no queue
+                                                       ever full); flush and counter clear
+                                                       at the end of each
+Reset under push and pop traffic                       top_wq_reset, top_wq_reset_bm
+Classes and weights: shares against weights over       top_wq_shares, top_wq_shares_bm
+2,000 / 600 pops with every queue backlogged, class 0  (figures of ``make perf_top_wq``)
+strict; push and pop throughput
+A group popping (main core's affinity bit)             not yet written
 Top-level functional coverage (host access kinds and   every top_* run, merged by
 responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
 =====================================================  ========================================

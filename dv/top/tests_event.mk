@@ -31,10 +31,17 @@ $(eval $(call top_test,event_irq,0,+test=event +seed=83 +cycles=400000 +ev_mode=
 $(eval $(call top_test,event_irq_bm,1,+test=event +seed=84 +cycles=400000 +ev_mode=irq,event))
 
 # The event unit's latencies (event-unit document, Latencies; Barriers, release latency): runs
-# top_event and prints its figure lines (interrupt pin to the core's external input, barrier
-# completion to the last sleeper's first fetch); fails where top_event fails.
+# top_event_irq (interrupt pin to the core's external input) and top_event (that latency and
+# barrier completion to the last sleeper's first fetch) and prints their figure lines; fails
+# where either fails.
 .PHONY: perf_top_event
 perf_top_event: FORCE
-	@mkdir -p $(TOP_BUILD)/run/event
-	@$(MAKE) --no-print-directory test_top_event > $(TOP_BUILD)/run/event/perf.log 2>&1; \
-	  rc=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/event/perf.log; exit $$rc
+	@mkdir -p $(TOP_BUILD)/run/event $(TOP_BUILD)/run/event_irq
+	@$(MAKE) --no-print-directory test_top_event_irq > $(TOP_BUILD)/run/event_irq/perf.log 2>&1; \
+	  rc1=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/event_irq/perf.log; \
+	  $(MAKE) --no-print-directory test_top_event > $(TOP_BUILD)/run/event/perf.log 2>&1; \
+	  rc2=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/event/perf.log; \
+	  test $$rc1 -eq 0 && test $$rc2 -eq 0
+
+# RTL faults (doc/known_issues.rst, Failing tests)
+XFAIL += top_event_bm
