@@ -82,6 +82,9 @@ test                        failure and reason
                             read with a side effect performed twice, and that barrier never
                             completed). The fetch handshake must be stopped or qualified with
                             the slot clock enable while a read is parked, as for WFI.
+``top_event``               The same RTL fault at flow-offload: the cores stop in the event
+                            phase (a barrier read issued twice) and never reach the interrupt
+                            phase.
 ``top_wq_shares_bm``        The same RTL fault after a parked blocking pop: the core executed
                             the halfword of a later instruction and stored through a wrong
                             base (store access fault, exit 0x407). Its figures before the
@@ -114,6 +117,19 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 register the per-class weight-not-zero flag;
                                                 answer a burst source from a registered grant.
                                                 Not signed off: see *Sign-off steps not run*.
+Event unit: barrier release to the last         Not measured: ``make perf_top_event`` fails
+sleeper's first fetch (top level)               with ``top_event`` (RTL fault above). The
+                                                interrupt pin to the core's external input
+                                                measures 5 core cycles (``make perf_top_event``,
+                                                from ``top_event_irq``; the document gives 5
+                                                to 6).
+Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
+sustained                                       level each core has one pop outstanding and a
+                                                pop loop of about 66 core cycles, so six cores
+                                                pop 0.090 descriptors per core cycle (``make
+                                                perf_top_wq``). Push: 1.000 beat per core
+                                                cycle (128 beats in 128 cycles, same target),
+                                                met.
 ==============================================  ================================================
 
 Sign-off steps not run

@@ -153,12 +153,13 @@ the alias page; interrupt pin to core input latency    nesting on core 0, timer 
                                                        interrupts, drain (nothing pending or
                                                        in service); each core's claim count
                                                        against its slot's valid claims
-Routing while groups are formed, reset under event     not yet written
-traffic, timer and software interrupts against Spike   (Spike cannot follow asynchronous
-                                                       interrupts; the unit part of every
-                                                       program is left out of the Spike
-                                                       comparison)
-Work queues: every access to page 0x5 and the alias   every ``top_wq*`` run: the unit monitor
+Reset under interrupt traffic (lines changing through  top_event_reset, top_event_reset_bm
+the reset), then the interrupt test from the start     (then the checks of top_event_irq)
+Routing while groups are formed; timer and software    not yet written (Spike cannot follow
+interrupts against Spike                               asynchronous interrupts; the unit part
+                                                       of every program is left out of the
+                                                       Spike comparison)
+Work queues: every access to page 0x5 and the alias    every ``top_wq*`` run: the unit monitor
 pop window, park flags, queue events, host interrupt   against the work-queue model, which
 and push responses compared with the model every       predicts every pop's descriptor and
 core cycle; every push burst's B against the cluster   every push's drop

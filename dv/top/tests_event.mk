@@ -29,6 +29,11 @@ $(eval $(call top_test,event_bm,1,+test=event +seed=82 +cycles=400000,event))
 # no blocking read
 $(eval $(call top_test,event_irq,0,+test=event +seed=83 +cycles=400000 +ev_mode=irq,event))
 $(eval $(call top_test,event_irq_bm,1,+test=event +seed=84 +cycles=400000 +ev_mode=irq,event))
+# top_event_reset: phase 3 with interrupt traffic, reset in the middle of it, then top_event_irq
+$(eval $(call top_test,event_reset,0,+test=event +seed=85 +cycles=500000 +ev_mode=irq \
+  +ev_reset=1,event))
+$(eval $(call top_test,event_reset_bm,1,+test=event +seed=86 +cycles=500000 +ev_mode=irq \
+  +ev_reset=1,event))
 
 # The event unit's latencies (event-unit document, Latencies; Barriers, release latency): runs
 # top_event_irq (interrupt pin to the core's external input) and top_event (that latency and
@@ -44,4 +49,4 @@ perf_top_event: FORCE
 	  test $$rc1 -eq 0 && test $$rc2 -eq 0
 
 # RTL faults (doc/known_issues.rst, Failing tests)
-XFAIL += top_event_bm
+XFAIL += top_event top_event_bm

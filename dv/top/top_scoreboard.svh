@@ -293,8 +293,11 @@ class top_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
 
   // Whether the host interrupt level seen now is the one the model expects (true while a
   // register write settles or while the level is not predicted).
+  // The event unit's and the work queues' sources change the level between host bursts: a
+  // level the model held in the last cycles (the unit monitor's history) is also right.
   function bit irq_ok(logic level);
     if (irq_settling || !dl_cluster_model_irq_host_known(model)) return 1'b1;
+    if ((env.units != null) && env.units.irq_recent(level)) return 1'b1;
     return level === irq_expect;
   endfunction
 

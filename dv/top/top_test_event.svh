@@ -18,6 +18,8 @@
 //   random hold and gap times) with host MSIP writes to random cores, then the drain: lines
 //   low, every pending line but ZeroLine claimed by some core, nothing in service; the done
 //   flag and an MSIP to every core.
+// +ev_reset=1 first runs the cores into phase 3 under interrupt traffic and resets the cluster
+// there (reset_under_traffic), then runs the test as above.
 // End checks: every core passed its phases (result word 0 = 4); the claims the cores counted
 // equal the valid claims the unit monitor saw from their slots; the sum of claimed line numbers
 // is consistent; core 0 nested at least two deep; the last core took its fault; ZeroLine is
@@ -35,7 +37,7 @@ class top_test_event extends top_unit_base;
   logic [63:0] target_lines[dl_pkg::MaxCores];
   bit stop_host;
   int unsigned latencies[$];
-  bit          irq_only;   // +ev_mode=irq: the cores run phase 3 only (no blocking read)
+  bit irq_only;  // +ev_mode=irq: the cores run phase 3 only (no blocking read)
 
   function new(top_cfg cfg);
     super.new(cfg);
@@ -66,10 +68,10 @@ class top_test_event extends top_unit_base;
         if (targets[t]) target_lines[t][l] = 1'b1;
       end
     end
-    prio[NestLow]  = 1;
+    prio[NestLow] = 1;
     prio[NestHigh] = max_prio;
     prio[ZeroLine] = 0;
-    target_lines[0][NestLow]  = 1'b1;
+    target_lines[0][NestLow] = 1'b1;
     target_lines[0][NestHigh] = 1'b1;
     for (int unsigned t = 0; t < cfg.num_cores; t++) target_lines[t][ZeroLine] = 1'b1;
     for (int unsigned l = 0; l < rand_lines; l++) begin
@@ -90,7 +92,9 @@ class top_test_event extends top_unit_base;
       logic [31:0] v;
       int unsigned c;
       c = $urandom_range(cfg.num_cores - 1);
-      case ($urandom_range(4))
+      case ($urandom_range(
+        4
+      ))
         0: reg_write(dl_pkg::PageEvent, 12'h004, 32'h80 | (32'(1) << (16 + c)));
         1: reg_read(dl_pkg::PageEvent, 12'h104 + 12'(16 * $urandom_range(1)), v);
         2: reg_read(dl_pkg::PageEvent, 12'h204 + 12'(32 * c), v);
@@ -117,15 +121,17 @@ class top_test_event extends top_unit_base;
   task raise_measured(int unsigned line, int unsigned core);
     longint t_raise;
     int unsigned waited;
+    virtual top_unit_if uvif;
+    uvif = env.units.vif;
     env.irq.raise(line);
     t_raise = env.ctrl.cycle;
     waited  = 0;
-    while (!top_vifs::units.core_irq[core].external && (waited < 100)) begin
+    while (!uvif.core_irq[core].external && (waited < 100)) begin
       @(negedge env.ctrl.clk_core_i);
       waited++;
     end
-    env.rpt.check(waited < 100, $sformatf("line %0d: core%0d's external input never rose", line,
-                                          core));
+    env.rpt.check(waited < 100, $sformatf(
+                  "line %0d: core%0d's external input never rose", line, core));
     if (waited < 100) latencies.push_back(int'(env.ctrl.cycle - t_raise));
   endtask
 
@@ -189,9 +195,12 @@ class top_test_event extends top_unit_base;
       polls++;
     end while ((rest != 0) && (polls < 500));
     env.rpt.check(rest == 0, $sformatf("lines still pending or in service: %h", rest));
-    env.rpt.check(pending_lo[ZeroLine] && !claimed_lo[ZeroLine],
-                  $sformatf("priority-0 line %0d: pending %b, claimed %b (expected 1, 0)",
-                            ZeroLine, pending_lo[ZeroLine], claimed_lo[ZeroLine]));
+    env.rpt.check(pending_lo[ZeroLine] && !claimed_lo[ZeroLine], $sformatf(
+                  "priority-0 line %0d: pending %b, claimed %b (expected 1, 0)",
+                  ZeroLine,
+                  pending_lo[ZeroLine],
+                  claimed_lo[ZeroLine]
+                  ));
   endtask
 
   // The done flag, then a software interrupt to every core still running, repeated: a core may
@@ -220,27 +229,33 @@ class top_test_event extends top_unit_base;
     for (int unsigned c = 0; c < cfg.num_cores; c++) begin
       logic [31:0] r[ResWords];
       for (int unsigned w = 0; w < 9; w++) res_read(c, w, r[w]);
-      $display("core%0d: phase %0d, %0d claims (%0d empty), %0d software, %0d timer, depth %0d, %0d faults, event buffer %h",
-               c, r[0], r[1], r[2], r[4], r[5], r[6], r[7], r[8]);
+      $display(
+        "core%0d: phase %0d, %0d claims (%0d empty), %0d software, %0d timer, depth %0d, %0d faults, event buffer %h",
+        c, r[0], r[1], r[2], r[4], r[5], r[6], r[7], r[8]);
       env.rpt.check(r[0] == 4, $sformatf("core%0d ended in phase %0d", c, r[0]));
-      env.rpt.check(longint'(r[1]) == env.units.claims_valid[c],
-                    $sformatf("core%0d counted %0d claims, its slot made %0d valid claims", c,
-                              r[1], env.units.claims_valid[c]));
-      env.rpt.check(longint'(r[2]) == env.units.claims_empty[c],
-                    $sformatf("core%0d counted %0d empty claims, its slot made %0d", c, r[2],
-                              env.units.claims_empty[c]));
-      env.rpt.check(r[7] == ((!irq_only && (c == cfg.num_cores - 1)) ? 1 : 0),
-                    $sformatf("core%0d took %0d access faults at BAR_WAIT[1]", c, r[7]));
+      env.rpt.check(longint'(r[1]) == env.units.claims_valid[c], $sformatf(
+                    "core%0d counted %0d claims, its slot made %0d valid claims",
+                    c,
+                    r[1],
+                    env.units.claims_valid[c]
+                    ));
+      env.rpt.check(
+        longint'(r[2]) == env.units.claims_empty[c], $sformatf(
+        "core%0d counted %0d empty claims, its slot made %0d", c, r[2], env.units.claims_empty[c]));
+      env.rpt.check(r[7] == ((!irq_only && (c == cfg.num_cores - 1)) ? 1 : 0), $sformatf(
+                    "core%0d took %0d access faults at BAR_WAIT[1]", c, r[7]));
       claims_total += longint'(r[1]);
     end
     env.rpt.check(claims_total >= 2, $sformatf("only %0d claims in the run", claims_total));
     env.rpt.check(env.units.claims_valid[cfg.num_cores] == 0, "the host claimed a line");
     foreach (latencies[i]) begin
-      $display("FIGURE event_irq_latency: %0d core cycles from the interrupt pin to the core's external input",
-               latencies[i]);
-      env.rpt.check((latencies[i] >= 5) && (latencies[i] <= 6), $sformatf(
-                    "interrupt pin to core input %0d cycles, the event-unit document gives 5 to 6",
-                    latencies[i]));
+      $display(
+        "FIGURE event_irq_latency: %0d core cycles from the interrupt pin to the core's external input",
+        latencies[i]);
+      env.rpt.check(
+        (latencies[i] >= 5) && (latencies[i] <= 6), $sformatf(
+        "interrupt pin to core input %0d cycles, the event-unit document gives 5 to 6", latencies[i]
+        ));
     end
     $display("FIGURE event_barrier_release: %s", env.units.release_figures());
     if (!irq_only) begin
@@ -249,7 +264,41 @@ class top_test_event extends top_unit_base;
     end
   endtask
 
+  // Reset under traffic (+ev_reset=1): the cores in phase 3 taking interrupts from random line
+  // traffic and host MSIP writes, rst_ni asserted in the middle of it (the lines keep
+  // changing through the reset); then the whole test from the start.
+  task reset_under_traffic();
+    logic [63:0] mask;
+    clear_shared();
+    flag_write(2, 32'(irq_only));
+    configure();
+    env.boot();
+    wait_phase(3);
+    mask = (64'(1) << rand_lines) - 1;
+    env.irq.stop = 1'b0;
+    fork
+      env.irq.random_traffic(mask, 40, 600);
+    join_none
+    cycles($urandom_range(3000, 1000));
+    reg_write(dl_pkg::PageEvent, 12'h210, 1);
+    foreach (env.mon[c]) begin
+      env.rpt.check(!env.mon[c].done, $sformatf("core%0d ended before the reset", c));
+    end
+    $display("reset at cycle %0d", env.ctrl.cycle);
+    env.reset_cluster(6 + $urandom_range(10));
+    cycles($urandom_range(400, 100));
+    env.irq.stop = 1'b1;
+    env.irq.release_all();
+    env.irq.wait_settled();
+    cycles(50);
+    foreach (env.mon[c]) env.mon[c].restart();
+  endtask
+
   virtual task body();
+    bit with_reset;
+    with_reset = 1'b0;
+    void'($value$plusargs("ev_reset=%d", with_reset));
+    if (with_reset) reset_under_traffic();
     clear_shared();
     flag_write(2, 32'(irq_only));
     configure();

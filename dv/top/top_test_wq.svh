@@ -30,15 +30,15 @@ class top_test_wq extends top_unit_base;
   localparam logic [11:0] RegIrqEnable = 12'h034;
 
   top_wq_agent agent;
-  string       mode;
+  string mode;
   int unsigned nq;
   int unsigned depth;
   int unsigned push_bursts;
   int unsigned reset_pops;
-  bit          stop_status;
-  bit          halt;       // the pushes stop (a reset under traffic follows)
-  bit          run_done;
-  bit          keep_room;  // +wq_room=1: no push fills a queue (one pusher, bursts sized to room)
+  bit stop_status;
+  bit halt;  // the pushes stop (a reset under traffic follows)
+  bit run_done;
+  bit keep_room;  // +wq_room=1: no push fills a queue (one pusher, bursts sized to room)
   logic [31:0] qcfg[8];
 
   function new(top_cfg cfg);
@@ -66,14 +66,14 @@ class top_test_wq extends top_unit_base;
     reg_write(dl_pkg::PageWq, q_reg(q, 0), value);
   endtask
 
-  function logic [31:0] make_qcfg(bit en, int unsigned cls, int unsigned weight,
-                                  logic [7:0] aff, bit high_ie, bit low_ie);
+  function logic [31:0] make_qcfg(bit en, int unsigned cls, int unsigned weight, logic [7:0] aff,
+                                  bit high_ie, bit low_ie);
     return {6'b0, low_ie, high_ie, aff, 8'(weight), 2'b0, 2'(cls), 3'b0, en};
   endfunction
 
   task configure_random();
     logic [31:0] v;
-    logic [7:0]  all;
+    logic [ 7:0] all;
     clear_shared();
     all = 8'((1 << cfg.num_cores) - 1);
     reg_read(dl_pkg::PageWq, 12'h000, v);
@@ -82,9 +82,22 @@ class top_test_wq extends top_unit_base;
       logic [7:0] aff;
       int unsigned high;
       int unsigned low;
-      aff  = (q == 0) ? all : 8'($urandom_range(all, 1));
-      set_qcfg(q, make_qcfg(q != nq - 1, $urandom_range(cfg.cfg.NumClasses - 1),
-                            $urandom_range(4), aff, $urandom_range(1), $urandom_range(1)));
+      aff = (q == 0) ? all : 8'($urandom_range(all, 1));
+      set_qcfg(q, make_qcfg(
+               q != nq - 1,
+               $urandom_range(
+                 cfg.cfg.NumClasses - 1
+               ),
+               $urandom_range(
+                 4
+               ),
+               aff,
+               $urandom_range(
+                 1
+               ),
+               $urandom_range(
+                 1)
+               ));
       high = $urandom_range(depth, depth / 2);
       low  = $urandom_range(depth / 4);
       reg_write(dl_pkg::PageWq, q_reg(q, 4), {16'(low), 16'(high)});
@@ -103,15 +116,15 @@ class top_test_wq extends top_unit_base;
 
   // One random push burst (random mode).
   task random_burst();
-    logic [1:0]  resp;
+    logic [1:0] resp;
     int unsigned q;
     int unsigned first;
     int unsigned len;
     agent.bad_strobe_pct = ($urandom_range(9) == 0) ? 10 : 0;
     // mostly the present queues; now and then an absent queue's window
-    q     = ($urandom_range(19) == 0) ? $urandom_range(7) : $urandom_range(nq - 1);
-    first = $urandom_range(63);
-    len   = $urandom_range(16, 1);
+    q                    = ($urandom_range(19) == 0) ? $urandom_range(7) : $urandom_range(nq - 1);
+    first                = $urandom_range(63);
+    len                  = $urandom_range(16, 1);
     if (keep_room) begin
       int room;
       q     = $urandom_range(nq - 1);
@@ -139,7 +152,9 @@ class top_test_wq extends top_unit_base;
       logic [31:0] v;
       int unsigned q;
       q = $urandom_range(nq - 1);
-      case ($urandom_range(7))
+      case ($urandom_range(
+        7
+      ))
         0: reg_read(dl_pkg::PageWq, 12'h008, v);
         1: reg_read(dl_pkg::PageWq, 12'h00C, v);
         2: reg_read(dl_pkg::PageWq, 12'h010, v);
@@ -156,7 +171,7 @@ class top_test_wq extends top_unit_base;
   // Waits until every queue is empty (WQ_NONEMPTY), then one terminate per core into queue 0.
   task terminate_cores();
     logic [31:0] v;
-    logic [1:0]  resp;
+    logic [1:0] resp;
     int unsigned polls;
     polls = 0;
     do begin
@@ -219,13 +234,13 @@ class top_test_wq extends top_unit_base;
   endtask
 
   task run_shares();
-    logic [1:0]  resp;
-    longint      per_q[8];
-    real         rate;
-    int unsigned sum_w;
-    int unsigned n;
-    longint      first;
-    longint      last;
+    logic        [1:0] resp;
+    longint            per_q [8];
+    real               rate;
+    int unsigned       sum_w;
+    int unsigned       n;
+    longint            first;
+    longint            last;
     configure_shares();
     // push throughput: one burst of 128 beats through the windows of queues 0 and 1
     env.units.clear_records();
@@ -235,9 +250,9 @@ class top_test_wq extends top_unit_base;
     $display("FIGURE wq_push_rate: %0d pushes in %0d core cycles, %0.3f beats per core cycle",
              env.units.push_cycle.size(), last - first + 1,
              real'(env.units.push_cycle.size()) / real'(last - first + 1));
-    env.rpt.check((env.units.push_cycle.size() == 128) && (last - first + 1 <= 130),
-                  $sformatf("128 push beats took %0d core cycles (one beat per core cycle)",
-                            last - first + 1));
+    env.rpt.check((env.units.push_cycle.size() == 128) && (last - first + 1 <= 130), $sformatf(
+                  "128 push beats took %0d core cycles (one beat per core cycle)", last - first + 1
+                  ));
     reg_write(dl_pkg::PageWq, q_reg(0, 24), 32'h1);
     reg_write(dl_pkg::PageWq, q_reg(1, 24), 32'h1);
     env.units.clear_records();
@@ -254,35 +269,34 @@ class top_test_wq extends top_unit_base;
       real want;
       share = real'(per_q[q]) / real'(n);
       want  = real'(q + 1) / real'(sum_w);
-      $display("FIGURE wq_share: queue %0d weight %0d: %0.4f of %0d pops, weight share %0.4f",
-               q, q + 1, share, n, want);
-      env.rpt.check((share - want < 0.02) && (want - share < 0.02),
-                    $sformatf("queue %0d share %0.4f, its weight's %0.4f", q, share, want));
+      $display("FIGURE wq_share: queue %0d weight %0d: %0.4f of %0d pops, weight share %0.4f", q,
+               q + 1, share, n, want);
+      env.rpt.check((share - want < 0.02) && (want - share < 0.02), $sformatf(
+                    "queue %0d share %0.4f, its weight's %0.4f", q, share, want));
     end
     // strict priority of class 0
     set_qcfg(0, qcfg[0] & ~32'h30);
     top_up();
     cycles(50);
     measure_shares(n / 2, per_q, rate);
-    $display("FIGURE wq_share: queue 0 in class 0: %0.4f of %0d pops", real'(per_q[0]) /
-             real'(n / 2), n / 2);
-    env.rpt.check(per_q[0] * 100 >= 95 * (n / 2),
-                  $sformatf("class-0 queue got %0d of %0d pops while backlogged", per_q[0],
-                            n / 2));
+    $display("FIGURE wq_share: queue 0 in class 0: %0.4f of %0d pops",
+             real'(per_q[0]) / real'(n / 2), n / 2);
+    env.rpt.check(per_q[0] * 100 >= 95 * (n / 2), $sformatf(
+                  "class-0 queue got %0d of %0d pops while backlogged", per_q[0], n / 2));
   endtask
 
   // Once the cores have left: two descriptors into queue 0, its status, a flush, its status
   // and counters (the values compared by the unit monitor).
   task flush_check();
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     logic [31:0] v;
     agent.push_burst(0, 0, 2, resp);
     reg_read(dl_pkg::PageWq, q_reg(0, 8), v);
     env.rpt.check(v[15:0] == 2, $sformatf("queue 0 holds %0d descriptors, expected 2", v[15:0]));
     reg_write(dl_pkg::PageWq, q_reg(0, 24), 32'h1);
     reg_read(dl_pkg::PageWq, q_reg(0, 8), v);
-    env.rpt.check(v[15:0] == 0, $sformatf("queue 0 holds %0d descriptors after the flush",
-                                          v[15:0]));
+    env.rpt.check(v[15:0] == 0, $sformatf("queue 0 holds %0d descriptors after the flush", v[15:0]
+                  ));
     reg_read(dl_pkg::PageWq, q_reg(0, 12), v);
     reg_write(dl_pkg::PageWq, q_reg(0, 24), 32'h2);
     reg_read(dl_pkg::PageWq, q_reg(0, 12), v);
@@ -321,19 +335,24 @@ class top_test_wq extends top_unit_base;
                c, r[0], r[1], r[4], r[5], r[6]);
       env.rpt.check(r[0] == 4, $sformatf("core%0d ended in phase %0d (status %h)", c, r[0], r[7]));
       // the monitor's count includes the core's terminate descriptor
-      env.rpt.check(longint'(r[1]) + 1 == by_src_count[c],
-                    $sformatf("core%0d counted %0d descriptors, its slot popped %0d", c, r[1],
-                              by_src_count[c]));
+      env.rpt.check(longint'(r[1]) + 1 == by_src_count[c], $sformatf(
+                    "core%0d counted %0d descriptors, its slot popped %0d", c, r[1], by_src_count[c]
+                    ));
     end
     if (exact) begin
       foreach (stored[k]) begin
-        env.rpt.check(popped.exists(k) && (popped[k] == stored[k]),
-                      $sformatf("descriptor serial %0d stored %0d times, popped %0d", k,
-                                stored[k], popped.exists(k) ? popped[k] : 0));
+        env.rpt.check(popped.exists(k) && (popped[k] == stored[k]), $sformatf(
+                      "descriptor serial %0d stored %0d times, popped %0d",
+                      k,
+                      stored[k],
+                      popped.exists(
+                        k
+                      ) ? popped[k] : 0
+                      ));
       end
       foreach (popped[k]) begin
-        env.rpt.check(stored.exists(k) || (popped[k] == 1),
-                      $sformatf("descriptor serial %0d popped %0d times", k, popped[k]));
+        env.rpt.check(stored.exists(k) || (popped[k] == 1), $sformatf(
+                      "descriptor serial %0d popped %0d times", k, popped[k]));
       end
     end
     env.rpt.check(env.units.pops_seen > 0, "no descriptor popped");
@@ -373,8 +392,7 @@ class top_test_wq extends top_unit_base;
     flush_check();
     $display("%s", agent.stats());
     $display("unit monitor: %0d pops with a descriptor, %0d retries, %0d pushes (%0d dropped)",
-             env.units.pops_seen, env.units.pops_retry, env.units.pushes,
-             env.units.pushes_dropped);
+             env.units.pops_seen, env.units.pops_retry, env.units.pushes, env.units.pushes_dropped);
     if ((mode != "shares") && !keep_room) begin
       env.rpt.check(env.units.pushes_dropped > 0, "no push was dropped");
     end

@@ -68,13 +68,25 @@ class top_unit_base extends top_test_base;
     end
   endtask
 
-  // Before boot: the shared counter word and the flag words at 0 (the scratchpad starts with
-  // random contents).
+  // Before boot: the shared counter word, the flag words and every core's phase word at 0 (the
+  // scratchpad starts with random contents).
   task clear_shared();
     logic [1:0] resp;
     env.host.write32(cfg.slv_spm(cfg.spm_shared() + 32'h10), 32'h0, resp);
     env.expect_resp("counter word", resp, 2'b00);
     for (int unsigned w = 0; w < 8; w++) flag_write(w, 32'h0);
+    // a core's phase word, left from a run before a reset
+    for (int unsigned c = 0; c < cfg.num_cores; c++) begin
+      env.host.write32(cfg.slv_spm(res_addr(c, 0)), 32'h0, resp);
+      env.expect_resp("phase word", resp, 2'b00);
+    end
+    // the cores write their phase words where Spike does not see them: the model forgets them
+    cycles(2);
+    for (int unsigned c = 0; c < cfg.num_cores; c++) begin
+      for (int b = 0; b < 4; b++) begin
+        dl_cluster_model_spm_forget(env.host_sb.model, env.host_sb.spm_offset(res_addr(c, 0)) + b);
+      end
+    end
   endtask
 
   task cycles(int unsigned n);

@@ -106,72 +106,72 @@ class top_unit_monitor;
   localparam int PageWq = 5;
   int unsigned max_errors;
 
-  top_cfg                        cfg;
-  virtual top_unit_if            vif;
-  chandle                        model;
+  top_cfg cfg;
+  virtual top_unit_if vif;
+  chandle model;
   dl_common_tb_pkg::dl_tb_report rpt;
-  int unsigned                   num_srcs;
-  logic                   [31:0] src_mask;     // requesters present
-  logic                   [31:0] queue_mask;   // queues present
-  longint                        cycle;       // core cycles out of the core reset
-  bit                            active;
-  bit                            trace;       // +unit_trace: print every access (debugging)
-  logic                   [31:0] park_trace_event;
-  logic                   [31:0] park_trace_wq;
-  int unsigned                   errors;
+  int unsigned num_srcs;
+  logic [31:0] src_mask;  // requesters present
+  logic [31:0] queue_mask;  // queues present
+  longint cycle;  // core cycles out of the core reset
+  bit active;
+  bit trace;  // +unit_trace: print every access (debugging)
+  logic [31:0] park_trace_event;
+  logic [31:0] park_trace_wq;
+  int unsigned errors;
   // the push of the last cycle, whose response is due now
-  bit                            push_due;
-  bit                            push_err_due;
+  bit push_due;
+  bit push_err_due;
   // statistics
-  longint                        requests     [3];
-  longint                        responses    [3];
-  longint                        pushes;
-  longint                        pushes_dropped;
-  longint                        push_first_cycle;
-  longint                        push_last_cycle;
-  longint                        pops_seen;
-  longint                        pop_first_cycle;
-  longint                        pop_last_cycle;
-  longint                        irq_cycles_checked;
+  longint requests[3];
+  longint responses[3];
+  longint pushes;
+  longint pushes_dropped;
+  longint push_first_cycle;
+  longint push_last_cycle;
+  longint pops_seen;
+  longint pop_first_cycle;
+  longint pop_last_cycle;
+  longint irq_cycles_checked;
   // cycle stamps: the first cycle each core's external interrupt input was 1 since it was 0,
   // the last falling edge of park per core, the first fetch request after it
-  longint                        ext_rise     [dl_pkg::MaxCores];
-  longint                        park_fall    [dl_pkg::MaxCores];
-  longint                        fetch_after  [dl_pkg::MaxCores];
-  logic [dl_pkg::MaxCores-1:0]   ext_last;
-  logic [dl_pkg::MaxCores-1:0]   park_last;
+  longint ext_rise[dl_pkg::MaxCores];
+  longint park_fall[dl_pkg::MaxCores];
+  longint fetch_after[dl_pkg::MaxCores];
+  logic [dl_pkg::MaxCores-1:0] ext_last;
+  logic [dl_pkg::MaxCores-1:0] park_last;
   // the last accepted request of each requester per target port (for the classification of
   // its response) and whether it parked
   localparam int MaxSrcs = dl_pkg::MaxCores + 3;
-  logic                   [11:0] last_offset  [3][MaxSrcs];
-  bit                            last_we      [3][MaxSrcs];
-  bit                            last_alias   [3][MaxSrcs];
-  longint                        last_accept  [3][MaxSrcs];
-  bit                            last_parked  [3][MaxSrcs];
+  logic        [                11:0] last_offset   [      3] [MaxSrcs];
+  bit                                 last_we       [      3] [MaxSrcs];
+  bit                                 last_alias    [      3] [MaxSrcs];
+  longint                             last_accept   [      3] [MaxSrcs];
+  bit                                 last_parked   [      3] [MaxSrcs];
   // claims that returned a line, per requester; completes (IC_CLAIM writes) per requester
-  longint                        claims_valid [MaxSrcs];
-  longint                        claims_empty [MaxSrcs];
+  longint                             claims_valid  [MaxSrcs];
+  longint                             claims_empty  [MaxSrcs];
   // descriptors popped: requester and low word, in response order
-  int unsigned                   pop_src      [$];
-  logic                   [31:0] pop_low      [$];
+  int unsigned                        pop_src       [      $];
+  logic        [                31:0] pop_low       [      $];
   // descriptors the model stored (pushes it did not drop), in push order, and the core cycle
   // of every accepted push
-  logic                   [63:0] push_stored  [$];
-  longint                        push_cycle   [$];
-  longint                        pops_retry;
-  longint                        pops_empty;
+  logic        [                63:0] push_stored   [      $];
+  longint                             push_cycle    [      $];
+  longint                             pops_retry;
+  longint                             pops_empty;
   // barrier releases: the completing read's acceptance cycle a, the cores that were parked at
   // that barrier; per release the cycles from a to the last park fall and to the last
   // sleeper's first fetch
-  bit                            rel_open;
-  longint                        rel_a;
-  logic [dl_pkg::MaxCores-1:0]   rel_set;
-  longint                        rel_count;
-  longint                        rel_park_max;
-  longint                        rel_park_min;
-  longint                        rel_fetch_max;
-  longint                        rel_fetch_min;
-  longint                        rel_fetch_sum;
+  bit                                 rel_open;
+  longint                             rel_a;
+  logic        [dl_pkg::MaxCores-1:0] rel_set;
+  longint                             rel_count;
+  longint                             rel_park_max;
+  longint                             rel_park_min;
+  longint                             rel_fetch_max;
+  longint                             rel_fetch_min;
+  longint                             rel_fetch_sum;
 
   function new(top_cfg cfg, virtual top_unit_if vif, chandle model);
     this.cfg   = cfg;
@@ -182,20 +182,20 @@ class top_unit_monitor;
     src_mask   = 32'((64'(1) << num_srcs) - 1);
     queue_mask = 32'((64'(1) << cfg.cfg.NumQueues) - 1);
     dl_cluster_model_add_units(model, cfg.cfg.NumBarriers, cfg.cfg.QueueDepth, num_srcs);
-    active           = 1'b0;
-    trace            = $test$plusargs("unit_trace");
-    max_errors       = 20;
+    active     = 1'b0;
+    trace      = $test$plusargs("unit_trace");
+    max_errors = 20;
     void'($value$plusargs("unit_max_errors=%d", max_errors));
     errors           = 0;
     push_first_cycle = -1;
     pop_first_cycle  = -1;
-    rel_open      = 1'b0;
-    rel_count     = 0;
-    rel_park_max  = -1;
-    rel_park_min  = -1;
-    rel_fetch_max = -1;
-    rel_fetch_min = -1;
-    rel_fetch_sum = 0;
+    rel_open         = 1'b0;
+    rel_count        = 0;
+    rel_park_max     = -1;
+    rel_park_min     = -1;
+    rel_fetch_max    = -1;
+    rel_fetch_min    = -1;
+    rel_fetch_sum    = 0;
     foreach (ext_rise[c]) begin
       ext_rise[c]    = -1;
       park_fall[c]   = -1;
@@ -228,8 +228,8 @@ class top_unit_monitor;
       want = 19'(dl_event_irq(model, int'(s)));
       got  = vif.core_irq[s];
       if (got !== want) begin
-        fail($sformatf("core %0d interrupt inputs {sw,timer,ext,platform} %h, the model %h", s,
-                       got, want));
+        fail($sformatf(
+             "core %0d interrupt inputs {sw,timer,ext,platform} %h, the model %h", s, got, want));
       end
       ext_now[s]  = got[16];
       park_now[s] = vif.event_park[s] | vif.wq_park[s];
@@ -240,8 +240,8 @@ class top_unit_monitor;
     if (trace && ((vif.event_park != park_trace_event) || (vif.wq_park != park_trace_wq) ||
                   (vif.event_withdraw != '0))) begin
       $display("[unit %0d] park event %b wq %b (model %b %b), withdraw event %b", cycle,
-               vif.event_park, vif.wq_park, dl_unit_park(model, PageEvent),
-               dl_unit_park(model, PageWq), vif.event_withdraw);
+               vif.event_park, vif.wq_park, dl_unit_park(model, PageEvent), dl_unit_park(
+               model, PageWq), vif.event_withdraw);
       park_trace_event = vif.event_park;
       park_trace_wq    = vif.wq_park;
     end
@@ -267,8 +267,8 @@ class top_unit_monitor;
       end
     end
     if (vif.event_irq_host !== dl_event_irq_host(model)) begin
-      fail($sformatf("event irq_host_o %b, the model %b", vif.event_irq_host,
-                     dl_event_irq_host(model)));
+      fail($sformatf(
+           "event irq_host_o %b, the model %b", vif.event_irq_host, dl_event_irq_host(model)));
     end
     if (vif.wq_irq_host !== dl_wq_irq(model)) begin
       fail($sformatf("work-queue irq_host_o %b, the model %b", vif.wq_irq_host, dl_wq_irq(model)));
@@ -276,8 +276,7 @@ class top_unit_monitor;
     if (vif.push_rsp_valid !== push_due) begin
       fail($sformatf("push response valid %b, expected %b", vif.push_rsp_valid, push_due));
     end else if (push_due && (vif.push_rsp_err !== push_err_due)) begin
-      fail($sformatf("push response err %b, the model expects %b", vif.push_rsp_err,
-                     push_err_due));
+      fail($sformatf("push response err %b, the model expects %b", vif.push_rsp_err, push_err_due));
     end
     // cycle stamps
     for (int unsigned s = 0; s < n; s++) begin
@@ -322,8 +321,7 @@ class top_unit_monitor;
     case (port)
       0: begin
         // the read that completes a barrier is answered at once with 0
-        if (is_bar_wait(off) && (rdata == 0) && !last_parked[0][src] && (src < cfg.num_cores))
-            begin
+        if (is_bar_wait(off) && (rdata == 0) && !last_parked[0][src] && (src < cfg.num_cores)) begin
           rel_a   = last_accept[0][src];
           rel_set = '0;
           for (int unsigned c = 0; c < cfg.num_cores; c++) begin
@@ -446,6 +444,16 @@ class top_unit_monitor;
     msg = dl_unit_step(model, PageWq, cycle, int'(32'(vif.wq_withdraw) & src_mask));
     if (msg != "") fail(msg);
     dl_cluster_model_apply_unit_sources(model);
+    irq_model_hist = {irq_model_hist[2:0], dl_cluster_model_irq_host(model)};
+  endfunction
+
+  // Whether the cluster model's host-interrupt level was level in one of the last four cycles.
+  function bit irq_recent(logic level);
+    if (!active) return 1'b0;
+    foreach (irq_model_hist[i]) begin
+      if (irq_model_hist[i] === level) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task run();
@@ -488,14 +496,26 @@ class top_unit_monitor;
   function string release_figures();
     if (rel_count == 0) return "no barrier release with a parked sleeper measured";
     return $sformatf(
-        "%0d barrier releases: last park fall %0d..%0d cycles, last sleeper's first fetch %0d..%0d (mean %0.1f) cycles after the completing read's acceptance",
-        rel_count, rel_park_min, rel_park_max, rel_fetch_min, rel_fetch_max,
-        real'(rel_fetch_sum) / real'(rel_count));
+      "%0d barrier releases: last park fall %0d..%0d cycles, last sleeper's first fetch %0d..%0d (mean %0.1f) cycles after the completing read's acceptance",
+      rel_count,
+      rel_park_min,
+      rel_park_max,
+      rel_fetch_min,
+      rel_fetch_max,
+      real'(rel_fetch_sum) / real'(rel_count)
+    );
   endfunction
 
   function string stats();
     return $sformatf(
-        "unit monitor: %0d cycles compared; requests event %0d irq %0d wq %0d; pushes %0d (%0d dropped); %0d errors",
-        irq_cycles_checked, requests[0], requests[1], requests[2], pushes, pushes_dropped, errors);
+      "unit monitor: %0d cycles compared; requests event %0d irq %0d wq %0d; pushes %0d (%0d dropped); %0d errors",
+      irq_cycles_checked,
+      requests[0],
+      requests[1],
+      requests[2],
+      pushes,
+      pushes_dropped,
+      errors
+    );
   endfunction
 endclass

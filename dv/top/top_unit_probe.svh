@@ -6,26 +6,26 @@ localparam int unsigned UnitProbeSrcs = dl_pkg::MaxCores + 3;  // top_unit_if::M
 assign uif.rst_core_n = u_dut.rst_core_n;
 
 `ifdef TOP_HAS_EVENT
-assign uif.req_valid[0]                = u_dut.u_event.ev_req_valid_i;
-assign uif.req_ready[0]                = u_dut.u_event.ev_req_ready_o;
-assign uif.req[0]                      = u_dut.u_event.ev_req_i;
-assign uif.req_alias[0]                = u_dut.u_event.ev_req_alias_i;
-assign uif.rsp_valid[0]                = u_dut.u_event.ev_rsp_valid_o;
-assign uif.rsp_ready[0]                = u_dut.u_event.ev_rsp_ready_i;
-assign uif.rsp[0]                      = u_dut.u_event.ev_rsp_o;
-assign uif.req_valid[1]                = u_dut.u_event.ic_req_valid_i;
-assign uif.req_ready[1]                = u_dut.u_event.ic_req_ready_o;
-assign uif.req[1]                      = u_dut.u_event.ic_req_i;
-assign uif.req_alias[1]                = u_dut.u_event.ic_req_alias_i;
-assign uif.rsp_valid[1]                = u_dut.u_event.ic_rsp_valid_o;
-assign uif.rsp_ready[1]                = u_dut.u_event.ic_rsp_ready_i;
-assign uif.rsp[1]                      = u_dut.u_event.ic_rsp_o;
-assign uif.event_park                  = UnitProbeSrcs'(u_dut.u_event.park_o);
-assign uif.event_withdraw              = UnitProbeSrcs'(u_dut.u_event.withdraw_i);
-assign uif.irq_lines                   = 64'(u_dut.u_event.irq_i);
-assign uif.core_helper                 = dl_pkg::MaxCores'(u_dut.u_event.core_helper_i);
-assign uif.helper_irq                  = dl_pkg::MaxCores'(u_dut.u_event.helper_irq_i);
-assign uif.recovery_irq                = dl_pkg::MaxCores'(u_dut.u_event.sw_recovery_irq_i);
+assign uif.req_valid[0] = u_dut.u_event.ev_req_valid_i;
+assign uif.req_ready[0] = u_dut.u_event.ev_req_ready_o;
+assign uif.req[0] = u_dut.u_event.ev_req_i;
+assign uif.req_alias[0] = u_dut.u_event.ev_req_alias_i;
+assign uif.rsp_valid[0] = u_dut.u_event.ev_rsp_valid_o;
+assign uif.rsp_ready[0] = u_dut.u_event.ev_rsp_ready_i;
+assign uif.rsp[0] = u_dut.u_event.ev_rsp_o;
+assign uif.req_valid[1] = u_dut.u_event.ic_req_valid_i;
+assign uif.req_ready[1] = u_dut.u_event.ic_req_ready_o;
+assign uif.req[1] = u_dut.u_event.ic_req_i;
+assign uif.req_alias[1] = u_dut.u_event.ic_req_alias_i;
+assign uif.rsp_valid[1] = u_dut.u_event.ic_rsp_valid_o;
+assign uif.rsp_ready[1] = u_dut.u_event.ic_rsp_ready_i;
+assign uif.rsp[1] = u_dut.u_event.ic_rsp_o;
+assign uif.event_park = UnitProbeSrcs'(u_dut.u_event.park_o);
+assign uif.event_withdraw = UnitProbeSrcs'(u_dut.u_event.withdraw_i);
+assign uif.irq_lines = 64'(u_dut.u_event.irq_i);
+assign uif.core_helper = dl_pkg::MaxCores'(u_dut.u_event.core_helper_i);
+assign uif.helper_irq = dl_pkg::MaxCores'(u_dut.u_event.helper_irq_i);
+assign uif.recovery_irq = dl_pkg::MaxCores'(u_dut.u_event.sw_recovery_irq_i);
 assign uif.event_pulses = (32'(u_dut.u_event.dma_event_i) << dl_pkg::EvLineDma0)
                         | (32'(u_dut.u_event.wq_event_i) << dl_pkg::EvLineWq0)
                         | (32'(u_dut.u_event.group_event_i) << dl_pkg::EvLineGroup0);
@@ -38,22 +38,22 @@ for (genvar c = 0; c < dl_pkg::MaxCores; c++) begin : gen_unit_irq
   end
 end
 `else
-assign uif.req_valid[1:0]   = '0;
-assign uif.req_ready[1:0]   = '0;
-assign uif.req[1:0]         = '0;
-assign uif.req_alias[1:0]   = '0;
-assign uif.rsp_valid[1:0]   = '0;
-assign uif.rsp_ready[1:0]   = '0;
-assign uif.rsp[1:0]         = '0;
-assign uif.event_park       = '0;
-assign uif.event_withdraw   = '0;
-assign uif.irq_lines        = '0;
-assign uif.core_helper      = '0;
-assign uif.helper_irq       = '0;
-assign uif.recovery_irq     = '0;
-assign uif.event_pulses     = '0;
-assign uif.core_irq         = '0;
-assign uif.event_irq_host   = 1'b0;
+assign uif.req_valid[1:0] = '0;
+assign uif.req_ready[1:0] = '0;
+assign uif.req[1:0]       = '0;
+assign uif.req_alias[1:0] = '0;
+assign uif.rsp_valid[1:0] = '0;
+assign uif.rsp_ready[1:0] = '0;
+assign uif.rsp[1:0]       = '0;
+assign uif.event_park     = '0;
+assign uif.event_withdraw = '0;
+assign uif.irq_lines      = '0;
+assign uif.core_helper    = '0;
+assign uif.helper_irq     = '0;
+assign uif.recovery_irq   = '0;
+assign uif.event_pulses   = '0;
+assign uif.core_irq       = '0;
+assign uif.event_irq_host = 1'b0;
 `endif
 
 `ifdef TOP_HAS_WQ

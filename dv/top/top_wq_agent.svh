@@ -12,15 +12,15 @@ class top_wq_agent;
   localparam logic [7:0] TagWork = 8'h5A;
   localparam logic [7:0] TagTerminate = 8'hE7;
 
-  top_cfg                        cfg;
-  top_host                       host;
-  dl_common_tb_pkg::dl_tb_report rpt;
-  logic                   [ 7:0] affinity      [8];
-  int unsigned                   serial;
-  int unsigned                   bursts;
-  int unsigned                   beats;
-  int unsigned                   slverr_bursts;
-  int unsigned                   bad_strobe_pct;
+  top_cfg                              cfg;
+  top_host                             host;
+  dl_common_tb_pkg::dl_tb_report       rpt;
+  logic                          [7:0] affinity       [8];
+  int unsigned                         serial;
+  int unsigned                         bursts;
+  int unsigned                         beats;
+  int unsigned                         slverr_bursts;
+  int unsigned                         bad_strobe_pct;
 
   function new(top_cfg cfg, top_host host);
     this.cfg       = cfg;
@@ -42,13 +42,13 @@ class top_wq_agent;
 
   // A burst of beats pushes starting at queue q's window, word index first (each beat's own
   // address picks its queue). Returns the B response.
-  task push_burst(int unsigned q, int unsigned first, int unsigned nbeats,
-                  output logic [1:0] resp, input logic [7:0] tag = TagWork);
-    logic [63:0] data[$];
-    logic [7:0]  strb[$];
-    logic [63:0] addr;
-    bit          aborted;
-    int unsigned start;
+  task push_burst(int unsigned q, int unsigned first, int unsigned nbeats, output logic [1:0] resp,
+                  input logic [7:0] tag = TagWork);
+    logic        [63:0] data    [$];
+    logic        [ 7:0] strb    [$];
+    logic        [63:0] addr;
+    bit                 aborted;
+    int unsigned        start;
     start = Window * q + 8 * first;
     if (start + 8 * nbeats > 4096) nbeats = (4096 - start) / 8;
     addr = 64'(dl_pkg::SlvSpmOffset) + 64'(PushPage) + 64'(start);
