@@ -85,13 +85,13 @@ test                        failure and reason
 ``top_event``               The same RTL fault at flow-offload: the cores stop in the event
                             phase (a barrier read issued twice) and never reach the interrupt
                             phase.
-``top_wq_shares_bm``        The same RTL fault after a parked blocking pop: the core executed
-                            the halfword of a later instruction and stored through a wrong
-                            base (store access fault, exit 0x407). Its figures before the
-                            fault: push 1.000 beat per core cycle, shares 0.3333 / 0.6667 for
-                            weights 1 / 2, class 0 alone while backlogged.
-``top_wq_reset_bm``         The same RTL fault after parked blocking pops (store access faults
-                            on two cores before the reset, one after it).
+``top_wq_reset_bm``         The same RTL fault after parked blocking pops: cores executed stale
+                            fetch data and took load and store access faults (exit 0x405 to
+                            0x407) before and after the reset. The other blocking-pop tests
+                            (``top_wq``, ``top_wq_bm``, ``top_wq_shares``, ``top_wq_shares_bm``,
+                            ``top_wq_reset``) pass with their seeds, but the fault depends on
+                            whether a fetch is in flight when the gate closes, so any of them
+                            may show it after a change of timing.
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -195,6 +195,18 @@ Weaknesses
   retry value from every blocking read at once and cannot arrive at a barrier until it clears
   the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
   the retry value to the helper's idle slot, which no core reads.
+* Event-unit and work-queue top-level tests (``top_event*``, ``top_wq*``): the unit part of
+  every program is outside the Spike comparison (Spike has no device there), so timer, software
+  and external interrupts are checked against the unit models, not against Spike. The unit
+  monitor compares the park flags, interrupt outputs, queue events, host interrupts and push
+  responses cycle by cycle, the register responses by value and order (a response later than
+  the document's latency is not flagged). The host-interrupt check accepts a level the cluster
+  model held in the last four cycles (cluster control's status and output registers lag the
+  units' sources by two cycles). The barrier-release figure takes the first fetch request seen
+  after a sleeper's park falls. Not written: interrupt routing while groups form, a group
+  popping, the helper and software-recovery interrupts and group events (their sources are tied
+  to 0), the DMA event lines; ``top_wq_room`` and ``top_wq_try`` avoid parts of the traffic
+  (full queues; blocking pops) so that they pass beside the failures listed above.
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a

@@ -58,7 +58,20 @@ host interrupt (IRQ_STATUS sources, irq_host_o)   done      *Registers*; *Cluste
                                                             "Fault outputs and host interrupt"
 lockstep faults, HELD, OUTVOTED, cycle stamps     not yet   not compared once a fault output
                                                             is set (*Cluster model*)
-work queues, DMA, mode and recovery FSMs          not yet   to be added as classes beside these
+*unit models at their register ports*
+event unit (page 0x3, alias window): timer,       done      the event-unit document:
+software interrupts, barriers, event buffers                ``EventPage``, cycle accurate at
+and waits, park and withdraw, host event buffer             the target port and the interrupt
+and interrupt, platform interrupt bits                      outputs
+interrupt controller (page 0x4, alias window):    done      same document: ``IrqCtrlPage``
+gateways, priorities, enables, thresholds, the
+two-stage search, claim and complete
+work queues (page 0x5, alias window, push         done      the work-queue document:
+port): push and drop, dispatch by class, WRR                ``WqPage``, one dispatch decision
+and affinity, pop kinds, park and withdraw,                 per cycle as the document gives
+pop registers, watermarks, events, overflow,                it; predicts every pop's
+host interrupt                                              descriptor and every push's drop
+DMA, mode and recovery FSMs                       not yet   to be added as classes beside these
 ================================================  ========  ====================================
 
 Classes
@@ -102,6 +115,14 @@ file                           content
 ``cluster_model.h/.cc``        ``ClusterModel``: the slave port's decode and lanes over the
                                image and the pages; the host interrupt level
 ``cluster_dpi.cc``             the DPI-C functions (``dl_cluster_model_*``)
+``unit_page.h/.cc``            ``UnitPage``: a register target stepped every core cycle at its
+                               port (requests, responses, parked reads, withdraw)
+``event_page.h/.cc``           ``EventPage``: page 0x3 and the alias event window
+``irq_ctrl_page.h/.cc``        ``IrqCtrlPage``: page 0x4 and the alias interrupt window
+``wq_page.h/.cc``              ``WqPage``: page 0x5, the alias pop window and the push port
+``unit_dpi.cc``                the DPI-C functions of the unit models (``dl_unit_*``,
+                               ``dl_event_*``, ``dl_irq_*``, ``dl_wq_*``), called by the
+                               top-level unit monitor every core cycle
 =============================  ==============================================================
 
 Cycle contract

@@ -203,7 +203,7 @@ module tb_top #(
   `include "top_unit_probe.svh"
 
   initial begin
-    top_tb_pkg::top_vifs::units = uif;
+    top_tb_pkg::top_vifs::unit_if = uif;
     top_tb_pkg::top_vifs::ctrl = ctrl;
     top_tb_pkg::top_vifs::mst  = mst_axi;
     top_tb_pkg::top_vifs::slv  = slv_axi;

@@ -41,4 +41,4 @@ perf_top_wq: FORCE
 	  rc=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/wq_shares/perf.log; exit $$rc
 
 # RTL faults (doc/known_issues.rst, Failing tests)
-XFAIL += top_wq_shares_bm top_wq_reset_bm
+XFAIL += top_wq_reset_bm

@@ -16,7 +16,7 @@ class top_env;
   top_coverage                           cov;
   top_scoreboard                         host_sb;
   top_irq_agent                          irq;
-  top_unit_monitor                       units;
+  top_unit_monitor                       unit_mon;
   dl_common_tb_pkg::dl_tb_report         rpt;
   bit                                    in_reset;
   // Group slots whose fault output a test expects to rise, and whether it checks the host
@@ -78,7 +78,7 @@ class top_env;
     host_agent.add_listener(host_sb);
     host.sb = host_sb;
     irq     = new(ctrl);
-    units   = new(cfg, top_vifs::units, host_sb.model);
+    unit_mon = new(cfg, top_vifs::unit_if, host_sb.model);
     in_reset      = 1'b1;
     fault_allowed = '0;
     irq_allowed   = 1'b0;
@@ -203,7 +203,7 @@ class top_env;
       watchdog();
       output_checker();
       host_sb.run();
-      units.run();
+      unit_mon.run();
     join_none
     foreach (mon[c]) begin
       automatic int unsigned k = c;
@@ -338,8 +338,8 @@ class top_env;
     $display("%s", host_agent.stats());
     $display("%s", host_sb.stats());
     $display("%s", irq.stats());
-    if (units.present()) begin
-      $display("%s", units.stats());
+    if (unit_mon.present()) begin
+      $display("%s", unit_mon.stats());
       rpt.check(!dl_cluster_model_result_missing(host_sb.model),
                 "a push beat or a unit-page lane of a host burst had no answer from the port");
     end

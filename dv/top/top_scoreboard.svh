@@ -159,7 +159,7 @@ class top_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
     c = cfg.cfg;
     rpt = new("scoreboard");
     // the event unit's and the work queues' pages where dl_cluster has them (top_unit_if)
-    pages = PagesPresent | ((top_vifs::units != null) ? top_vifs::units.pages : 16'h0);
+    pages = PagesPresent | ((top_vifs::unit_if != null) ? top_vifs::unit_if.pages : 16'h0);
     void'($value$plusargs("reg_pages=%h", pages));
     model = dl_cluster_model_create(
       c.NumCores,
@@ -297,7 +297,7 @@ class top_scoreboard extends dl_axi_master_pkg::dl_axi_master_listener;
   // level the model held in the last cycles (the unit monitor's history) is also right.
   function bit irq_ok(logic level);
     if (irq_settling || !dl_cluster_model_irq_host_known(model)) return 1'b1;
-    if ((env.units != null) && env.units.irq_recent(level)) return 1'b1;
+    if ((env.unit_mon != null) && env.unit_mon.irq_recent(level)) return 1'b1;
     return level === irq_expect;
   endfunction
 

@@ -122,7 +122,7 @@ class top_test_event extends top_unit_base;
     longint t_raise;
     int unsigned waited;
     virtual top_unit_if uvif;
-    uvif = env.units.vif;
+    uvif = env.unit_mon.vif;
     env.irq.raise(line);
     t_raise = env.ctrl.cycle;
     waited  = 0;
@@ -233,21 +233,22 @@ class top_test_event extends top_unit_base;
         "core%0d: phase %0d, %0d claims (%0d empty), %0d software, %0d timer, depth %0d, %0d faults, event buffer %h",
         c, r[0], r[1], r[2], r[4], r[5], r[6], r[7], r[8]);
       env.rpt.check(r[0] == 4, $sformatf("core%0d ended in phase %0d", c, r[0]));
-      env.rpt.check(longint'(r[1]) == env.units.claims_valid[c], $sformatf(
+      env.rpt.check(longint'(r[1]) == env.unit_mon.claims_valid[c], $sformatf(
                     "core%0d counted %0d claims, its slot made %0d valid claims",
                     c,
                     r[1],
-                    env.units.claims_valid[c]
+                    env.unit_mon.claims_valid[c]
                     ));
       env.rpt.check(
-        longint'(r[2]) == env.units.claims_empty[c], $sformatf(
-        "core%0d counted %0d empty claims, its slot made %0d", c, r[2], env.units.claims_empty[c]));
+        longint'(r[2]) == env.unit_mon.claims_empty[c], $sformatf(
+        "core%0d counted %0d empty claims, its slot made %0d", c, r[2], env.unit_mon.claims_empty[c]
+        ));
       env.rpt.check(r[7] == ((!irq_only && (c == cfg.num_cores - 1)) ? 1 : 0), $sformatf(
                     "core%0d took %0d access faults at BAR_WAIT[1]", c, r[7]));
       claims_total += longint'(r[1]);
     end
     env.rpt.check(claims_total >= 2, $sformatf("only %0d claims in the run", claims_total));
-    env.rpt.check(env.units.claims_valid[cfg.num_cores] == 0, "the host claimed a line");
+    env.rpt.check(env.unit_mon.claims_valid[cfg.num_cores] == 0, "the host claimed a line");
     foreach (latencies[i]) begin
       $display(
         "FIGURE event_irq_latency: %0d core cycles from the interrupt pin to the core's external input",
@@ -257,9 +258,9 @@ class top_test_event extends top_unit_base;
         "interrupt pin to core input %0d cycles, the event-unit document gives 5 to 6", latencies[i]
         ));
     end
-    $display("FIGURE event_barrier_release: %s", env.units.release_figures());
+    $display("FIGURE event_barrier_release: %s", env.unit_mon.release_figures());
     if (!irq_only) begin
-      env.rpt.check(env.units.rel_count > 0,
+      env.rpt.check(env.unit_mon.rel_count > 0,
                     "no barrier release with a parked sleeper was measured");
     end
   endtask

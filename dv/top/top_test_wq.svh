@@ -9,7 +9,10 @@
 //           into the disabled or an absent queue, overflowing the small queues) from two
 //           threads while the cores pop with every pop kind and sleep on blocking pops; reads
 //           of the status registers, W1C of the sticky flags and of cluster control's
-//           IRQ_STATUS; then the drain and one terminate per core through queue 0, and a flush
+//           IRQ_STATUS; the queue events in the host's and the cores' event buffers (host
+//           event mask on lines 12 .. 19, HostIrqEvent enabled, the host clearing its buffer
+//           and then the status bit); then the drain and one terminate per core through
+//           queue 0, and a flush
 //           of a refilled queue once the cores have left. With +reset_pops=N the cluster is
 //           reset under that traffic once N descriptors have been popped, then configured,
 //           booted and run again from the start. Mode try: the same with try-pops only (the
@@ -102,7 +105,10 @@ class top_test_wq extends top_unit_base;
       low  = $urandom_range(depth / 4);
       reg_write(dl_pkg::PageWq, q_reg(q, 4), {16'(low), 16'(high)});
     end
-    reg_write(dl_pkg::PageClusterCtrl, RegIrqEnable, 32'(1) << dl_pkg::HostIrqWq);
+    // the queues' event lines reach the host's event buffer too (event unit, host event buffer)
+    reg_write(dl_pkg::PageEvent, 12'h020, 32'h000F_F000);
+    reg_write(dl_pkg::PageClusterCtrl, RegIrqEnable,
+              (32'(1) << dl_pkg::HostIrqWq) | (32'(1) << dl_pkg::HostIrqEvent));
     flag_write(1, (mode == "try") ? 32'h2 : 32'h0);
   endtask
 
@@ -153,7 +159,7 @@ class top_test_wq extends top_unit_base;
       int unsigned q;
       q = $urandom_range(nq - 1);
       case ($urandom_range(
-        7
+        10
       ))
         0: reg_read(dl_pkg::PageWq, 12'h008, v);
         1: reg_read(dl_pkg::PageWq, 12'h00C, v);
@@ -162,6 +168,13 @@ class top_test_wq extends top_unit_base;
         4: reg_read(dl_pkg::PageWq, q_reg(q, 8), v);
         5: reg_write(dl_pkg::PageWq, q_reg(q, 8), 32'h7_0000);
         6: reg_write(dl_pkg::PageClusterCtrl, RegIrqStatus, 32'(1) << dl_pkg::HostIrqWq);
+        7: reg_read(dl_pkg::PageEvent, 12'h024, v);
+        8: begin
+          // the host clears its event buffer, then the status bit (event-unit document)
+          reg_write(dl_pkg::PageEvent, 12'h028, 32'hFFFF_FFFF);
+          reg_write(dl_pkg::PageClusterCtrl, RegIrqStatus, 32'(1) << dl_pkg::HostIrqEvent);
+        end
+        9: reg_read(dl_pkg::PageEvent, 12'h204 + 12'(32 * $urandom_range(cfg.num_cores - 1)), v);
         default: reg_read(dl_pkg::PageWq, q_reg(q, 12 + 4 * $urandom_range(2)), v);
       endcase
       cycles($urandom_range(300, 30));
@@ -222,15 +235,15 @@ class top_test_wq extends top_unit_base;
   task measure_shares(int unsigned n, output longint per_q[8], output real pops_per_cycle);
     int unsigned start;
     longint      c0;
-    start = env.units.pop_low.size();
-    c0    = env.units.cycle;
+    start = env.unit_mon.pop_low.size();
+    c0    = env.unit_mon.cycle;
     foreach (per_q[q]) per_q[q] = 0;
-    while (env.units.pop_low.size() < start + n) begin
+    while (env.unit_mon.pop_low.size() < start + n) begin
       top_up();
       cycles(4);
     end
-    for (int unsigned i = start; i < start + n; i++) per_q[env.units.pop_low[i][31:29]]++;
-    pops_per_cycle = real'(n) / real'(env.units.cycle - c0);
+    for (int unsigned i = start; i < start + n; i++) per_q[env.unit_mon.pop_low[i][31:29]]++;
+    pops_per_cycle = real'(n) / real'(env.unit_mon.cycle - c0);
   endtask
 
   task run_shares();
@@ -243,19 +256,19 @@ class top_test_wq extends top_unit_base;
     longint            last;
     configure_shares();
     // push throughput: one burst of 128 beats through the windows of queues 0 and 1
-    env.units.clear_records();
+    env.unit_mon.clear_records();
     agent.push_burst(0, 0, 128, resp);
-    first = env.units.push_cycle[0];
-    last  = env.units.push_cycle[$];
+    first = env.unit_mon.push_cycle[0];
+    last  = env.unit_mon.push_cycle[$];
     $display("FIGURE wq_push_rate: %0d pushes in %0d core cycles, %0.3f beats per core cycle",
-             env.units.push_cycle.size(), last - first + 1,
-             real'(env.units.push_cycle.size()) / real'(last - first + 1));
-    env.rpt.check((env.units.push_cycle.size() == 128) && (last - first + 1 <= 130), $sformatf(
+             env.unit_mon.push_cycle.size(), last - first + 1,
+             real'(env.unit_mon.push_cycle.size()) / real'(last - first + 1));
+    env.rpt.check((env.unit_mon.push_cycle.size() == 128) && (last - first + 1 <= 130), $sformatf(
                   "128 push beats took %0d core cycles (one beat per core cycle)", last - first + 1
                   ));
     reg_write(dl_pkg::PageWq, q_reg(0, 24), 32'h1);
     reg_write(dl_pkg::PageWq, q_reg(1, 24), 32'h1);
-    env.units.clear_records();
+    env.unit_mon.clear_records();
     top_up();
     env.boot();
     n = (nq > 2) ? 2000 : 600;
@@ -313,19 +326,19 @@ class top_test_wq extends top_unit_base;
       by_src_count[c] = 0;
       by_src_sum[c]   = 0;
     end
-    foreach (env.units.push_stored[i]) begin
-      if (env.units.push_stored[i][63:56] == top_wq_agent::TagWork) begin
-        stored[env.units.push_stored[i][28:0]]++;
+    foreach (env.unit_mon.push_stored[i]) begin
+      if (env.unit_mon.push_stored[i][63:56] == top_wq_agent::TagWork) begin
+        stored[env.unit_mon.push_stored[i][28:0]]++;
       end
     end
     terminates = 0;
-    foreach (env.units.pop_low[i]) begin
+    foreach (env.unit_mon.pop_low[i]) begin
       int unsigned s;
-      s = env.units.pop_src[i];
-      popped[env.units.pop_low[i][28:0]]++;
+      s = env.unit_mon.pop_src[i];
+      popped[env.unit_mon.pop_low[i][28:0]]++;
       if (s < cfg.num_cores) begin
         by_src_count[s]++;
-        by_src_sum[s] += env.units.pop_low[i];
+        by_src_sum[s] += env.unit_mon.pop_low[i];
       end
     end
     for (int unsigned c = 0; c < cfg.num_cores; c++) begin
@@ -355,7 +368,7 @@ class top_test_wq extends top_unit_base;
                       "descriptor serial %0d popped %0d times", k, popped[k]));
       end
     end
-    env.rpt.check(env.units.pops_seen > 0, "no descriptor popped");
+    env.rpt.check(env.unit_mon.pops_seen > 0, "no descriptor popped");
   endtask
 
   virtual task body();
@@ -368,12 +381,12 @@ class top_test_wq extends top_unit_base;
         fork
           run_random();
         join_none
-        while ((env.units.pop_low.size() < reset_pops) && !run_done) cycles(10);
+        while ((env.unit_mon.pop_low.size() < reset_pops) && !run_done) cycles(10);
         env.rpt.check(!run_done, $sformatf("fewer than %0d pops before the reset", reset_pops));
         foreach (env.mon[c]) begin
           env.rpt.check(!env.mon[c].done, $sformatf("core%0d ended before the reset", c));
         end
-        $display("reset at cycle %0d after %0d pops", env.ctrl.cycle, env.units.pop_low.size());
+        $display("reset at cycle %0d after %0d pops", env.ctrl.cycle, env.unit_mon.pop_low.size());
         halt = 1'b1;
         stop_status = 1'b1;
         env.reset_cluster(6 + $urandom_range(10));
@@ -392,9 +405,10 @@ class top_test_wq extends top_unit_base;
     flush_check();
     $display("%s", agent.stats());
     $display("unit monitor: %0d pops with a descriptor, %0d retries, %0d pushes (%0d dropped)",
-             env.units.pops_seen, env.units.pops_retry, env.units.pushes, env.units.pushes_dropped);
+             env.unit_mon.pops_seen, env.unit_mon.pops_retry, env.unit_mon.pushes,
+             env.unit_mon.pushes_dropped);
     if ((mode != "shares") && !keep_room) begin
-      env.rpt.check(env.units.pushes_dropped > 0, "no push was dropped");
+      env.rpt.check(env.unit_mon.pushes_dropped > 0, "no push was dropped");
     end
   endtask
 endclass

@@ -14,7 +14,7 @@ class top_unit_base extends top_test_base;
     for (int unsigned c = 0; c < cfg.num_cores; c++) begin
       env.skip_range(c, env.prog_symbol(c, "tb_unit_begin"), env.prog_symbol(c, "tb_unit_end"));
     end
-    env.rpt.check(env.units.present(), "the cluster has no event unit or work queues to test");
+    env.rpt.check(env.unit_mon.present(), "the cluster has no event unit or work queues to test");
   endfunction
 
   function logic [31:0] res_addr(int unsigned core, int unsigned word);

@@ -118,6 +118,10 @@ class top_unit_monitor;
   bit trace;  // +unit_trace: print every access (debugging)
   logic [31:0] park_trace_event;
   logic [31:0] park_trace_wq;
+  // the cluster model's host-interrupt level of the last four cycles (the units' sources
+  // change it on their own; cluster control's status and output registers follow two cycles
+  // later)
+  logic [3:0] irq_model_hist;
   int unsigned errors;
   // the push of the last cycle, whose response is due now
   bit push_due;

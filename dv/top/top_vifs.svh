@@ -4,5 +4,5 @@ class top_vifs;
   static virtual dl_axi_if    mst;
   static virtual dl_axi_if    slv;
   static virtual top_trace_if trace[dl_pkg::MaxCores];
-  static virtual top_unit_if  units;
+  static virtual top_unit_if  unit_if;
 endclass

@@ -126,6 +126,11 @@ targets are the specification's.
 | master port stream across the clock crossing, R and W | one beat per core cycle | 1.000 beat per core cycle | `make perf_fabric_stream` |
 | slave port into the scratchpad, write and read | one 64-bit beat per core cycle | 1.000 / 1.000 | `make perf_slave_write`, `make perf_slave_read` |
 | slave port into the work-queue push port (push model) | one 64-bit beat per core cycle | 1.000 | `make perf_slave_push` |
+| cluster: host pushes into the work queues (128-beat burst) | one 64-bit beat per core cycle | 1.000 | `make perf_top_wq` |
+| cluster: work-queue pops by six cores with blocking pops | one pop per cycle (unit) | 0.090 pops per core cycle (bound by the cores' pop loop) | `make perf_top_wq` |
+| cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
+| cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
+| cluster: barrier release to the last sleeper's first fetch | (measured at the top level) | not measured: `top_event` fails (known issues) | `make perf_top_event` |
 | setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +1002.4 | `make synth-<unit>` |
 
 Synthesis and timing results per unit are in `doc/implementation.rst` (`make synth-<unit>`); the
