@@ -230,7 +230,8 @@ class top_test_event extends top_unit_base;
       logic [31:0] r[ResWords];
       for (int unsigned w = 0; w < 9; w++) res_read(c, w, r[w]);
       $display(
-        "core%0d: phase %0d, %0d claims (%0d empty), %0d software, %0d timer, depth %0d, %0d faults, event buffer %h",
+        {"core%0d: phase %0d, %0d claims (%0d empty), %0d software, %0d timer, depth %0d, ",
+         "%0d faults, event buffer %h"},
         c, r[0], r[1], r[2], r[4], r[5], r[6], r[7], r[8]);
       env.rpt.check(r[0] == 4, $sformatf("core%0d ended in phase %0d", c, r[0]));
       env.rpt.check(longint'(r[1]) == env.unit_mon.claims_valid[c], $sformatf(
@@ -251,7 +252,8 @@ class top_test_event extends top_unit_base;
     env.rpt.check(env.unit_mon.claims_valid[cfg.num_cores] == 0, "the host claimed a line");
     foreach (latencies[i]) begin
       $display(
-        "FIGURE event_irq_latency: %0d core cycles from the interrupt pin to the core's external input",
+        {"FIGURE event_irq_latency: %0d core cycles from the interrupt pin to the core's ",
+         "external input"},
         latencies[i]);
       env.rpt.check(
         (latencies[i] >= 5) && (latencies[i] <= 6), $sformatf(

@@ -500,7 +500,8 @@ class top_unit_monitor;
   function string release_figures();
     if (rel_count == 0) return "no barrier release with a parked sleeper measured";
     return $sformatf(
-      "%0d barrier releases: last park fall %0d..%0d cycles, last sleeper's first fetch %0d..%0d (mean %0.1f) cycles after the completing read's acceptance",
+      {"%0d barrier releases: last park fall %0d..%0d cycles, last sleeper's first fetch ",
+       "%0d..%0d (mean %0.1f) cycles after the completing read's acceptance"},
       rel_count,
       rel_park_min,
       rel_park_max,
@@ -512,7 +513,8 @@ class top_unit_monitor;
 
   function string stats();
     return $sformatf(
-      "unit monitor: %0d cycles compared; requests event %0d irq %0d wq %0d; pushes %0d (%0d dropped); %0d errors",
+      {"unit monitor: %0d cycles compared; requests event %0d irq %0d wq %0d; ",
+       "pushes %0d (%0d dropped); %0d errors"},
       irq_cycles_checked,
       requests[0],
       requests[1],
