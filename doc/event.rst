@@ -1,5 +1,5 @@
 Event unit and interrupt controller (``dl_event``) microarchitecture
-===================================================================
+====================================================================
 
 ``dl_event`` gives the cores of the cluster their interrupt inputs and their synchronization
 primitives: a platform interrupt controller for the 64 external lines, the machine timer, the
@@ -80,7 +80,7 @@ port                        dir   type                    meaning
 ``withdraw_i``              in    logic [S]               withdraw the parked read of s (level)
 *group state*
 ``core_helper_i``           in    logic [N]               core c is a helper in a group (``dl_hmr``)
-*interrupt and event sources*
+*sources*
 ``irq_i``                   in    logic [64]              external lines, synchronized, level
 ``helper_irq_i``            in    logic [N]               split-lock helper interrupt of core c
 ``sw_recovery_irq_i``       in    logic [N]               software re-synchronization of core c
@@ -90,8 +90,7 @@ port                        dir   type                    meaning
 *core interrupts*
 ``irq_o``                   out   irq_t [N]               interrupt inputs of core slot s, all flops
 *host interrupt*
-``irq_host_o``              out   logic                   host event buffer AND mask is not zero
-                                                          (flop); source ``HostIrqEvent``
+``irq_host_o``              out   logic                   host buffer AND mask not zero (flop)
 ==========================  ====  ======================  ===========================================
 
 ``park_o`` and ``withdraw_i`` have one bit per register requester; only the core-slot bits
@@ -121,21 +120,21 @@ it is delivered when the core is independent again. The unit does three things f
 Interrupt outputs
 -----------------
 
-``irq_o[s]`` is the ``dl_irq_t`` of core slot ``s``, every field from a flop of this unit (the core's
-interrupt inputs are timing critical, see *Core*, Timing):
+``irq_o[s]`` is the ``dl_irq_t`` of core slot ``s``, every field from a flop of this unit (the
+core's interrupt inputs are timing critical, see *Core*, Timing):
 
-=========================  ==========================================================================
-field                      source
-=========================  ==========================================================================
-``software``               ``msip[s]`` (MSIP register of logical core ``s``)
-``timer``                  ``mtime >= mtimecmp[s]``, 64-bit unsigned compare, registered
-``external``               the interrupt-controller target ``s`` presents a line whose priority is
-                           above ``THRESHOLD[s]`` (search result, registered)
-``platform[IrqPlatHelper]``    ``helper_irq_i[s]``, registered
-``platform[IrqPlatRecovery]``  ``sw_recovery_irq_i[s]``, registered
-``platform[IrqPlatEvent]``     ``(EV_BUFFER[s] & EV_MASK[s]) != 0``, registered
-other ``platform`` bits    0
-=========================  ==========================================================================
+==============================  =====================================================================
+field                           source
+==============================  =====================================================================
+``software``                    ``msip[s]`` (MSIP register of logical core ``s``)
+``timer``                       ``mtime >= mtimecmp[s]``, 64-bit unsigned compare, registered
+``external``                    the interrupt-controller target ``s`` presents a line whose priority
+                                is above ``THRESHOLD[s]`` (search result, registered)
+``platform[IrqPlatHelper]``     ``helper_irq_i[s]``, registered
+``platform[IrqPlatRecovery]``   ``sw_recovery_irq_i[s]``, registered
+``platform[IrqPlatEvent]``      ``(EV_BUFFER[s] & EV_MASK[s]) != 0``, registered
+other ``platform`` bits         0
+==============================  =====================================================================
 
 The helper interrupt wakes a helper-to-be that sleeps in WFI (its ``wake`` opens the clock gate)
 or that waits at a barrier or for an event: ``withdraw_i`` of its slot includes the slot's
@@ -347,8 +346,9 @@ stage 1 masks the 64 lines and runs three levels (64 to 8 candidates) into a reg
 runs the remaining three levels (8 to 1) and compares the winner's priority with
 ``THRESHOLD[t]`` into the ``TOP[t]`` and ``external`` registers. ``TOP[t]`` and
 ``irq_o[t].external`` in cycle ``n + 2`` reflect the gateway, enable and priority registers of
-cycle ``n`` and the threshold of cycle ``n + 1``. ``external`` is ``TOP[t]`` valid and its priority greater than
-``THRESHOLD[t]``. Each target has its own tree (six at flow-offload, three at board-mgmt).
+cycle ``n`` and the threshold of cycle ``n + 1``. ``external`` is ``TOP[t]`` valid and its
+priority greater than ``THRESHOLD[t]``. Each target has its own tree (six at flow-offload,
+three at board-mgmt).
 
 Claim. A read of ``CLAIM`` of target ``t`` (own target through the alias page, or target ``t``'s
 block of the page) executed in cycle ``e`` takes line ``l`` = ``TOP[t]`` (the registered search
@@ -383,8 +383,8 @@ cycle holds the claim validation: a ``N``-to-1 select of ``TOP`` and of the enab
 select of pending, enable and priority, and the one-hot clear of the claimed line, about twenty
 gate levels. The search stages hold three compare-select levels each; the 64-bit timer compare is
 alone in its cycle. ``make synth-dl_event`` (flow-offload, slow corner, before placement)
-meets the 2.5 ns clock with +851.4 ps worst slack; the worst register-to-register path (+1,556.4
-ps, 18 levels) runs from the event page's request register through the decode and the barrier
+meets the 2.5 ns clock with +851.4 ps worst slack; the worst register-to-register path (+1,537.7
+ps, 19 levels) runs from the event page's request register through the decode and the barrier
 completion into the park state (*Implementation*, Results).
 
 Assertions
@@ -483,10 +483,14 @@ slot's interrupts in the same cycle; ``park_o`` into ``event_park``, ORed with `
 core slots, 0 for the others); ``core_helper_i`` from ``dl_hmr``; ``irq_i`` from ``irq_sync``;
 ``irq_host_o`` into ``event_irq_host``, cluster control's source ``HostIrqEvent``. The slot
 clock-gate enable is ``(!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake ||
-!rst_core_n``; the redundancy unit fans the main slot's enable out to the members. The helper
+slot_fetch_busy[s] || !rst_core_n``, where ``slot_fetch_busy[s]`` holds the clock while the
+slot's fetch port has a request, a kill or an unanswered fetch (the front end of a stalled core
+keeps fetching until its buffer is full, and a gated core would lose that acceptance or
+response); the redundancy unit fans the main slot's enable out to the members. The helper
 interrupt ``hmr_helper_irq``, the software-recovery interrupt ``rec_sw_irq``, the group events
-``hmr_group_event``, ``dma_event``, ``wq_event``, ``wq_park`` and ``rec_withdraw`` come from
-units merged separately and are tied to 0 in ``dl_cluster`` until then.
+``hmr_group_event``, ``dma_event`` and ``rec_withdraw`` come from units merged separately and
+are tied to 0 in ``dl_cluster`` until then; the work queues' ``wq_event`` and ``wq_park`` are
+wired.
 
 Wake of a sleeping core. The core's ``wake`` output is its pending interrupts AND ``mie``
 (``mstatus.MIE`` does not matter, as for WFI). A core in WFI wakes through the clock-gate enable.
@@ -511,5 +515,21 @@ register per requester.
 Not built
 ---------
 
-No prescaler for ``mtime``. No unit test bench (the unit is verified at the top level, by its
-own tests written from this document).
+No prescaler for ``mtime``. No unit test bench: the unit is to be verified at the top level by
+its own tests and its pages in the cluster model, written from this document; they have not
+landed yet.
+
+What has been run
+-----------------
+
+* ``make lint-dl_event_lint.0 lint-dl_event_lint.1 elab-dl_event_lint.0 elab-dl_event_lint.1``
+  and the same for ``dl_cluster_lint``: clean.
+* ``make synth-dl_event``: meets timing (*Implementation*, Results).
+* Every top-level test of the other units passes with the unit wired at both presets
+  (``top_regs`` and ``top_regs_bm`` stand as expected failures until the cluster model has
+  pages 0x3 to 0x5, see the known-issues list); they check that the unit's reset state changes
+  nothing for them (no interrupt, no park).
+* Nothing in the repository yet exercises the unit's own functions. The designer ran a register
+  sequence on the unit alone and a program on the cluster (every core parked at a barrier with
+  its clock gated, a chain of event waits through the alias page, a read withdrawn by a timer
+  interrupt) outside the repository; these are not make targets and are no verification.

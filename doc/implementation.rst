@@ -49,10 +49,10 @@ unit top               contents
 ``dl_cluster_ctrl``    cluster control registers
 ``dl_core_alu``        the core's integer ALU (RV32I, Zba, Zbb), combinational (part of
                        ``dl_core``)
-``dl_event``           event unit and interrupt controller: event page (barriers, event buffers,
-                       parked reads, timer), interrupt controller with its search per target
 ``dl_wq``              work-queue dispatcher: queue state, descriptor RAM (two
                        ``fakeregfile_128x64``), dispatch, answer buffers, registers
+``dl_event``           event unit and interrupt controller: event page (barriers, event buffers,
+                       parked reads, timer), interrupt controller with its search per target
 =====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
@@ -218,8 +218,8 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64    +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                 +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
-``dl_event``          21,875   2,858     2,548   none                 +851.4    0       0/4772
-``dl_wq``             15,413   2,690     2,280   2 fakeregfile_128x64 +618.2    0       0/4226
+``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
+``dl_event``          21,437   2,816     2,548   none                 +851.4    0       0/4772
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
@@ -238,13 +238,13 @@ Every figure in the table was produced by ``make BUILD=build_synth synth-<unit>`
 (``dl_data_router`` and ``dl_core_alu`` by ``make BUILD=build_synth synth SYN_UNITS="..."``,
 which runs the same target; ``dl_hmr``'s timing by ``make BUILD=build_synth sta-dl_hmr`` on the
 netlist of its ``synth-dl_hmr``); the report of each is ``build_synth/syn/<unit>/report.txt``.
-``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
-same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 ``dl_wq`` and ``dl_fabric_slv`` (rerun after its work-queue push path and 4 KiB rule) were
 measured by ``make BUILD=build-wq synth-dl_wq`` and ``synth-dl_fabric_slv`` on 2026-12-19
-(about 3 minutes and 1 minute on the shared machine). ``dl_wq``'s worst path is a push from
+(about 3 minutes and 1 minute on the shared machine); ``dl_wq`` has two ``fakeregfile_128x64``. ``dl_wq``'s worst path is a push from
 its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-register path,
 the dispatch decision into the weighted round-robin state, has 1,349.3 ps.
+``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
+same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -306,9 +306,9 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 ``dl_event``
   +851.4 ps, ``ic_rsp_ready_i`` -> ``ic_req_ready_o`` (the interrupt controller's request ready
   when its response register empties in the same cycle), 3 levels, a through path. Input to
-  register +1003.3 ps (``core_helper_i`` -> the parked-read resolution -> the park state, 14
-  levels), register to output +1023.7 ps (the response round-robin -> ``ev_rsp_o``), register
-  to register +1556.4 ps, 18 levels (the event page's request register -> decode -> barrier
+  register +940.4 ps (``core_helper_i`` -> the parked-read resolution -> the park state, 18
+  levels), register to output +1041.5 ps (the response round-robin -> ``ev_rsp_o``), register
+  to register +1537.7 ps, 19 levels (the event page's request register -> decode -> barrier
   completion -> park state). The interrupt controller's two search stages are not among the
   worst paths.
 

@@ -66,11 +66,14 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-``slave_cross4k``           The slave port does not yet answer a burst that crosses a 4 KiB
-                            boundary with SLVERR (every read beat, B) and still performs its
-                            beats; the test expects the rule of the design review (SLVERR,
-                            nothing written).
-``slave_cross4k_bm``        As ``slave_cross4k``, at board-mgmt.
+top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
+                            which does not have the work queues and the event unit yet: it
+                            expects DECERR from pages 0x3, 0x4, 0x5 and from the push page 0x10,
+                            where ``dl_event`` and ``dl_wq`` now answer (EV_INFO at 0x3000,
+                            IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
+                            of the push page). Both passed before the two units were wired; they
+                            pass again once the model has those pages (being written from
+                            *Work-queue dispatcher* and *Event unit and interrupt controller*).
 ``top_event_bm``            RTL (``dl_cluster``, clock gating of a parked core): while a
                             blocking read is parked (barrier, event wait, blocking pop) the
                             slot's clock enable (``reg_park``) gates the core, but the core's
@@ -110,7 +113,7 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 input to the backup port's next PC),
                                                 ``dl_spm`` -44.1 ps (class weights to the
                                                 grant), ``dl_fabric_mst`` -20.4 ps (DMA
-                                                request to its same-cycle ready); ten other
+                                                request to its same-cycle ready); eleven other
                                                 unit tops pass (*Implementation*, Results).
                                                 Suggested fixes: register the interrupt
                                                 request or precompute the trap target;

@@ -50,8 +50,8 @@ offset  name             access  reset        fields
 0x024   CORE_CLASS       RW      all 1        [2i+1:2i] QoS class of core slot i
 0x028   AXQOS_MAP        RW      all 1        [2q+1:2q] class of a slave-port access with AxQOS q
 0x030   IRQ_STATUS       RW1C    0            sticky host interrupt sources; write 1 clears.
-                                              [0] redundancy unit (its host interrupt); [2]
-                                              work queues; [4] event unit (host event buffer
+                                              [0] redundancy unit (its host interrupt), [2]
+                                              work queues, [4] event unit (host event buffer
                                               AND mask); the other bits read 0 until the DMA
                                               and recovery unit exist
 0x034   IRQ_ENABLE       RW      0            irq_host_o = OR of (status AND enable), registered

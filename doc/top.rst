@@ -102,7 +102,12 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ``slot_in[s]`` field              source
 ================================  ==========================================================
 ``clock_en``                      ``slot_clock_en[s]`` = ``(!slot_out[s].sleep &&
-                                  !reg_park[s]) || slot_out[s].wake || !rst_core_n``
+                                  !reg_park[s]) || slot_out[s].wake ||
+                                  slot_fetch_busy[s] || !rst_core_n``; ``slot_fetch_busy[s]``
+                                  is the slot's fetch request or kill, or a fetch that the L0
+                                  accepted and has not answered (``slot_fetch_pending_q``):
+                                  a core that sleeps or parks with its front end still
+                                  fetching keeps its clock until the fetch buffer is full
 ``hart_id``                       ``s``
 ``boot_addr``                     BOOT_ADDR[s] of cluster control
 ``fetch_enable``                  FETCH_EN bit ``s`` of cluster control
@@ -215,8 +220,8 @@ unit               tied off today                                     will drive
                                                                       its reservation clears
                                                                       ORed into ``resv_clear``
 ``dl_event``       built; its inputs from units not yet built         (built)
-                   (helper and recovery interrupts, group, DMA and
-                   queue events, ``wq_park``, ``rec_withdraw``) = 0
+                   (helper and recovery interrupts, group and DMA
+                   events, ``rec_withdraw``) = 0
 ``dl_dma``         the DMA word ports of ``dl_spm`` (ports            those ports and sources;
                    ``N .. N + DmaWordPorts - 1``) and the DMA burst   page 0x6; host-interrupt
                    sources of ``dl_fabric`` idle                      sources

@@ -42,6 +42,12 @@ rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
 rtl/hmr/dl_hmr.sv
+rtl/wq/dl_wq_pkg.sv
+rtl/wq/dl_wq_regs.sv
+rtl/wq/dl_wq_store.sv
+rtl/wq/dl_wq_dispatch.sv
+rtl/wq/dl_wq_rsp.sv
+rtl/wq/dl_wq.sv
 // rtl/event/event.f, likewise
 rtl/event/dl_event_pkg.sv
 rtl/event/dl_event_timer.sv
@@ -50,10 +56,4 @@ rtl/event/dl_event_page.sv
 rtl/event/dl_event_plic_tree.sv
 rtl/event/dl_event_plic.sv
 rtl/event/dl_event.sv
-rtl/wq/dl_wq_pkg.sv
-rtl/wq/dl_wq_regs.sv
-rtl/wq/dl_wq_store.sv
-rtl/wq/dl_wq_dispatch.sv
-rtl/wq/dl_wq_rsp.sv
-rtl/wq/dl_wq.sv
 -f rtl/top/top.f

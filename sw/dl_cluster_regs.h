@@ -9,9 +9,9 @@
  * Each register target occupies one 4 KiB page of the peripheral window. Registers are 32 bits
  * wide and little-endian. Only the targets that exist in the RTL today have a register map here:
  * cluster control (page 0x0), the redundancy unit (0x1), the event unit (0x3), the interrupt
- * controller (0x4), the fabric regulators and counters (0x7), the scratchpad counters (0x8) and
- * the event and interrupt windows of the alias page (0xF). Pages 0x2, 0x5 and 0x6 are reserved
- * for units that are not built yet; an access there answers an error.
+ * controller (0x4), the work queues (0x5), the fabric regulators and counters (0x7), the
+ * scratchpad counters (0x8) and the alias page (0xF). Pages 0x2 and 0x6 are reserved for units
+ * that are not built yet; an access there answers an error.
  *
  * Sources: the project documents Registers, Redundancy unit (section Registers), Event unit and
  * interrupt controller (section Registers), Fabric master (section Registers) and Interconnect
@@ -69,7 +69,7 @@
 /* Base address of a page, from the peripheral window base of either view. */
 #define DL_PAGE_ADDR(periph_base, page) ((periph_base) + (page) * DL_PAGE_BYTES)
 
-/* Sub-windows of the per-core alias page (the work-queue target is not built yet). */
+/* Sub-windows of the per-core alias page. */
 #define DL_ALIAS_EVENT_OFFSET   DL_U32(0x000)
 #define DL_ALIAS_WQ_OFFSET      DL_U32(0x400)
 #define DL_ALIAS_IRQ_OFFSET     DL_U32(0x800)

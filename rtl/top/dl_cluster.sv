@@ -106,9 +106,9 @@ module dl_cluster #(
   localparam logic [TgtBits-1:0] TgtEvent = TgtBits'(PageEvent);
   localparam logic [TgtBits-1:0] TgtIrqCtrl = TgtBits'(PageIrqCtrl);
   localparam int unsigned UpperBits = Cfg.AxiAddrBits - 31;
-  // Register pages with a target: cluster control, redundancy unit, event unit, interrupt
-  // controller, work queues, fabric regulators, scratchpad counters. The others (recovery, DMA)
-  // answer err until their units exist.
+  // Register pages with a target: cluster control, redundancy unit, fabric regulators,
+  // scratchpad counters, work queues, event unit, interrupt controller. The others (recovery,
+  // DMA) answer err until their units exist.
   localparam logic [NumPages-1:0] PagePresent = (NumPages'(1) << TgtCtrl)
                                               | (NumPages'(1) << TgtHmr)
                                               | (NumPages'(1) << TgtWq)
@@ -164,24 +164,17 @@ module dl_cluster #(
   // Signals of the event unit and interrupt controller
   // ---------------------------------------------------------------------------------------------
 
-  // Core interrupts, park and withdraw of blocking reads, slot clock enables, interrupt and
-  // event sources of the other units, host interrupt source.
+  // Core interrupts, fetch-port state of the slot clock enables, interrupt and event sources of
+  // the other units, host interrupt source (park and withdraw: with the work queues' signals).
   dl_irq_t [NumCores-1:0] event_irq;
-  logic [NumRegSrcs-1:0] event_park;
-  logic [NumRegSrcs-1:0] wq_park;
-  logic [NumRegSrcs-1:0] reg_park;
-  logic [NumRegSrcs-1:0] reg_withdraw;
-  logic [NumCores-1:0] rec_withdraw;
-  logic [NumCores-1:0] slot_clock_en;
+  logic [NumCores-1:0] slot_fetch_pending_q;
+  logic [NumCores-1:0] slot_fetch_busy;
   logic [NumCores-1:0] hmr_helper_irq;
   logic [NumCores-1:0] rec_sw_irq;
   logic [NumGroupSlots-1:0] hmr_group_event;
   logic [Cfg.DmaChannels-1:0] dma_event;
-  logic [Cfg.NumQueues-1:0] wq_event;
   logic event_irq_host;
 
-  // until dl_recovery is wired
-  assign rec_withdraw = '0;
   // until dl_recovery is wired
   assign rec_sw_irq = '0;
   // until the split-lock state machines of dl_hmr are wired
@@ -270,7 +263,8 @@ module dl_cluster #(
   logic                      [     NumPages-1:0]                  reg_tgt_req_valid;
   dl_reg_req_t               [     NumPages-1:0]                  reg_tgt_req;
   // verilator lint_off UNUSEDSIGNAL
-  // The alias flag serves the event unit, interrupt controller and work queues.
+  // The alias flag serves the work queues, the event unit and the interrupt controller; the
+  // other pages never receive an alias request.
   logic                      [     NumPages-1:0]                  reg_tgt_req_alias;
   // verilator lint_on UNUSEDSIGNAL
   logic                      [     NumPages-1:0]                  reg_tgt_req_ready;
@@ -289,48 +283,59 @@ module dl_cluster #(
   dl_src_req_t                                                    refill_req;
   dl_src_resp_t                                                   refill_rsp;
 
-  // Work-queue dispatcher: push port and host interrupt (park, withdraw and events above)
+  // Work-queue dispatcher: park and withdraw of blocking reads, push port, events, interrupt
+  logic                      [   NumRegSrcs-1:0]                  event_park;
+  logic                      [   NumRegSrcs-1:0]                  wq_park;
+  // verilator lint_off UNUSEDSIGNAL
+  // Requesters that are not core slots never park (the vector is indexed like the requesters).
+  logic                      [   NumRegSrcs-1:0]                  reg_park;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      [   NumRegSrcs-1:0]                  reg_withdraw;
+  logic                      [     NumCores-1:0]                  slot_clock_en;
+  logic                      [     NumCores-1:0]                  rec_withdraw;
   logic                                                           wq_push_valid;
   dl_wq_push_t                                                    wq_push;
   logic                                                           wq_push_ready;
   logic                                                           wq_push_rsp_valid;
   logic                                                           wq_push_rsp_err;
+  logic                      [Cfg.NumQueues-1:0]                  wq_event;
   logic                                                           wq_irq_host;
+
+  // until dl_recovery is wired
+  assign rec_withdraw = '0;
+
+  // Park flags of every blocking target, ORed. A blocking read parked at a register target
+  // closes the slot's clock gate like a sleep; a pending wake opens it and withdraws the read.
+  assign reg_park = event_park | wq_park;
+
+  // A slot's fetch port is busy while its core presents a request or a kill, or while the L0
+  // owes it the response of an accepted request (the L0 answers one request at a time): a core
+  // that goes to sleep or parks keeps fetching until its fetch buffer is full, and a gated
+  // clock in such a cycle would lose the acceptance or the response.
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_slot_fetch_pending
+    if (!rst_core_n) begin
+      slot_fetch_pending_q <= '0;
+    end else begin
+      slot_fetch_pending_q <= (fetch_req_valid & fetch_req_ready)
+                            | (slot_fetch_pending_q & ~fetch_rsp_valid & ~fetch_kill);
+    end
+  end
+
+  assign slot_fetch_busy = fetch_req_valid | fetch_kill | slot_fetch_pending_q;
+
+  // The slot clock-gate enable is open in reset (see the slot-side inputs below) and while the
+  // slot's fetch port is busy; dl_hmr fans the main slot's enable out to every member of a group.
+  for (genvar c = 0; c < NumCores; c++) begin : gen_slot_clock_en
+    assign slot_clock_en[c] = (!slot_out[c].sleep && !reg_park[c]) || slot_out[c].wake
+                           || slot_fetch_busy[c] || !rst_core_n;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Blocking reads: the OR of the blocking targets' park flags (registers) gates a core slot's
-  // clock like WFI; a park flag falls at least a cycle before the read's response leaves its
-  // target, so the clock runs again before the response reaches the core. A pending enabled
-  // interrupt or debug request of the slot's logical core (wake) and the recovery unit's drain
-  // withdraw its parked read; wake also opens the gate, so the split-lock helper interrupt wakes
-  // a helper-to-be in WFI, at a barrier or in an event wait. The other requesters never park
-  // and are never withdrawn.
-  assign reg_park = event_park | wq_park;
-
-  always_comb begin : proc_withdraw
-    reg_withdraw = '0;
-    for (int unsigned s = 0; s < NumCores; s++) begin
-      reg_withdraw[s] = rec_withdraw[s] || slot_out[s].wake;
-    end
-  end
-
-  // Slot clock-gate enable; open in reset (see the slot-side inputs below). dl_hmr fans the main
-  // slot's enable out to every member of a group.
-  always_comb begin : proc_slot_clock_en
-    for (int unsigned s = 0; s < NumCores; s++) begin
-      slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) || slot_out[s].wake || !rst_core_n;
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Park flags of the requesters that are not core slots: always 0 (asserted in dl_event).
-  logic unused_reg_park;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_reg_park = ^reg_park[NumRegSrcs-1:NumCores];
-
+  // The split-lock helper interrupt reaches a helper-to-be through irq_o of its slot: its wake
+  // opens the clock gate in WFI and withdraws a read parked at a barrier or in an event wait.
   dl_event #(
     .Cfg      (Cfg),
     .reg_req_t(dl_reg_req_t),
@@ -444,8 +449,8 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en, with the
-    // event unit). Debug requests stay 0 until the debug module exists.
+    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). Debug
+    // requests stay 0 until the debug module exists.
     assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
@@ -706,8 +711,18 @@ module dl_cluster #(
   // Work-queue dispatcher (page PageWq, the alias sub-window and the slave port's push page)
   // ---------------------------------------------------------------------------------------------
 
-  // In a group the main slot carries the group's accesses, so the group pops, parks and is
-  // withdrawn as its main core (reg_withdraw above).
+  // A parked read of a core slot is withdrawn while the recovery unit drains the slot's group or
+  // an enabled interrupt or debug request of the slot's (logical) core is pending; the other
+  // requesters never park. In a group the main slot carries the group's accesses, so the group
+  // pops, parks and is withdrawn as its main core.
+  for (genvar s = 0; s < NumRegSrcs; s++) begin : gen_withdraw
+    if (s < NumCores) begin : gen_core
+      assign reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake;
+    end else begin : gen_other
+      assign reg_withdraw[s] = 1'b0;
+    end
+  end
+
   dl_wq #(
     .Cfg      (Cfg),
     .reg_req_t(dl_reg_req_t),
@@ -738,13 +753,13 @@ module dl_cluster #(
   // Cluster control (page PageClusterCtrl)
   // ---------------------------------------------------------------------------------------------
 
-  // Host interrupt sources: dl_hmr's, the event unit's and the work queues' (watermarks,
-  // overflow); DMA errors and recovery faults come from units not yet built.
+  // Host interrupt sources: dl_hmr's, the work queues' (watermarks, overflow) and the event
+  // unit's (host event buffer); DMA errors and recovery faults come from units not yet built.
   always_comb begin : proc_irq_source
     ctrl_irq_source               = '0;
     ctrl_irq_source[IrqSrcHmr]    = hmr_irq_host;
-    ctrl_irq_source[HostIrqEvent] = event_irq_host;
     ctrl_irq_source[HostIrqWq]    = wq_irq_host;
+    ctrl_irq_source[HostIrqEvent] = event_irq_host;
   end
 
   dl_cluster_ctrl #(
@@ -919,6 +934,10 @@ module dl_cluster #(
     assign gate_terms = {gen_slot[c].sleep, gen_slot[c].wake, core_in[c].clock_en};
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n) !$isunknown(gate_terms))
     else $error("dl_cluster: core %0d sleep, wake or clock enable unknown out of reset", c);
+    // The L0 answers only a fetch it accepted and has not answered or killed.
+    assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
+                     fetch_rsp_valid[c] |-> slot_fetch_pending_q[c])
+    else $error("dl_cluster: fetch response to slot %0d without a pending fetch", c);
     // A helper's slot is idle: nothing enters its L0 or leaves its data router.
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
                      core_helper[c] |-> !fetch_req_valid[c] && !fetch_kill[c] && !icache_flush[c]

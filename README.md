@@ -8,8 +8,8 @@ own clock, debug over APB4, and run-time dual- and triple-core lockstep with har
 The repository is one design grown in place. The top level `dl_cluster` runs every core
 independently end to end through the caches, the scratchpad and both AXI ports, and groups
 cores into pairs and triples through the redundancy unit. The units not yet built (rollback
-recovery, DMA, debug module), the tests that
-fail and the targets not yet met are listed in `doc/known_issues.rst`.
+recovery, DMA, debug module), the tests that fail and the targets not yet met are listed in
+`doc/known_issues.rst`.
 
 ## Block diagram
 
@@ -55,16 +55,16 @@ Units marked `*` are not yet built: their ports are tied off in `dl_cluster`
   slot's inputs fanned out to every member in the same cycle, bitwise majority voters for
   triples, checkers that block every output of a pair in a mismatch cycle, fault log, fault
   outputs per group and the host interrupt.
-- Event unit and interrupt controller: hardware barriers and per-core event buffers with
-  blocking waits that gate the waiting core's clock, machine timer and inter-core software
-  interrupts, a 64-line interrupt controller with eight priority levels, claim and complete and
-  a pipelined search per core, all addressed by logical core, so that a group receives them as
-  one.
 - Work-queue dispatcher: queues of 64-bit descriptors in a register-file RAM, pushed through the
   slave port at one beat per core cycle, popped by blocking loads that park the core with its
   clock gated (withdrawn by a pending interrupt) or by try-pops; dispatch by class (urgent
   strict), weighted round-robin and affinity, one pop per cycle; watermark events, overflow and
   the host interrupt.
+- Event unit and interrupt controller: hardware barriers and per-core event buffers with
+  blocking waits that gate the waiting core's clock, machine timer and inter-core software
+  interrupts, a 64-line interrupt controller with eight priority levels, claim and complete and
+  a pipelined search per core, all addressed by logical core, so that a group receives them as
+  one.
 - Software view in `sw/`: register header, a small host driver, boot and split-lock routines.
 
 ## Configurations
@@ -131,7 +131,7 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier release to the last sleeper's first fetch | (measured at the top level) | not measured: `top_event` fails (known issues) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +1002.4 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +925.3 | `make synth-<unit>` |
 
 Synthesis and timing results per unit are in `doc/implementation.rst` (`make synth-<unit>`); the
 clock targets (clk_core 400 MHz, clk_fabric 500 MHz) are not yet met by every unit and no layout
