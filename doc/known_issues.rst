@@ -28,16 +28,16 @@ unit or feature     state, and the ports it will drive
                     ``dl_wq``). Its inputs from units not yet built are 0: helper and
                     software-recovery interrupts, group and DMA events, ``rec_withdraw``. No
                     unit test bench; verified at the top level by ``top_event*`` against the
-                    event and interrupt-controller models (*Test plan*, Event unit), with the
-                    failures listed below. ``top_regs`` skips pages 0x3 and 0x4. The parked
-                    participants of a barrier wake in the same cycle but their responses leave
-                    one per cycle (*Event unit*, Deviations). No ``mtime`` prescaler.
+                    event and interrupt-controller models (*Test plan*, Event unit), all
+                    passing at both presets. The parked participants of a barrier wake in the
+                    same cycle but their responses leave one per cycle (*Event unit*,
+                    Deviations). No ``mtime`` prescaler.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
                     interrupt source 2, event lines into ``dl_event``). Verified at the top
                     level by ``top_wq*`` against the work-queue model, which predicts every
-                    pop (*Test plan*, Work queues), with the failures listed below; the driver
-                    in ``sw/`` has no work-queue routines (the register header has the map).
+                    pop (*Test plan*, Work queues), all passing at both presets; the driver in
+                    ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Not built. The scratchpad's DMA word ports are idle (request valid 0); the
                     fabric master's DMA sources are idle. The DMA target is not measured.
 ``dl_debug``        Not built. Every APB4 access is answered at once with PSLVERR; every core's
@@ -74,27 +74,6 @@ top_regs, top_regs_bm       The register walk compares the host's view with the 
                             of the push page). Both passed before the two units were wired; they
                             pass again once the model has those pages (being written from
                             *Work-queue dispatcher* and *Event unit and interrupt controller*).
-``top_event_bm``            RTL (``dl_cluster``, clock gating of a parked core): while a
-                            blocking read is parked (barrier, event wait, blocking pop) the
-                            slot's clock enable (``reg_park``) gates the core, but the core's
-                            fetch request stays valid and the slot's L0, on the ungated clock,
-                            accepts and answers it every cycle; when the park falls the core
-                            executes stale fetch data (seen in the trace: the fetch block of
-                            0x...238 answered for 0x...248; the instruction after a barrier read
-                            replaced by earlier ones, so the barrier read ran a second time, a
-                            read with a side effect performed twice, and that barrier never
-                            completed). The fetch handshake must be stopped or qualified with
-                            the slot clock enable while a read is parked, as for WFI.
-``top_event``               The same RTL fault at flow-offload: the cores stop in the event
-                            phase (a barrier read issued twice) and never reach the interrupt
-                            phase.
-``top_wq_reset_bm``         The same RTL fault after parked blocking pops: cores executed stale
-                            fetch data and took load and store access faults (exit 0x405 to
-                            0x407) before and after the reset. The other blocking-pop tests
-                            (``top_wq``, ``top_wq_bm``, ``top_wq_shares``, ``top_wq_shares_bm``,
-                            ``top_wq_reset``) pass with their seeds, but the fault depends on
-                            whether a fetch is in flight when the gate closes, so any of them
-                            may show it after a change of timing.
 ==========================  =====================================================================
 
 Targets missed or not yet measured
@@ -120,12 +99,6 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed at unit level before plac
                                                 register the per-class weight-not-zero flag;
                                                 answer a burst source from a registered grant.
                                                 Not signed off: see *Sign-off steps not run*.
-Event unit: barrier release to the last         Not measured: ``make perf_top_event`` fails
-sleeper's first fetch (top level)               with ``top_event`` (RTL fault above). The
-                                                interrupt pin to the core's external input
-                                                measures 5 core cycles (``make perf_top_event``,
-                                                from ``top_event_irq``; the document gives 5
-                                                to 6).
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
                                                 pop loop of about 66 core cycles, so six cores
@@ -208,8 +181,10 @@ Weaknesses
   units' sources by two cycles). The barrier-release figure takes the first fetch request seen
   after a sleeper's park falls. Not written: interrupt routing while groups form, a group
   popping, the helper and software-recovery interrupts and group events (their sources are tied
-  to 0), the DMA event lines; ``top_wq_room`` and ``top_wq_try`` avoid parts of the traffic
-  (full queues; blocking pops) so that they pass beside the failures listed above.
+  to 0), the DMA event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
+  pops (and without full queues); they were written while a parked core's clock gating lost
+  fetch responses (a core re-executed a barrier read and stored through wrong bases; fixed in
+  ``dl_cluster`` since: a core's clock runs while its slot's fetch port is busy).
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a

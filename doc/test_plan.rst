@@ -23,8 +23,13 @@ Dual mode: nothing leaves a pair in a cycle where copies differ   top_upset_pair
 Triple mode: one differing core outvoted and flagged, group runs  top_upset_triple
 Final memory image after any recovery equals a fault-free run     not yet written (needs
                                                                   dl_recovery)
-No read with side effects performed twice                         not yet written (needs
-                                                                  dl_recovery, dl_wq)
+No read with side effects performed twice                         top_wq* (every stored
+                                                                  descriptor popped exactly
+                                                                  once), top_event* (every
+                                                                  claim counted by its core and
+                                                                  its slot); under recovery not
+                                                                  yet written (needs
+                                                                  dl_recovery)
 Independent core commits exactly Spike's instruction stream       core_* programs compared with
                                                                   Spike (*Core test plan*)
 Every AXI request gets one response, in order per ID              slave_* (slave port), icache_*

@@ -47,6 +47,3 @@ perf_top_event: FORCE
 	  $(MAKE) --no-print-directory test_top_event > $(TOP_BUILD)/run/event/perf.log 2>&1; \
 	  rc2=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/event/perf.log; \
 	  test $$rc1 -eq 0 && test $$rc2 -eq 0
-
-# RTL faults (doc/known_issues.rst, Failing tests)
-XFAIL += top_event top_event_bm

@@ -39,6 +39,3 @@ perf_top_wq: FORCE
 	@mkdir -p $(TOP_BUILD)/run/wq_shares
 	@$(MAKE) --no-print-directory test_top_wq_shares > $(TOP_BUILD)/run/wq_shares/perf.log 2>&1; \
 	  rc=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/wq_shares/perf.log; exit $$rc
-
-# RTL faults (doc/known_issues.rst, Failing tests)
-XFAIL += top_wq_reset_bm

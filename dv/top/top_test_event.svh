@@ -229,10 +229,10 @@ class top_test_event extends top_unit_base;
     for (int unsigned c = 0; c < cfg.num_cores; c++) begin
       logic [31:0] r[ResWords];
       for (int unsigned w = 0; w < 9; w++) res_read(c, w, r[w]);
-      $display(
-        {"core%0d: phase %0d, %0d claims (%0d empty), %0d software, %0d timer, depth %0d, ",
-         "%0d faults, event buffer %h"},
-        c, r[0], r[1], r[2], r[4], r[5], r[6], r[7], r[8]);
+      $display("%s", $sformatf(
+               {"core%0d: phase %0d, %0d claims (%0d empty), %0d software, %0d timer, ",
+                "depth %0d, %0d faults, event buffer %h"},
+               c, r[0], r[1], r[2], r[4], r[5], r[6], r[7], r[8]));
       env.rpt.check(r[0] == 4, $sformatf("core%0d ended in phase %0d", c, r[0]));
       env.rpt.check(longint'(r[1]) == env.unit_mon.claims_valid[c], $sformatf(
                     "core%0d counted %0d claims, its slot made %0d valid claims",
@@ -251,10 +251,10 @@ class top_test_event extends top_unit_base;
     env.rpt.check(claims_total >= 2, $sformatf("only %0d claims in the run", claims_total));
     env.rpt.check(env.unit_mon.claims_valid[cfg.num_cores] == 0, "the host claimed a line");
     foreach (latencies[i]) begin
-      $display(
-        {"FIGURE event_irq_latency: %0d core cycles from the interrupt pin to the core's ",
-         "external input"},
-        latencies[i]);
+      $display("%s", $sformatf(
+               {"FIGURE event_irq_latency: %0d core cycles from the interrupt pin to the ",
+                "core's external input"},
+               latencies[i]));
       env.rpt.check(
         (latencies[i] >= 5) && (latencies[i] <= 6), $sformatf(
         "interrupt pin to core input %0d cycles, the event-unit document gives 5 to 6", latencies[i]

@@ -366,8 +366,11 @@ class top_test_regs extends top_test_base;
     read_all();
     env.rpt.check((walked == register_count()) && (walked > 0), $sformatf(
                   "%0d registers walked of %0d", walked, register_count()));
-    env.rpt.check(env.host_sb.regs_checked > 5 * walked, $sformatf(
-                  "only %0d register lanes compared", env.host_sb.regs_checked));
+    // the lanes of the event-unit and work-queue pages are compared by the unit monitor
+    env.rpt.check(env.host_sb.regs_checked + env.unit_mon.host_compared > 5 * walked, $sformatf(
+                  "only %0d register lanes compared (%0d of them by the unit monitor)",
+                  env.host_sb.regs_checked + env.unit_mon.host_compared,
+                  env.unit_mon.host_compared));
     $display("register walk: %0d registers walked, %0d register lanes compared", walked,
              env.host_sb.regs_checked);
   endtask

@@ -129,6 +129,7 @@ class top_unit_monitor;
   // statistics
   longint requests[3];
   longint responses[3];
+  longint host_compared;  // responses to the slave port's register path compared
   longint pushes;
   longint pushes_dropped;
   longint push_first_cycle;
@@ -392,6 +393,7 @@ class top_unit_monitor;
         msg = dl_unit_response(model, page, int'(vif.rsp[port].src), int'(vif.rsp[port].rdata),
                                vif.rsp[port].err, cycle);
         responses[port]++;
+        if (int'(vif.rsp[port].src) == int'(cfg.num_cores)) host_compared++;
         if (msg != "") fail(msg);
         classify(port, int'(vif.rsp[port].src), vif.rsp[port].rdata, vif.rsp[port].err);
         if (trace) begin

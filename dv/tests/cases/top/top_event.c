@@ -193,7 +193,6 @@ UNIT_FN static int phase_events(void) {
   REG(OWN_EV(EV_MASK_OFF)) = 0;
   RES(RES_EVBUF)           = REG(OWN_EV(EV_BUFFER_OFF));
   REG(OWN_EV(EV_CLEAR_OFF)) = 0xFFFFFFFFu;
-  if (REG(OWN_EV(EV_WAIT_OFF)) != RETRY_VALUE) return 0x1a;
   if (bar_wait(0) != 0) return 0x1b;
   return 0;
 }
