@@ -66,14 +66,7 @@ Failing tests
 ==========================  =====================================================================
 test                        failure and reason
 ==========================  =====================================================================
-top_regs, top_regs_bm       The register walk compares the host's view with the cluster model,
-                            which does not have the work queues and the event unit yet: it
-                            expects DECERR from pages 0x3, 0x4, 0x5 and from the push page 0x10,
-                            where ``dl_event`` and ``dl_wq`` now answer (EV_INFO at 0x3000,
-                            IC_INFO at 0x4000, the work queues' ID at 0x5000, SLVERR for a read
-                            of the push page). Both passed before the two units were wired; they
-                            pass again once the model has those pages (being written from
-                            *Work-queue dispatcher* and *Event unit and interrupt controller*).
+(none)                      No test is listed in ``XFAIL``.
 ==========================  =====================================================================
 
 Targets missed or not yet measured

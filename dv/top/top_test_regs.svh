@@ -371,7 +371,8 @@ class top_test_regs extends top_test_base;
                   "only %0d register lanes compared (%0d of them by the unit monitor)",
                   env.host_sb.regs_checked + env.unit_mon.host_compared,
                   env.unit_mon.host_compared));
-    $display("register walk: %0d registers walked, %0d register lanes compared", walked,
-             env.host_sb.regs_checked);
+    $display("register walk: %0d registers walked, %0d register lanes compared (%0d by %s)",
+             walked, env.host_sb.regs_checked + env.unit_mon.host_compared,
+             env.unit_mon.host_compared, "the unit monitor");
   endtask
 endclass

@@ -198,9 +198,6 @@ $(eval $(call top_test,hmr_modes_bm,1,+test=hmr_modes +seed=60))
 # idle, then a run of the programs and a read-only pass.
 $(eval $(call top_test,regs,0,+test=regs +seed=7 +cycles=600000))
 $(eval $(call top_test,regs_bm,1,+test=regs +seed=8 +cycles=600000))
-# The cluster model does not yet have the work-queue page or the slave port's push page
-# (doc/known_issues.rst).
-XFAIL += top_regs top_regs_bm
 
 # Grouped fetches on a shared L1 miss: every core runs top_shared_miss.S, whose shared code
 # section is linked at one address in core 0's window for every core (the same bytes in every
