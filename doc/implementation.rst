@@ -53,10 +53,16 @@ unit top               contents
                        ``fakeregfile_128x64``), dispatch, answer buffers, registers
 ``dl_event``           event unit and interrupt controller: event page (barriers, event buffers,
                        parked reads, timer), interrupt controller with its search per target
-=====================  =========================================================================
 
 The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
 built yet (recovery, DMA, debug module) are not in it.
+=======
+``dl_dma``             DMA unit: register target, four channels with their reorder buffers
+                       (``fakeregfile_128x64``), the scratchpad port engine
+=====================  =========================================================================
+
+The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
+built yet (recovery, debug module) are not in it.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -220,13 +226,14 @@ unit top              cells    area um2  flops   macros               slack ps  
 ``dl_core_alu``       2,048    216       0       none                 +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64   +618.2    0       0/4226
 ``dl_event``          21,437   2,816     2,548   none                 +851.4    0       0/4772
+``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64 +846.0    0       0/36369
 ====================  =======  ========  ======  ===================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of
 synthesis and 7 min 37 s of timing, ``dl_periph_xbar`` 1 min 24 s, ``dl_l0`` 1 min 7 s,
 ``dl_fabric_slv`` 55 s, ``dl_cluster_ctrl`` 32 s, ``dl_data_router`` 23 s, ``dl_core_alu``
-about 30 s, ``dl_event`` 1 min 17 s.
+about 30 s, ``dl_event`` 1 min 17 s, ``dl_dma`` 9 to 12 min on the loaded machine (2026-12-19).
 
 The RTL changed while the units were run, and a change made after a unit's run is not in its
 figures: for ``dl_hmr`` the later changes to ``dl_hmr``, ``dl_hmr_regs``, ``dl_hmr_fault_log``,

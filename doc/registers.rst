@@ -16,7 +16,7 @@ page   target                 register map
 0x3    event unit             *Event unit and interrupt controller*, section Registers
 0x4    interrupt controller   *Event unit and interrupt controller*, section Registers
 0x5    work queues            below; semantics in *Work-queue dispatcher*
-0x6    DMA                    not yet built
+0x6    DMA                    *DMA*, section Registers
 0x7    fabric regulators      *Fabric master*, section Registers
 0x8    scratchpad counters    *Interconnect*, section Registers
 0xF    per-core alias         event unit 0x000, work-queue pop block 0x400, interrupt
@@ -50,10 +50,11 @@ offset  name             access  reset        fields
 0x024   CORE_CLASS       RW      all 1        [2i+1:2i] QoS class of core slot i
 0x028   AXQOS_MAP        RW      all 1        [2q+1:2q] class of a slave-port access with AxQOS q
 0x030   IRQ_STATUS       RW1C    0            sticky host interrupt sources; write 1 clears.
-                                              [0] redundancy unit (its host interrupt), [2]
-                                              work queues, [4] event unit (host event buffer
-                                              AND mask); the other bits read 0 until the DMA
-                                              and recovery unit exist
+                                              [0] redundancy unit (its host interrupt); [2]
+                                              work queues; [3] DMA (DMA document,
+                                              Registers); [4] event unit (host event buffer
+                                              AND mask); the other bits read 0 until the
+                                              recovery unit exists
 0x034   IRQ_ENABLE       RW      0            irq_host_o = OR of (status AND enable), registered
 0x038   IRQ_SET          WO      0            write 1 sets status bits (software test)
 0x040   BOOT_ADDR[i]     RW      8000_0000    boot address of core i, i < cores, at 0x040 + 4i
