@@ -25,8 +25,8 @@ unit or feature     state, and the ports it will drive
                     The recovery-latency target is therefore not measured.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
-                    ``dl_wq``). Its inputs from units not yet built are 0: helper and
-                    software-recovery interrupts, group and DMA events, ``rec_withdraw``. No
+                    ``dl_wq``, the DMA events). Its inputs from units not yet built are 0:
+                    helper and software-recovery interrupts, group events, ``rec_withdraw``. No
                     unit test bench; verified at the top level by ``top_event*`` against the
                     event and interrupt-controller models (*Test plan*, Event unit), all
                     passing at both presets. The parked participants of a barrier wake in the
