@@ -188,8 +188,9 @@ Weaknesses
   model held in the last four cycles (cluster control's status and output registers lag the
   units' sources by two cycles). The barrier-release figure takes the first fetch request seen
   after a sleeper's park falls. Not written: interrupt routing while groups form, a group
-  popping, the helper and software-recovery interrupts and group events (their sources are tied
-  to 0), the DMA event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
+  popping while it forms or splits (``top_wq_group`` forms its pair before boot), the helper
+  and software-recovery interrupts and group events (their sources are tied to 0), the DMA
+  event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
   pops (and without full queues); they were written while a parked core's clock gating lost
   fetch responses (a core re-executed a barrier read and stored through wrong bases; fixed in
   ``dl_cluster`` since: a core's clock runs while its slot's fetch port is busy).

@@ -184,7 +184,11 @@ Reset under push and pop traffic                       top_wq_reset, top_wq_rese
 Classes and weights: shares against weights over       top_wq_shares, top_wq_shares_bm
 2,000 / 600 pops with every queue backlogged, class 0  (figures of ``make perf_top_wq``)
 strict; push and pop throughput
-A group popping (main core's affinity bit)             not yet written
+A group popping: pair 0 pops as its main core, a       top_wq_group, top_wq_group_bm (with
+queue with only the helper's affinity bit is never     the redundancy unit's boundary model
+popped while the group exists                          of the group tests: no differing
+                                                       bundle, the helper commits the main
+                                                       core's stream)
 Top-level functional coverage (host access kinds and   every top_* run, merged by
 responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
 =====================================================  ========================================

@@ -29,6 +29,9 @@ $(eval $(call top_test,wq_room_bm,1,+test=wq +seed=100 +cycles=600000 +wq_mode=t
   +wq_room=1,wq))
 $(eval $(call top_test,wq_reset,0,+test=wq +seed=93 +cycles=900000 +reset_pops=150,wq))
 $(eval $(call top_test,wq_reset_bm,1,+test=wq +seed=94 +cycles=900000 +reset_pops=60,wq))
+# top_wq_group: pair 0 pops as its main core (the helper's affinity bit is not a logical core's)
+$(eval $(call top_test,wq_group,0,+test=wq_group +seed=101 +cycles=600000,wq))
+$(eval $(call top_test,wq_group_bm,1,+test=wq_group +seed=102 +cycles=600000,wq))
 $(eval $(call top_test,wq_shares,0,+test=wq +seed=95 +cycles=600000 +wq_mode=shares,wq))
 $(eval $(call top_test,wq_shares_bm,1,+test=wq +seed=96 +cycles=600000 +wq_mode=shares,wq))
 
