@@ -187,10 +187,10 @@ Weaknesses
   the document's latency is not flagged). The host-interrupt check accepts a level the cluster
   model held in the last four cycles (cluster control's status and output registers lag the
   units' sources by two cycles). The barrier-release figure takes the first fetch request seen
-  after a sleeper's park falls. Not written: interrupt routing while groups form, a group
-  popping while it forms or splits (``top_wq_group`` forms its pair before boot), the helper
-  and software-recovery interrupts and group events (their sources are tied to 0), the DMA
-  event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
+  after a sleeper's park falls. Not written: interrupt routing and a group popping while the
+  group forms or splits (``top_event_group`` and ``top_wq_group`` form their pair before
+  boot), the helper and software-recovery interrupts and group events (their sources are tied
+  to 0), the DMA event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
   pops (and without full queues); they were written while a parked core's clock gating lost
   fetch responses (a core re-executed a barrier read and stored through wrong bases; fixed in
   ``dl_cluster`` since: a core's clock runs while its slot's fetch port is busy).

@@ -160,8 +160,12 @@ the alias page; interrupt pin to core input latency    nesting on core 0, timer 
                                                        against its slot's valid claims
 Reset under interrupt traffic (lines changing through  top_event_reset, top_event_reset_bm
 the reset), then the interrupt test from the start     (then the checks of top_event_irq)
-Routing while groups are formed; timer and software    not yet written (Spike cannot follow
-interrupts against Spike                               asynchronous interrupts; the unit part
+Routing with a group formed: pair 0 takes the          top_event_group, top_event_group_bm
+interrupts of its main core's target with both         (with the redundancy unit's boundary
+members receiving the same inputs; a line and MSIP     model of the group tests)
+addressed to the helper stay pending
+Routing while a group forms or splits; timer and       not yet written (Spike cannot follow
+software interrupts against Spike                      asynchronous interrupts; the unit part
                                                        of every program is left out of the
                                                        Spike comparison)
 Work queues: every access to page 0x5 and the alias    every ``top_wq*`` run: the unit monitor

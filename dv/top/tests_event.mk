@@ -29,6 +29,10 @@ $(eval $(call top_test,event_bm,1,+test=event +seed=82 +cycles=400000,event))
 # no blocking read
 $(eval $(call top_test,event_irq,0,+test=event +seed=83 +cycles=400000 +ev_mode=irq,event))
 $(eval $(call top_test,event_irq_bm,1,+test=event +seed=84 +cycles=400000 +ev_mode=irq,event))
+# top_event_group: pair 0 formed before boot takes the interrupts of its main core's target;
+# what is addressed to the helper (a line, MSIP) stays pending
+$(eval $(call top_test,event_group,0,+test=event_group +seed=87 +cycles=400000,event))
+$(eval $(call top_test,event_group_bm,1,+test=event_group +seed=88 +cycles=400000,event))
 # top_event_reset: phase 3 with interrupt traffic, reset in the middle of it, then top_event_irq
 $(eval $(call top_test,event_reset,0,+test=event +seed=85 +cycles=500000 +ev_mode=irq \
   +ev_reset=1,event))

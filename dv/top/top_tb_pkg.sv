@@ -37,6 +37,7 @@ package top_tb_pkg;
   `include "top_wq_agent.svh"
   `include "top_test_wq.svh"
   `include "top_test_wq_group.svh"
+  `include "top_test_event_group.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -118,6 +119,11 @@ package top_tb_pkg;
       end
       "event": begin
         top_test_event t;
+        t = new(tc);
+        test = t;
+      end
+      "event_group": begin
+        top_test_event_group t;
         t = new(tc);
         test = t;
       end
