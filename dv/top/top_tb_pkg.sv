@@ -145,6 +145,9 @@ package top_tb_pkg;
       end
       "wq": begin
         top_test_wq t;
+        t = new(tc);
+        test = t;
+      end
       "dma": begin
         top_test_dma t;
         t = new(tc);
