@@ -36,24 +36,19 @@ unit or feature     state, and the ports it will drive
                     drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
                     level.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
-                    interrupts, park and withdraw, host source 4, the work queues' event
-                    lines; the helper and software-recovery interrupts, the group events and
-                    ``rec_withdraw`` of the redundancy and recovery units). Not
-                    done: no unit test bench; its top-level tests and its pages in the cluster
-                    model are written separately from the specification and have not landed,
-                    so nothing in the repository yet checks barriers, event waits, withdraw,
-                    the timer, the interrupt controller or the host event buffer (the
-                    designer's runs outside the repository, not make targets, are the only
-                    simulation so far), and ``top_regs`` fails on pages 0x3 and 0x4 (below).
-                    The parked participants of a barrier wake in the same cycle but their
-                    responses leave one per cycle (*Event unit*, Deviations). No ``mtime``
-                    prescaler.
+                    interrupts, park and withdraw, host source 4, the queue events of
+                    ``dl_wq``, the DMA events, the helper interrupts and group events of
+                    ``dl_hmr``, the software-recovery interrupt and ``rec_withdraw`` of
+                    ``dl_recovery``). No unit test bench; verified at the top level by
+                    ``top_event*`` against the event and interrupt-controller models (*Test
+                    plan*, Event unit), all passing at both presets. The parked participants
+                    of a barrier wake in the same cycle but their responses leave one per
+                    cycle (*Event unit*, Deviations). No ``mtime`` prescaler.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
-                    interrupt source 2). Lint and elaboration clean at both presets. Not yet
-                    verified: its reference model and top-level tests are being written from
-                    *Work-queue dispatcher*; the designer's smoke runs (outside the
-                    repository, not make targets) are the only simulation so far. The driver in
+                    interrupt source 2, event lines into ``dl_event``). Verified at the top
+                    level by ``top_wq*`` against the work-queue model, which predicts every
+                    pop (*Test plan*, Work queues), all passing at both presets; the driver in
                     ``sw/`` has no work-queue routines (the register header has the map).
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
@@ -210,6 +205,13 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 ``dl_event``, ``dl_dma`` and ``dl_recovery``
                                                 among them. Not signed off: see *Sign-off
                                                 steps not run*.
+Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
+sustained                                       level each core has one pop outstanding and a
+                                                pop loop of about 66 core cycles, so six cores
+                                                pop 0.090 descriptors per core cycle (``make
+                                                perf_top_wq``). Push: 1.000 beat per core
+                                                cycle (128 beats in 128 cycles, same target),
+                                                met.
 ==============================================  ================================================
 
 Sign-off steps not run
@@ -279,6 +281,21 @@ Weaknesses
   retry value from every blocking read at once and cannot arrive at a barrier until it clears
   the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
   the retry value to the helper's idle slot, which no core reads.
+* Event-unit and work-queue top-level tests (``top_event*``, ``top_wq*``): the unit part of
+  every program is outside the Spike comparison (Spike has no device there), so timer, software
+  and external interrupts are checked against the unit models, not against Spike. The unit
+  monitor compares the park flags, interrupt outputs, queue events, host interrupts and push
+  responses cycle by cycle, the register responses by value and order (a response later than
+  the document's latency is not flagged). The host-interrupt check accepts a level the cluster
+  model held in the last four cycles (cluster control's status and output registers lag the
+  units' sources by two cycles). The barrier-release figure takes the first fetch request seen
+  after a sleeper's park falls. Not written: interrupt routing and a group popping while the
+  group forms or splits (``top_event_group`` and ``top_wq_group`` form their pair before
+  boot), the helper and software-recovery interrupts and group events (their sources are tied
+  to 0), the DMA event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
+  pops (and without full queues); they were written while a parked core's clock gating lost
+  fetch responses (a core re-executed a barrier read and stored through wrong bases; fixed in
+  ``dl_cluster`` since: a core's clock runs while its slot's fetch port is busy).
 * The commit-trace field ``mem_addr`` is filled only for committed memory writes, while the
   package describes it as the address computed by any memory instruction.
 * Redundancy unit (design review): the full-check data cancel, fetch valid and kill paths of a

@@ -245,6 +245,11 @@ module tb_top #(
     end
   end
 
+  // The event unit's and the work queues' ports (top_unit_monitor). The make fragments of their
+  // tests define TOP_HAS_EVENT and TOP_HAS_WQ where dl_cluster instantiates u_event and u_wq.
+  top_unit_if uif (.clk_core_i(clk_core));
+  `include "top_unit_probe.svh"
+
   // The DMA unit's boundary for the DMA tests (top_test_dma*.svh), four channels and four word
   // ports wide (top_dma_if's MaxChannels and MaxPorts).
   localparam int unsigned DmaViewWidth = 4;
@@ -304,6 +309,7 @@ module tb_top #(
   endfunction
 
   initial begin
+    top_tb_pkg::top_vifs::unit_if = uif;
     top_tb_pkg::top_dma_vifs::dma = dma_if;
     top_tb_pkg::top_vifs::ctrl = ctrl;
     top_tb_pkg::top_vifs::mst  = mst_axi;

@@ -12,6 +12,8 @@ package top_tb_pkg;
   `include "top_core_monitor.svh"
   `include "top_mem_ref.svh"
   `include "top_scoreboard.svh"
+  `include "top_irq_agent.svh"
+  `include "top_unit_monitor.svh"
   `include "top_coverage.svh"
   `include "top_env.svh"
   `include "top_host_traffic.svh"
@@ -32,6 +34,12 @@ package top_tb_pkg;
   `include "top_test_hmr_modes.svh"
   `include "top_test_shared_miss.svh"
   `include "top_test_periph.svh"
+  `include "top_unit_base.svh"
+  `include "top_test_event.svh"
+  `include "top_wq_agent.svh"
+  `include "top_test_wq.svh"
+  `include "top_test_wq_group.svh"
+  `include "top_test_event_group.svh"
   // DMA tests: the unit bench's register map and DMA model (dv/dma), then the tests
   `include "dma_model_dpi.svh"
   `include "dma_desc.svh"
@@ -143,6 +151,26 @@ package top_tb_pkg;
       end
       "periph": begin
         top_test_periph t;
+        t = new(tc);
+        test = t;
+      end
+      "event": begin
+        top_test_event t;
+        t = new(tc);
+        test = t;
+      end
+      "event_group": begin
+        top_test_event_group t;
+        t = new(tc);
+        test = t;
+      end
+      "wq_group": begin
+        top_test_wq_group t;
+        t = new(tc);
+        test = t;
+      end
+      "wq": begin
+        top_test_wq t;
         t = new(tc);
         test = t;
       end

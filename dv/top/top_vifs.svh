@@ -5,4 +5,5 @@ class top_vifs;
   static virtual dl_axi_if    slv;
   static virtual dl_apb_if    apb;
   static virtual top_trace_if trace[dl_pkg::MaxCores];
+  static virtual top_unit_if  unit_if;
 endclass

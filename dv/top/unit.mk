@@ -46,6 +46,7 @@ TOP_TB_SRCS := -Irtl/include -Idv/common -Idv/agents/axi -Idv/agents/axi_master 
                dv/agents/axi_master/dl_axi_master_pkg.sv \
                dv/agents/axi_master/dl_axi_master_bridge.sv dv/assertions/dl_axi_master_checker.sv \
                $(TOP_DV)/top_trace_if.sv $(TOP_DV)/top_ctrl_if.sv $(TOP_DV)/top_inject_if.sv \
+               $(TOP_DV)/top_unit_if.sv \
                $(TOP_DV)/top_tb_pkg.sv $(TOP_DV)/tb_top.sv
 # The cluster model (C++ over DPI) that the host scoreboard compares with; the scratchpad
 # model's files build with it (dv/model/ is one library).
@@ -206,9 +207,7 @@ XFAIL += top_hmr_modes top_hmr_modes_bm
 # idle, then a run of the programs and a read-only pass.
 $(eval $(call top_test,regs,0,+test=regs +seed=7 +cycles=600000))
 $(eval $(call top_test,regs_bm,1,+test=regs +seed=8 +cycles=600000))
-# The cluster model does not yet have the work-queue page, the slave port's push page or the
-# recovery page (doc/known_issues.rst).
-XFAIL += top_regs top_regs_bm
+
 
 # Grouped fetches on a shared L1 miss: every core runs top_shared_miss.S, whose shared code
 # section is linked at one address in core 0's window for every core (the same bytes in every
