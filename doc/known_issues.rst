@@ -15,7 +15,23 @@ Units and features not yet built
 --------------------------------
 
 ==================  ===========================================================================
-unit or feature     state, and the ports it will drive
+unit or feature     state
+==================  ===========================================================================
+Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
+                    banks and L1, hardware state save for split-lock entry, delayed lockstep,
+                    lockstep-checked DMA channel, scatter-gather DMA) are not started, as
+                    planned.
+==================  ===========================================================================
+
+Limits of the built units
+-------------------------
+
+Every unit the architecture names is built and wired into ``dl_cluster``; what each does not
+do yet, or does with a known limit, is below (failing tests and missed targets have their own
+lists).
+
+==================  ===========================================================================
+unit                what is not done or is limited
 ==================  ===========================================================================
 ``dl_recovery``     Built: backup sets with in-place SECDED correction and their counts,
                     replay logs on the main slots' data ports, the sequence controller
@@ -43,13 +59,17 @@ unit or feature     state, and the ports it will drive
                     ``top_event*`` against the event and interrupt-controller models (*Test
                     plan*, Event unit), all passing at both presets. The parked participants
                     of a barrier wake in the same cycle but their responses leave one per
-                    cycle (*Event unit*, Deviations). No ``mtime`` prescaler.
+                    cycle (*Event unit*, Deviations). No ``mtime`` prescaler. Not tested:
+                    routing while a group forms or splits (the group tests form their pair
+                    before boot), timer and software interrupts against Spike.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
                     interrupt source 2, event lines into ``dl_event``). Verified at the top
                     level by ``top_wq*`` against the work-queue model, which predicts every
-                    pop (*Test plan*, Work queues), all passing at both presets; the driver in
-                    ``sw/`` has no work-queue routines (the register header has the map).
+                    pop (*Test plan*, Work queues), all passing at both presets; the rate of
+                    one pop per cycle is not shown at the top level (*Targets missed or not
+                    yet measured*); the driver in ``sw/`` has no work-queue routines (the
+                    register header has the map).
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
                     both presets, all passing) and at the top level (``top_dma``,
@@ -74,10 +94,6 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
                     before their cores start still need every helper's BOOT_ADDR equal to its
                     main core's. The mode-switch targets (independent to triple 450 cycles,
                     back 200): see *Targets missed or not yet measured*.
-Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
-                    banks and L1, hardware state save for split-lock entry, delayed lockstep,
-                    lockstep-checked DMA channel, scatter-gather DMA) are not started, as
-                    planned.
 ==================  ===========================================================================
 
 Failing tests
@@ -103,23 +119,13 @@ top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch
                                 which the drain waits for (entries in the replay log at the
                                 release). With the hold from the cycle after the trigger it
                                 would be the pair's 24.
-top_sl_barrier_dma,             The host scoreboard expects DECERR for the BAR_MASK write that
-top_sl_barrier_dma_bm           ``dl_event`` answers and predicts a flag word the cores wrote
-                                (the cluster model lacks the event pages: the event and
-                                work-queue verification branch, not merged here). The scenario
-                                itself hangs at flow-offload: the helper parks at barrier 0,
-                                the DMA into its stack buffer starts and core 0 enters, and no
-                                core reaches its end before the 200,000-cycle watchdog; not
-                                analysed (test bench or design).
-top_rec_wq_pop,                 needs the cluster model's work-queue page and push page (same
-top_rec_wq_pop_triple_bm        branch): the host scoreboard expects DECERR for every push and
-                                QCFG access that ``dl_wq`` answers (33 errors, all the
-                                scoreboard's). Every other check of the run passes at
-                                flow-offload (the boundary and recovery models: 1,668 checks,
-                                0 errors): four upsets with a pop parked, each recovered with
-                                the rollback point inside the pop routine, every descriptor
-                                popped once and in order, QPOPPED, Spike's trace outside the
-                                routine, the memory image.
+top_sl_barrier_dma,             The scenario hangs: the helper parks at barrier 0, the DMA into
+top_sl_barrier_dma_bm           its stack buffer starts and core 0 requests the entry, and no
+                                core reaches its end before the 200,000-cycle watchdog (the host
+                                scoreboard also reads the flag word the cores should have
+                                written as 0). Not analysed: test program or design (the
+                                withdraw of the helper's barrier wait by the helper interrupt
+                                and the re-issue after the reload are the likely place).
 top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency) with
                                 every source row 3 bytes past a beat boundary writes 3.341 words per
                                 core cycle into the scratchpad, below the 3.5 target (``make
@@ -129,11 +135,6 @@ top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric
                                 longer cover the memory round trip (*DMA*, Performance). The unit
                                 bench measures 2.26 words per cycle for 256-byte rows from an
                                 unaligned source (``make perf_dma_unit``).
-top_regs, top_regs_bm           The register walk compares the host's view with the cluster
-                                model, which has the recovery unit's and the DMA's pages
-                                (``dv/model``) but not yet the work queues' and the event
-                                unit's: it expects DECERR from pages 0x3, 0x4, 0x5 and the push
-                                page 0x10, where ``dl_event`` and ``dl_wq`` now answer.
 top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
 top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
                                 (``dv/model``) does too; the redundancy unit now accepts it as a

@@ -95,7 +95,6 @@ $(eval $(call top_test,rec_wq_pop,0,+test=rec_wq_pop +seed=171 +rec_kind=pair \
   +rec_upsets=4,rec_wqpop))
 $(eval $(call top_test,rec_wq_pop_triple_bm,1,+test=rec_wq_pop +seed=172 +rec_kind=triple \
   +rec_upsets=3,rec_wqpop))
-XFAIL += top_rec_wq_pop top_rec_wq_pop_triple_bm
 
 # ---------------------------------------------------------------------------------------------
 # Split-lock at run time (the split-lock state machines of dl_hmr with sw/boot.S and
@@ -142,8 +141,7 @@ $(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
   +sl_kind=triple +sl_barrier,sl_barrier))
 $(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
   +sl_kind=triple +sl_barrier,sl_barrier))
-# The barrier case (doc/known_issues.rst): the cluster model lacks the event pages, and the run
-# hangs after the entry.
+# The barrier case (doc/known_issues.rst): the run hangs after the entry.
 XFAIL += top_sl_barrier_dma top_sl_barrier_dma_bm
 
 # The mode-switch measurement: independent to triple and back (and dual beside them), with the
