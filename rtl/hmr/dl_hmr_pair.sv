@@ -69,16 +69,7 @@ module dl_hmr_pair #(
 
   // A request that leaves in a cycle where the full check fails is cancelled, so it has no side
   // effect.
-  always_comb begin : proc_gate
-    out_o                   = main_i;
-    out_o.fetch_req_valid   = main_i.fetch_req_valid && !block_all;
-    out_o.fetch_kill        = main_i.fetch_kill && !block_all;
-    out_o.icache_flush      = main_i.icache_flush && !block_all;
-    out_o.dbg_reg_req_ready = main_i.dbg_reg_req_ready && !block_all;
-    out_o.dbg_reg_rsp_valid = main_i.dbg_reg_rsp_valid && !block_all;
-    out_o.data_req_valid    = main_i.data_req_valid && !block_req;
-    out_o.data_cancel       = out_o.data_req_valid && (main_i.data_cancel || block_all);
-  end
+  assign out_o     = dl_hmr_pkg::hmr_gate_outputs(main_i, block_all, block_req);
 
   // Held from the cycle after a mismatch until released or no longer active. A rewrite of the
   // mode register does not release it: a held core resumes only after a clear.

@@ -118,6 +118,22 @@ package dl_hmr_pkg;
     SlExit  = 2'd3   // exit accepted during a sequence, applied after its release
   } sl_state_e;
 
+  // Output gating of a group (pair checker or triple voter): the valids of a blocked cycle are
+  // dropped; the data request uses the early block (the request check), everything else the
+  // late one (the full check), which also turns a request that leaves into a cancel.
+  function automatic core_out_t hmr_gate_outputs(core_out_t out, logic block_all, logic block_req);
+    core_out_t gated;
+    gated                   = out;
+    gated.fetch_req_valid   = out.fetch_req_valid && !block_all;
+    gated.fetch_kill        = out.fetch_kill && !block_all;
+    gated.icache_flush      = out.icache_flush && !block_all;
+    gated.dbg_reg_req_ready = out.dbg_reg_req_ready && !block_all;
+    gated.dbg_reg_rsp_valid = out.dbg_reg_rsp_valid && !block_all;
+    gated.data_req_valid    = out.data_req_valid && !block_req;
+    gated.data_cancel       = gated.data_req_valid && (out.data_cancel || block_all);
+    return gated;
+  endfunction
+
   // Group membership. Pair k is (k, k + N/2); triple k is (k, k + N/3, k + 2N/3). Core c is in
   // pair c mod N/2 when c < 2 (N/2), and in triple c mod N/3. Elaboration-time only.
   function automatic bit hmr_in_pair(dl_pkg::dl_cfg_t cfg, int unsigned core);

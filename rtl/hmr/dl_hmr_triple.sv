@@ -76,16 +76,7 @@ module dl_hmr_triple #(
   // The voted data request valid leaves ungated by the double flag, like a pair's by its full
   // check: the flag is late, and the forced cancel in the grant cycle keeps the access free of
   // side effects.
-  always_comb begin : proc_gate
-    out_o                   = voted_out;
-    out_o.fetch_req_valid   = voted_out.fetch_req_valid && !block_all;
-    out_o.fetch_kill        = voted_out.fetch_kill && !block_all;
-    out_o.icache_flush      = voted_out.icache_flush && !block_all;
-    out_o.dbg_reg_req_ready = voted_out.dbg_reg_req_ready && !block_all;
-    out_o.dbg_reg_rsp_valid = voted_out.dbg_reg_rsp_valid && !block_all;
-    out_o.data_req_valid    = voted_out.data_req_valid && !block_req;
-    out_o.data_cancel       = out_o.data_req_valid && (voted_out.data_cancel || block_all);
-  end
+  assign out_o = dl_hmr_pkg::hmr_gate_outputs(voted_out, block_all, block_req);
 
   // Held from the cycle after two members differ until released or no longer active.
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held
