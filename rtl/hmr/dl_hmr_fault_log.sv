@@ -1,17 +1,16 @@
-// dl_hmr_fault_log: fault log, fault outputs and host interrupt of the redundancy unit.
-// Sources 0 .. GroupSlots-1 are the group slots, source GroupSlots the mode register (rejected
-// requests), sources GroupSlots+1 .. 2 GroupSlots the recovery unit's group slots. Each source has a one-entry capture register, loaded at the end of the event's cycle
-// with the event and a 32-bit cycle stamp; a round-robin arbiter moves one captured entry per
-// cycle into a FIFO of Depth entries, offered only in a cycle where the FIFO has space. While the
-// FIFO is full, entries wait in their capture registers; an event of a source whose capture
-// register stays occupied is lost and sets the sticky overflow flag; the waiting entries then
-// enter in arbiter order, not in time order (their stamps stay right). The head entry is read
-// without side effect and removed by pop_i.
+// dl_hmr_fault_log: fault log, fault outputs and host interrupt of the redundancy unit. Sources 0
+// .. GroupSlots-1 are the group slots, source GroupSlots the mode register (rejected requests),
+// sources GroupSlots+1 .. 2 GroupSlots the recovery unit's group slots. Each source has a one-entry
+// capture register, loaded at the end of the event's cycle with the event and a 32-bit cycle stamp;
+// a round-robin arbiter moves one captured entry per cycle into a FIFO of Depth entries, offered
+// only in a cycle where the FIFO has space. While the FIFO is full, entries wait in their capture
+// registers; an event of a source whose capture register stays occupied is lost and sets the sticky
+// overflow flag; the waiting entries then enter in arbiter order, not in time order (their stamps
+// stay right). The head entry is read without side effect and removed by pop_i.
 // fault_valid_o/fault_code_o per group slot: set from an event of the group slot's source or its
 // recovery source in the cycle after it (the group source's code when both have one), first code
-// kept until fault_out_clear_i (an event in the clearing cycle sets them again).
-// irq_host_o is registered. Latency: event to fault output 1 cycle, to the FIFO head 2 cycles or
-// more.
+// kept until fault_out_clear_i (an event in the clearing cycle sets them again). irq_host_o is
+// registered. Latency: event to fault output 1 cycle, to the FIFO head 2 cycles or more.
 module dl_hmr_fault_log #(
   parameter  dl_pkg::dl_cfg_t Cfg        = dl_pkg::DlCfgFlowOffload,
   parameter  int unsigned     Depth      = 8,

@@ -1,16 +1,16 @@
 // dl_recovery_backup: one SECDED backup set of the rapid recovery unit (x1 .. x31, next PC and the
 // packed dl_csr_state_t, BackupWords words of 39 bits in flops, a valid bit per register word and
-// one for the CSR and PC words).
-// Write: the report (enable capture_i, early) and its accept bit (accept_i, late) are registered
-// in cycle t (report stage); in cycle t + 1 an accepted report is encoded and written (register
-// words by rf_we, the PC and every CSR word) and its retire bit leaves on retire_o. While
-// helper_i, nothing is written and every word is invalid. Check: check_start_i starts CheckBeats beats; beat b decodes words CheckLanes * b ..
-// CheckLanes * b + CheckLanes - 1, rewrites every corrected valid word in place at the end of the
-// beat and reports the number of corrected and uncorrectable valid words of the beat; the
-// caller keeps the set frozen (no accept) while it checks. Restore: restore_beat_i selects
-// x(2k + 1) and x(2k + 2) (x31 alone in the last beat); invalid words read 0; the CSR state and
-// PC words (0 while invalid) are presented in every beat. Outputs restore_o without valid or write enables (the
-// controller sets them). Latency: combinational from flops on the check and restore outputs.
+// one for the CSR and PC words). Write: the report (enable capture_i, early) and its accept bit
+// (accept_i, late) are registered in cycle t (report stage); in cycle t + 1 an accepted report is
+// encoded and written (register words by rf_we, the PC and every CSR word) and its retire bit
+// leaves on retire_o. While helper_i, nothing is written and every word is invalid. Check:
+// check_start_i starts CheckBeats beats; beat b decodes words CheckLanes * b .. CheckLanes * b +
+// CheckLanes - 1, rewrites every corrected valid word in place at the end of the beat and reports
+// the number of corrected and uncorrectable valid words of the beat; the caller keeps the set
+// frozen (no accept) while it checks. Restore: restore_beat_i selects x(2k + 1) and x(2k + 2) (x31
+// alone in the last beat); invalid words read 0; the CSR state and PC words (0 while invalid) are
+// presented in every beat. Outputs restore_o without valid or write enables (the controller sets
+// them). Latency: combinational from flops on the check and restore outputs.
 module dl_recovery_backup #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
   parameter  type             backup_t  = dl_pkg::dl_backup_t,
