@@ -135,6 +135,13 @@ top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric
                                 longer cover the memory round trip (*DMA*, Performance). The unit
                                 bench measures 2.26 words per cycle for 256-byte rows from an
                                 unaligned source (``make perf_dma_unit``).
+top_debug_held,                 The test makes a pair held by upsetting its helper's output for a
+top_debug_held_bm               cycle, written when a mismatching pair stayed held for good; the
+                                recovery unit now rolls the pair back and releases it 24 cycles
+                                later, so the test's checks of a held hart (neither halted nor
+                                running, cmderr 4, no commit under a halt request) fail. A held
+                                pair now needs an uncorrectable backup word in dual mode or the
+                                restart limit; the test needs that route.
 top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
 top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
                                 (``dv/model``) does too; the redundancy unit now accepts it as a

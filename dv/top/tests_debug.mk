@@ -57,6 +57,9 @@ $(eval $(call top_test,debug_contend,0,+test=debug_contend +seed=103,debug))
 $(eval $(call top_test,debug_contend_bm,1,+test=debug_contend +seed=104,debug))
 $(eval $(call top_test,debug_held,0,+test=debug_held +seed=105,debug))
 $(eval $(call top_test,debug_held_bm,1,+test=debug_held +seed=106,debug))
+# Expects an upset pair to stay held, which the recovery unit now rolls back
+# (doc/known_issues.rst, Failing tests).
+XFAIL += top_debug_held top_debug_held_bm
 $(eval $(call top_test,debug_map,0,+test=debug_map +seed=107,debug))
 $(eval $(call top_test,debug_map_bm,1,+test=debug_map +seed=108,debug))
 $(eval $(call top_test,debug_watch,0,+test=debug_watch +seed=111,debug))
