@@ -327,10 +327,13 @@ Weaknesses
   data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.
   The class weights and aging threshold, which come from cluster-control registers, are timed
   as late inputs.
-* Run time: ``.ci/run`` on a clean clone took 1,353 s on this two-core machine (``make lint``
-  101 s, ``make test`` 1,072 s for 179 tests with two jobs, ``make elab`` 178 s), over the
-  specification's ten-minute aim; most of ``make test`` is Verilator builds of the test
-  benches.
+* Run time: ``.ci/run`` on a clean clone took 1,371 s (``make lint`` 33 s, ``make test``
+  1,262 s for 288 tests, ``make elab`` 74 s, every target with ``-j`` as many jobs as
+  ``nproc`` reports, 8 on this machine), over the specification's ten-minute aim; that run
+  predates the event-unit and work-queue tests (about 24 more top-level runs). Every test bench
+  is built once per configuration and its tests select their case by plusargs; what remains is
+  the Verilator builds of the top-level bench (two presets) and the length of the top-level
+  runs.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
