@@ -327,13 +327,12 @@ Weaknesses
   data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.
   The class weights and aging threshold, which come from cluster-control registers, are timed
   as late inputs.
-* Run time: ``.ci/run`` on a clean clone took 1,371 s (``make lint`` 33 s, ``make test``
-  1,262 s for 288 tests, ``make elab`` 74 s, every target with ``-j`` as many jobs as
-  ``nproc`` reports, 8 on this machine), over the specification's ten-minute aim; that run
-  predates the event-unit and work-queue tests (about 24 more top-level runs). Every test bench
-  is built once per configuration and its tests select their case by plusargs; what remains is
-  the Verilator builds of the top-level bench (two presets) and the length of the top-level
-  runs.
+* Run time: ``.ci/run`` on a clean clone took 2,050 s (``make lint`` 46 s, ``make test``
+  1,899 s for 308 tests, 299 passing and 9 listed failures, ``make elab`` 103 s, every target
+  with ``-j`` as many jobs as ``nproc`` reports, 8 on this machine), over the specification's
+  ten-minute aim. Every test bench is built once per configuration and its tests select their
+  case by plusargs; what remains is the Verilator builds of the top-level bench (two presets)
+  and the length of the top-level runs (about 120 of them).
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
