@@ -35,6 +35,14 @@
 #     trace is a verification port; dl_cluster leaves it open, so its logic (the trace copy of
 #     an AMO result, for example) is removed there and never reaches silicon. The unit run
 #     keeps the port only because the lint wrapper puts every port on a wrapper port.
+#   - Path budgets of the scratchpad grant loop (below): a core's data request leaves the core,
+#     crosses dl_hmr and dl_data_router to the bank arbiter of dl_spm, and the grant comes back
+#     through the same units into the core's stall logic, all in one clk_core cycle. The 30 %
+#     port budgets do not add up along that path, so the ports on it get arrival budgets that
+#     do, in ps after the clock edge: the request out of the core by 300, out of dl_hmr by 500,
+#     into the arbiter by 650; the grant out of the arbiter by 1350, out of the data router by
+#     1425, into the core by 1500; the core has the rest of the cycle. Each unit top that has
+#     such a port is timed against its budget instead of 30 %.
 # No other exception: no false or multicycle path inside a clock domain.
 
 set clk_core_period   2500
@@ -94,6 +102,37 @@ if {[llength $fabric_inputs] > 0} {
 if {[llength $fabric_outputs] > 0} {
   set_output_delay $fabric_io_delay -clock clk_fabric $fabric_outputs
   set_load $output_load $fabric_outputs
+}
+
+# ---- path budgets of the scratchpad grant loop -------------------------------------------------
+
+# Arrival budgets in ps after the clk_core edge (see the header), per unit top: an input arrives
+# at its budget; an output must be settled by its budget (output delay = period - budget). The
+# unit comes from SYN_UNIT (make synth) or DESIGN_NICKNAME (the flow).
+set grant_loop_budgets {
+  dl_core        {in  {data_gnt_i 1500}
+                  out {data_req_valid_o 300 data_req_o* 300}}
+  dl_data_router {in  {core_req_valid_i 500 core_req_i* 500 spm_gnt_i 1350}
+                  out {spm_req_valid_o 650 spm_req_o* 650 core_gnt_o 1425}}
+  dl_spm         {in  {req_valid_i* 650 req_i* 650}
+                  out {gnt_o* 1350}}
+}
+set budget_unit ""
+foreach var {SYN_UNIT DESIGN_NICKNAME} {
+  if {$budget_unit eq "" && [info exists ::env($var)]} {
+    set budget_unit $::env($var)
+  }
+}
+if {[dict exists $grant_loop_budgets $budget_unit]} {
+  set unit_budgets [dict get $grant_loop_budgets $budget_unit]
+  foreach {pattern budget} [dict get $unit_budgets in] {
+    set ports [get_ports $pattern]
+    set_input_delay $budget -clock clk_core $ports
+  }
+  foreach {pattern budget} [dict get $unit_budgets out] {
+    set ports [get_ports $pattern]
+    set_output_delay [expr {$clk_core_period - $budget}] -clock clk_core $ports
+  }
 }
 
 # ---- clock-domain crossings --------------------------------------------------------------------
