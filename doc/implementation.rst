@@ -55,10 +55,11 @@ unit top               contents
                        parked reads, timer), interrupt controller with its search per target
 ``dl_dma``             DMA unit: register target, four channels with their reorder buffers
                        (``fakeregfile_128x64``), the scratchpad port engine
+``dl_debug``           debug module: APB4 completer and its crossings, registers, hart control,
+                       abstract command engine, register-bus requester, scratchpad merge
 =====================  =========================================================================
 
-The list is ``SYN_UNITS`` in ``syn/synth.mk``. The units the architecture names that are not
-built yet (debug module) are not in it.
+The list is ``SYN_UNITS`` in ``syn/synth.mk``.
 
 The top of each run is the unit's lint wrapper ``lint/<unit>_lint.sv`` at ``Preset = 0``
 (flow-offload). The wrapper puts every port of the unit on a wrapper port and builds the
@@ -224,6 +225,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_recovery``       151,425  19,643    16,551  none                  +469.5    0       0/27576
 ``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
 ``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64  +846.0    0       0/36369
+``dl_debug``          3,509    483       577     none                  +745.5    0       0/1294
 ====================  =======  ========  ======  ====================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
@@ -256,6 +258,10 @@ are the three backup sets (82 words of 39 bits, the report-stage register, 53 en
 16 check decoders each).
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
 same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
+``dl_debug`` was measured by ``make BUILD=build-integ SYN_THREADS=1 synth-dl_debug`` on
+2026-12-19 (about 8 minutes beside a cluster run): its worst path is the APB completer's
+same-cycle response (``apb_req_i`` to ``apb_resp_o``, one level, clk_fabric), +745.5 ps; in
+clk_core the scratchpad merge's lane request through its select to ``spm_req_o``, +811.0 ps.
 
 Critical paths
 ~~~~~~~~~~~~~~

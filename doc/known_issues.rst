@@ -81,7 +81,6 @@ unit                what is not done or is limited
                     level by ``top_debug_*`` at both presets (APB4 agent, debug-module model).
                     Not built, by the debug module document: program buffer, system bus
                     access, ``abstractauto``, hart arrays, ``hartreset``, ``ndmreset``.
-                    Not synthesized alone (no ``synth-dl_debug`` run).
 Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs and triples,
                     fault log with the recovery unit's sources, fault outputs, the split-lock
                     state machines (entry with helper interrupts, lock, the lock sequence's
@@ -232,8 +231,7 @@ Sign-off steps not run
 * ``make synth`` fails: three unit tops and the cluster have negative setup slack (above); the
   cluster was timed once, before the last units were wired; hold at the fast corner and the
   reset recovery and removal checks belong to ``make pnr``, which has not been run. The
-  ``dl_hmr``, ``dl_core`` and ``dl_spm`` figures predate their last changes; ``dl_debug`` has
-  no unit synthesis.
+  ``dl_hmr``, ``dl_core`` and ``dl_spm`` figures predate their last changes.
 * ``make formal`` (*Formal proofs*) passes its 42 tasks but is not run by CI. The urgent-wait
   bound of the bank arbiter is proved with one urgent requester only; the weighted shares are
   not proved.

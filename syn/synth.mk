@@ -32,10 +32,11 @@ SYN_UNITS += dl_wq
 SYN_UNITS += dl_recovery
 SYN_UNITS += dl_event
 SYN_UNITS += dl_dma
+SYN_UNITS += dl_debug
 
 syn_sources = $(or $(SYN_SOURCES_$1),$(LINT_FILES_$1_lint)) lint/$1_lint.sv
 # abc maps for the unit's fastest clock: clk_fabric (2000 ps) where the unit has it.
-SYN_FABRIC_UNITS := dl_fabric_mst dl_fabric_slv dl_cluster
+SYN_FABRIC_UNITS := dl_fabric_mst dl_fabric_slv dl_debug dl_cluster
 syn_abc_period = $(if $(filter $1,$(SYN_FABRIC_UNITS)),2000,2500)
 # abc's area script for a unit where the flow's speed script does not finish in reasonable time
 # (dl_l1: more than 25 minutes, its tag array is in flops); the area script maps for area, so
