@@ -3,11 +3,12 @@ Common cells
 
 The common cells in ``rtl/common/`` are the small building blocks every unit uses: FIFOs, clock
 crossings, synchronizers, the reset synchronizer, the clock gate, the RAM wrappers, an arbiter,
-counters and the SECDED codec. Each cell is one module in a file of the same name. The file list
-is ``rtl/common/common.f``. It holds the common cells only (with ``dl_ram_pkg``, the technology
-table of the RAM wrappers, first), so users also read the package list ``rtl/pkg/pkg.f``. The simulation models of the ASAP7 memory macros are listed separately in
-``rtl/common/tech_models.f``. Simulation and lint read them. Synthesis for ASAP7 does not: it
-uses the macros' black boxes, LEF and Liberty files.
+counters, the SECDED codec and the response register of a register-bus target. Each cell is one
+module in a file of the same name. The file list is ``rtl/common/common.f``. It holds the common
+cells only (with ``dl_ram_pkg``, the technology table of the RAM wrappers, first), so users also
+read the package list ``rtl/pkg/pkg.f``. The simulation models of the ASAP7 memory macros are
+listed separately in ``rtl/common/tech_models.f``. Simulation and lint read them. Synthesis for
+ASAP7 does not: it uses the macros' black boxes, LEF and Liberty files.
 
 General rules, true of every cell unless its section says otherwise:
 
@@ -837,3 +838,56 @@ Behaviour and latency
 Assertions
   underflow: ``take_i`` while ``credits_o == 0``; overflow: ``give_i && !take_i`` while
   ``credits_o == MaxCredits``; ``credits_o <= MaxCredits``.
+
+dl_reg_rsp
+----------
+
+Function
+  The response stage of a register-bus target (unit interfaces, *Register bus*) that answers
+  every request from its own registers one cycle after taking it: cluster control, the
+  redundancy unit's and the recovery unit's register pages. The target decodes the request and
+  gives the read data and whether the offset exists in the accepting cycle; the cell holds the
+  response until it is taken.
+
+Parameters
+
+  ============  ====  ========================  ==============================================
+  name          type  default                   meaning
+  ============  ====  ========================  ==============================================
+  ``rsp_t``     type  ``dl_pkg::dl_reg_rsp_t``  response type, with fields ``rdata`` (32
+                                                bits), ``err`` and ``src``
+  ``SrcBits``   int   ``dl_pkg::RegSrcBits``    width of ``src``, >= 1, equal to ``rsp_t``'s
+  ============  ====  ========================  ==============================================
+
+Ports
+
+  ================  ===  ========  ===========================================================
+  name              dir  width     meaning
+  ================  ===  ========  ===========================================================
+  ``clk_i``         in   1         clock
+  ``rst_ni``        in   1         asynchronous reset, active low: no response waiting
+  ``req_valid_i``   in   1         request valid
+  ``req_we_i``      in   1         the request is a write
+  ``req_src_i``     in   SrcBits   the request's source, returned in the response
+  ``req_ready_o``   out  1         no response waits, or the waiting one is taken now
+  ``accept_o``      out  1         ``req_valid_i && req_ready_o``: the target's writes take
+                                   effect in this cycle
+  ``read_data_i``   in   32        the accepted request's read data
+  ``read_ok_i``     in   1         the accepted request's offset exists
+  ``rsp_valid_o``   out  1         response valid, registered
+  ``rsp_ready_i``   in   1         response taken
+  ``rsp_o``         out  rsp_t     response, registered: ``rdata`` (0 for a write), ``err =
+                                   !read_ok_i``, ``src``
+  ================  ===  ========  ===========================================================
+
+Behaviour and latency
+  A request taken at edge *t* has its response valid in cycle *t + 1*; it holds, unchanged, until
+  ``rsp_ready_i``. One response is in flight; with ``rsp_ready_i`` high the target takes a
+  request in every cycle. Exception to the general rules: ``req_ready_o`` depends on
+  ``rsp_ready_i`` in the same cycle (one gate), so a waiting response taken in a cycle frees
+  the stage for a request in the same cycle. A write to a read-only register is not an error:
+  ``read_ok_i`` says only whether the offset exists.
+
+Assertions
+  the response holds, unchanged, until taken; no request is taken while a response waits that
+  is not taken in the same cycle.

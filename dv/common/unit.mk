@@ -5,7 +5,7 @@ COMMON_TB_FILES = -f rtl/pkg/pkg.f $(COMMON_RTL) -f rtl/common/tech_models.f -Id
                   dv/common/dl_common_tb_pkg.sv
 
 COMMON_TESTS := fifo_sync fifo_async secded rr_arb spill_reg lzc onehot_to_bin credit_counter \
-  rst_sync sync clock_gate cdc_handshake ram_1p ram_1r1w
+  rst_sync sync clock_gate cdc_handshake ram_1p ram_1r1w reg_rsp
 TESTS += $(addprefix common_,$(COMMON_TESTS))
 
 # Benches that a test bench instantiates besides its top.

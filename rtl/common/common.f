@@ -6,6 +6,7 @@ rtl/common/dl_fifo_sync.sv
 rtl/common/dl_fifo_async.sv
 rtl/common/dl_cdc_handshake.sv
 rtl/common/dl_spill_reg.sv
+rtl/common/dl_reg_rsp.sv
 rtl/common/dl_onehot_to_bin.sv
 rtl/common/dl_rr_arb.sv
 rtl/common/dl_lzc.sv

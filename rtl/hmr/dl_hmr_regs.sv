@@ -90,15 +90,12 @@ module dl_hmr_regs #(
   // Request decode
   // ---------------------------------------------------------------------------------------------
 
-  logic        rsp_pending_q;
   logic        accept;
   logic        do_write;
   logic        write_byte0;
   logic [11:0] word_offset;
   logic [31:0] wmask;
 
-  assign req_ready_o = !rsp_pending_q || rsp_ready_i;
-  assign accept      = req_valid_i && req_ready_o;
   assign do_write    = accept && req_i.we;
   assign write_byte0 = do_write && req_i.be[0];
   assign word_offset = {req_i.offset[11:2], 2'b00};
@@ -400,39 +397,27 @@ module dl_hmr_regs #(
     end
   end
 
-
-  rsp_t rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid
-    if (!rst_ni) begin
-      rsp_pending_q <= 1'b0;
-    end else if (accept) begin
-      rsp_pending_q <= 1'b1;
-    end else if (rsp_ready_i) begin
-      rsp_pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : proc_rsp_data
-    if (accept) begin
-      rsp_q.rdata <= req_i.we ? '0 : read_data;
-      // A write to a read-only register is ignored without an error, as everywhere in the
-      // register map; only the writable offsets decode a write.
-      rsp_q.err   <= !read_ok;
-      rsp_q.src   <= req_i.src;
-    end
-  end
-
-  assign rsp_valid_o = rsp_pending_q;
-  assign rsp_o       = rsp_q;
+  // One response register: the request is taken when no response waits or the waiting one is
+  // taken; a write to a read-only register is ignored without an error (read_ok covers only
+  // the offsets that exist).
+  dl_reg_rsp #(
+    .rsp_t(rsp_t)
+  ) u_rsp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(req_valid_i),
+    .req_we_i   (req_i.we),
+    .req_src_i  (req_i.src),
+    .req_ready_o(req_ready_o),
+    .accept_o   (accept),
+    .read_data_i(read_data),
+    .read_ok_i  (read_ok),
+    .rsp_valid_o(rsp_valid_o),
+    .rsp_ready_i(rsp_ready_i),
+    .rsp_o      (rsp_o)
+  );
 
 `ifndef SYNTHESIS
-  // A response holds until it is taken.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
-    rsp_o
-  ))
-  else $error("dl_hmr_regs: response changed before it was taken");
   // No pair is active or pending together with a triple that shares a core.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pair_busy & triple_busy) == '0)
   else $error("dl_hmr_regs: overlapping groups active or pending");
