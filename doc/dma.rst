@@ -23,11 +23,12 @@ Summary
   configuration check makes ``DmaWordPorts * 4 = BeatBytes``, so one beat-aligned beat of the
   scratchpad is one word on each DMA word port: both sides of the datapath move one beat per
   core cycle.
-* Per channel: descriptor FIFO (4 entries), completion FIFO (8 entries), up to
-  ``Cfg.DmaBursts`` read bursts in flight (8 / 2) with a reorder buffer of ``DmaBursts x 16``
-  beats, up to ``Cfg.DmaBursts`` write bursts in flight, a realigning datapath, a QoS class for
-  its scratchpad requests, and a token bucket (its fabric source regulator, *QoS class and token
-  bucket*).
+* Per channel: descriptor FIFO (4 entries), completion FIFO (8 entries), a read capacity of
+  ``Cfg.DmaBursts`` full bursts (8 / 2): a reorder buffer of ``DmaBursts x 16`` beats whose
+  credit is counted in beats, and ``DmaBursts`` local read IDs with up to two bursts outstanding
+  on each (*Bursts in flight*, below); up to ``Cfg.DmaBursts`` write bursts in flight, a
+  realigning datapath, a QoS class for its scratchpad requests, and a token bucket (its fabric
+  source regulator, *QoS class and token bucket*).
 * One descriptor is active per channel at a time; inside it, row generation, burst issue,
   response handling, realignment and writes run as a pipeline with credits and FIFOs, and every
   row of a 2D transfer overlaps the others.
@@ -51,9 +52,10 @@ module                 function
                        stop, abort, discard), completion, wiring of its pipeline
 ``dl_dma_rowgen``      rows of the active descriptor: addresses, region checks, beat counts,
                        shift and strobes of each row
-``dl_dma_rd``          read side: bursts of each row (16 beats, 4 KiB, row end), burst-slot
-                       allocation, AXI AR, scratchpad read beats, R error detection
-``dl_dma_buf``         reorder buffer: one 16-beat region per burst slot, in-order read-out
+``dl_dma_rd``          read side: bursts of each row (16 beats, 4 KiB, row end) against the
+                       buffer's beat credit, AXI AR, scratchpad read beats, R error detection
+``dl_dma_buf``         reorder buffer: a ring of beats allocated per burst, read IDs and their
+                       outstanding bursts, in-order read-out
 ``dl_dma_realign``     realigner: source beats to destination beats with byte strobes, burst
                        boundaries of the destination
 ``dl_dma_wr``          write side: AW and W of fabric destinations (B counting, errors), the
@@ -103,7 +105,8 @@ port                        dir   type                         meaning
 
 Fabric source rules kept by every channel (fabric-master document, Sources): INCR bursts of at
 most 16 beats, full beat size (``size = log2(BeatBytes)``), beat-aligned addresses, never across
-4 KiB; local read IDs 0 .. ``DmaBursts - 1`` (the burst slot), local write ID 0; ``qos``,
+4 KiB; local read IDs 0 .. ``DmaBursts - 1`` (taken in turn, at most two bursts outstanding on
+each, and at most ``DmaBursts x 16`` read beats outstanding), local write ID 0; ``qos``,
 ``lock``, ``region``, ``user`` 0; ``cache`` ``4'b0010`` (normal non-cacheable), ``prot`` 0;
 ``r_ready`` and ``b_ready`` always 1 (room for every read beat is reserved before its AR is
 sent); AR and AW valid and payload come from registers and hold until ready; an AW is sent only
@@ -167,10 +170,12 @@ requester's staging registers (which keep their values) into the channel's descr
 ==================  ============  ======  ===========  ==============================================
 offset              name          access  reset        fields
 ==================  ============  ======  ===========  ==============================================
-0x000               INFO          RO      build        [3:0] channels, [7:4] bursts in flight per
-                                                       channel, [11:8] word ports, [15:12]
-                                                       descriptor FIFO depth, [19:16] completion
-                                                       FIFO depth, [23:20] log2 beat bytes
+0x000               INFO          RO      build        [3:0] channels, [7:4] read capacity
+                                                       per channel in 16-beat bursts
+                                                       (``DmaBursts``), [11:8] word ports,
+                                                       [15:12] descriptor FIFO depth, [19:16]
+                                                       completion FIFO depth, [23:20] log2 beat
+                                                       bytes
 0x010               SRC           RW      0            staging: source address
 0x014               DST           RW      0            staging: destination address
 0x018               ROW_BYTES     RW      0            staging: [23:0] bytes per row
@@ -296,7 +301,7 @@ Pipeline
 ::
 
    CH_PUSH -> desc FIFO -> active desc -> dl_dma_rowgen -+-> rd row FIFO -> dl_dma_rd --+--> AR ---> fabric
-                                                         |                  (slots)      +--> spm read beats -> dl_dma_spm
+                                                         |           (beat credit, IDs)  +--> spm read beats -> dl_dma_spm
                                                          +-> realign row FIFO            |
    fabric R ------------------------------+---> dl_dma_buf (reorder, DmaBursts x 16 beats)
    dl_dma_spm assembled read beats -------+        | in order
@@ -321,26 +326,53 @@ dst mod B``, ``N = ROW_BYTES``:
   compare: fabric is ``addr[31]``, scratchpad ``addr[31:SpmAddrBits] == SpmBase[31:SpmAddrBits]``).
 
 Divisions by ``B`` are shifts. The row goes to the read-side row FIFO (4 entries: beat address,
-``Ks``) and to the realigner's row FIFO (``DmaBursts + 2`` entries, so that short rows do not
-limit the bursts in flight).
+``Ks``) and to the realigner's row FIFO (``DmaBursts + 2`` entries: rows of one burst or less
+keep up to ``DmaBursts + 2`` rows in flight).
 
 Read side (``dl_dma_rd``). The bursts of a row: ``len = min(16, beats to the next 4 KiB
-boundary, beats left in the row)``, one per cycle while a burst slot is free. Slots are used
-in order (a ring of ``DmaBursts``); a slot is free again when its last beat has left the
-reorder buffer, so each burst's read data has its place before the AR is sent, and the channel
-always takes R. A fabric source sends the burst as an AR with local ID = slot. A scratchpad
-source sends it to its scratchpad read sequencer, which offers one read beat per cycle to the
-port engine (beat address, slot, beat index). R beats write the reorder buffer at ``{ID,
-beats received for that ID}``; ``resp[1]`` (SLVERR, DECERR) on any beat is a read error. Reads
-outstanding: ARs sent and not yet answered by their last beat.
+boundary, beats left in the row)``, one per cycle while the reorder buffer has credit for it:
+at least ``len`` free beats, and a next read ID with fewer than two bursts outstanding. The
+burst is then *allocated* (its beats of the buffer and its place in the ID's queue are taken)
+in the cycle it enters the burst register, so each burst's read data has its place before the
+AR is sent, and the channel always takes R. A fabric source sends the burst as an AR with the
+allocated local ID. A scratchpad source sends it to its scratchpad read sequencer, which offers
+one read beat per cycle to the port engine (beat address, ID, beat index). ``resp[1]`` (SLVERR,
+DECERR) on any R beat is a read error. Reads outstanding: ARs sent and not yet answered by
+their last beat (at most ``2 x DmaBursts``).
 
-Reorder buffer (``dl_dma_buf``). ``DmaBursts x 16`` beats of ``MstDataBits`` in a
+Reorder buffer (``dl_dma_buf``). A ring of ``DmaBursts x 16`` beats of ``MstDataBits`` in a
 ``dl_ram_1r1w`` (flow-offload 128 x 128 bits = 16 Kibit, two ``fakeregfile_128x64`` tiles;
-board-mgmt 32 x 64 bits = 2 Kibit, flops). Per slot a register holds its length and a counter
-its received beats. The read-out takes the slots in allocation order: the beat at the read
-pointer is available when its slot's received count exceeds its index (a compare of registers);
-one RAM read per cycle while the 4-entry output FIFO has room for it counting the read in
-flight, so the read-out sustains one beat per cycle.
+board-mgmt 32 x 64 bits = 2 Kibit, flops), with a free-beat count (the read credit, in beats),
+an allocation pointer, a read pointer and one *written* flag per beat.
+
+* Allocation: a burst of ``n`` beats takes the ``n`` ring positions from the allocation pointer
+  on (the pointer advances by ``n``, the free count drops by ``n``) and the next read ID in turn
+  (a ring of ``DmaBursts`` IDs); its first position and length enter that ID's queue (two
+  entries).
+* Writes: a read beat (an R beat by its ID, or an assembled scratchpad read beat by its tag's
+  ID) belongs to the oldest burst of its ID, since AXI keeps the order per ID and the port
+  engine keeps the order of each channel's read beats. Each ID has a register with the ring
+  position of its next beat and a counter of the beats its oldest burst has received: the beat
+  is written there and its written flag set; after the burst's last beat the ID's queue pops
+  and the register takes the next burst's first position. Bursts of different IDs are written
+  in any order and may interleave.
+* Read-out: in ring order, that is in allocation order, which is the order of the rows' source
+  beats. The beat at the read pointer is available when its written flag is set (one flag
+  selected by a register); one RAM read per cycle while the 4-entry output FIFO has room for it
+  counting the read in flight, so the read-out sustains one beat per cycle. Each beat read
+  clears its flag and gives one beat of credit back.
+
+Bursts in flight. The configuration's bursts in flight per channel (``Cfg.DmaBursts``, the
+requirements' eight for flow-offload and two for board-mgmt) set the channel's read capacity:
+the reorder buffer holds that many full 16-beat bursts and the channel has that many local read
+IDs. The credit is counted in beats, not in bursts, so a short burst (the tail of a row whose
+source is not beat-aligned, a row shorter than 16 beats) takes only its own beats; and each ID
+may carry two bursts, so that the short bursts do not run out of IDs while the buffer still has
+room. Up to ``2 x DmaBursts`` ARs are therefore outstanding when bursts are short, and never
+more than ``DmaBursts x 16`` beats. With eight bursts counted as bursts (one per ID, whatever
+their length), a copy whose rows need a short tail burst cannot reach the requirements' DMA
+target (*Performance*); this reading of the figure is this document's, and the architecture's
+"up to 8 / 2 bursts in flight" is kept as the read capacity in beats.
 
 Realigner (``dl_dma_realign``). For each row it takes ``Ks`` source beats in order and emits
 ``Kd`` destination beats. Step ``i`` (``0 <= i < Kd + 1 - lead``) consumes source beat ``i``
@@ -413,11 +445,13 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
   and fabric arbitration 1 core cycle; AR crossing about 3 fabric cycles (6 ns = 2.4 core
   cycles); memory latency 120 fabric cycles (240 ns = 96 core cycles); R crossing about 3 core
   cycles: about 103 core cycles, say ``L = 105`` with the R routing register.
-* A burst slot is busy from its AR to the read-out of its last beat: ``L + 16 + 3`` (buffer
-  read and output FIFO) = about 124 cycles for a 16-beat burst. With 8 slots per channel the read
-  side sustains ``8 x 16 / 124 = 1.03`` beats per cycle, more than the R channel's one beat per
-  core cycle, so the R channel is the limit and the slots never run dry (two slots of margin
-  against ``L`` up to about 140 cycles).
+* A beat of read credit is held from the allocation of its burst (one cycle before the AR) to
+  the read-out of the beat: ``L`` plus its place in the burst plus about 3 cycles (buffer write,
+  read and the output FIFO), about ``L + 12`` = 117 cycles on average for 16-beat bursts. The
+  R channel's one beat per core cycle therefore needs about 117 beats of credit; the buffer has
+  128 (eight full bursts), so the R channel is the limit. Bursts do not limit it: a burst of
+  ``n`` beats holds one of the ``2 x DmaBursts`` = 16 queue places for about ``L + n`` cycles,
+  and 16 places cover ``L`` for any average burst of more than about 7 beats.
 * The rest of the pipeline moves one beat per cycle: buffer read-out (one RAM read per cycle with
   a 4-entry output FIFO), realigner (one step per cycle), port engine (one beat per cycle onto
   the four word ports, 4-entry port FIFOs), scratchpad (one word per port per cycle on four
@@ -425,16 +459,19 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
 * 64 KiB is 4,096 beats when the rows are beat-aligned: about ``L + 4,096 + 10`` = 4,211 core
   cycles from the push to the last write, 0.973 beats = **3.89 words per core cycle**, above the
   3.5 target with no competing traffic.
-* Rows whose source is not beat-aligned: each row then spans one source beat more and, when
-  its beats do not fit whole bursts, needs one burst more. The read side is then limited by the
-  bursts in flight, not by the R channel: ``DmaBursts x`` (average beats per burst) ``/ (L +
-  16 + 3)``. A 2D copy of 256-byte rows from an unaligned source needs two bursts per row (16
-  beats and 1), 8.5 beats on average: ``8 x 8.5 / 124 = 0.55`` beat, about 2.2 words per core
-  cycle, below the target. Rows of 1 KiB (five bursts of 65 beats, 13 on average) give about
-  0.84 beat, 3.3 words per cycle. The limit is that of the configuration (eight bursts in
-  flight per channel, one AXI ID each); *Known issues* lists it. An unaligned destination
-  with a beat-aligned source costs only the extra destination beat of each row (one realigner
-  step, 17 per 16 beats at 256-byte rows).
+* Rows whose source is not beat-aligned: each row then spans one source beat more (the
+  realigner takes ``Ks = Kd + 1`` steps) and, when its beats do not fit whole bursts, needs one
+  burst more: a 1 KiB row from 3 bytes past a beat boundary reads 65 beats in five bursts (16,
+  16, 16, 16 and 1, or split where a 4 KiB boundary falls, always five). The beat credit holds
+  only the beats, so the R channel stays the limit: 65 source beats per 64 destination beats,
+  at most ``64 / 65`` beat = 3.94 words per core cycle. Counted in bursts (eight bursts of one
+  ID each, a burst slot busy ``L + n + 4`` cycles whatever its length ``n``), the same copy
+  would be limited to ``8 x 13 / (L + 13 + 4)`` = 0.85 beat, 3.3 words per cycle, below the
+  target: with the memory round trip of the target, eight bursts of 13 beats on average do not
+  cover it. A 256-byte row from an unaligned source (17 beats: bursts of 16 and 1) is limited
+  in the same way to 2.2 words per cycle counted in bursts and by the R channel (16 / 17 beat)
+  counted in beats. An unaligned destination with a beat-aligned source costs only the extra
+  destination beat of each row (one realigner step, 17 per 16 beats at 256-byte rows).
 * One active descriptor per channel: between two descriptors of one channel the pipeline empties
   (about ``L`` cycles); the target is one descriptor. Other channels fill such gaps.
 
@@ -468,9 +505,11 @@ Assertions
 
 Each module ends with concurrent assertions (``ifndef SYNTHESIS``): AR and AW within 16 beats and
 one 4 KiB page, INCR, stable until ready; W stable until ready, W only for sent AWs, ``w.last``
-exactly on each burst's last beat; R only for an allocated slot and never beyond its length; B
-only with a write burst outstanding; scratchpad requests stable until granted, responses exactly
-one cycle after a grant; the port engine's read data FIFOs and tag FIFO never overflow and their
+exactly on each burst's last beat; R only for an ID with a burst outstanding and never beyond
+its length, at most two bursts per read ID and ``DmaBursts x 16`` beats allocated; a beat read
+out only once written, never written twice before it is read; B only with a write burst
+outstanding; scratchpad requests stable until granted, responses exactly one cycle after a
+grant; the port engine's read data FIFOs and tag FIFO never overflow and their
 heads agree; credit counters never under- or overflow; the completion FIFO is never pushed when
 full; one-hot arbiter grants; no state other than ``Idle`` takes a new descriptor.
 
