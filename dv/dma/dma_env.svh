@@ -393,7 +393,10 @@ class dma_env;
   function string max_reads();
     string t;
     t = "";
-    foreach (rules[ch]) t = {t, $sformatf("%0d ", rules[ch].max_reads_open)};
+    foreach (rules[ch]) begin
+      t = {t, $sformatf("%0d (%0d beats) ", rules[ch].max_reads_open,
+                        rules[ch].max_read_beats_open)};
+    end
     return t;
   endfunction
 

@@ -155,9 +155,10 @@ module dl_dma_chan #(
   al_row_t                          al_row;
   logic                             al_row_ready;
   logic                             alloc_valid;
-  logic       [       SlotBits-1:0] alloc_slot;
   logic       [        LenBits-1:0] alloc_len;
-  logic                             slot_free;
+  logic       [       SlotBits-1:0] alloc_id;
+  logic                             alloc_id_ok;
+  logic       [    BufFreeBits-1:0] alloc_free;
   logic                             ar_valid;
   logic       [Cfg.AxiAddrBits-1:0] ar_addr;
   logic       [        LenBits-1:0] ar_len;
@@ -227,10 +228,11 @@ module dl_dma_chan #(
     .row_valid_i  (rd_row_valid),
     .row_i        (rd_row),
     .row_ready_o  (rd_row_ready),
+    .alloc_id_i   (alloc_id),
+    .alloc_id_ok_i(alloc_id_ok),
+    .alloc_free_i (alloc_free),
     .alloc_valid_o(alloc_valid),
-    .alloc_slot_o (alloc_slot),
     .alloc_len_o  (alloc_len),
-    .free_i       (slot_free),
     .ar_valid_o   (ar_valid),
     .ar_addr_o    (ar_addr),
     .ar_len_o     (ar_len),
@@ -261,12 +263,13 @@ module dl_dma_chan #(
     .rst_ni       (rst_ni),
     .stop_i       (stop),
     .flush_i      (flush),
+    .alloc_id_o   (alloc_id),
+    .alloc_id_ok_o(alloc_id_ok),
+    .alloc_free_o (alloc_free),
     .alloc_valid_i(alloc_valid),
-    .alloc_slot_i (alloc_slot),
     .alloc_len_i  (alloc_len),
-    .free_o       (slot_free),
     .wr_valid_i   (buf_wr_valid),
-    .wr_slot_i    (buf_wr_slot),
+    .wr_id_i      (buf_wr_slot),
     .wr_data_i    (buf_wr_data),
     .out_valid_o  (src_valid),
     .out_data_o   (src_data),

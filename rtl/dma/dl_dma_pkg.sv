@@ -18,8 +18,10 @@ package dl_dma_pkg;
   localparam int unsigned BurstBeats = 16;  // longest AXI burst
   localparam int unsigned LenBits = 4;  // beats - 1 of a burst
   localparam int unsigned BeatCntBits = 22;  // beats of one row: up to 2^21 + 1 (8-byte beats)
-  localparam int unsigned MaxSlots = 8;  // burst slots per channel, at most
+  localparam int unsigned MaxSlots = 8;  // read IDs per channel, at most
   localparam int unsigned SlotBits = 3;
+  localparam int unsigned BurstsPerId = 2;  // read bursts outstanding per read ID
+  localparam int unsigned BufFreeBits = 8;  // free beats of a reorder buffer: 0 .. 128
   localparam int unsigned RdBeats = 8;  // read beats inside the scratchpad port engine
   localparam int unsigned PortFifoDepth = 4;  // word ops per scratchpad port FIFO
   localparam int unsigned WFifoDepth = 20;  // W beats per channel: a burst and four of the next

@@ -1,10 +1,11 @@
 // dl_dma_rd: read side of one DMA channel. Splits each row into bursts of at most 16 beats that
-// end at the row's end and never cross 4 KiB, one burst per cycle while a burst slot is free.
-// Slots are taken in ring order and given back by the reorder buffer (free_i) when their last
-// beat has left it, so the data of every burst has its place before the burst is sent. A
-// fabric source sends each burst as an AR (local ID = slot); a scratchpad source offers it beat
-// by beat to the scratchpad port engine (beat address, slot, beat index). Counts the ARs
-// without their last R beat and flags SLVERR / DECERR on any R beat (rd_err_o).
+// end at the row's end and never cross 4 KiB, one burst per cycle while the reorder buffer has
+// credit for it (free beats for its length, and room on the next read ID). The burst is
+// allocated in the buffer (alloc_valid_o) as it enters the burst register, so the data of every
+// burst has its place before the burst is sent. A fabric source sends each burst as an AR
+// (local ID = the allocated ID); a scratchpad source offers it beat by beat to the scratchpad
+// port engine (beat address, ID, beat index). Counts the ARs without their last R beat and
+// flags SLVERR / DECERR on any R beat (rd_err_o).
 // Latency: a row at the input gives its first burst in the burst register one cycle later.
 // Handshakes: row valid/ready; AR valid/ready (AXI rules: valid and payload held until ready);
 // scratchpad beats valid/ready. stop_i stops new bursts and scratchpad beats, never a raised AR.
@@ -24,11 +25,12 @@ module dl_dma_rd #(
   input logic row_valid_i,
   input dl_dma_pkg::rd_row_t row_i,
   output logic row_ready_o,
-  // slot allocation to the reorder buffer, slot release from it
+  // allocation in the reorder buffer: its credit and next read ID, the allocated burst
+  input logic [dl_dma_pkg::SlotBits-1:0] alloc_id_i,
+  input logic alloc_id_ok_i,
+  input logic [dl_dma_pkg::BufFreeBits-1:0] alloc_free_i,
   output logic alloc_valid_o,
-  output logic [dl_dma_pkg::SlotBits-1:0] alloc_slot_o,
   output logic [dl_dma_pkg::LenBits-1:0] alloc_len_o,
-  input logic free_i,
   // AXI read address
   output logic ar_valid_o,
   output logic [Cfg.AxiAddrBits-1:0] ar_addr_o,
@@ -54,11 +56,12 @@ module dl_dma_rd #(
   import dl_dma_pkg::*;
 
   localparam int unsigned Lb = beat_log2(Cfg);
-  localparam int unsigned Slots = Cfg.DmaBursts;
+  localparam int unsigned Ids = Cfg.DmaBursts;
+  localparam int unsigned MaxReads = BurstsPerId * Ids;
   localparam int unsigned CntW = BeatCntBits;
-  localparam int unsigned SlotCntW = $clog2(Slots + 1);
+  localparam int unsigned ReadCntW = $clog2(MaxReads + 1);
 
-  if (!dl_pkg::dl_cfg_valid(Cfg) || (Slots > MaxSlots)) begin : gen_cfg_check
+  if (!dl_pkg::dl_cfg_valid(Cfg) || (Ids > MaxSlots)) begin : gen_cfg_check
     $fatal(1, "dl_dma_rd: invalid configuration");
   end
 
@@ -66,24 +69,23 @@ module dl_dma_rd #(
   // Current row and burst split
   // ---------------------------------------------------------------------------------------------
 
-  logic                row_q;  // a row is being split
-  logic [        31:0] row_addr_q;
-  logic [    CntW-1:0] row_left_q;
-  logic [         4:0] to_page;  // beats to the next 4 KiB boundary, capped at 16
-  logic [         4:0] burst_beats;
-  logic                burst_go;  // a burst is formed this cycle
-  logic                row_last;  // ... and it ends the row
-  logic                burst_free;  // the burst register is free or freed this cycle
-  logic [SlotCntW-1:0] slots_used_q;
-  logic                slot_free;
+  logic            row_q;  // a row is being split
+  logic [    31:0] row_addr_q;
+  logic [CntW-1:0] row_left_q;
+  logic [     4:0] to_page;  // beats to the next 4 KiB boundary, capped at 16
+  logic [     4:0] burst_beats;
+  logic            burst_go;  // a burst is formed this cycle
+  logic            row_last;  // ... and it ends the row
+  logic            burst_free;  // the burst register is free or freed this cycle
+  logic            credit;  // the reorder buffer can take the burst
 
   // The last 16 beats before a 4 KiB boundary have the address bits above the low four beat
   // bits all ones; there the burst stops at the boundary.
   assign to_page     = (&row_addr_q[11:Lb+4]) ? (5'd16 - 5'(row_addr_q[Lb+3:Lb])) : 5'd16;
   assign burst_beats = ((row_left_q < CntW'(to_page)) ? 5'(row_left_q) : to_page);
   assign row_last    = (row_left_q == CntW'(burst_beats));
-  assign slot_free   = (slots_used_q != SlotCntW'(Slots));
-  assign burst_go    = row_q && slot_free && burst_free && !stop_i;
+  assign credit      = alloc_id_ok_i && (alloc_free_i >= BufFreeBits'(burst_beats));
+  assign burst_go    = row_q && credit && burst_free && !stop_i;
   assign row_ready_o = !row_q || (burst_go && row_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_row_state
@@ -116,7 +118,6 @@ module dl_dma_rd #(
   logic [  LenBits-1:0] burst_len_q;
   logic [  LenBits-1:0] burst_beat_q;
   logic [ SlotBits-1:0] burst_slot_q;
-  logic [ SlotBits-1:0] alloc_ptr_q;
   logic                 ar_hs;
   logic                 spm_hs;
   logic                 burst_done;
@@ -128,23 +129,13 @@ module dl_dma_rd #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_burst_state
     if (!rst_ni) begin
-      burst_q      <= 1'b0;
-      alloc_ptr_q  <= '0;
-      slots_used_q <= '0;
+      burst_q <= 1'b0;
     end else if (flush_i) begin
-      burst_q      <= 1'b0;
-      alloc_ptr_q  <= '0;
-      slots_used_q <= '0;
-    end else begin
-      if (burst_go) begin
-        burst_q <= 1'b1;
-      end else if (burst_done) begin
-        burst_q <= 1'b0;
-      end
-      if (burst_go) begin
-        alloc_ptr_q <= (alloc_ptr_q == SlotBits'(Slots - 1)) ? '0 : alloc_ptr_q + SlotBits'(1);
-      end
-      slots_used_q <= slots_used_q + SlotCntW'(burst_go) - SlotCntW'(free_i);
+      burst_q <= 1'b0;
+    end else if (burst_go) begin
+      burst_q <= 1'b1;
+    end else if (burst_done) begin
+      burst_q <= 1'b0;
     end
   end
 
@@ -154,7 +145,7 @@ module dl_dma_rd #(
       burst_upper_q <= upper_bits_i;
       burst_len_q   <= LenBits'(burst_beats - 5'd1);
       burst_beat_q  <= '0;
-      burst_slot_q  <= alloc_ptr_q;
+      burst_slot_q  <= alloc_id_i;
     end else if (spm_hs) begin
       burst_addr_q <= burst_addr_q + (32'd1 << Lb);
       burst_beat_q <= burst_beat_q + LenBits'(1);
@@ -162,7 +153,6 @@ module dl_dma_rd #(
   end
 
   assign alloc_valid_o = burst_go;
-  assign alloc_slot_o  = alloc_ptr_q;
   assign alloc_len_o   = LenBits'(burst_beats - 5'd1);
 
   // A raised AR is held until its ready whatever stop_i does (AXI rule).
@@ -180,7 +170,7 @@ module dl_dma_rd #(
   // Outstanding reads and errors
   // ---------------------------------------------------------------------------------------------
 
-  logic [SlotCntW-1:0] reads_out_q;
+  logic [ReadCntW-1:0] reads_out_q;
   logic                r_last_hs;
 
   assign r_last_hs = r_valid_i && r_last_i;
@@ -189,7 +179,7 @@ module dl_dma_rd #(
     if (!rst_ni) begin
       reads_out_q <= '0;
     end else begin
-      reads_out_q <= reads_out_q + SlotCntW'(ar_hs) - SlotCntW'(r_last_hs);
+      reads_out_q <= reads_out_q + ReadCntW'(ar_hs) - ReadCntW'(r_last_hs);
     end
   end
 
@@ -220,11 +210,8 @@ module dl_dma_rd #(
     (CntW'(burst_beats) <= row_left_q));
   r_only_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_last_hs |-> reads_out_q != '0);
-  slots_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (slots_used_q <= SlotCntW'(Slots)) && !(free_i && (slots_used_q == '0)));
   reads_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reads_out_q <= SlotCntW'(Slots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reads_out_q <= ReadCntW'(MaxReads));
   no_flush_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> quiet_o);
 `endif
