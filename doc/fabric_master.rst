@@ -158,10 +158,13 @@ AR and AW have one arbiter each (``dl_fabric_mst_arb``). Requests are the source
 AxQOS (0-15) otherwise, so aged requests rank above every AxQOS and equal to each other. The
 highest rank wins; requests of equal rank share round-robin (``dl_rr_arb``). The highest rank
 is found flat, without a chain of comparators: a request is at the top rank when it is aged,
-or, when no request is aged, when no other request has a higher AxQOS (one 4-bit compare per
-pair of sources, all in parallel, then one OR per source). A source's wait counter counts its
-cycles of waiting, saturates at 65,535 and clears at its grant (or when it stops requesting);
-the granted source's count is the wait reported to the counters.
+or, when no request is aged, when no other request has a higher AxQOS (one comparison per pair
+of sources, all in parallel, then one OR per source). A source's AxQOS is its QOS_IN while its
+request is in profile and its QOS_OUT otherwise (*Token-bucket regulators*); the four
+comparisons of each pair (each source in or out of profile) are made from the SRC_CTRL settings
+alone, and the in-profile bits of the cycle's requests only select one of them. A source's wait
+counter counts its cycles of waiting, saturates at 65,535 and clears at its grant (or when it
+stops requesting); the granted source's count is the wait reported to the counters.
 
 Every source is granted eventually: a waiting source becomes aged after ``AGE_LIMIT`` cycles,
 and aged sources share round-robin, so an aged source waits at most for the other aged sources,
@@ -190,7 +193,8 @@ With the regulator disabled (reset state), every request is in profile and carri
 and the level is held at 256 ``BUCKET`` (the bucket is full when the regulator is enabled).
 
 Implementation: *L* >= 256 *n* is evaluated as "the whole beats of *L* exceed ``len``" (no
-adder between the request and its AxQOS). The next level is computed for each of the four
+adder between the request and its AxQOS); the regulator gives this in-profile flag to the
+arbiters beside the AxQOS (*Arbitration*). The next level is computed for each of the four
 outcomes of the cycle (no grant, AR, AW, both) from *L*, the request lengths and the settings,
 with the cap compared as *L* - 256 *g* > 256 ``BUCKET`` - ``RATE`` beside the addition; the
 grants, which come late from the arbiters, only select among the four. The rule above is
@@ -284,38 +288,39 @@ Timing at 400 MHz
 Measured with ``make synth-dl_fabric_mst`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns,
 clk_fabric 2.0 ns, unplaced netlist, the port budgets of the implementation document: 30 % of
 the period as input delay and 30 % as output delay, so a path from an input to an output has
-40 % of the period, 1.0 ns): 43,192 cells, 5,297 flip-flops, worst setup slack -20.4 ps on 3
-endpoints, all input-to-output paths from a DMA source's request to a DMA source's ``ar_ready``
-/ ``aw_ready`` (``dma_req_i`` -> ``dma_rsp_o``, 21 logic levels). Input to register: +625.4
-ps; register to register: +1710.3 ps; the clk_fabric side and the crossings meet timing by
-999.6 ps and more. The failing paths and what is left of them:
+40 % of the period, 1.0 ns): 45,680 cells, 5,815 um2, 5,297 flip-flops, worst setup slack
++41.9 ps, no failing endpoint. The worst paths are input to output, from a burst source's
+request to a burst source's ``ar_ready`` / ``aw_ready`` (``dma_req_i`` -> ``refill_rsp_o``, 18
+logic levels, +41.9 ps; ``dma_req_i`` -> ``dma_rsp_o`` +55.1 ps). Input to register: +636.2
+ps; register to register: +1698.5 ps; the clk_fabric side and the crossings meet timing by
+999.6 ps and more.
 
 * Address-channel grant. The longest path is a burst source's ``len`` -> the in-profile test
-  of its regulator (the whole beats of the level against ``len``, an 8-bit compare) -> its
-  AxQOS -> the top-rank vector of the arbiter (4-bit compares between every pair of sources,
-  then one OR per source) -> the round-robin search of ``dl_rr_arb`` -> the grant, which is
-  the source's ready in the same cycle (*Arbitration*) and which multiplexes the payload into
-  the crossing's FIFO (an AND-OR by the one-hot grant).
+  of its regulator (the whole beats of the level against ``len``, an 8-bit compare) -> the
+  selection among the four precomputed AxQOS comparisons of each pair of sources -> one OR per
+  source (the top-rank vector) -> the round-robin search of ``dl_rr_arb`` -> the grant, which
+  is the source's ready in the same cycle (*Arbitration*) and which multiplexes the payload
+  into the crossing's FIFO (an AND-OR by the one-hot grant). The pair comparisons depend only
+  on the SRC_CTRL settings, so the 4-bit comparators are off the path (the former structure,
+  AxQOS selected first and then compared, failed by 20.4 ps on this path; the comparisons cost
+  about 2,500 cells).
 * The per-class counters are off this path: the events are registered and counted one cycle
   later (*Registers*). The token buckets are off it as well: the next level is computed for
   the four grant outcomes in parallel and the grant only selects (*Token-bucket
   regulators*).
-* Why a request reaches its ready combinationally: this document makes the ready of a burst
-  source its grant of the same cycle, decided among the requests of that cycle with the
-  AxQOS of that cycle (*Arbitration*), and the tests check exactly that at the source ports
-  (strict AxQOS order of the cycle, the AxQOS and the counters of the grant cycle). The unit
-  interfaces (*Unit interfaces*, Fabric source ports: AXI4 valid/ready) do not require it;
-  AXI4 lets a subordinate register its ready. Cutting the path takes a register stage in
-  front of the arbiter for each burst source and channel (``dl_spill_reg``), at one cycle of
-  latency from a burst source's request to its grant; the arbitration, the AxQOS and the
-  counters then apply at the stage's output, which changes this document's *Arbitration* and
-  *Registers* sections and the test bench's models of them. That is not done: the remaining
-  violation is 20.4 ps at the generic input budget, and the DMA unit, whose outputs these
-  paths start from, does not exist yet.
+* The ready of a burst source stays its grant of the same cycle, decided among the requests of
+  that cycle with the AxQOS of that cycle (*Arbitration*), as the tests check at the source
+  ports (strict AxQOS order of the cycle, the AxQOS and the counters of the grant cycle). A
+  registered ready (a ``dl_spill_reg`` in front of the arbiter for each burst source and
+  channel) would cut the path altogether, at one cycle of latency from a burst source's request
+  to its grant, with the arbitration, the AxQOS and the counters applied at the stage's output;
+  that changes the *Arbitration* and *Registers* sections and the test bench's models, and it
+  is not needed at this budget. At the cluster top the paths are shorter than at the unit's
+  generic budget: ``dl_dma`` and the L1 drive every AR and AW field from a register.
 
 About 100 ps of the worst path are buffers after the grant, which drives the regulator's
-selects, the counters' event registers and the port. The L1 refill's ready has the same
-structure and passes by 40.5 ps; the word sources start from their own registers.
+selects, the counters' event registers and the port; the word sources start from their own
+registers.
 
 Assertions
 ----------

@@ -207,6 +207,8 @@ module dl_fabric_mst #(
   logic     [  NumSrc-1:0]                aw_req;
   logic     [  NumSrc-1:0][          3:0] ar_qos;
   logic     [  NumSrc-1:0][          3:0] aw_qos;
+  logic     [  NumSrc-1:0]                ar_in_profile;
+  logic     [  NumSrc-1:0]                aw_in_profile;
   logic     [  NumSrc-1:0]                ar_gnt;
   logic     [  NumSrc-1:0]                aw_gnt;
   logic     [  NumSrc-1:0]                ar_take;  // accepted AR grant
@@ -265,20 +267,22 @@ module dl_fabric_mst #(
       .BucketBits(8),
       .FracBits  (8)
     ) u_regulator (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (reg_enable[i]),
-      .rate_i   (reg_rate[i]),
-      .bucket_i (reg_bucket[i]),
-      .qos_in_i (reg_qos_in[i]),
-      .qos_out_i(reg_qos_out[i]),
-      .ar_len_i (src_req[i].ar.len),
-      .aw_len_i (src_req[i].aw.len),
-      .ar_qos_o (ar_qos[i]),
-      .aw_qos_o (aw_qos[i]),
-      .ar_gnt_i (ar_take[i]),
-      .aw_gnt_i (aw_take[i]),
-      .tokens_o (tokens[i])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (reg_enable[i]),
+      .rate_i         (reg_rate[i]),
+      .bucket_i       (reg_bucket[i]),
+      .qos_in_i       (reg_qos_in[i]),
+      .qos_out_i      (reg_qos_out[i]),
+      .ar_len_i       (src_req[i].ar.len),
+      .aw_len_i       (src_req[i].aw.len),
+      .ar_qos_o       (ar_qos[i]),
+      .aw_qos_o       (aw_qos[i]),
+      .ar_in_profile_o(ar_in_profile[i]),
+      .aw_in_profile_o(aw_in_profile[i]),
+      .ar_gnt_i       (ar_take[i]),
+      .aw_gnt_i       (aw_take[i]),
+      .tokens_o       (tokens[i])
     );
   end
 
@@ -303,17 +307,19 @@ module dl_fabric_mst #(
     .NumSrc  (NumSrc),
     .WaitBits(WaitBits)
   ) u_ar_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (ar_req),
-    .qos_i      (ar_qos),
-    .age_limit_i(age_limit),
-    .ready_i    (core_resp.ar_ready),
-    .gnt_o      (ar_gnt),
-    .gnt_idx_o  (ar_idx),
-    .valid_o    (ar_any),
-    .wait_o     (ar_waits),
-    .gnt_wait_o (ar_wait)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (ar_req),
+    .in_profile_i(ar_in_profile),
+    .qos_in_i    (reg_qos_in),
+    .qos_out_i   (reg_qos_out),
+    .age_limit_i (age_limit),
+    .ready_i     (core_resp.ar_ready),
+    .gnt_o       (ar_gnt),
+    .gnt_idx_o   (ar_idx),
+    .valid_o     (ar_any),
+    .wait_o      (ar_waits),
+    .gnt_wait_o  (ar_wait)
   );
 
   assign aw_ready = core_resp.aw_ready && worder_ready;
@@ -322,17 +328,19 @@ module dl_fabric_mst #(
     .NumSrc  (NumSrc),
     .WaitBits(WaitBits)
   ) u_aw_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (aw_req),
-    .qos_i      (aw_qos),
-    .age_limit_i(age_limit),
-    .ready_i    (aw_ready),
-    .gnt_o      (aw_gnt),
-    .gnt_idx_o  (aw_idx),
-    .valid_o    (aw_any),
-    .wait_o     (aw_waits),
-    .gnt_wait_o (aw_wait)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (aw_req),
+    .in_profile_i(aw_in_profile),
+    .qos_in_i    (reg_qos_in),
+    .qos_out_i   (reg_qos_out),
+    .age_limit_i (age_limit),
+    .ready_i     (aw_ready),
+    .gnt_o       (aw_gnt),
+    .gnt_idx_o   (aw_idx),
+    .valid_o     (aw_any),
+    .wait_o      (aw_waits),
+    .gnt_wait_o  (aw_wait)
   );
 
   assign ar_take = ar_gnt & {NumSrc{core_resp.ar_ready}};

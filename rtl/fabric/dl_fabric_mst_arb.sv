@@ -2,13 +2,17 @@
 // Priority: a source waiting for at least age_limit_i cycles (age_limit_i != 0) is aged and ranks
 // above every AxQOS, equal to the other aged ones; among the rest the highest AxQOS wins; ties go
 // round-robin (dl_rr_arb).
+// A source's AxQOS is its qos_in_i while in profile (in_profile_i) and its qos_out_i otherwise.
 // The highest rank is found flat: a request is at the top when it is aged, or, with no aged
-// request, when no other request has a higher AxQOS (one 4-bit compare per pair of sources, in
+// request, when no other request has a higher AxQOS (one comparison per pair of sources, in
 // parallel). Each source has a wait counter that counts the cycles it has been requesting
 // without a grant (saturating), cleared at its grant; wait_o is the granted source's count, for
 // the maximum-wait statistics.
 // Latency: grant combinational from the requests; ready_i only moves the round-robin pointer
 // and the counters. The caller presents a grant downstream only while downstream is ready.
+// Timing: the in-profile bits come late (from each request's length); the four AxQOS
+// comparisons of each pair of sources are made from the QOS_IN / QOS_OUT settings beside them,
+// and the in-profile bits only select among them.
 module dl_fabric_mst_arb #(
   parameter int unsigned NumSrc   = 4,
   parameter int unsigned WaitBits = 16,
@@ -18,9 +22,11 @@ module dl_fabric_mst_arb #(
   // clock and reset
   input  logic                              clk_i,
   input  logic                              rst_ni,
-  // requests with their AxQOS
+  // requests with their AxQOS: in profile, and the AxQOS in and out of profile
   input  logic [  NumSrc-1:0]               req_i,
-  input  logic [  NumSrc-1:0][         3:0] qos_i,
+  input  logic [  NumSrc-1:0]               in_profile_i,
+  input  logic [  NumSrc-1:0][         3:0] qos_in_i,
+  input  logic [  NumSrc-1:0][         3:0] qos_out_i,
   input  logic [WaitBits-1:0]               age_limit_i,
   // the granted request is taken in this cycle
   input  logic                              ready_i,
@@ -33,11 +39,14 @@ module dl_fabric_mst_arb #(
   output logic [WaitBits-1:0]               gnt_wait_o
 );
 
-  logic [NumSrc-1:0][WaitBits-1:0] wait_q;
-  logic [NumSrc-1:0]               aged;
-  logic                            any_aged;
-  logic [NumSrc-1:0]               higher;  // another request has a higher AxQOS
-  logic [NumSrc-1:0]               top;
+  logic [NumSrc-1:0][WaitBits-1:0]      wait_q;
+  logic [NumSrc-1:0]                    aged;
+  logic                                 any_aged;
+  logic [NumSrc-1:0]                    higher;  // another request has a higher AxQOS
+  logic [NumSrc-1:0]                    top;
+  // per pair (j, i): source j's AxQOS above source i's, for (j in profile, i in profile) =
+  // 11, 10, 01, 00 (bit index {j, i})
+  logic [NumSrc-1:0][  NumSrc-1:0][3:0] above;
 
   always_comb begin : aged_requests
     for (int unsigned i = 0; i < NumSrc; i++) begin
@@ -48,11 +57,22 @@ module dl_fabric_mst_arb #(
 
   // Aged requests share the top rank, whatever their AxQOS, so that they go round-robin;
   // otherwise the requests with the highest AxQOS share it.
+  always_comb begin : pair_compares
+    for (int unsigned j = 0; j < NumSrc; j++) begin
+      for (int unsigned i = 0; i < NumSrc; i++) begin
+        above[j][i][3] = qos_in_i[j] > qos_in_i[i];
+        above[j][i][2] = qos_in_i[j] > qos_out_i[i];
+        above[j][i][1] = qos_out_i[j] > qos_in_i[i];
+        above[j][i][0] = qos_out_i[j] > qos_out_i[i];
+      end
+    end
+  end
+
   always_comb begin : highest_rank
     for (int unsigned i = 0; i < NumSrc; i++) begin
       higher[i] = 1'b0;
       for (int unsigned j = 0; j < NumSrc; j++) begin
-        higher[i] |= req_i[j] && (qos_i[j] > qos_i[i]);
+        higher[i] |= req_i[j] && above[j][i][{in_profile_i[j], in_profile_i[i]}];
       end
       top[i] = req_i[i] && (any_aged ? aged[i] : !higher[i]);
     end

@@ -3,8 +3,8 @@
 // is capped at bucket_i beats; each granted burst (AR or AW) takes its beats, down to zero. A
 // request is in profile when the bucket holds at least its beats: it then gets qos_in_i, else
 // qos_out_i. Disabled (enable_i low), every request is in profile and the bucket stays full.
-// Latency: the QoS is combinational from the request length and the registered bucket; grants
-// take their tokens at the clock edge.
+// Latency: the QoS and the in-profile flags are combinational from the request length and the
+// registered bucket; grants take their tokens at the clock edge.
 // Timing: the grants arrive late in the cycle (after the arbitration). The next level is
 // computed for each of the four grant outcomes (none, AR, AW, both) from the bucket and the
 // request lengths, and the grants only select among them at the end.
@@ -29,6 +29,8 @@ module dl_fabric_regulator #(
   input  logic [           7:0] aw_len_i,
   output logic [           3:0] ar_qos_o,
   output logic [           3:0] aw_qos_o,
+  output logic                  ar_in_profile_o,
+  output logic                  aw_in_profile_o,
   // grants this cycle
   input  logic                  ar_gnt_i,
   input  logic                  aw_gnt_i,
@@ -83,6 +85,8 @@ module dl_fabric_regulator #(
                                        BeatBits'(aw_len_i));
   assign ar_qos_o = ar_in_profile ? qos_in_i : qos_out_i;
   assign aw_qos_o = aw_in_profile ? qos_in_i : qos_out_i;
+  assign ar_in_profile_o = ar_in_profile;
+  assign aw_in_profile_o = aw_in_profile;
 
   // The four outcomes of the cycle, in parallel. The gain saturates at the cap: level + rate >
   // cap exactly when level > cap - rate, which is compared beside the addition.
