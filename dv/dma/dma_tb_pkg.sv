@@ -32,7 +32,7 @@ package dma_tb_pkg;
   task automatic dma_run(dma_env env);
     dma_test t;
     case (env.cfg.test)
-      "random", "small", "twod", "bp": begin
+      "random", "small", "twod", "bp", "tails": begin
         dma_test_random r;
         r = new(env.cfg.test);
         t = r;
@@ -75,7 +75,7 @@ package dma_tb_pkg;
   function automatic void dma_configure(dma_cfg cfg);
     dma_test t;
     case (cfg.test)
-      "random", "small", "twod", "bp": begin
+      "random", "small", "twod", "bp", "tails": begin
         dma_test_random r;
         r = new(cfg.test);
         t = r;

@@ -4,7 +4,8 @@
 // (words of W data per cycle, from the first to the last W beat). At flow-offload the copy is
 // 64 KiB (the scratchpad's upper half), at board-mgmt half its 4 KiB scratchpad. The
 // descriptors' data are checked against the model like every other test's. The figure lines
-// start with FIGURE; the unit bench runs clk_core only, so its latency is in core cycles.
+// start with FIGURE; the unit bench runs clk_core only, so its latency is in core cycles. At
+// flow-offload both fabric->scratchpad copies must reach 3.5 words per cycle.
 class dma_test_perf extends dma_test;
   real f2s_rate;
   real f2s_unaligned;
@@ -116,6 +117,16 @@ class dma_test_perf extends dma_test;
     env.rpt.check(env.status_count[1] == 3, $sformatf("%0d of 3 descriptors OK",
                                                       env.status_count[1]));
     env.rpt.check(f2s_rate > 0.0, "no scratchpad write measured");
+    // At flow-offload the R channel is the limit of both copies (DMA document, Performance):
+    // 64 / 64 and 16 / 17 beats per cycle, 4.0 and 3.76 words; the requirements' 3.5 holds
+    // at the unit's memory latency of 96 core cycles.
+    if (env.cfg.beat_bytes == 16) begin
+      env.rpt.check(f2s_rate >= 3.5, $sformatf("fabric->scratchpad %0.2f words per cycle",
+                                               f2s_rate));
+      env.rpt.check(f2s_unaligned >= 3.5,
+                    $sformatf("fabric->scratchpad from an unaligned source %0.2f words per cycle",
+                              f2s_unaligned));
+    end
     env.rpt.check(s2f_rate > 0.0, "no fabric write measured");
   endfunction
 endclass

@@ -29,7 +29,8 @@ $(DMA_DV_BUILD)/p%/Vtb_dma: $(DMA_DV_DEPS)
 
 # test name: preset, plusargs (descriptors over all channels, a fixed seed each)
 DMA_DV_TESTS := random random_bm small small_bm twod twod_bm bp bp_bm errors errors_bm \
-                abort abort_bm reset reset_bm chaos chaos_bm regs regs_bm perf perf_bm urgent
+                abort abort_bm reset reset_bm chaos chaos_bm regs regs_bm perf perf_bm urgent \
+                tails tails_bm
 DMA_P_random       := 0
 DMA_ARGS_random    := +test=random +seed=801 +descs=1500
 DMA_P_random_bm    := 1
@@ -42,6 +43,10 @@ DMA_P_twod         := 0
 DMA_ARGS_twod      := +test=twod +seed=805 +descs=600
 DMA_P_twod_bm      := 1
 DMA_ARGS_twod_bm   := +test=twod +seed=806 +descs=300
+DMA_P_tails        := 0
+DMA_ARGS_tails     := +test=tails +seed=822 +descs=400
+DMA_P_tails_bm     := 1
+DMA_ARGS_tails_bm  := +test=tails +seed=823 +descs=250
 DMA_P_bp           := 0
 DMA_ARGS_bp        := +test=bp +seed=807 +descs=400
 DMA_P_bp_bm        := 1
