@@ -458,7 +458,9 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
   different banks: the words of a beat are four consecutive word addresses).
 * 64 KiB is 4,096 beats when the rows are beat-aligned: about ``L + 4,096 + 10`` = 4,211 core
   cycles from the push to the last write, 0.973 beats = **3.89 words per core cycle**, above the
-  3.5 target with no competing traffic.
+  3.5 target with no competing traffic. Measured (``make perf_top_dma``, ``top_dma_perf``, 64
+  rows of 1 KiB, 120 fabric-cycle memory latency, from the first AR to the last word written):
+  3.901 words per core cycle (3.828 with the credit counted in bursts).
 * Rows whose source is not beat-aligned: each row then spans one source beat more (the
   realigner takes ``Ks = Kd + 1`` steps) and, when its beats do not fit whole bursts, needs one
   burst more: a 1 KiB row from 3 bytes past a beat boundary reads 65 beats in five bursts (16,
@@ -470,8 +472,13 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
   target: with the memory round trip of the target, eight bursts of 13 beats on average do not
   cover it. A 256-byte row from an unaligned source (17 beats: bursts of 16 and 1) is limited
   in the same way to 2.2 words per cycle counted in bursts and by the R channel (16 / 17 beat)
-  counted in beats. An unaligned destination with a beat-aligned source costs only the extra
-  destination beat of each row (one realigner step, 17 per 16 beats at 256-byte rows).
+  counted in beats. Measured (``make perf_top_dma``, ``top_dma_perf_unaligned``, 64 rows of
+  1 KiB from 3 bytes past a beat boundary): 3.842 words per core cycle (3.341 with the credit
+  counted in bursts); the unit bench (``make perf_dma_unit``, memory latency 96 core cycles,
+  no clock crossing) measures 3.77 for 256 rows of 256 bytes from 3 bytes past a beat boundary
+  (2.26 before) and 4.00 for 64 beat-aligned rows of 1 KiB. An unaligned destination with a
+  beat-aligned source costs only the extra destination beat of each row (one realigner step, 17
+  per 16 beats at 256-byte rows).
 * One active descriptor per channel: between two descriptors of one channel the pipeline empties
   (about ``L`` cycles); the target is one descriptor. Other channels fill such gaps.
 
@@ -487,18 +494,23 @@ Every output to another unit comes from a register: ``fab_req_o`` AR and AW (val
 W from the W FIFO head, ``spm_req_*`` from the port FIFO heads, ``event_o``, ``irq_host_o``, and
 the register response. Inputs used late in a cycle: ``spm_gnt_i`` only pops the port FIFO and
 loads the response tag; ``ar_ready`` / ``aw_ready`` / ``w_ready`` only advance the issue
-registers. The longest internal paths: the row generator's ``addr + N - 1`` adder followed by the
-region compare (one 32-bit add and an equality compare into the row FIFO), and the realigner's
-byte multiplexer (16:1 per byte, from the output FIFO of the buffer and the ``hold`` register).
+registers; an R beat's ID selects its oldest burst's first ring position and received count,
+whose sum is the reorder buffer's write address (one 7-bit add). The longest internal paths: the
+row generator's ``addr + N - 1`` adder followed by the region compare (one 32-bit add and an
+equality compare into the row FIFO), and the realigner's byte multiplexer (16:1 per byte, from
+the output FIFO of the buffer and the ``hold`` register).
 
 Measured with ``make synth-dl_dma`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns, unplaced
-netlist, the port budgets of the implementation document): 180,665 cells, 26,907 um2 (11,739 um2
-sequential), 32,121 flip-flops, 8 ``fakeregfile_128x64`` (the four reorder buffers), worst setup
-slack +846.0 ps, no failing endpoint. The worst paths are the register request into a
-channel's descriptor FIFO (input to register, 20 levels), a W FIFO head to ``fab_req_o``
-(register to output, +1236.7 ps) and a channel's state into the port engine's word counts
-(register to register, +1179.7 ps). Most of the flip-flops are the per-channel FIFOs
-(W FIFO, row FIFOs, descriptor FIFO) and the staging registers.
+netlist, the port budgets of the implementation document), after the read credit was counted in
+beats: 188,274 cells, 27,939 um2 (12,180 um2 sequential), 33,305 flip-flops, 8
+``fakeregfile_128x64`` (the four reorder buffers), worst setup slack +691.0 ps, no failing
+endpoint. The worst path is an R beat (``fab_rsp_i``, input to register, 22 levels) through the
+reorder buffer's write address into the RAM wrapper's bypass register; register to output
++1193.0 ps (a W FIFO head to ``fab_req_o``), register to register +1185.0 ps (a channel's state
+into the port engine). Beat credit, ID queues and written flags cost about 7,600 cells and
+1,200 flip-flops over the former burst slots (180,665 cells, 32,121 flip-flops, +846.0 ps).
+Most of the flip-flops are the per-channel FIFOs (W FIFO, row FIFOs, descriptor FIFO) and the
+staging registers.
 
 Assertions
 ----------

@@ -211,7 +211,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_core``           117,588  14,449    10,468  none                  -156.7    -1,154  17/17095
 ``dl_spm``            61,764   60,857    3,759   16 fakeram7_2048x39   -44.1     -222    7/7046
 ``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
-``dl_fabric_mst``     43,192   5,557     5,297   none                  -20.4     -42     3/8125
+``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
 ``dl_hmr``            76,620   6,983     584     none                  +294.0    0       0/13217
 ``dl_fabric_slv``     12,200   1,663     2,147   none                  +899.7    0       0/2634
@@ -223,7 +223,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
 ``dl_recovery``       151,425  19,643    16,551  none                  +469.5    0       0/27576
 ``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
-``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64  +846.0    0       0/36369
+``dl_dma``            188,274  27,939    33,305  8 fakeregfile_128x64  +691.0    0       0/37553
 ====================  =======  ========  ======  ====================  ========  ======  ========
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
@@ -254,6 +254,11 @@ register-to-register path, a check beat through the beat select, a decoder and t
 uncorrectable words into UNCORR_COUNT's saturating adder, +641.7 ps (35 levels). Most of its cells
 are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and
 16 check decoders each).
+``dl_fabric_mst`` and ``dl_dma`` were rerun after their read-credit and arbitration changes with
+``make BUILD=build-dmaua SYN_THREADS=1 synth-dl_fabric_mst`` and ``synth-dl_dma`` on 2026-12-19
+(about 4 and 12 minutes on the loaded machine); ``dl_dma``'s worst path is now an R beat from
+``fab_rsp_i`` through the reorder buffer's write address (the ID's oldest burst, its first
+ring position plus its received beats) into the RAM wrapper's bypass register, +691.0 ps.
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
 same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
 
@@ -279,13 +284,15 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   class) -> the weighted round-robin's class table and pick -> ``gnt_o``. Input to register
   +590.9 ps, register to output +751.0 ps, register to register +1212.3 ps.
 
-``dl_fabric_mst`` (misses timing)
-  3 failing endpoints, worst -20.4 ps, 21 levels, all on one through path (1000 ps budget):
-  ``dma_req_i`` (a DMA source's request) -> the AR/AW arbiter's rank and grant -> the answer to
-  the DMA source in ``dma_rsp_o``, in the same cycle. Input to register +625.4 ps (the
+``dl_fabric_mst``
+  +41.9 ps, 18 levels, a through path (1000 ps budget): ``dma_req_i`` (a burst source's request
+  length) -> its regulator's in-profile flag -> the selection among the precomputed AxQOS
+  comparisons of each pair of sources -> the AR/AW arbiter's rank and round-robin grant -> the
+  answer to a burst source in ``refill_rsp_o`` / ``dma_rsp_o``, in the same cycle (before the
+  comparisons were precomputed: -20.4 ps on 3 endpoints). Input to register +636.2 ps (the
   counters, token buckets and clock-crossing FIFO inputs behind the grant), register to
-  register +1710.3 ps. The clk_fabric side passes (+999.6 ps) and every clock crossing meets its
-  maximum delay (+1152.7 ps or more).
+  register +1698.5 ps. The clk_fabric side passes (+999.6 ps) and every clock crossing meets its
+  maximum delay (+1152.5 ps or more).
 
 ``dl_l1``
   +518.7 ps, ``src_resp_i`` (refill response) -> ``l0_req_ready_o`` (ready to an L0), 14 levels,
@@ -330,11 +337,11 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 Units that miss timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dl_core`` (-156.7 ps), ``dl_spm`` (-44.1 ps) and ``dl_fabric_mst`` (-20.4 ps) have negative
-setup slack at the slow corner before placement, so ``make synth`` fails; the clock period
-stays at the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the
-RTL. In all three the failing paths are through paths (an input straight to an output in the
-same cycle); every path that starts or ends at a register passes. The other units pass, the
+``dl_core`` (-156.7 ps) and ``dl_spm`` (-44.1 ps) have negative setup slack at the slow corner
+before placement, so ``make synth`` fails; the clock period stays at the requirements' 2500 ps
+and 2000 ps, and the paths above are to be fixed in the RTL. In both the failing paths are
+through paths (an input straight to an output in the same cycle); every path that starts or
+ends at a register passes. The other units pass, the
 smallest margins being ``dl_core_alu`` (+169.0 ps), ``dl_hmr`` (+294.0 ps) and
 ``dl_periph_xbar`` (+305.4 ps), all on through paths. Placement will add wire delay to every
 figure.

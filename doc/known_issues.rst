@@ -73,7 +73,8 @@ unit                what is not done or is limited
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
                     both presets, all passing) and at the top level (``top_dma``,
-                    ``top_dma_perf``, ``top_dma_event`` and their ``_bm``, passing; the
+                    ``top_dma_abort``, ``top_dma_reset``, ``top_dma_perf``, ``top_dma_event``
+                    and their ``_bm``, and ``top_dma_perf_unaligned``, passing; the
                     completion event wakes a core through ``dl_event``).
 ``dl_debug``        Built and wired (APB4 port with its crossings, the slots' halt, resume and
                     debug register ports, the register-bus requester, the fabric's debug word
@@ -126,15 +127,6 @@ top_sl_barrier_dma_bm           its stack buffer starts and core 0 requests the 
                                 written as 0). Not analysed: test program or design (the
                                 withdraw of the helper's barrier wait by the helper interrupt
                                 and the re-issue after the reload are the likely place).
-top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency) with
-                                every source row 3 bytes past a beat boundary writes 3.341 words per
-                                core cycle into the scratchpad, below the 3.5 target (``make
-                                perf_top_dma``; the same copy from beat-aligned rows makes 3.828).
-                                Each unaligned row reads 65 source beats, five bursts of which the
-                                last has one beat, and the eight bursts in flight per channel no
-                                longer cover the memory round trip (*DMA*, Performance). The unit
-                                bench measures 2.26 words per cycle for 256-byte rows from an
-                                unaligned source (``make perf_dma_unit``).
 top_debug_held,                 The test makes a pair held by upsetting its helper's output for a
 top_debug_held_bm               cycle, written when a mismatching pair stayed held for good; the
                                 recovery unit now rolls the pair back and releases it 24 cycles
@@ -162,11 +154,11 @@ Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and me
                                                 rec_latency_pair). Triple missed: 36 cycles
                                                 worst, mean 26.4 over 8 (rec_latency_triple,
                                                 Failing tests).
-64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
-                                                per core cycle for 64 rows of 1 KiB. Missed for
-                                                source rows 3 bytes past a beat boundary: 3.341
-                                                (both ``make perf_top_dma``; failing test
-                                                ``top_dma_perf_unaligned``, above).
+64 KiB 2D DMA copy >= 3.5 words per core cycle  Met: 3.901 words per core cycle for 64 rows of
+                                                1 KiB from beat-aligned source rows, 3.842 for
+                                                source rows 3 bytes past a beat boundary (both
+                                                ``make perf_top_dma``, tests ``top_dma_perf``
+                                                and ``top_dma_perf_unaligned``).
 Independent to triple <= 450 cycles, back       Met: 221 and 154 cycles at flow-offload
 <= 200                                          (``make perf_top_mode_switch``,
                                                 sl_mode_switch_triple; the dual switch beside
@@ -205,13 +197,11 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 registered, which removes that path, not
                                                 re-run alone), ``dl_spm`` -44.1 ps (class
                                                 weights to the grant; the weights are now
-                                                registered, not re-run alone),
-                                                ``dl_fabric_mst`` -20.4 ps (a DMA request to
-                                                its same-cycle ready at the 30 % port budget;
-                                                ``dl_dma`` drives every AR and AW field from a
-                                                register). The other unit tops pass, ``dl_wq``,
-                                                ``dl_event``, ``dl_dma`` and ``dl_recovery``
-                                                among them. Not signed off: see *Sign-off
+                                                registered, not re-run alone). The other unit
+                                                tops pass, ``dl_wq``, ``dl_event``,
+                                                ``dl_dma``, ``dl_fabric_mst`` (+41.9 ps, a
+                                                burst source's request to its same-cycle
+                                                ready) and ``dl_recovery`` among them. Not signed off: see *Sign-off
                                                 steps not run*.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
@@ -229,7 +219,7 @@ Sign-off steps not run
   exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
 * Coverage (90 % of lines and branches, the test plan's cover points), the formal target in CI
   and the 30 mutants join CI once every unit runs at the top level; none of them runs in CI yet.
-* ``make synth`` fails: three unit tops and the cluster have negative setup slack (above); the
+* ``make synth`` fails: two unit tops and the cluster have negative setup slack (above); the
   cluster was timed once, before the last units were wired; hold at the fast corner and the
   reset recovery and removal checks belong to ``make pnr``, which has not been run. The
   ``dl_hmr``, ``dl_core`` and ``dl_spm`` figures predate their last changes; ``dl_debug`` has
@@ -373,7 +363,10 @@ Weaknesses
   ``make perf_top_dma`` counts from the channel's first AR to its last scratchpad word, so the
   few cycles of the push's register path before the AR are not in it.
 * DMA (design review): one descriptor is active per channel, so between two descriptors of a
-  channel its pipeline empties (about one memory round trip); rows from an unaligned source are
-  limited by the eight bursts in flight per channel (*DMA*, Performance); the scratchpad port
-  engine takes one beat per cycle for all channels together, so a scratchpad-to-scratchpad copy
-  runs at half a beat per cycle.
+  channel its pipeline empties (about one memory round trip); the scratchpad port engine takes
+  one beat per cycle for all channels together, so a scratchpad-to-scratchpad copy runs at half
+  a beat per cycle. The read credit is counted in beats of the reorder buffer with two bursts
+  per read ID, so a channel has up to 16 (board-mgmt 4) read bursts outstanding when bursts are
+  short, where the architecture's DMA section says up to 8 (2) bursts in flight (*DMA*, Bursts
+  in flight); rows of one burst or less are limited by the realigner's row FIFO
+  (``DmaBursts + 2`` rows in flight).

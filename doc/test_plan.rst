@@ -488,7 +488,14 @@ again
 Fabric source rules: full beats, aligned addresses,    every dma_* test (dma_axi_rules)
 read IDs below DmaBursts, write ID 0, cache, prot,
 qos, r_ready and b_ready high, W only after its AW is
-presented, bursts in flight per channel
+presented; the read capacity (at most two bursts per
+read ID, DmaBursts x 16 beats requested and not
+answered) and DmaBursts write bursts in flight
+Read credit in beats: short bursts (row tails of any   dma_tails (and _bm): 2D only, latency
+alignment) take only their beats, so more read         80 to 160 cycles, reordering, 70 %
+bursts are outstanding than there are read IDs         interleaving; requires a channel with
+                                                       more read bursts outstanding than read
+                                                       IDs
 Scratchpad port rules: request held until granted,     every dma_* test (port model, tb_dma
 word p on port p, no AMO, no cancel, read byte         assertions)
 enables, the channel's class on every word
@@ -499,7 +506,11 @@ beats and read beats                                   and 1 under slow port gra
                                                        15 %)
 One completion event per entry                         every dma_* test
 Throughput of one 2D descriptor, fabric to             dma_perf (``make perf_dma_unit``,
-scratchpad and back                                    figures printed, no pass level)
+scratchpad and back                                    figures printed; at flow-offload both
+                                                       fabric-to-scratchpad copies, 64 rows of
+                                                       1 KiB and 256 rows of 256 bytes from 3
+                                                       bytes past a beat boundary, at least
+                                                       3.5 words per cycle)
 =====================================================  ========================================
 
 Top level (``dv/top/tests_dma.mk``, ``top_test_dma*.svh``): the host programs the DMA through

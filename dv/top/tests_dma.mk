@@ -25,10 +25,8 @@ $(eval $(call top_test,dma_reset_bm,1,+test=dma_reset +seed=91 +cycles=800000))
 # missed.
 $(eval $(call top_test,dma_perf,0,+test=dma_perf +seed=83 +cycles=800000))
 $(eval $(call top_test,dma_perf_bm,1,+test=dma_perf +seed=84 +cycles=800000))
-# the same copy with every source row 3 bytes past a beat boundary: below the target
-# (doc/known_issues.rst)
+# the same copy with every source row 3 bytes past a beat boundary (one short burst per row)
 $(eval $(call top_test,dma_perf_unaligned,0,+test=dma_perf_unaligned +seed=87 +cycles=800000))
-XFAIL += top_dma_perf_unaligned
 
 # A DMA completion event wakes a core: core 0 runs top_dma_event.S (it pushes a descriptor and
 # sleeps on its event wait), the other cores top_prog.S; Spike runs the reference build of the

@@ -72,8 +72,9 @@ fail, the targets not yet met and the weaknesses found are listed in `doc/known_
   one.
 - DMA: channels with descriptor and completion FIFOs, 1D and 2D transfers at any byte
   alignment through a realigning datapath (whole words into the scratchpad except at row edges),
-  bursts split at 16 beats, 4 KiB and row ends, eight bursts in flight per channel (two at
-  board-mgmt), a QoS class and a token bucket per channel, abort that drains every burst.
+  bursts split at 16 beats, 4 KiB and row ends, a read credit of eight 16-beat bursts per
+  channel (two at board-mgmt) counted in beats, so that short row tails do not waste it, a QoS
+  class and a token bucket per channel, abort that drains every burst.
 - Debug module (RISC-V External Debug Support 0.13 subset) over APB4: halt, resume and single
   step of logical harts (a group halts as one, helpers read unavailable), abstract register
   access through the cores' debug ports, abstract memory access of 8, 16 and 32 bits with
@@ -87,7 +88,7 @@ fail, the targets not yet met and the weaknesses found are listed in `doc/known_
 | cores | 6 | 3 |
 | scratchpad | 16 banks x 8 KiB | 4 banks x 1 KiB |
 | L0 / L1 | 1 KiB / 16 KiB 4-way, 4 MSHRs | 256 B / 2 KiB 2-way, 2 MSHRs |
-| DMA | 4 channels, 8 bursts in flight | 1 channel, 2 bursts |
+| DMA | 4 channels, 8 bursts in flight (read credit of 8 x 16 beats) | 1 channel, 2 bursts (2 x 16 beats) |
 | AXI master data | 128 bits | 64 bits |
 | work queues | 8 x 32 | 2 x 4 |
 | QoS classes / PMP regions | 4 / 16 | 2 / 4 |
@@ -129,7 +130,7 @@ targets are the specification's.
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 36 (worst of 8, mean 26.4): missed | `make perf_top_recovery` |
-| 64 KiB 2D DMA copy fabric to scratchpad, 64 rows of 1 KiB, 120 fabric-cycle memory latency (first AR to last word written): beat-aligned source rows / source rows 3 bytes past a beat boundary | >= 3.5 words per core cycle | 3.828 / 3.341 (missed) | `make perf_top_dma` |
+| 64 KiB 2D DMA copy fabric to scratchpad, 64 rows of 1 KiB, 120 fabric-cycle memory latency (first AR to last word written): beat-aligned source rows / source rows 3 bytes past a beat boundary | >= 3.5 words per core cycle | 3.901 / 3.842 | `make perf_top_dma` |
 | same bytes scratchpad to fabric (first scratchpad read to last W beat) | (no target) | 3.978 words per core cycle | `make perf_top_dma` |
 | independent to triple with software save / back | <= 450 / <= 200 cycles | 221 / 154 (dual beside it: 220 / 179) | `make perf_top_mode_switch` |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
@@ -145,7 +146,7 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +925.3 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1; twelve others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
 | setup slack at the slow corner before placement, the cluster as one design (the RTL before the work queues, event unit, DMA, debug and recovery were wired) | >= 0 ps | -870.3 (clk_core; 6,024 failing endpoints, all on the scratchpad grant into the cores' stall logic); clk_fabric +981.5 | `make synth-dl_cluster` |
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
