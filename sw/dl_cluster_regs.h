@@ -376,7 +376,7 @@
 #define DL_DMA_INFO                     DL_U32(0x000) /* RO, value set by the build */
 #define DL_DMA_INFO_CHANNELS_SHIFT      0
 #define DL_DMA_INFO_CHANNELS_MASK       DL_U32(0x0000000F)
-#define DL_DMA_INFO_BURSTS_SHIFT        4 /* bursts in flight per channel */
+#define DL_DMA_INFO_BURSTS_SHIFT        4 /* read capacity per channel, in 16-beat bursts */
 #define DL_DMA_INFO_BURSTS_MASK         DL_U32(0x000000F0)
 #define DL_DMA_INFO_PORTS_SHIFT         8 /* scratchpad word ports */
 #define DL_DMA_INFO_PORTS_MASK          DL_U32(0x00000F00)

@@ -47,10 +47,12 @@ module dl_dma_buf #(
   localparam int unsigned QueueCntW = $clog2(BurstsPerId + 1);
   localparam int unsigned IdW = (Ids > 1) ? $clog2(Ids) : 1;
 
-  if (!dl_pkg::dl_cfg_valid(
-      Cfg
-    ) || (Ids > MaxSlots) || (BurstsPerId != 2) ||
-      (Words >= 2 ** BufFreeBits)) begin : gen_cfg_check
+  // Two queue entries per ID (a one-bit head index); the free count holds Words.
+  localparam bit CfgOk = dl_pkg::dl_cfg_valid(
+    Cfg
+  ) && (Ids <= MaxSlots) && (BurstsPerId == 2) && (Words < 2 ** BufFreeBits);
+
+  if (!CfgOk) begin : gen_cfg_check
     $fatal(1, "dl_dma_buf: invalid configuration");
   end
 
