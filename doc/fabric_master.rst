@@ -316,7 +316,11 @@ ps; register to register: +1698.5 ps; the clk_fabric side and the crossings meet
   to its grant, with the arbitration, the AxQOS and the counters applied at the stage's output;
   that changes the *Arbitration* and *Registers* sections and the test bench's models, and it
   is not needed at this budget. At the cluster top the paths are shorter than at the unit's
-  generic budget: ``dl_dma`` and the L1 drive every AR and AW field from a register.
+  generic budget: ``dl_dma`` and the L1 drive every AR and AW field from a register. With the
+  precomputed comparisons every fabric-master test passed again at both presets (``make
+  test_fabric_mst_random``, ``_random_slowfab``, ``_random_fastfab``, ``_random_ratio``,
+  ``_random_bm``, ``_regs``, ``_regs_bm``, ``_arb``, ``_arb_bm``, ``_counters``,
+  ``_counters_bm``, ``_stream``, ``_stream_bm``; 2026-12-19).
 
 About 100 ps of the worst path are buffers after the grant, which drives the regulator's
 selects, the counters' event registers and the port; the word sources start from their own

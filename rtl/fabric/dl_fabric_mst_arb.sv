@@ -55,8 +55,7 @@ module dl_fabric_mst_arb #(
     any_aged = |(req_i & aged);
   end
 
-  // Aged requests share the top rank, whatever their AxQOS, so that they go round-robin;
-  // otherwise the requests with the highest AxQOS share it.
+  // From the settings only: off the path from the requests to the grant.
   always_comb begin : pair_compares
     for (int unsigned j = 0; j < NumSrc; j++) begin
       for (int unsigned i = 0; i < NumSrc; i++) begin
@@ -68,6 +67,8 @@ module dl_fabric_mst_arb #(
     end
   end
 
+  // Aged requests share the top rank, whatever their AxQOS, so that they go round-robin;
+  // otherwise the requests with the highest AxQOS share it.
   always_comb begin : highest_rank
     for (int unsigned i = 0; i < NumSrc; i++) begin
       higher[i] = 1'b0;
