@@ -565,3 +565,13 @@ scratchpad to the fabric (3.40 with the former 16-beat W FIFO), with a memory la
 core cycles (the requirement's 120 fabric cycles without the clock crossings). The
 requirement's figure (120 fabric-cycle memory latency, at the top level) has not been
 measured.
+
+After the read credit was counted in beats (2026-12-19): ``make lint-dl_dma_lint.0
+lint-dl_dma_lint.1 elab-dl_dma_lint.0 elab-dl_dma_lint.1`` clean; every unit test of
+``dv/dma/tests.mk`` passed at both presets (``make test_dma_<name>`` for ``random``, ``small``,
+``twod``, ``bp``, ``errors``, ``abort``, ``reset``, ``chaos``, ``regs``, ``perf``, ``tails``
+and their ``_bm``, and ``urgent``), with the fabric source rules checking the read capacity in
+beats and per ID; the top-level tests ``top_dma``, ``top_dma_abort``, ``top_dma_reset``,
+``top_dma_event``, ``top_dma_perf`` and their ``_bm``, and ``top_dma_perf_unaligned`` passed;
+``make perf_top_dma`` and ``make perf_dma_unit`` gave the figures of *Performance*; ``make
+synth-dl_dma``: see *Timing*.
