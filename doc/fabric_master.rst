@@ -56,8 +56,8 @@ DMA 1, core slots 2-4, debug 5).
 Burst sources use the ``dl_src_req_t`` / ``dl_src_resp_t`` structs of ``DL_CLUSTER_TYPEDEFS``:
 AXI4 with the master data width, the full 40-bit address and a 4-bit local ID. They issue INCR
 bursts of at most 16 beats that do not cross a 4 KiB boundary (asserted), and use local IDs 0-7
-(the refill: the MSHR index; a DMA channel: its burst slot). Their AxQOS is ignored: the
-regulator drives it. A burst source must accept R and B beats for its IDs without waiting on
+(the refill: the MSHR index; a DMA channel: its read ID, which may carry two bursts). Their
+AxQOS is ignored: the regulator drives it. A burst source must accept R and B beats for its IDs without waiting on
 other channels: an R or B beat at the head of the crossing waits for its source's ready and
 holds back every later beat (the L1 and the word sources are always ready).
 
@@ -137,7 +137,7 @@ The 6-bit master ID is ``{source kind, source index, local ID}``:
 ==================  ======================  =============================  ==========
 source              ID bits 5..0            values                         range
 ==================  ======================  =============================  ==========
-DMA channel *c*     ``1 c1 c0 s2 s1 s0``    channel *c* 0-3, burst slot    0x20-0x3F
+DMA channel *c*     ``1 c1 c0 s2 s1 s0``    channel *c* 0-3, read ID       0x20-0x3F
                                             *s* 0-7 (local ID)
 L1 refill           ``0 1 0 m2 m1 m0``      MSHR *m* 0-7 (local ID)        0x10-0x17
 core slot *k*       ``0 1 1 k2 k1 k0``      slot *k* 0-7                   0x18-0x1F
