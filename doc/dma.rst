@@ -77,7 +77,7 @@ port                        dir   type                         meaning
 ==========================  ====  ===========================  ======================================
 ``clk_i``                   in    logic                        clk_core
 ``rst_ni``                  in    logic                        asynchronous reset, active low
-*register target (page PageDma)*
+*register target, PageDma*
 ``reg_req_valid_i``         in    logic                        request valid/ready
 ``reg_req_ready_o``         out   logic
 ``reg_req_i``               in    reg_req_t
@@ -89,7 +89,7 @@ port                        dir   type                         meaning
                                                                accesses (cluster control)
 ``fab_req_o``               out   src_req_t [DmaChannels]      channel ``ch``'s AXI source
 ``fab_rsp_i``               in    src_resp_t [DmaChannels]
-*scratchpad DMA word ports*
+*scratchpad word ports*
 ``spm_req_valid_o``         out   [DmaWordPorts-1:0]           request (valid/gnt), from registers
 ``spm_req_o``               out   spm_req_t [DmaWordPorts]
 ``spm_gnt_i``               in    [DmaWordPorts-1:0]           combinational grant
