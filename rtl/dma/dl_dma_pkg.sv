@@ -19,7 +19,7 @@ package dl_dma_pkg;
   localparam int unsigned LenBits = 4;  // beats - 1 of a burst
   localparam int unsigned BeatCntBits = 22;  // beats of one row: up to 2^21 + 1 (8-byte beats)
   localparam int unsigned MaxSlots = 8;  // read IDs per channel, at most
-  localparam int unsigned SlotBits = 3;
+  localparam int unsigned SlotBits = 3;  // a read ID (the *_slot signals carry read IDs)
   localparam int unsigned BurstsPerId = 2;  // read bursts outstanding per read ID
   localparam int unsigned BufFreeBits = 8;  // free beats of a reorder buffer: 0 .. 128
   localparam int unsigned RdBeats = 8;  // read beats inside the scratchpad port engine
