@@ -8,9 +8,12 @@
 // Latency: gnt_o combinational from req_i, class_i, aged_i and registered state; the state
 // moves at the clock edge. The algorithm is specified in the interconnect document, section
 // Per-bank arbiter. cancel never reaches this module: grants do not depend on cancels.
-// Timing: the class choice of level 2 is precomputed from the credits, weights and class
-// pointer for every set of present classes; the present classes only select it. The final
-// grant is an AND-OR of the exclusive level decisions.
+// Timing: the decision is the first requester in one priority order of the port categories
+// (urgent, aged, the weighted classes) and, inside a category, of its round-robin pointer. The
+// order is precomputed from registers and the quasi-static configuration (class precedence from
+// credits, weights and class pointer; the forced level-2 flag from run_q and urgent_limit_i);
+// the request path is the class split, one masked first-one search per category in parallel,
+// the category gates and an AND-OR, with the forced flag as the last select.
 module dl_spm_arb #(
   parameter  dl_pkg::dl_cfg_t Cfg     = dl_pkg::DlCfgFlowOffload,
   localparam int unsigned     NumReq  = dl_pkg::dl_spm_ports(Cfg),
@@ -37,56 +40,193 @@ module dl_spm_arb #(
   end
 
   localparam int unsigned NumCls = Cfg.NumClasses;
-  localparam int unsigned NumL2 = NumCls - 1;  // weighted classes 1 .. NumCls-1
+  localparam int unsigned NumL2 = NumCls - 1;  // weighted classes 1 .. NumCls-1, index j = c - 1
 
   typedef logic [NumReq-1:0] req_vec_t;
+  typedef logic [NumL2-1:0] cls_vec_t;
+
+  // First requester of x in the order of a round-robin pointer given as the thermometer mask of
+  // the positions at or after it (the search of dl_rr_arb, written per position): a requester at
+  // or after the pointer is first when no masked requester lies below it; one before the
+  // pointer when no masked requester exists and no requester lies below it.
+  function automatic req_vec_t rr_first(req_vec_t x, req_vec_t mask);
+    req_vec_t xm;
+    req_vec_t first;
+    logic     below;
+    logic     below_m;
+    xm = x & mask;
+    for (int unsigned p = 0; p < NumReq; p++) begin
+      below   = 1'b0;
+      below_m = 1'b0;
+      for (int unsigned q = 0; q < p; q++) begin
+        below |= x[q];
+        below_m |= xm[q];
+      end
+      first[p] = x[p] && (mask[p] ? !below_m : ((xm == '0) && !below));
+    end
+    return first;
+  endfunction
+
+  // Thermometer of the positions above the one-hot grant: the pointer mask after that grant.
+  function automatic req_vec_t mask_after(req_vec_t gnt);
+    req_vec_t mask;
+    mask = '0;
+    for (int unsigned p = 1; p < NumReq; p++) begin
+      mask[p] = mask[p-1] || gnt[p-1];
+    end
+    return mask;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Requests by class
+  // State
   // ---------------------------------------------------------------------------------------------
 
-  req_vec_t [NumCls-1:0] class_req;
-  req_vec_t              level2_req;
-  req_vec_t              aged_req;
-  logic                  has_urgent;
-  logic                  has_level2;
-  logic                  has_aged;
+  logic                      busy_q;
+  logic     [      7:0]      run_q;  // consecutive urgent grants with a level-2 request waiting
+  logic     [      7:0]      run_d;
+  req_vec_t                  umask_q;  // round-robin pointers as thermometer masks: urgent,
+  req_vec_t                  umask_d;
+  req_vec_t                  amask_q;  // aged,
+  req_vec_t                  amask_d;
+  req_vec_t [NumL2-1:0]      cmask_q;  // per weighted class
+  req_vec_t [NumL2-1:0]      cmask_d;
+  logic     [NumL2-1:0][7:0] credit_q;
+  logic     [NumL2-1:0][7:0] credit_d;
+  cls_vec_t                  kmask_q;  // class pointer: thermometer of positions at or after it
+  cls_vec_t                  kmask_d;
 
-  always_comb begin : proc_class_req
-    for (int unsigned c = 0; c < NumCls; c++) begin
-      for (int unsigned p = 0; p < NumReq; p++) begin
-        class_req[c][p] = req_i[p] && (class_i[p] == ClsBits'(c));
+  // ---------------------------------------------------------------------------------------------
+  // Ahead of the requests: from registers and the quasi-static configuration
+  // ---------------------------------------------------------------------------------------------
+
+  // Level 2 is due after Leff = max(L, 1) urgent grants in a row; L = 0 acts as 1, so the limit
+  // can never switch level 2 off and starve it.
+  logic                      force_due;
+  assign force_due = (run_q != 8'd0) && (run_q >= urgent_limit_i);
+
+  // Class precedence of the weighted round-robin: the chosen class is the first present class in
+  // the order (tier, class pointer), tier 0 = credit left, tier 1 = no credit and a weight above
+  // 0, tier 2 = neither. This equals the document's choice: E (present with credit) if not
+  // empty, else the present ones with a weight, else all present ones, first from kptr.
+  cls_vec_t             credit_left;
+  cls_vec_t             weight_set;
+  cls_vec_t [NumL2-1:0] class_ahead;  // class_ahead[k][j]: class j goes before class k
+
+  always_comb begin : proc_class_order
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      credit_left[j] = (credit_q[j] != 8'd0);
+      weight_set[j]  = (class_weight_i[j+1] != 8'd0);
+    end
+    for (int unsigned k = 0; k < NumL2; k++) begin
+      for (int unsigned j = 0; j < NumL2; j++) begin
+        logic tier_before;
+        logic tier_same;
+        logic ptr_before;
+        tier_before = (credit_left[j] && !credit_left[k])
+                   || (!credit_left[j] && !credit_left[k] && weight_set[j] && !weight_set[k]);
+        tier_same = (credit_left[j] == credit_left[k])
+                 && (credit_left[j] || (weight_set[j] == weight_set[k]));
+        ptr_before = (kmask_q[j] && !kmask_q[k]) || ((kmask_q[j] == kmask_q[k]) && (j < k));
+        class_ahead[k][j] = (j != k) && (tier_before || (tier_same && ptr_before));
       end
     end
   end
 
-  assign level2_req = req_i & ~class_req[dl_pkg::UrgentClass];
-  assign aged_req   = level2_req & aged_i;
-  assign has_urgent = |class_req[dl_pkg::UrgentClass];
-  assign has_level2 = |level2_req;
-  assign has_aged   = |aged_req;
-
   // ---------------------------------------------------------------------------------------------
-  // Level selection
+  // Request path: categories, searches, category gates
   // ---------------------------------------------------------------------------------------------
 
-  logic       busy_q;
-  logic [7:0] run_q;
-  logic [7:0] run_d;
-  logic [7:0] limit_eff;
-  logic       force_level2;
-  logic       grant_urgent;
-  logic       grant_level2;
-  logic       grant_aged;
-  logic       grant_wrr;
+  // Categories of a requester: urgent; aged (level 2 with the aged flag); weighted class j (level
+  // 2, not aged). The weighted round-robin is used only when no aged requester is present, so
+  // leaving the aged ones out of the classes does not change its choice.
+  req_vec_t             urgent_req;
+  req_vec_t             level2_req;
+  req_vec_t             aged_req;
+  req_vec_t [NumL2-1:0] wrr_req;
+  logic                 has_urgent;
+  logic                 has_level2;
+  logic                 has_aged;
+  cls_vec_t             class_present;
 
-  // A limit of 0 acts as 1: the limit can never switch level 2 off and starve it.
-  assign limit_eff    = (urgent_limit_i == 8'd0) ? 8'd1 : urgent_limit_i;
-  assign force_level2 = has_level2 && (run_q >= limit_eff);
-  assign grant_urgent = !busy_q && has_urgent && !force_level2;
-  assign grant_level2 = !busy_q && has_level2 && !grant_urgent;
-  assign grant_aged   = grant_level2 && has_aged;
-  assign grant_wrr    = grant_level2 && !has_aged;
+  always_comb begin : proc_categories
+    for (int unsigned p = 0; p < NumReq; p++) begin
+      urgent_req[p] = req_i[p] && (class_i[p] == ClsBits'(dl_pkg::UrgentClass));
+      for (int unsigned j = 0; j < NumL2; j++) begin
+        wrr_req[j][p] = req_i[p] && !aged_i[p] && (class_i[p] == ClsBits'(j + 1));
+      end
+    end
+    level2_req = req_i & ~urgent_req;
+    aged_req   = level2_req & aged_i;
+    has_urgent = |urgent_req;
+    has_level2 = |level2_req;
+    has_aged   = |aged_req;
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      class_present[j] = |wrr_req[j];
+    end
+  end
+
+  // The searches of every category in parallel.
+  req_vec_t             urgent_first;
+  req_vec_t             aged_first;
+  req_vec_t [NumL2-1:0] wrr_first;
+
+  always_comb begin : proc_searches
+    urgent_first = rr_first(urgent_req, umask_q);
+    aged_first   = rr_first(aged_req, amask_q);
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      wrr_first[j] = rr_first(wrr_req[j], cmask_q[j]);
+    end
+  end
+
+  // A weighted class wins when no present class goes before it.
+  cls_vec_t class_win;
+  req_vec_t wrr_gnt;
+
+  always_comb begin : proc_class_win
+    wrr_gnt = '0;
+    for (int unsigned k = 0; k < NumL2; k++) begin
+      class_win[k] = (class_present & class_ahead[k]) == '0;
+      wrr_gnt |= class_win[k] ? wrr_first[k] : '0;
+    end
+  end
+
+  // Grant in the two orders, urgent first or (level 2 due) level 2 first; force_due, which
+  // depends on urgent_limit_i, only selects at the end.
+  req_vec_t level2_gnt;
+  req_vec_t gnt_normal;
+  req_vec_t gnt_forced;
+
+  assign level2_gnt = has_aged ? aged_first : wrr_gnt;
+  assign gnt_normal = has_urgent ? urgent_first : level2_gnt;
+  assign gnt_forced = has_level2 ? level2_gnt : urgent_first;
+  assign gnt_o      = busy_q ? '0 : (force_due ? gnt_forced : gnt_normal);
+
+  assign busy_o     = busy_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Next state, from the grant (off the request-to-grant path)
+  // ---------------------------------------------------------------------------------------------
+
+  logic     grant_urgent;
+  logic     grant_level2;
+  logic     grant_aged;
+  cls_vec_t class_pick;  // one-hot chosen weighted class, zero unless the weighted search won
+  logic     grant_wrr;
+  logic     reload;
+  req_vec_t mask_next;
+
+  always_comb begin : proc_won
+    grant_urgent = (gnt_o & urgent_req) != '0;
+    grant_aged   = (gnt_o & aged_req) != '0;
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      class_pick[j] = (gnt_o & wrr_req[j]) != '0;
+    end
+    grant_wrr    = class_pick != '0;
+    grant_level2 = grant_aged || grant_wrr;
+    // Every requesting class has spent its credit (no aged requester while grant_wrr).
+    reload       = (class_present & credit_left) == '0;
+    mask_next    = mask_after(gnt_o);
+  end
 
   always_comb begin : proc_run
     run_d = run_q;
@@ -97,124 +237,14 @@ module dl_spm_arb #(
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Round-robin searches, all in parallel; a pointer moves only when its search wins the bank
-  // ---------------------------------------------------------------------------------------------
-
-  req_vec_t urgent_gnt;
-  req_vec_t aged_gnt;
-  // The searches' index and valid outputs are not needed: the grant vectors are multiplexed.
-  logic [NumCls:0] unused_valid;
-  logic [NumCls:0][$clog2(NumReq)-1:0] unused_idx;
-  req_vec_t [NumCls-1:0] class_gnt;
-  logic [NumCls-1:0] class_sel;  // one-hot chosen level-2 class (bit 0 unused)
-
-  dl_rr_arb #(
-    .NumReq   (NumReq),
-    .LockGrant(1'b0)
-  ) u_urgent_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (class_req[dl_pkg::UrgentClass]),
-    .ready_i  (grant_urgent),
-    .gnt_o    (urgent_gnt),
-    .gnt_idx_o(unused_idx[0]),
-    .valid_o  (unused_valid[0])
-  );
-
-  dl_rr_arb #(
-    .NumReq   (NumReq),
-    .LockGrant(1'b0)
-  ) u_aged_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (aged_req),
-    .ready_i  (grant_aged),
-    .gnt_o    (aged_gnt),
-    .gnt_idx_o(unused_idx[1]),
-    .valid_o  (unused_valid[1])
-  );
-
-  assign class_gnt[dl_pkg::UrgentClass] = '0;
-
-  for (genvar c = 1; c < NumCls; c++) begin : gen_class_arb
-    dl_rr_arb #(
-      .NumReq   (NumReq),
-      .LockGrant(1'b0)
-    ) u_class_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (class_req[c]),
-      .ready_i  (grant_wrr && class_sel[c]),
-      .gnt_o    (class_gnt[c]),
-      .gnt_idx_o(unused_idx[c+1]),
-      .valid_o  (unused_valid[c+1])
-    );
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Weighted round-robin over the level-2 classes (index j = class - 1)
-  // ---------------------------------------------------------------------------------------------
-
-  typedef logic [NumL2-1:0] cls_vec_t;
-  localparam int unsigned NumSets = 2 ** NumL2;  // sets of present level-2 classes
-
-  logic     [  NumL2-1:0][7:0] credit_q;
-  logic     [  NumL2-1:0][7:0] credit_d;
-  cls_vec_t                    class_present;  // a requester of the class is present
-  cls_vec_t                    class_credit;  // present and credit left
-  cls_vec_t                    credit_left;  // credit left, present or not
-  cls_vec_t                    weight_set;  // weight above 0
-  cls_vec_t                    class_pick;  // one-hot chosen class
-  cls_vec_t                    kmask_q;  // class pointer: thermometer of positions at or after it
-  cls_vec_t                    kmask_d;
-  cls_vec_t [NumSets-1:0]      pick_of_set;  // the choice for each set of present classes
-  logic                        reload;
-
-  // First position of cand at or after the pointer (kmask), circularly: the search of
-  // dl_rr_arb, on the class pointer.
-  function automatic cls_vec_t rr_first(cls_vec_t cand, cls_vec_t kmask);
-    cls_vec_t from;
-    cls_vec_t pick;
-    from = ((cand & kmask) != '0) ? (cand & kmask) : cand;
-    pick = '0;
-    for (int j = NumL2 - 1; j >= 0; j--) begin
-      if (from[j]) begin
-        pick = cls_vec_t'(1) << j;
-      end
-    end
-    return pick;
-  endfunction
-
-  // Candidates of a set of present classes: those with credit left; on a reload, those with a
-  // weight above 0, or all present ones if none has.
-  function automatic cls_vec_t class_cand(cls_vec_t present, cls_vec_t credit, cls_vec_t weight);
-    if ((present & credit) != '0) begin
-      return present & credit;
-    end else if ((present & weight) != '0) begin
-      return present & weight;
-    end
-    return present;
-  endfunction
-
-  always_comb begin : proc_class_cand
+  // A pointer moves past the granted port only when its own search gave the grant.
+  always_comb begin : proc_masks
+    umask_d = grant_urgent ? mask_next : umask_q;
+    amask_d = grant_aged ? mask_next : amask_q;
     for (int unsigned j = 0; j < NumL2; j++) begin
-      class_present[j] = |class_req[j+1];
-      credit_left[j]   = (credit_q[j] != 8'd0);
-      weight_set[j]    = (class_weight_i[j+1] != 8'd0);
-    end
-    class_credit = class_present & credit_left;
-  end
-
-  assign reload = (class_credit == '0);
-
-  always_comb begin : proc_class_table
-    for (int unsigned m = 0; m < NumSets; m++) begin
-      pick_of_set[m] = rr_first(class_cand(cls_vec_t'(m), credit_left, weight_set), kmask_q);
+      cmask_d[j] = class_pick[j] ? mask_next : cmask_q[j];
     end
   end
-
-  assign class_pick = pick_of_set[class_present];
 
   // The class pointer moves past the chosen class when the weighted round-robin wins the bank.
   if (NumL2 > 1) begin : gen_class_ptr
@@ -230,16 +260,6 @@ module dl_spm_arb #(
   end else begin : gen_class_single
     assign kmask_d = kmask_q;
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_class_ptr
-    if (!rst_ni) begin
-      kmask_q <= '1;
-    end else begin
-      kmask_q <= kmask_d;
-    end
-  end
-
-  assign class_sel = {class_pick, 1'b0};
 
   always_comb begin : proc_credit
     credit_d = credit_q;
@@ -258,25 +278,6 @@ module dl_spm_arb #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Grant
-  // ---------------------------------------------------------------------------------------------
-
-  req_vec_t wrr_gnt;
-
-  always_comb begin : proc_wrr_gnt
-    wrr_gnt = '0;
-    for (int unsigned c = 1; c < NumCls; c++) begin
-      wrr_gnt |= class_sel[c] ? class_gnt[c] : '0;
-    end
-  end
-
-  // grant_urgent, grant_aged and grant_wrr are exclusive.
-  assign gnt_o = ({NumReq{grant_urgent}} & urgent_gnt) | ({NumReq{grant_aged}} & aged_gnt) |
-                 ({NumReq{grant_wrr}} & wrr_gnt);
-
-  assign busy_o = busy_q;
-
-  // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
 
@@ -285,14 +286,25 @@ module dl_spm_arb #(
       busy_q   <= 1'b0;
       run_q    <= '0;
       credit_q <= '0;
+      kmask_q  <= '1;
+      umask_q  <= '1;
+      amask_q  <= '1;
+      cmask_q  <= '1;
     end else begin
       busy_q   <= |(gnt_o & rmw_i);
       run_q    <= run_d;
       credit_q <= credit_d;
+      kmask_q  <= kmask_d;
+      umask_q  <= umask_d;
+      amask_q  <= amask_d;
+      cmask_q  <= cmask_d;
     end
   end
 
 `ifndef SYNTHESIS
+  logic force_level2;
+  assign force_level2 = has_level2 && force_due;
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o))
   else $error("dl_spm_arb: grant not one-hot");
 
@@ -306,16 +318,30 @@ module dl_spm_arb #(
   else $error("dl_spm_arb: idle bank with requests granted nothing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !busy_q && has_urgent && !force_level2 |->
-                   (gnt_o & class_req[dl_pkg::UrgentClass]) != '0)
+                   !busy_q && has_urgent && !force_level2 |-> grant_urgent)
   else $error("dl_spm_arb: urgent request passed over");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !busy_q && force_level2 |-> (gnt_o & level2_req) != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q && force_level2 |-> grant_level2)
   else $error("dl_spm_arb: forced level-2 grant missing");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !busy_q && has_aged && !grant_urgent |-> grant_aged)
+  else $error("dl_spm_arb: aged requester passed over in level 2");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(class_pick))
   else $error("dl_spm_arb: class selection not one-hot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(class_win & class_present))
+  else $error("dl_spm_arb: more than one weighted class wins");
+
+  // The precomputed class order is a strict order: never both j before k and k before j.
+  for (genvar k = 0; k < NumL2; k++) begin : gen_order_assert
+    for (genvar j = 0; j < NumL2; j++) begin : gen_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(class_ahead[k][j] && class_ahead[j][k]))
+      else $error("dl_spm_arb: class order not antisymmetric");
+    end
+  end
 `endif
 
 endmodule
