@@ -63,6 +63,7 @@ module dl_spm #(
   localparam int unsigned WordBits = BankBits + RowBits;  // word index in the scratchpad
   localparam int unsigned ClsBits = dl_pkg::ClassBits;
   localparam int unsigned MaxClass = Cfg.NumClasses - 1;
+  localparam int unsigned PortIdxBits = $clog2(NumPorts);
 
   typedef logic [NumPorts-1:0] port_vec_t;
   typedef logic [WordBits-1:0] word_t;
@@ -88,7 +89,6 @@ module dl_spm #(
   port_vec_t                              port_lr;
   port_vec_t                              port_sc_ok;
   port_vec_t                              port_aged;  // registered aged flags
-  logic      [NumPorts-1:0][         7:0] wait_q;
   logic      [NumPorts-1:0][NumBanks-1:0] port_bank_hit;  // one-hot bank of each port
 
   always_comb begin : proc_port_decode
@@ -190,35 +190,37 @@ module dl_spm #(
   // ---------------------------------------------------------------------------------------------
 
   port_vec_t                     port_wait;
+  port_vec_t                     waited_q;  // the port waited in the previous cycle
+  logic      [NumPorts-1:0][7:0] wait_inc_q;  // the count after the previous cycle, if it waited
+  logic      [NumPorts-1:0][7:0] wait_cnt;  // wait[p] of the document
   logic      [NumPorts-1:0][7:0] wait_inc;  // the count after one more waiting cycle
   port_vec_t                     aged_if_wait;  // the aged flag of the next cycle if p waits now
   port_vec_t                     aged_q;
 
   assign port_wait = req_valid_i & ~gnt_o;
 
-  // aged[p] = (T != 0) && (wait[p] >= T) of the next cycle, from the counter's next value:
-  // wait_inc if the port waits in this cycle, else 0, which is never aged (T != 0). Only the AND
-  // with port_wait follows the grant. A new T is seen one cycle late.
+  // wait[p] is kept as the incremented count of the previous cycle and whether the port waited
+  // then: the grant reaches one flag per port, not the eight counter bits, which keeps the load
+  // on gnt_o small. aged[p] = (T != 0) && (wait[p] >= T) of the next cycle, from the counter's
+  // next value: wait_inc if the port waits in this cycle, else 0, which is never aged (T != 0).
+  // Only the AND with port_wait follows the grant. A new T is seen one cycle late.
   always_comb begin : proc_aged_next
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      wait_inc[p]     = (wait_q[p] == 8'hFF) ? wait_q[p] : wait_q[p] + 8'd1;
+      wait_cnt[p]     = waited_q[p] ? wait_inc_q[p] : 8'd0;
+      wait_inc[p]     = (wait_cnt[p] == 8'hFF) ? wait_cnt[p] : wait_cnt[p] + 8'd1;
       aged_if_wait[p] = (aging_threshold_i != 8'd0) && (wait_inc[p] >= aging_threshold_i);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_wait
     if (!rst_ni) begin
-      wait_q <= '0;
-      aged_q <= '0;
+      waited_q   <= '0;
+      wait_inc_q <= '0;
+      aged_q     <= '0;
     end else begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (!port_wait[p]) begin
-          wait_q[p] <= '0;
-        end else begin
-          wait_q[p] <= wait_inc[p];
-        end
-      end
-      aged_q <= port_wait & aged_if_wait;
+      waited_q   <= port_wait;
+      wait_inc_q <= wait_inc;
+      aged_q     <= port_wait & aged_if_wait;
     end
   end
 
@@ -253,7 +255,7 @@ module dl_spm #(
     logic        acc_sc;
     logic [ 3:0] acc_be;
     logic [31:0] acc_wdata;
-    logic [ 3:0] acc_amo;  // OR of one-hot-selected dl_amo_e values
+    logic [ 3:0] acc_amo;
     logic        acc_cancel;
 
     always_comb begin : proc_bank_req
@@ -277,32 +279,30 @@ module dl_spm #(
       .busy_o        (bank_busy[b])
     );
 
-    // Crossbar: AND-OR multiplexer by the one-hot grant. cancel_i is late and only gates the
-    // write enable inside the controller.
-    always_comb begin : proc_bank_mux
-      acc_row    = '0;
-      acc_rmw    = 1'b0;
-      acc_write  = 1'b0;
-      acc_sc     = 1'b0;
-      acc_be     = '0;
-      acc_wdata  = '0;
-      acc_amo    = '0;
-      acc_cancel = 1'b0;
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (bank_gnt[b][p]) begin
-          acc_row |= port_word[p][WordBits-1:BankBits];
-          acc_rmw |= port_rmw[p];
-          acc_write |= port_write[p];
-          acc_sc |= port_sc[p];
-          acc_be |= req_i[p].req.be;
-          acc_wdata |= req_i[p].req.wdata;
-          acc_amo |= req_i[p].req.amo;
-          acc_cancel |= cancel_i[p];
-        end
-      end
-    end
+    // Crossbar: multiplexer by the index of the granted port. The one-hot grant is encoded
+    // first, so that each grant bit drives a few OR gates and not the select of every data bit:
+    // the grant also goes out on gnt_o, and the multiplexer's load stays off that path. The
+    // index is 0 without a grant; the controller then ignores the multiplexed fields
+    // (acc_valid low). cancel_i is late and only gates the write enable inside the controller.
+    logic [PortIdxBits-1:0] acc_port;
 
-    assign acc_valid = |bank_gnt[b];
+    dl_onehot_to_bin #(
+      .Width(NumPorts)
+    ) u_gnt_idx (
+      .onehot_i(bank_gnt[b]),
+      .bin_o   (acc_port)
+    );
+
+    assign acc_row    = port_word[acc_port][WordBits-1:BankBits];
+    assign acc_rmw    = port_rmw[acc_port];
+    assign acc_write  = port_write[acc_port];
+    assign acc_sc     = port_sc[acc_port];
+    assign acc_be     = req_i[acc_port].req.be;
+    assign acc_wdata  = req_i[acc_port].req.wdata;
+    assign acc_amo    = req_i[acc_port].req.amo;
+    assign acc_cancel = cancel_i[acc_port];
+
+    assign acc_valid  = |bank_gnt[b];
 
     dl_spm_bank #(
       .Cfg(Cfg)
@@ -346,9 +346,11 @@ module dl_spm #(
     end
   end
 
+  // Loaded with every request, granted or not (the index matters only after a grant): the
+  // grant does not reach the enable.
   always_ff @(posedge clk_i) begin : proc_rsp_bank
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (gnt_o[p]) begin
+      if (req_valid_i[p]) begin
         rsp_bank_q[p] <= port_bank[p];
       end
     end
@@ -406,7 +408,7 @@ module dl_spm #(
     // The registered aged flag equals the compare of the current count while T is unchanged.
     assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(
       aging_threshold_i
-    ) |-> port_aged[p] == ((aging_threshold_i != 8'd0) && (wait_q[p] >= aging_threshold_i)))
+    ) |-> port_aged[p] == ((aging_threshold_i != 8'd0) && (wait_cnt[p] >= aging_threshold_i)))
     else $error("dl_spm: registered aged flag differs from the wait compare");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[p] |-> req_valid_i[p])

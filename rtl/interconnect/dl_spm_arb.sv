@@ -67,6 +67,25 @@ module dl_spm_arb #(
     return first;
   endfunction
 
+  // a >= b as a tree of (greater, equal) pairs, three levels for 8 bits: urgent_limit_i reaches
+  // the grant through it, so it is written as a tree, not as a subtraction.
+  function automatic logic at_least(logic [7:0] a, logic [7:0] b);
+    logic [7:0] gt;
+    logic [7:0] eq;
+    for (int unsigned i = 0; i < 8; i++) begin
+      gt[i] = a[i] && !b[i];
+      eq[i] = (a[i] == b[i]);
+    end
+    for (int unsigned span = 1; span < 8; span = span * 2) begin
+      for (int unsigned i = 0; i < 8; i += 2 * span) begin
+        // the upper part decides unless it is equal
+        gt[i] = gt[i+span] || (eq[i+span] && gt[i]);
+        eq[i] = eq[i+span] && eq[i];
+      end
+    end
+    return gt[0] || eq[0];
+  endfunction
+
   // Thermometer of the positions above the one-hot grant: the pointer mask after that grant.
   function automatic req_vec_t mask_after(req_vec_t gnt);
     req_vec_t mask;
@@ -102,7 +121,7 @@ module dl_spm_arb #(
   // Level 2 is due after Leff = max(L, 1) urgent grants in a row; L = 0 acts as 1, so the limit
   // can never switch level 2 off and starve it.
   logic                      force_due;
-  assign force_due = (run_q != 8'd0) && (run_q >= urgent_limit_i);
+  assign force_due = (run_q != 8'd0) && at_least(run_q, urgent_limit_i);
 
   // Class precedence of the weighted round-robin: the chosen class is the first present class in
   // the order (tier, class pointer), tier 0 = credit left, tier 1 = no credit and a weight above
@@ -204,28 +223,34 @@ module dl_spm_arb #(
   assign busy_o     = busy_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Next state, from the grant (off the request-to-grant path)
+  // Next state (off the request-to-grant path)
   // ---------------------------------------------------------------------------------------------
 
+  // The decisions by category, from the request flags: the next state is taken from them and
+  // from the searches, not from gnt_o, so that gnt_o drives nothing but the grant paths.
   logic     grant_urgent;
   logic     grant_level2;
   logic     grant_aged;
   cls_vec_t class_pick;  // one-hot chosen weighted class, zero unless the weighted search won
   logic     grant_wrr;
   logic     reload;
-  req_vec_t mask_next;
+  logic     rmw_granted;
 
   always_comb begin : proc_won
-    grant_urgent = (gnt_o & urgent_req) != '0;
-    grant_aged   = (gnt_o & aged_req) != '0;
+    grant_urgent = !busy_q && has_urgent && !(force_due && has_level2);
+    grant_level2 = !busy_q && has_level2 && !grant_urgent;
+    grant_aged   = grant_level2 && has_aged;
+    grant_wrr    = grant_level2 && !has_aged;
     for (int unsigned j = 0; j < NumL2; j++) begin
-      class_pick[j] = (gnt_o & wrr_req[j]) != '0;
+      class_pick[j] = grant_wrr && class_present[j] && class_win[j];
     end
-    grant_wrr    = class_pick != '0;
-    grant_level2 = grant_aged || grant_wrr;
     // Every requesting class has spent its credit (no aged requester while grant_wrr).
-    reload       = (class_present & credit_left) == '0;
-    mask_next    = mask_after(gnt_o);
+    reload = (class_present & credit_left) == '0;
+    rmw_granted = (grant_urgent && ((urgent_first & rmw_i) != '0))
+               || (grant_aged && ((aged_first & rmw_i) != '0));
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      rmw_granted |= class_pick[j] && ((wrr_first[j] & rmw_i) != '0);
+    end
   end
 
   always_comb begin : proc_run
@@ -239,10 +264,10 @@ module dl_spm_arb #(
 
   // A pointer moves past the granted port only when its own search gave the grant.
   always_comb begin : proc_masks
-    umask_d = grant_urgent ? mask_next : umask_q;
-    amask_d = grant_aged ? mask_next : amask_q;
+    umask_d = grant_urgent ? mask_after(urgent_first) : umask_q;
+    amask_d = grant_aged ? mask_after(aged_first) : amask_q;
     for (int unsigned j = 0; j < NumL2; j++) begin
-      cmask_d[j] = class_pick[j] ? mask_next : cmask_q[j];
+      cmask_d[j] = class_pick[j] ? mask_after(wrr_first[j]) : cmask_q[j];
     end
   end
 
@@ -291,7 +316,7 @@ module dl_spm_arb #(
       amask_q  <= '1;
       cmask_q  <= '1;
     end else begin
-      busy_q   <= |(gnt_o & rmw_i);
+      busy_q   <= rmw_granted;
       run_q    <= run_d;
       credit_q <= credit_d;
       kmask_q  <= kmask_d;
@@ -302,8 +327,17 @@ module dl_spm_arb #(
   end
 
 `ifndef SYNTHESIS
-  logic force_level2;
+  logic     force_level2;
+  req_vec_t decided_gnt;  // the grant of the category decisions that move the state
+
   assign force_level2 = has_level2 && force_due;
+
+  always_comb begin
+    decided_gnt = grant_urgent ? urgent_first : (grant_aged ? aged_first : '0);
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      decided_gnt |= class_pick[j] ? wrr_first[j] : '0;
+    end
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o))
   else $error("dl_spm_arb: grant not one-hot");
@@ -317,16 +351,27 @@ module dl_spm_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q && (req_i != '0) |-> gnt_o != '0)
   else $error("dl_spm_arb: idle bank with requests granted nothing");
 
+  // The grant path and the decisions that move the pointers, credits and run counter agree.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o == decided_gnt)
+  else $error("dl_spm_arb: grant differs from the category decision");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !busy_q && has_urgent && !force_level2 |-> grant_urgent)
+                   !busy_q && has_urgent && !force_level2 |-> (gnt_o & urgent_req) != '0)
   else $error("dl_spm_arb: urgent request passed over");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q && force_level2 |-> grant_level2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !busy_q && force_level2 |-> (gnt_o & level2_req) != '0)
   else $error("dl_spm_arb: forced level-2 grant missing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !busy_q && has_aged && !grant_urgent |-> grant_aged)
+                   has_aged && ((gnt_o & level2_req) != '0) |-> (gnt_o & aged_req) != '0)
   else $error("dl_spm_arb: aged requester passed over in level 2");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & rmw_i) != '0 |=> busy_q)
+  else $error("dl_spm_arb: RMW grant without its busy cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & rmw_i) == '0 |=> !busy_q)
+  else $error("dl_spm_arb: busy cycle without an RMW grant");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(class_pick))
   else $error("dl_spm_arb: class selection not one-hot");
