@@ -244,6 +244,9 @@ module dl_spm #(
 
   port_vec_t [NumBanks-1:0]       bank_req;
   port_vec_t [NumBanks-1:0]       bank_gnt;
+  port_vec_t [NumBanks-1:0]       bank_gnt_normal;
+  port_vec_t [NumBanks-1:0]       bank_gnt_forced;
+  logic      [NumBanks-1:0]       bank_force;
   logic      [NumBanks-1:0]       bank_busy;
   logic      [NumBanks-1:0][31:0] bank_rdata;
 
@@ -276,6 +279,9 @@ module dl_spm #(
       .class_weight_i(class_weight_q),
       .urgent_limit_i(urgent_limit_i),
       .gnt_o         (bank_gnt[b]),
+      .gnt_normal_o  (bank_gnt_normal[b]),
+      .gnt_forced_o  (bank_gnt_forced[b]),
+      .force_o       (bank_force[b]),
       .busy_o        (bank_busy[b])
     );
 
@@ -328,14 +334,29 @@ module dl_spm #(
   // Grants and response routing by the registered grant
   // ---------------------------------------------------------------------------------------------
 
-  logic [NumPorts-1:0]               rsp_valid_q;
-  logic [NumPorts-1:0][BankBits-1:0] rsp_bank_q;
+  logic      [NumPorts-1:0]               rsp_valid_q;
+  logic      [NumPorts-1:0][BankBits-1:0] rsp_bank_q;
+
+  // gnt_o[p] is bank_gnt[bank of p][p]. Each bank offers its grant in two orders and the flag
+  // that selects between them (level 2 due, from the bank's run counter and urgent_limit_i);
+  // the port ORs each order over the banks and selects by its own bank's flag last, so that
+  // the flag, which is early, does not wait for the requests, and the limit does not pass the
+  // OR over the banks.
+  port_vec_t                              gnt_normal_any;
+  port_vec_t                              gnt_forced_any;
+  port_vec_t                              port_force;
 
   always_comb begin : proc_gnt
-    gnt_o = '0;
+    gnt_normal_any = '0;
+    gnt_forced_any = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      gnt_o |= bank_gnt[b];
+      gnt_normal_any |= bank_gnt_normal[b];
+      gnt_forced_any |= bank_gnt_forced[b];
     end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_force[p] = |(port_bank_hit[p] & bank_force);
+    end
+    gnt_o = (port_force & gnt_forced_any) | (~port_force & gnt_normal_any);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid
@@ -403,6 +424,18 @@ module dl_spm #(
                      ((bank_gnt[b] & port_rmw) != '0) |=> bank_busy[b])
     else $error("dl_spm: RMW grant without a busy write cycle");
   end
+
+  // The per-port select after the OR equals the OR of the banks' grants.
+  port_vec_t bank_gnt_any;
+  always_comb begin
+    bank_gnt_any = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_gnt_any |= bank_gnt[b];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o == bank_gnt_any)
+  else $error("dl_spm: port grant differs from the bank grants");
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_assert
     // The registered aged flag equals the compare of the current count while T is unchanged.

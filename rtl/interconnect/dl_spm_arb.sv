@@ -12,8 +12,8 @@
 // (urgent, aged, the weighted classes) and, inside a category, of its round-robin pointer. The
 // order is precomputed from registers and the quasi-static configuration (class precedence from
 // credits, weights and class pointer; the forced level-2 flag from run_q and urgent_limit_i);
-// the request path is the class split, one masked first-one search per category in parallel,
-// the category gates and an AND-OR, with the forced flag as the last select.
+// the request path is the category AND, one masked first-one search per category in parallel
+// and an AND-OR into the grant of each order; the forced flag only selects the order.
 module dl_spm_arb #(
   parameter  dl_pkg::dl_cfg_t Cfg     = dl_pkg::DlCfgFlowOffload,
   localparam int unsigned     NumReq  = dl_pkg::dl_spm_ports(Cfg),
@@ -32,6 +32,10 @@ module dl_spm_arb #(
   input logic [7:0] urgent_limit_i,
   // grant
   output logic [NumReq-1:0] gnt_o,
+  // the grant in its two orders and the select between them (gnt_o = force_o ? forced : normal)
+  output logic [NumReq-1:0] gnt_normal_o,  // urgent requesters first
+  output logic [NumReq-1:0] gnt_forced_o,  // level 2 first: level 2 is due
+  output logic force_o,
   output logic busy_o  // second cycle of an RMW
 );
 
@@ -167,15 +171,26 @@ module dl_spm_arb #(
   logic                 has_aged;
   cls_vec_t             class_present;
 
+  // The category of each port is decoded from its class and aged flag alone, the same for every
+  // bank (shared after flattening); the bank's request then enters with one AND.
+  req_vec_t             is_urgent;
+  req_vec_t             is_aged;
+  req_vec_t [NumL2-1:0] is_wrr;
+
   always_comb begin : proc_categories
     for (int unsigned p = 0; p < NumReq; p++) begin
-      urgent_req[p] = req_i[p] && (class_i[p] == ClsBits'(dl_pkg::UrgentClass));
+      is_urgent[p] = (class_i[p] == ClsBits'(dl_pkg::UrgentClass));
+      is_aged[p]   = !is_urgent[p] && aged_i[p];
       for (int unsigned j = 0; j < NumL2; j++) begin
-        wrr_req[j][p] = req_i[p] && !aged_i[p] && (class_i[p] == ClsBits'(j + 1));
+        is_wrr[j][p] = !aged_i[p] && (class_i[p] == ClsBits'(j + 1));
       end
     end
-    level2_req = req_i & ~urgent_req;
-    aged_req   = level2_req & aged_i;
+    urgent_req = req_i & is_urgent;
+    level2_req = req_i & ~is_urgent;
+    aged_req   = req_i & is_aged;
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      wrr_req[j] = req_i & is_wrr[j];
+    end
     has_urgent = |urgent_req;
     has_level2 = |level2_req;
     has_aged   = |aged_req;
@@ -209,18 +224,19 @@ module dl_spm_arb #(
     end
   end
 
-  // Grant in the two orders, urgent first or (level 2 due) level 2 first; force_due, which
-  // depends on urgent_limit_i, only selects at the end.
+  // Grant in the two orders, urgent first (gnt_normal_o) or, when level 2 is due, level 2 first
+  // (gnt_forced_o); force_due, which depends on urgent_limit_i, selects between them. The
+  // scratchpad makes that select per port after its OR over the banks, so that urgent_limit_i
+  // does not pass the OR.
   req_vec_t level2_gnt;
-  req_vec_t gnt_normal;
-  req_vec_t gnt_forced;
 
-  assign level2_gnt = has_aged ? aged_first : wrr_gnt;
-  assign gnt_normal = has_urgent ? urgent_first : level2_gnt;
-  assign gnt_forced = has_level2 ? level2_gnt : urgent_first;
-  assign gnt_o      = busy_q ? '0 : (force_due ? gnt_forced : gnt_normal);
+  assign level2_gnt   = has_aged ? aged_first : wrr_gnt;
+  assign gnt_normal_o = busy_q ? '0 : (urgent_first | (has_urgent ? '0 : level2_gnt));
+  assign gnt_forced_o = busy_q ? '0 : (level2_gnt | (has_level2 ? '0 : urgent_first));
+  assign force_o      = force_due;
+  assign gnt_o        = force_due ? gnt_forced_o : gnt_normal_o;
 
-  assign busy_o     = busy_q;
+  assign busy_o       = busy_q;
 
   // ---------------------------------------------------------------------------------------------
   // Next state (off the request-to-grant path)
