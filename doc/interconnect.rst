@@ -182,31 +182,30 @@ Classes
 
 Timing
   Cycle *t* (grant cycle): requests come from registers of the requesters; bank select is wires
-  of the address; the per-bank arbiter decides; ``gnt_o`` is the OR of the bank grants for the
-  port; the crossbar (AND-OR multiplexer by the one-hot bank grant) drives the RAM's address,
-  write enable and data, which the RAM samples at edge *t*. Cycle *t + 1*: the RAM output is
-  routed back by the registered grant (per port, the registered bank index) and ``rsp_valid_o``
-  is high. The request-to-grant path is: bank decode (once per port, into a one-hot bank
-  select that forms each bank's request vector in one AND), class decode, the arbiter's
-  parallel round-robin searches and the level selection, then the grant OR; no adder, no
-  compare, no RAM and no cancel lies on it. The aged flags come from registers (see
-  *Per-bank arbiter*, ``aged[p]``), so the aging threshold does not reach the grant. The
-  class choice of level 2 is precomputed from the arbiter's registers and the weights for
-  every set of present classes, and the present classes only select it. The cancel gates
-  only the bank's write enable and flops.
+  of the address; the per-bank arbiter decides; ``gnt_o`` is the grant of the port's bank; the
+  crossbar (a multiplexer by the index of the granted port) drives the RAM's address, write
+  enable and data, which the RAM samples at edge *t*. Cycle *t + 1*: the RAM output is routed
+  back by the registered grant (per port, the registered bank index) and ``rsp_valid_o`` is
+  high.
 
-  Measured with ``make synth-dl_spm`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns,
-  unplaced netlist, the port budgets of the implementation document: 30 % of the period as
-  input delay and 30 % as output delay, so a path from an input to ``gnt_o`` has 1.0 ns):
-  61,764 cells, 3,759 flip-flops, 16 bank macros; worst setup slack -44.1 ps on 7 endpoints,
-  all ``class_weight_i`` -> ``gnt_o`` (20 logic levels: the "weight above 0" flags, the
-  precomputed class choice of every bank, the weighted round-robin grant, the grant OR). The
-  request paths pass: ``req_valid_i`` / ``req_i`` -> ``gnt_o`` +64.1 ps at the worst; the
-  aging threshold no longer reaches ``gnt_o``. Input to register +590.9 ps, register to
-  output +751.0 ps, register to register +1212.3 ps. Since that run the weights, like the
-  aging threshold, are registered in ``dl_spm`` (they are quasi-static registers of cluster
-  control; a weight change reaches the arbiters one cycle later), which takes them off the
-  grant path; ``make synth-dl_spm`` has not been rerun since.
+  The request-to-grant path is on the scratchpad grant loop: a core's request enters the
+  arbiter 650 ps after the clock edge and ``gnt_o`` must be settled by 1350 ps (the path
+  budgets of *Implementation*, ``syn/constraints.sdc``). On it lie only: per port, the decode
+  of the bank into a one-hot select and of the class (with the registered aged flag) into the
+  port's category (urgent, aged, or weighted class *k*); per bank, one AND per category that
+  forms the category's request vector; one masked first-one search per category, all in
+  parallel (the round-robin pointers are thermometer masks in registers); the category gates
+  (the "any request" flag of each category and a precomputed class precedence); the grant in
+  both orders (urgent first; level 2 first); per port, a multiplexer tree by the bank bits of
+  its address that picks its bank's two grants and its bank's level-2-due flag, which selects
+  last. Everything else is computed ahead of the requests, from registers and the quasi-static
+  configuration: the class precedence of the weighted round-robin (from credits, weights and
+  class pointer), the level-2-due flag (the comparison of the bank's run counter with
+  ``urgent_limit_i``), the aged flags (see *Per-bank arbiter*, ``aged[p]``), busy. The next
+  state of each arbiter is taken from its category decisions and searches, not from
+  ``gnt_o``, and the crossbar takes the granted port's index, so that ``gnt_o`` drives little
+  besides the grant paths. No adder, no compare of request fields, no RAM and no cancel lies on
+  the path; the cancel gates only the bank's write enable and flops.
 
 Access types (``dl_data_req_t`` fields)
 
@@ -273,9 +272,10 @@ Per-bank arbiter (``dl_spm_arb``)
 ---------------------------------
 
 One instance per bank. The algorithm below is exact; a reference model that follows it is
-cycle-accurate. It uses ``dl_rr_arb`` (common cells) for every round-robin search among
-ports; the search of the class pointer ``kptr`` follows the same rule and is written out in
-the arbiter, so that it can be precomputed for every set of present classes.
+cycle-accurate. Each round-robin search among ports is the search of ``dl_rr_arb`` (common
+cells), written out per position in the arbiter so that the searches of all categories run in
+parallel on the request vectors; the search of the class pointer ``kptr`` follows the same
+rule and is precomputed from registers as a precedence among the classes (below).
 
 Inputs in cycle *t* for bank *b*: ``req[p] = req_valid_i[p] && bank(p) == b``, ``cls[p]``,
 ``aged[p]``, ``busy`` (this bank is in the second cycle of an RMW), ``weight[c]`` (8 bits),
@@ -295,6 +295,11 @@ port                   dir   type                       meaning
 ``class_weight_i``     in    [MaxClasses-1:0][7:0]      weights
 ``urgent_limit_i``     in    [7:0]                      L
 ``gnt_o``              out   [P-1:0]                    one-hot or zero grant, combinational
+``gnt_normal_o``       out   [P-1:0]                    the grant if level 2 is not due
+``gnt_forced_o``       out   [P-1:0]                    the grant if level 2 is due
+``force_o``            out   logic                      level 2 is due: ``run >= Leff``;
+                                                        ``gnt_o = force_o ? gnt_forced_o :
+                                                        gnt_normal_o``
 ``busy_o``             out   logic                      this cycle is an RMW write cycle
 =====================  ====  =========================  ==========================================
 
@@ -356,6 +361,28 @@ Cycle *t*, bank *b*:
 A weight change takes effect at the next reload after the cycle in which ``dl_spm``'s
 registered copy of the weights takes it. The arbiter never looks at ``cancel_i``:
 the grant sequence does not depend on cancels.
+
+How the arbiter computes it (the same decisions, arranged for the request-to-grant path):
+
+* Each requester of the bank is in one category: urgent (``cls == 0``), aged (``cls != 0``
+  and ``aged[p]``), or weighted class *k* (``cls == k``, not aged). Step 5b runs only when no
+  aged requester is present, so leaving the aged ones out of the class sets changes none of its
+  choices.
+* Every pointer is kept as the thermometer mask of the positions at or after it; ``rr(X,
+  ptr)`` is then: the first member of ``X`` at or after the pointer with no member of ``X``
+  between the pointer and it, else the first member of ``X`` from position 0.
+* Class precedence: a class's tier is 0 with ``credit > 0``, 1 with ``credit == 0`` and
+  ``weight > 0``, 2 otherwise; class *j* goes before class *k* when its tier is lower, or the
+  tiers are equal and *j* comes first in the order from ``kptr``. The class of step 5b is the
+  present class that no present class goes before: with a present class of tier 0 that is the
+  first of ``E``; otherwise, with one of tier 1, the first present one with a weight; otherwise
+  the first present one. The precedence depends on registers and weights only.
+* The level-2-due flag is ``run >= Leff`` (registers and ``L``). With it low the order is
+  urgent, then aged, then the classes by precedence; with it high aged, the classes, then
+  urgent. The grant is the first requester in that order, and the round-robin order inside a
+  category.
+* The state moves by the category that granted: its pointer, and for a weighted class the
+  credits and ``kptr``; ``run`` and ``busy`` as in steps 4, 5 and 7.
 
 Guarantees (by construction)
   *Urgent latency.* An urgent request waits (cycles with the request high and no grant) at most

@@ -338,25 +338,28 @@ module dl_spm #(
   logic      [NumPorts-1:0][BankBits-1:0] rsp_bank_q;
 
   // gnt_o[p] is bank_gnt[bank of p][p]. Each bank offers its grant in two orders and the flag
-  // that selects between them (level 2 due, from the bank's run counter and urgent_limit_i);
-  // the port ORs each order over the banks and selects by its own bank's flag last, so that
-  // the flag, which is early, does not wait for the requests, and the limit does not pass the
-  // OR over the banks.
-  port_vec_t                              gnt_normal_any;
-  port_vec_t                              gnt_forced_any;
+  // that selects between them (level 2 due, from the bank's run counter and urgent_limit_i).
+  // Per port, the two grants and the flag of its own bank are picked by the bank bits of its
+  // address (multiplexer trees with early selects, four levels for 16 banks, rather than an OR
+  // over the banks), and the flag selects last: urgent_limit_i does not pass the bank choice
+  // behind the requests.
+  logic      [NumPorts-1:0][NumBanks-1:0] normal_by_bank;
+  logic      [NumPorts-1:0][NumBanks-1:0] forced_by_bank;
+  port_vec_t                              port_gnt_normal;
+  port_vec_t                              port_gnt_forced;
   port_vec_t                              port_force;
 
   always_comb begin : proc_gnt
-    gnt_normal_any = '0;
-    gnt_forced_any = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      gnt_normal_any |= bank_gnt_normal[b];
-      gnt_forced_any |= bank_gnt_forced[b];
-    end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      port_force[p] = |(port_bank_hit[p] & bank_force);
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        normal_by_bank[p][b] = bank_gnt_normal[b][p];
+        forced_by_bank[p][b] = bank_gnt_forced[b][p];
+      end
+      port_gnt_normal[p] = normal_by_bank[p][port_bank[p]];
+      port_gnt_forced[p] = forced_by_bank[p][port_bank[p]];
+      port_force[p]      = bank_force[port_bank[p]];
     end
-    gnt_o = (port_force & gnt_forced_any) | (~port_force & gnt_normal_any);
+    gnt_o = (port_force & port_gnt_forced) | (~port_force & port_gnt_normal);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid
