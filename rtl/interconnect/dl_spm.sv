@@ -7,11 +7,12 @@
 // cycle after the grant for every access (RMW included), so responses are in order per port.
 // Timing: requests come from registers; bank select, arbitration and the crossbar fit in the
 // grant cycle and the RAM samples at its end; read data is routed back in the next cycle by
-// the registered grant. The request-to-grant path holds no adder, no compare and no cancel: the
-// aged flags are registered (compared from the wait counters' next values, so they lag a change
-// of aging_threshold_i by one cycle), and each port's bank is decoded once into a one-hot select
-// that forms every bank's request vector in one AND; the class weights are registered here
-// (a change is seen a cycle later).
+// the registered grant. The request-to-grant path holds no adder, no compare of request fields
+// and no cancel: per port a one-hot bank select and the category decode, the banks' parallel
+// searches (their orders precomputed from registers), and per port a multiplexer by its bank
+// bits. The aged flags are registered (so they lag a change of aging_threshold_i by one
+// cycle), the class weights too (a change is seen a cycle later); the crossbar takes the index
+// of the granted port, not the one-hot grant, to keep its load off gnt_o.
 // Counter page: register target, request valid/ready, response valid/ready.
 module dl_spm #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
