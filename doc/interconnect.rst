@@ -207,6 +207,23 @@ Timing
   besides the grant paths. No adder, no compare of request fields, no RAM and no cancel lies on
   the path; the cancel gates only the bank's write enable and flops.
 
+  Measured with ``make synth-dl_spm`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns,
+  unplaced netlist; requests in at 650 ps, ``gnt_o`` required by 1350 ps, the other inputs at
+  the 30 % budget of 750 ps): 74,135 cells, 3,795 flip-flops, 16 bank macros; worst setup
+  slack -203.5 ps, 12 failing endpoints, all ``gnt_o``: ``req_valid_i`` -> ``gnt_o`` -203.5 ps
+  (20 cells: the input buffer tree, the bank decode, the urgent and level-2 flags of the bank,
+  their fan-out to the ports, the choice of the port's bank and order), ``req_i`` -> ``gnt_o``
+  -181.4 ps, ``urgent_limit_i`` -> ``gnt_o`` -122.9 ps. So the request-to-grant path takes
+  about 900 ps against its 700 ps; with the arbiter before the rework (one class table per set
+  of present classes, round-robin instances, the crossbar on the one-hot grant) the same target
+  gave -343.4 ps (``urgent_limit_i`` -> ``gnt_o``; ``req_i`` -> ``gnt_o`` -340.1 ps, about
+  1040 ps). Input to register +625.0 ps, register to output +385.1 ps, register to register
+  +1232.4 ps. The mapping step (abc, speed script) recovers area on every path shorter than
+  its own longest one and does not see the port budgets; on this path it builds the OR over
+  the banks and the bank multiplexer as chains of AND-OR cells (7 to 9 cells deep) and
+  buffers the bank's category flags, which drive every port of the bank, in two levels. The
+  miss is listed in *Known issues*.
+
 Access types (``dl_data_req_t`` fields)
 
 ===================================  ==========  =============================================
@@ -534,6 +551,10 @@ Each module ends with concurrent assertions (``ifndef SYNTHESIS``): router: one 
 cycle, register and fabric requests stable until accepted, no grant outside ``Idle``; scratchpad:
 grants one-hot per bank and only to requesters of that bank, at most one bank per port, no grant
 to a busy bank, ``rsp_valid_o`` exactly one cycle after ``gnt_o``, a reservation is only set by
-an LR of its core; arbiter: grant one-hot and to a requester, none while busy, an urgent grant
-whenever urgent requests exist and ``force`` is low; crossbar: target requests stable until
+an LR of its core, ``gnt_o`` equal to the OR of the bank grants; arbiter: grant one-hot and
+to a requester, none while busy, work conserving, the grant equal to the one of the category
+decisions that move the state, an urgent grant whenever urgent requests exist and ``force`` is
+low, a level-2 grant when ``force`` is high, an aged requester first within level 2, busy
+exactly after an RMW grant, at most one winning weighted class, the class precedence
+antisymmetric; crossbar: target requests stable until
 ready, one outstanding access per requester, at most one response per requester and cycle.

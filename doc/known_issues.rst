@@ -252,6 +252,11 @@ Weaknesses
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
+* Scratchpad crossbar: a bank without a grant presents port 0's address and data to its RAM
+  with the chip enable low (the multiplexer is driven by the granted port's index, 0 without a
+  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
+  reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
+  limit must act in the cycle it is written; it is a quasi-static register of cluster control.
 * Slave port: the register path takes about five core cycles per word.
 * Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
   urgent queue holds back every other class for as long as it stays non-empty (as specified;
