@@ -209,7 +209,7 @@ with other jobs during the runs.
 unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
 ====================  =======  ========  ======  ====================  ========  ======  ========
 ``dl_core``           117,588  14,449    10,468  none                  -156.7    -1,154  17/17095
-``dl_spm``            61,764   60,857    3,759   16 fakeram7_2048x39   -44.1     -222    7/7046
+``dl_spm``            74,135   61,870    3,795   16 fakeram7_2048x39   -203.5    -1,966  12/7118
 ``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
 ``dl_fabric_mst``     43,192   5,557     5,297   none                  -20.4     -42     3/8125
 ``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
@@ -274,10 +274,16 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   trap decision, or a trap target precomputed from registered state.
 
 ``dl_spm`` (misses timing)
-  7 failing endpoints, worst -44.1 ps, 20 levels, all grant outputs on one through path (1000 ps
-  budget): ``class_weight_i`` -> the per-class "weight is not zero" flag (an 8-bit OR per
-  class) -> the weighted round-robin's class table and pick -> ``gnt_o``. Input to register
-  +590.9 ps, register to output +751.0 ps, register to register +1212.3 ps.
+  Timed against the grant-loop budgets (requests in at 650 ps, ``gnt_o`` by 1350 ps, so 700 ps
+  from request to grant; 2026-12-19, after the arbiter's rework for that path). 12 failing
+  endpoints, all ``gnt_o``: ``req_valid_i`` -> ``gnt_o`` -203.5 ps, 20 levels (input buffer
+  tree, bank decode, the bank's urgent and level-2 flags and their fan-out to the ports, the
+  choice of the port's bank and order), ``req_i`` -> ``gnt_o`` -181.4 ps, ``urgent_limit_i``
+  (30 % budget) -> ``gnt_o`` -122.9 ps. Before the rework the same target gave -343.4 ps
+  (``urgent_limit_i`` -> ``gnt_o``; ``req_i`` -> ``gnt_o`` -340.1 ps). Input to register
+  +625.0 ps, register to output +385.1 ps, register to register +1232.4 ps. abc recovers area
+  on this path (it does not see the port budgets) and builds the OR over the banks as chains
+  of AND-OR cells; see *Interconnect*, Timing.
 
 ``dl_fabric_mst`` (misses timing)
   3 failing endpoints, worst -20.4 ps, 21 levels, all on one through path (1000 ps budget):
@@ -330,7 +336,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 Units that miss timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dl_core`` (-156.7 ps), ``dl_spm`` (-44.1 ps) and ``dl_fabric_mst`` (-20.4 ps) have negative
+``dl_core`` (-156.7 ps), ``dl_spm`` (-203.5 ps, against the grant-loop budgets) and
+``dl_fabric_mst`` (-20.4 ps) have negative
 setup slack at the slow corner before placement, so ``make synth`` fails; the clock period
 stays at the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the
 RTL. In all three the failing paths are through paths (an input straight to an output in the

@@ -203,9 +203,11 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 -156.7 ps (interrupt input to the backup
                                                 port's next PC; the backup report is now
                                                 registered, which removes that path, not
-                                                re-run alone), ``dl_spm`` -44.1 ps (class
-                                                weights to the grant; the weights are now
-                                                registered, not re-run alone),
+                                                re-run alone), ``dl_spm`` -203.5 ps against
+                                                the grant-loop budgets (request at 650 ps to
+                                                ``gnt_o`` by 1350 ps; the request path takes
+                                                about 900 ps of its 700; -343.4 ps before the
+                                                arbiter's rework; *Interconnect*, Timing),
                                                 ``dl_fabric_mst`` -20.4 ps (a DMA request to
                                                 its same-cycle ready at the 30 % port budget;
                                                 ``dl_dma`` drives every AR and AW field from a
