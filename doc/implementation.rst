@@ -275,9 +275,9 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 
 ``dl_spm`` (misses timing)
   Timed against the grant-loop budgets (requests in at 650 ps, ``gnt_o`` by 1350 ps, so 700 ps
-  from request to grant; 2026-12-19, after the arbiter's rework for that path). 12 failing
-  endpoints, all ``gnt_o``: ``req_valid_i`` -> ``gnt_o`` -203.5 ps, 20 levels (input buffer
-  tree, bank decode, the bank's urgent and level-2 flags and their fan-out to the ports, the
+  from request to grant; ``make BUILD=build-spmarb synth-dl_spm`` on 2026-12-19, about 28 min
+  on the loaded machine). 12 failing endpoints, all ``gnt_o``: ``req_valid_i`` -> ``gnt_o``
+  -203.5 ps, 20 levels (input buffer tree, bank decode, the bank's urgent and level-2 flags and their fan-out to the ports, the
   choice of the port's bank and order), ``req_i`` -> ``gnt_o`` -181.4 ps, ``urgent_limit_i``
   (30 % budget) -> ``gnt_o`` -122.9 ps. Before the rework the same target gave -343.4 ps
   (``urgent_limit_i`` -> ``gnt_o``; ``req_i`` -> ``gnt_o`` -340.1 ps). Input to register
