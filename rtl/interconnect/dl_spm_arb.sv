@@ -226,8 +226,8 @@ module dl_spm_arb #(
 
   // Grant in the two orders, urgent first (gnt_normal_o) or, when level 2 is due, level 2 first
   // (gnt_forced_o); force_due, which depends on urgent_limit_i, selects between them. The
-  // scratchpad makes that select per port after its OR over the banks, so that urgent_limit_i
-  // does not pass the OR.
+  // scratchpad makes that select per port after picking the port's bank, so that
+  // urgent_limit_i does not pass the bank choice.
   req_vec_t level2_gnt;
 
   assign level2_gnt   = has_aged ? aged_first : wrr_gnt;
