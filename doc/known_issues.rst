@@ -207,7 +207,12 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 the grant-loop budgets (request at 650 ps to
                                                 ``gnt_o`` by 1350 ps; the request path takes
                                                 about 900 ps of its 700; -343.4 ps before the
-                                                arbiter's rework; *Interconnect*, Timing),
+                                                arbiter's rework; *Interconnect*, Timing; left:
+                                                the input buffer trees and bank decode, the
+                                                fan-out of each bank's category flags to its
+                                                ports, and the per-port choice of the bank,
+                                                which abc maps as a chain of AND-OR cells since
+                                                it does not see the port budgets),
                                                 ``dl_fabric_mst`` -20.4 ps (a DMA request to
                                                 its same-cycle ready at the 30 % port budget;
                                                 ``dl_dma`` drives every AR and AW field from a
