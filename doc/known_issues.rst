@@ -194,13 +194,21 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 -156.7 ps (interrupt input to the backup
                                                 port's next PC; the backup report is now
                                                 registered, which removes that path, not
-                                                re-run alone), ``dl_spm`` -44.1 ps (class
-                                                weights to the grant; the weights are now
-                                                registered, not re-run alone). The other unit
-                                                tops pass, ``dl_wq``, ``dl_event``,
+                                                re-run alone), ``dl_spm`` -203.5 ps against
+                                                the grant-loop budgets (request at 650 ps to
+                                                ``gnt_o`` by 1350 ps; the request path takes
+                                                about 900 ps of its 700; -343.4 ps before the
+                                                arbiter's rework; *Interconnect*, Timing; left:
+                                                the input buffer trees and bank decode, the
+                                                fan-out of each bank's category flags to its
+                                                ports, and the per-port choice of the bank,
+                                                which abc maps as a chain of AND-OR cells since
+                                                it does not see the port budgets). The other
+                                                unit tops pass, ``dl_wq``, ``dl_event``,
                                                 ``dl_dma``, ``dl_fabric_mst`` (+41.9 ps, a
                                                 burst source's request to its same-cycle
-                                                ready) and ``dl_recovery`` among them. Not signed off: see *Sign-off
+                                                ready) and ``dl_recovery`` among them. Not
+                                                signed off: see *Sign-off
                                                 steps not run*.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
@@ -240,6 +248,11 @@ Weaknesses
 * Scratchpad arbiter: with aging off, a class of weight 0 is never granted while other classes
   request (by definition of the weight, but a programming hazard); the per-port wait counters
   are shared across banks, so the maximum wait is per port, not per bank.
+* Scratchpad crossbar: a bank without a grant presents port 0's address and data to its RAM
+  with the chip enable low (the multiplexer is driven by the granted port's index, 0 without a
+  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
+  reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
+  limit must act in the cycle it is written; it is a quasi-static register of cluster control.
 * Slave port: the register path takes about five core cycles per word.
 * Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
   urgent queue holds back every other class for as long as it stays non-empty (as specified;

@@ -7,11 +7,12 @@
 // cycle after the grant for every access (RMW included), so responses are in order per port.
 // Timing: requests come from registers; bank select, arbitration and the crossbar fit in the
 // grant cycle and the RAM samples at its end; read data is routed back in the next cycle by
-// the registered grant. The request-to-grant path holds no adder, no compare and no cancel: the
-// aged flags are registered (compared from the wait counters' next values, so they lag a change
-// of aging_threshold_i by one cycle), and each port's bank is decoded once into a one-hot select
-// that forms every bank's request vector in one AND; the class weights are registered here
-// (a change is seen a cycle later).
+// the registered grant. The request-to-grant path holds no adder, no compare of request fields
+// and no cancel: per port a one-hot bank select and the category decode, the banks' parallel
+// searches (their orders precomputed from registers), and per port a multiplexer by its bank
+// bits. The aged flags are registered (so they lag a change of aging_threshold_i by one
+// cycle), the class weights too (a change is seen a cycle later); the crossbar takes the index
+// of the granted port, not the one-hot grant, to keep its load off gnt_o.
 // Counter page: register target, request valid/ready, response valid/ready.
 module dl_spm #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
@@ -63,6 +64,7 @@ module dl_spm #(
   localparam int unsigned WordBits = BankBits + RowBits;  // word index in the scratchpad
   localparam int unsigned ClsBits = dl_pkg::ClassBits;
   localparam int unsigned MaxClass = Cfg.NumClasses - 1;
+  localparam int unsigned PortIdxBits = $clog2(NumPorts);
 
   typedef logic [NumPorts-1:0] port_vec_t;
   typedef logic [WordBits-1:0] word_t;
@@ -88,7 +90,6 @@ module dl_spm #(
   port_vec_t                              port_lr;
   port_vec_t                              port_sc_ok;
   port_vec_t                              port_aged;  // registered aged flags
-  logic      [NumPorts-1:0][         7:0] wait_q;
   logic      [NumPorts-1:0][NumBanks-1:0] port_bank_hit;  // one-hot bank of each port
 
   always_comb begin : proc_port_decode
@@ -190,35 +191,37 @@ module dl_spm #(
   // ---------------------------------------------------------------------------------------------
 
   port_vec_t                     port_wait;
+  port_vec_t                     waited_q;  // the port waited in the previous cycle
+  logic      [NumPorts-1:0][7:0] wait_inc_q;  // the count after the previous cycle, if it waited
+  logic      [NumPorts-1:0][7:0] wait_cnt;  // wait[p] of the document
   logic      [NumPorts-1:0][7:0] wait_inc;  // the count after one more waiting cycle
   port_vec_t                     aged_if_wait;  // the aged flag of the next cycle if p waits now
   port_vec_t                     aged_q;
 
   assign port_wait = req_valid_i & ~gnt_o;
 
-  // aged[p] = (T != 0) && (wait[p] >= T) of the next cycle, from the counter's next value:
-  // wait_inc if the port waits in this cycle, else 0, which is never aged (T != 0). Only the AND
-  // with port_wait follows the grant. A new T is seen one cycle late.
+  // wait[p] is kept as the incremented count of the previous cycle and whether the port waited
+  // then: the grant reaches one flag per port, not the eight counter bits, which keeps the load
+  // on gnt_o small. aged[p] = (T != 0) && (wait[p] >= T) of the next cycle, from the counter's
+  // next value: wait_inc if the port waits in this cycle, else 0, which is never aged (T != 0).
+  // Only the AND with port_wait follows the grant. A new T is seen one cycle late.
   always_comb begin : proc_aged_next
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      wait_inc[p]     = (wait_q[p] == 8'hFF) ? wait_q[p] : wait_q[p] + 8'd1;
+      wait_cnt[p]     = waited_q[p] ? wait_inc_q[p] : 8'd0;
+      wait_inc[p]     = (wait_cnt[p] == 8'hFF) ? wait_cnt[p] : wait_cnt[p] + 8'd1;
       aged_if_wait[p] = (aging_threshold_i != 8'd0) && (wait_inc[p] >= aging_threshold_i);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_wait
     if (!rst_ni) begin
-      wait_q <= '0;
-      aged_q <= '0;
+      waited_q   <= '0;
+      wait_inc_q <= '0;
+      aged_q     <= '0;
     end else begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (!port_wait[p]) begin
-          wait_q[p] <= '0;
-        end else begin
-          wait_q[p] <= wait_inc[p];
-        end
-      end
-      aged_q <= port_wait & aged_if_wait;
+      waited_q   <= port_wait;
+      wait_inc_q <= wait_inc;
+      aged_q     <= port_wait & aged_if_wait;
     end
   end
 
@@ -242,6 +245,9 @@ module dl_spm #(
 
   port_vec_t [NumBanks-1:0]       bank_req;
   port_vec_t [NumBanks-1:0]       bank_gnt;
+  port_vec_t [NumBanks-1:0]       bank_gnt_normal;
+  port_vec_t [NumBanks-1:0]       bank_gnt_forced;
+  logic      [NumBanks-1:0]       bank_force;
   logic      [NumBanks-1:0]       bank_busy;
   logic      [NumBanks-1:0][31:0] bank_rdata;
 
@@ -253,7 +259,7 @@ module dl_spm #(
     logic        acc_sc;
     logic [ 3:0] acc_be;
     logic [31:0] acc_wdata;
-    logic [ 3:0] acc_amo;  // OR of one-hot-selected dl_amo_e values
+    logic [ 3:0] acc_amo;
     logic        acc_cancel;
 
     always_comb begin : proc_bank_req
@@ -274,35 +280,36 @@ module dl_spm #(
       .class_weight_i(class_weight_q),
       .urgent_limit_i(urgent_limit_i),
       .gnt_o         (bank_gnt[b]),
+      .gnt_normal_o  (bank_gnt_normal[b]),
+      .gnt_forced_o  (bank_gnt_forced[b]),
+      .force_o       (bank_force[b]),
       .busy_o        (bank_busy[b])
     );
 
-    // Crossbar: AND-OR multiplexer by the one-hot grant. cancel_i is late and only gates the
-    // write enable inside the controller.
-    always_comb begin : proc_bank_mux
-      acc_row    = '0;
-      acc_rmw    = 1'b0;
-      acc_write  = 1'b0;
-      acc_sc     = 1'b0;
-      acc_be     = '0;
-      acc_wdata  = '0;
-      acc_amo    = '0;
-      acc_cancel = 1'b0;
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (bank_gnt[b][p]) begin
-          acc_row |= port_word[p][WordBits-1:BankBits];
-          acc_rmw |= port_rmw[p];
-          acc_write |= port_write[p];
-          acc_sc |= port_sc[p];
-          acc_be |= req_i[p].req.be;
-          acc_wdata |= req_i[p].req.wdata;
-          acc_amo |= req_i[p].req.amo;
-          acc_cancel |= cancel_i[p];
-        end
-      end
-    end
+    // Crossbar: multiplexer by the index of the granted port. The one-hot grant is encoded
+    // first, so that each grant bit drives a few OR gates and not the select of every data bit:
+    // the grant also goes out on gnt_o, and the multiplexer's load stays off that path. The
+    // index is 0 without a grant; the controller then ignores the multiplexed fields
+    // (acc_valid low). cancel_i is late and only gates the write enable inside the controller.
+    logic [PortIdxBits-1:0] acc_port;
 
-    assign acc_valid = |bank_gnt[b];
+    dl_onehot_to_bin #(
+      .Width(NumPorts)
+    ) u_gnt_idx (
+      .onehot_i(bank_gnt[b]),
+      .bin_o   (acc_port)
+    );
+
+    assign acc_row    = port_word[acc_port][WordBits-1:BankBits];
+    assign acc_rmw    = port_rmw[acc_port];
+    assign acc_write  = port_write[acc_port];
+    assign acc_sc     = port_sc[acc_port];
+    assign acc_be     = req_i[acc_port].req.be;
+    assign acc_wdata  = req_i[acc_port].req.wdata;
+    assign acc_amo    = req_i[acc_port].req.amo;
+    assign acc_cancel = cancel_i[acc_port];
+
+    assign acc_valid  = |bank_gnt[b];
 
     dl_spm_bank #(
       .Cfg(Cfg)
@@ -328,14 +335,32 @@ module dl_spm #(
   // Grants and response routing by the registered grant
   // ---------------------------------------------------------------------------------------------
 
-  logic [NumPorts-1:0]               rsp_valid_q;
-  logic [NumPorts-1:0][BankBits-1:0] rsp_bank_q;
+  logic      [NumPorts-1:0]               rsp_valid_q;
+  logic      [NumPorts-1:0][BankBits-1:0] rsp_bank_q;
+
+  // gnt_o[p] is bank_gnt[bank of p][p]. Each bank offers its grant in two orders and the flag
+  // that selects between them (level 2 due, from the bank's run counter and urgent_limit_i).
+  // Per port, the two grants and the flag of its own bank are picked by the bank bits of its
+  // address (multiplexer trees with early selects, four levels for 16 banks, rather than an OR
+  // over the banks), and the flag selects last: urgent_limit_i does not pass the bank choice
+  // behind the requests.
+  logic      [NumPorts-1:0][NumBanks-1:0] normal_by_bank;
+  logic      [NumPorts-1:0][NumBanks-1:0] forced_by_bank;
+  port_vec_t                              port_gnt_normal;
+  port_vec_t                              port_gnt_forced;
+  port_vec_t                              port_force;
 
   always_comb begin : proc_gnt
-    gnt_o = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      gnt_o |= bank_gnt[b];
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        normal_by_bank[p][b] = bank_gnt_normal[b][p];
+        forced_by_bank[p][b] = bank_gnt_forced[b][p];
+      end
+      port_gnt_normal[p] = normal_by_bank[p][port_bank[p]];
+      port_gnt_forced[p] = forced_by_bank[p][port_bank[p]];
+      port_force[p]      = bank_force[port_bank[p]];
     end
+    gnt_o = (port_force & port_gnt_forced) | (~port_force & port_gnt_normal);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid
@@ -346,9 +371,11 @@ module dl_spm #(
     end
   end
 
+  // Loaded with every request, granted or not (the index matters only after a grant): the
+  // grant does not reach the enable.
   always_ff @(posedge clk_i) begin : proc_rsp_bank
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (gnt_o[p]) begin
+      if (req_valid_i[p]) begin
         rsp_bank_q[p] <= port_bank[p];
       end
     end
@@ -402,11 +429,23 @@ module dl_spm #(
     else $error("dl_spm: RMW grant without a busy write cycle");
   end
 
+  // The per-port select after the OR equals the OR of the banks' grants.
+  port_vec_t bank_gnt_any;
+  always_comb begin
+    bank_gnt_any = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_gnt_any |= bank_gnt[b];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o == bank_gnt_any)
+  else $error("dl_spm: port grant differs from the bank grants");
+
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_assert
     // The registered aged flag equals the compare of the current count while T is unchanged.
     assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(
       aging_threshold_i
-    ) |-> port_aged[p] == ((aging_threshold_i != 8'd0) && (wait_q[p] >= aging_threshold_i)))
+    ) |-> port_aged[p] == ((aging_threshold_i != 8'd0) && (wait_cnt[p] >= aging_threshold_i)))
     else $error("dl_spm: registered aged flag differs from the wait compare");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[p] |-> req_valid_i[p])
