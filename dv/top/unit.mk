@@ -32,11 +32,24 @@ TOP_DTS_0   := dv/core/sw/spike_platform.dts
 TOP_DTS_1   := dv/core/sw/spike_platform_bm.dts
 TOP_PMP_0   := 16
 TOP_PMP_1   := 4
-top_region   = $(shell printf '0x%x' $$(( $(TOP_SPM_$1) / 8 )))
-top_spm_own  = $(shell printf '0x%x' $$(( 0x10000000 + $(TOP_SPM_$1) / 8 * $2 )))
-top_shared   = $(shell printf '0x%x' $$(( 0x10000000 + $(TOP_SPM_$1) / 8 * 7 )))
-top_fab      = $(shell printf '0x%x' $$(( 0x80000000 + 0x10000 * $2 )))
-top_fab_res  = $(shell printf '0x%x' $$(( 0x80008000 + 0x10000 * $2 )))
+# The addresses of the layout, per Preset (and core), computed by one shell call when the make
+# files are read: every test runs make two or three times, and a shell per use cost seconds.
+TOP_ADDRS := $(shell for p in 0 1; do s=$$(( p ? $(TOP_SPM_1) : $(TOP_SPM_0) )); \
+  printf 'TOP_REGION_%d=0x%x TOP_SHARED_%d=0x%x ' $$p $$((s / 8)) $$p $$((0x10000000 + s / 8 * 7)); \
+  for c in 0 1 2 3 4 5; do \
+    printf 'TOP_SPM_OWN_%d_%d=0x%x ' $$p $$c $$((0x10000000 + s / 8 * c)); \
+  done; \
+done; \
+for c in 0 1 2 3 4 5; do \
+  printf 'TOP_FAB_%d=0x%x TOP_FAB_RES_%d=0x%x ' $$c $$((0x80000000 + 0x10000 * c)) \
+    $$c $$((0x80008000 + 0x10000 * c)); \
+done)
+$(foreach a,$(TOP_ADDRS),$(eval $(subst =, := ,$a)))
+top_region   = $(TOP_REGION_$1)
+top_spm_own  = $(TOP_SPM_OWN_$1_$2)
+top_shared   = $(TOP_SHARED_$1)
+top_fab      = $(TOP_FAB_$2)
+top_fab_res  = $(TOP_FAB_RES_$2)
 
 TOP_TB_SRCS := -Irtl/include -Idv/common -Idv/agents/axi -Idv/agents/axi_master -Idv/core/tb \
                -Idv/agents/apb -Idv/model -I$(TOP_DV) dv/common/dl_common_tb_pkg.sv \
