@@ -4,7 +4,7 @@
 # Variables (exported, so that dv/<unit>/unit.mk recipes and sub-makes see them):
 #   BUILD      build folder (build); a unit builds in $(BUILD)/<unit>/, test logs go to
 #              $(BUILD)/logs/<test>.log
-#   JOBS       tests run in parallel by `make test` (default: nproc)
+#   JOBS       jobs run in parallel by `make test` (default: the -j given to make, else nproc)
 #   VERILATOR  the Verilator executable
 #   VFLAGS     Verilator flags for test builds: assertions on, random initial state, timing,
 #              default time unit 1 ns, rtl/include on the include path, two build jobs; lint
@@ -21,8 +21,17 @@
 #                                 Preset, linted and elaborated at Preset 0 (flow-offload) and
 #                                 1 (board-mgmt)
 #   LINT_FILES_<wrapper> := <.f file lists or source files the wrapper needs>
+#   LINT_FIRST += <wrapper>       linted and elaborated before the others (the largest first)
 # For a SystemVerilog test bench run by `verilator --binary`, a recipe can be
 #   $(call vl_binary_test,<build dir>,<top module>,<sources and -f lists>,<plusargs>)
+# Scheduling of `make test` (run time only; what a test checks does not depend on it):
+#   $(eval $(call test_bench,<name>,<lock file>,<target>,<test pattern>))
+#                                 a test bench that several tests share: `make test` builds it
+#                                 first, as a job of its own (bench-<name>, log in
+#                                 $(BUILD)/logs/build/), under the lock its tests take, when a
+#                                 test of TESTS matches the pattern (make's %)
+#   TEST_FIRST += <test>|bench-<name>
+#                                 jobs started before the others, longest first
 #
 # Formatting: `make format FILES="<your files>"` applies lint/.verible-format to your own files;
 # `make lint` checks every .sv/.svh under rtl/ and lint/ against it.
@@ -32,7 +41,8 @@ SHELL := bash
 .DEFAULT_GOAL := help
 
 BUILD     ?= build
-JOBS      ?= $(shell nproc)
+# the -j of the command line (`make -j4 test` runs four tests at a time), nproc without one
+JOBS      ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
 SEED      ?= 1
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -51,9 +61,23 @@ export TMPDIR := /tmp
 vl_binary_test = mkdir -p $1 && $(VERILATOR) $(VFLAGS) --binary --quiet-stats --Mdir $1 \
                  --top-module $2 $3 -o V$2 && $1/V$2 $(VRUNFLAGS) $4
 
-TESTS     :=
-XFAIL     :=
-LINT_TOPS :=
+# test_bench <name>, <lock file>, <target>, <test pattern>: bench-<name> makes <target> under
+# <lock file>.
+define test_bench
+TEST_BUILDS += bench-$1
+TEST_BENCH_TESTS_bench-$1 := $4
+.PHONY: bench-$1
+bench-$1:
+	@mkdir -p $(dir $(strip $2))
+	@flock $(strip $2) $$(MAKE) --no-print-directory $(strip $3)
+endef
+
+TESTS       :=
+XFAIL       :=
+LINT_TOPS   :=
+TEST_BUILDS :=
+TEST_FIRST  :=
+LINT_FIRST  :=
 include $(wildcard dv/*/unit.mk)
 # Synthesis and layout targets (synth, pnr), outside the per-landing CI.
 -include syn/synth.mk
@@ -82,14 +106,24 @@ list:
 	@echo "LINT_TOPS:"; for t in $(LINT_TOPS); do echo "  $$t"; done
 
 # ---------------------------------------------------------------------------------------------
-# test: each test's output goes to $(BUILD)/logs/<name>.log and its exit code to <name>.rc. A test
-# passes when it exits 0 and its log holds a line starting with PASS.
+# test: each test's output goes to $(BUILD)/logs/<name>.log, its exit code to <name>.rc, its wall
+# time in seconds to <name>.time and its processor time to <name>.cpu (bash's `times`: the
+# second line is user and system time of every process the test ran). A test passes when it
+# exits 0 and its log holds a line starting with PASS.
+# Order of the jobs: those named in TEST_FIRST (tests and bench-<name> builds) in that order,
+# then the other bench builds, then the other tests in TESTS order. A bench build that fails
+# fails no test by itself: each test of that bench builds it again in its own log, and fails
+# there.
 # ---------------------------------------------------------------------------------------------
 
+TEST_JOBS  = $(addprefix testbuild-,$(foreach b,$(TEST_BUILDS), \
+               $(if $(filter $(TEST_BENCH_TESTS_$b),$(TESTS)),$b))) $(addprefix testrun-,$(TESTS))
+TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter testbuild-$t testrun-$t,$(TEST_JOBS))) \
+             $(filter-out $(foreach t,$(TEST_FIRST),testbuild-$t testrun-$t),$(TEST_JOBS))
+
 test:
-	@rm -rf $(BUILD)/logs && mkdir -p $(BUILD)/logs
-	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j$(JOBS) \
-	  $(addprefix testrun-,$(TESTS)) || true)
+	@rm -rf $(BUILD)/logs && mkdir -p $(BUILD)/logs/build
+	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER) || true)
 	@pass=0; fail=0; xfailed=""; \
 	for t in $(TESTS); do \
 	  log=$(BUILD)/logs/$$t.log; \
@@ -116,7 +150,15 @@ testrun-%: FORCE
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory test_$* > $(BUILD)/logs/$*.log 2>&1; \
 	echo $$? > $(BUILD)/logs/$*.rc; \
-	echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/$*.time
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/$*.time; \
+	times > $(BUILD)/logs/$*.cpu
+
+testbuild-%: FORCE
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(BUILD)/logs/build/$*.log 2>&1 \
+	  || echo "build $* failed (see $(BUILD)/logs/build/$*.log); its tests build it again"; \
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/build/$*.time; \
+	times > $(BUILD)/logs/build/$*.cpu
 
 # ---------------------------------------------------------------------------------------------
 # lint: lint-<top>.<preset> runs Verilator -Wall (waivers in lint/verilator.vlt) and slang with
@@ -127,7 +169,11 @@ testrun-%: FORCE
 
 SLANG_FLAGS := -q -Wextra -Wno-useless-cast -Werror
 
-lint: $(foreach t,$(LINT_TOPS),$(foreach p,$(PRESETS),lint-$t.$p)) lint-format lint-verible
+# LINT_TOPS in the order of the jobs: the largest (LINT_FIRST) first, so that `make -j` does not end
+# with one of them alone.
+LINT_ORDER = $(filter $(LINT_FIRST),$(LINT_TOPS)) $(filter-out $(LINT_FIRST),$(LINT_TOPS))
+
+lint: $(foreach t,$(LINT_ORDER),$(foreach p,$(PRESETS),lint-$t.$p)) lint-format lint-verible
 	@[ -n "$(strip $(LINT_TOPS))" ] || { echo "No lint top in LINT_TOPS"; exit 1; }
 	@echo "lint: $(words $(LINT_TOPS)) tops x Presets $(PRESETS) clean, format and style clean"
 
@@ -161,7 +207,7 @@ format:
 # elab: Yosys with read_slang, then syn/elab.tcl's checks; log in $(BUILD)/elab/<top>.<P>.log
 # ---------------------------------------------------------------------------------------------
 
-elab: $(foreach t,$(LINT_TOPS),$(foreach p,$(PRESETS),elab-$t.$p))
+elab: $(foreach t,$(LINT_ORDER),$(foreach p,$(PRESETS),elab-$t.$p))
 	@[ -n "$(strip $(LINT_TOPS))" ] || { echo "No top in LINT_TOPS"; exit 1; }
 	@echo "elab: $(words $(LINT_TOPS)) tops x Presets $(PRESETS) clean"
 

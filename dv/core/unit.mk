@@ -68,12 +68,17 @@ $(CORE_PROG)/%.exp: $(CORE_PROG)/%.elf $(CORE_SCRIPTS)/spike_run.py $(CORE_SW)/s
 
 .PRECIOUS: $(CORE_PROG)/%.elf $(CORE_PROG)/%.img $(CORE_PROG)/%.exp $(CORE_PROG)/rand_%.S
 
-# core_run <program>, <spike 0/1>, <plusargs>: builds (serialized by a lock, since `make test` runs
-# tests in parallel sub-makes that share the binary and the Spike cache) and runs one program.
-core_deps = $(CORE_SIM) $(CORE_PROG)/$1.img $(if $(filter 1,$2),$(CORE_PROG)/$1.exp)
+# core_run <program>, <spike 0/1>, <plusargs>: builds and runs one program. `make test` runs tests
+# in parallel sub-makes that share the binary and some programs: the binary builds under one
+# lock, each program under a lock of its own (the Spike cache takes parallel runs).
+core_prog_deps = $(CORE_PROG)/$1.img $(if $(filter 1,$2),$(CORE_PROG)/$1.exp)
+core_deps = $(CORE_SIM) $(call core_prog_deps,$1,$2)
+core_build = @mkdir -p $(CORE_BUILD) && \
+  flock $(CORE_BUILD)/.prog-$1.lock $(MAKE) --no-print-directory $(call core_prog_deps,$1,$2) && \
+  flock $(CORE_BUILD)/.build.lock $(MAKE) --no-print-directory $(CORE_SIM)
+$(eval $(call test_bench,core,$(CORE_BUILD)/.build.lock,$(CORE_SIM),core_%))
 define core_run
-	@mkdir -p $(CORE_BUILD)
-	@flock $(CORE_BUILD)/.build.lock $(MAKE) --no-print-directory $(call core_deps,$1,$2)
+	$(call core_build,$1,$2)
 	$(CORE_SIM) $(VRUNFLAGS) +name=$1 +fabric_hex=$(CORE_PROG)/$1.fabric.hex \
 	  +spm_hex=$(CORE_PROG)/$1.spm.hex $$(cat $(CORE_PROG)/$1.plusargs) \
 	  $(if $(filter 1,$2),+exp=$(CORE_PROG)/$1.exp) +rtl_log=$(CORE_PROG)/$1.rtl.log $3
@@ -142,9 +147,8 @@ define core_negative
 endef
 TESTS += core_compare_negative
 test_core_compare_negative: FORCE
-	@mkdir -p $(CORE_BUILD)
-	@flock $(CORE_BUILD)/.build.lock $(MAKE) --no-print-directory $(call core_deps,alu,1) \
-	  $(call core_deps,ldst,1)
+	$(call core_build,alu,1)
+	$(call core_build,ldst,1)
 	$(call core_negative,alu,7,register value)
 	$(call core_negative,ldst,10,memory value)
 	@echo PASS
@@ -241,12 +245,18 @@ endef
 $(eval $(call core2_prog_rules,0))
 $(eval $(call core2_prog_rules,1))
 
-# core2_run <preset>, <program>, <spike 0/1>, <plusargs>: builds (one lock per Preset) and runs.
-core2_deps = $(CORE2_BUILD)/sim$1/Vdl_core_ext_tb $(CORE2_BUILD)/prog$1/$2.img \
-             $(if $(filter 1,$3),$(CORE2_BUILD)/prog$1/$2.exp)
+# core2_run <preset>, <program>, <spike 0/1>, <plusargs>: builds (the binary under one lock per
+# Preset, each program under its own) and runs.
+core2_prog_deps = $(CORE2_BUILD)/prog$1/$2.img $(if $(filter 1,$3),$(CORE2_BUILD)/prog$1/$2.exp)
+core2_deps = $(CORE2_BUILD)/sim$1/Vdl_core_ext_tb $(call core2_prog_deps,$1,$2,$3)
+$(foreach p,0 1,$(eval $(call test_bench,core2_p$p,$(CORE2_BUILD)/.build$p.lock, \
+  $(CORE2_BUILD)/sim$p/Vdl_core_ext_tb,core_%)))
 define core2_run
 	@mkdir -p $(CORE2_BUILD)
-	@flock $(CORE2_BUILD)/.build$1.lock $(MAKE) --no-print-directory $(call core2_deps,$1,$2,$3)
+	@flock $(CORE2_BUILD)/.prog$1-$2.lock $(MAKE) --no-print-directory \
+	  $(call core2_prog_deps,$1,$2,$3)
+	@flock $(CORE2_BUILD)/.build$1.lock $(MAKE) --no-print-directory \
+	  $(CORE2_BUILD)/sim$1/Vdl_core_ext_tb
 	$(CORE2_BUILD)/sim$1/Vdl_core_ext_tb $(VRUNFLAGS) +name=$2 \
 	  +fabric_hex=$(CORE2_BUILD)/prog$1/$2.fabric.hex +spm_hex=$(CORE2_BUILD)/prog$1/$2.spm.hex \
 	  $$(cat $(CORE2_BUILD)/prog$1/$2.plusargs) \

@@ -49,6 +49,8 @@ $(BUILD)/core_frontend/p%/Vtb_core_frontend: $(CORE_FE_DEPS)
 
 # `make test` runs every test in its own make: the build of a preset's binary is serialized by a
 # lock, and the make inside the lock finds it up to date once another test has built it.
+$(foreach p,0 1,$(eval $(call test_bench,core_frontend_p$p,$(BUILD)/core_frontend/p$p.lock, \
+  $(BUILD)/core_frontend/p$p/Vtb_core_frontend,core_frontend_%)))
 define core_fe_test_rule
 test_core_frontend_$1:
 	@mkdir -p $(BUILD)/core_frontend

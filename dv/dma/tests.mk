@@ -76,6 +76,9 @@ DMA_ARGS_urgent    := +test=urgent +seed=821
 
 TESTS += $(addprefix dma_,$(DMA_DV_TESTS))
 
+$(foreach p,0 1,$(eval $(call test_bench,dma_p$p,$(DMA_DV_BUILD)/.p$p.lock, \
+  $(DMA_DV_BUILD)/p$p/Vtb_dma,dma_%)))
+
 define dma_test_rule
 test_dma_$1: FORCE
 	@mkdir -p $(DMA_DV_BUILD)

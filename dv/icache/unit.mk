@@ -64,6 +64,8 @@ TESTS += $(addprefix icache_,$(ICACHE_TESTS))
 
 # The tests of a preset share one binary; `make test` runs each test in a make of its own, so
 # the build is serialized by a lock per binary.
+$(foreach p,0 1,$(eval $(call test_bench,icache_p$p,$(BUILD)/icache_dv/.p$p.lock, \
+  $(BUILD)/icache_dv/p$p/Vtb_icache,icache_%)))
 define icache_test_rule
 test_icache_$1: FORCE
 	@mkdir -p $(BUILD)/icache_dv
@@ -128,6 +130,9 @@ FABRIC_MST_P_stream_bm         := 1
 FABRIC_MST_ARGS_stream_bm      := +test=stream +seed=73
 
 TESTS += $(addprefix fabric_mst_,$(FABRIC_MST_TESTS))
+
+$(foreach p,0 1,$(eval $(call test_bench,fabric_mst_p$p,$(BUILD)/icache_dv/.fm_p$p.lock, \
+  $(BUILD)/icache_dv/fm_p$p/Vtb_fabric_mst,fabric_mst_%)))
 
 define fabric_mst_test_rule
 test_fabric_mst_$1: FORCE

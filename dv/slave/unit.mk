@@ -102,6 +102,9 @@ SLAVE_ARGS_perf_push       := $(SLAVE_PERF_ARGS) +seed=118 +perf_dir=push +push_
 slave_build = @mkdir -p $(SLAVE_DV_BASE) && flock $(SLAVE_DV_BASE)/$(notdir $(patsubst %/,%,$(dir \
               $1))).lock $(MAKE) --no-print-directory $1
 
+$(foreach b,port units,$(foreach p,0 1,$(eval $(call test_bench,slave_$b_p$p, \
+  $(SLAVE_DV_BASE)/$b_p$p.lock,$(SLAVE_DV_BASE)/$b_p$p/Vtb_slave_$b,slave_%))))
+
 define slave_port_test_rule
 test_slave_$1:
 	$(call slave_build,$(SLAVE_DV_BASE)/port_p$(SLAVE_P_$1)/Vtb_slave_port)

@@ -17,12 +17,21 @@ SPM_DV_BINS  := $(SPM_DV_BUILD)/p0/Vtb_spm $(SPM_DV_BUILD)/p1/Vtb_spm
 SPM_DV_TECH  := $(if $(shell grep -s tech_models.f rtl/interconnect/interconnect.f),,\
                   -f rtl/common/tech_models.f)
 
+# The tests are separate makes that all need both binaries: the build takes the lock, and a make
+# inside it builds only what is still out of date once the lock is held (SPM_DV_LOCKED).
+ifeq ($(SPM_DV_LOCKED),1)
 $(SPM_DV_BUILD)/p%/Vtb_spm: $(SPM_DV_DEPS)
-	@mkdir -p $(@D)
-	flock $(@D).lock $(VERILATOR) $(VFLAGS) --binary --quiet-stats --Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS) --binary --quiet-stats --Mdir $(@D) \
 	  --top-module tb_spm -GPreset=$* -f rtl/interconnect/interconnect.f $(SPM_DV_TECH) \
 	  +incdir+dv/common +incdir+dv/spm -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
 	  $(SPM_DV_SV) $(SPM_DV_MODEL) -o Vtb_spm
+else
+$(SPM_DV_BUILD)/p%/Vtb_spm: $(SPM_DV_DEPS)
+	@mkdir -p $(@D)
+	@flock $(@D).lock $(MAKE) --no-print-directory SPM_DV_LOCKED=1 $@
+endif
+$(foreach p,0 1,$(eval $(call test_bench,spm_p$p,$(SPM_DV_BUILD)/p$p.lock, \
+  SPM_DV_LOCKED=1 $(SPM_DV_BUILD)/p$p/Vtb_spm,spm_%)))
 
 # $(call spm_dv_run,<preset>,<test>,<seed>[,<plusargs>])
 spm_dv_run = $(SPM_DV_BUILD)/p$1/Vtb_spm $(VRUNFLAGS) +test=$2 +seed=$3 $4

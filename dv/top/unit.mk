@@ -5,6 +5,7 @@ LINT_FILES_dl_cluster_ctrl_lint := rtl/pkg/pkg.f rtl/top/top.f
 # The cluster top level (dl_cluster): lint and elaboration of the whole cluster at both presets.
 LINT_TOPS += dl_cluster_lint
 LINT_FILES_dl_cluster_lint := rtl/dl_cluster.f
+LINT_FIRST += dl_cluster_lint
 
 # ---------------------------------------------------------------------------------------------
 # Top-level tests (tb_top, dv/top): the whole cluster with the AXI memory agent on the master
@@ -35,7 +36,8 @@ TOP_PMP_1   := 4
 # The addresses of the layout, per Preset (and core), computed by one shell call when the make
 # files are read: every test runs make two or three times, and a shell per use cost seconds.
 TOP_ADDRS := $(shell for p in 0 1; do s=$$(( p ? $(TOP_SPM_1) : $(TOP_SPM_0) )); \
-  printf 'TOP_REGION_%d=0x%x TOP_SHARED_%d=0x%x ' $$p $$((s / 8)) $$p $$((0x10000000 + s / 8 * 7)); \
+  printf 'TOP_REGION_%d=0x%x TOP_SHARED_%d=0x%x ' $$p $$((s / 8)) \
+    $$p $$((0x10000000 + s / 8 * 7)); \
   for c in 0 1 2 3 4 5; do \
     printf 'TOP_SPM_OWN_%d_%d=0x%x ' $$p $$c $$((0x10000000 + s / 8 * c)); \
   done; \
@@ -147,20 +149,29 @@ $(call top_prog_set,matmul,1,$(call top_all,top_matmul.c,1),$(TOP_CFLAGS) -DMAT_
 $(foreach p,0 1,$(call top_prog_set,faults,$p,$(call top_all,top_faults.S,$p)))
 $(foreach p,0 1,$(call top_prog_set,fencei,$p,$(call top_all,top_fencei.S,$p),,-DTOP_SPIKE_REF))
 
-# top_deps <preset>, <set>
-top_deps = $(TOP_BUILD)/p$1/sim/Vtb_top \
-           $(foreach c,$(TOP_CORES_$1),$(TOP_BUILD)/p$1/$2/core$c.img \
-             $(TOP_BUILD)/p$1/$2/core$c.exp)
+# top_progs <preset>, <set>: the programs of a set; top_deps: with the test bench
+top_progs = $(foreach c,$(TOP_CORES_$1),$(TOP_BUILD)/p$1/$2/core$c.img \
+              $(TOP_BUILD)/p$1/$2/core$c.exp)
+top_deps = $(TOP_BUILD)/p$1/sim/Vtb_top $(call top_progs,$1,$2)
 
-# top_test <name>, <preset>, <plusargs>, <program set (default prog)>: builds (one lock per
-# Preset: the tests of a Preset share the binary) and runs one test with its own seed and log
-# folder, where the run also writes its functional coverage (coverage.dat).
+# The test bench of each Preset, built first by `make test` (Makefile, test_bench, TEST_FIRST):
+# the longest build, and every top-level test waits for it.
+$(foreach p,0 1,$(eval $(call test_bench,top_p$p,$(TOP_BUILD)/.build$p.lock, \
+  $(TOP_BUILD)/p$p/sim/Vtb_top,top_%)))
+TEST_FIRST += bench-top_p0 bench-top_p1
+
+# top_test <name>, <preset>, <plusargs>, <program set (default prog)>: builds and runs one test
+# with its own seed and log folder, where the run also writes its functional coverage
+# (coverage.dat). The programs build under one lock per Preset and set (the tests of a set
+# share them), the test bench under one lock per Preset, so that the sets build in parallel
+# with each other and with the test bench.
 define top_test
 TESTS += top_$1
 test_top_$1: FORCE
 	@mkdir -p $(TOP_BUILD)/run/$1
-	@flock $(TOP_BUILD)/.build$2.lock $(MAKE) --no-print-directory \
-	  $$(call top_deps,$2,$(or $4,prog))
+	@flock $(TOP_BUILD)/.prog$2_$(or $4,prog).lock $(MAKE) --no-print-directory \
+	  $$(call top_progs,$2,$(or $4,prog))
+	@flock $(TOP_BUILD)/.build$2.lock $(MAKE) --no-print-directory $(TOP_BUILD)/p$2/sim/Vtb_top
 	$(TOP_BUILD)/p$2/sim/Vtb_top $(VRUNFLAGS) +prog=$(TOP_BUILD)/p$2/$(or $4,prog) \
 	  +out=$(TOP_BUILD)/run/$1 +amo_n=$(TOP_AMO_N) \
 	  +verilator+coverage+file+$(TOP_BUILD)/run/$1/coverage.dat $3
