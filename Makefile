@@ -8,7 +8,13 @@
 #   VERILATOR  the Verilator executable
 #   VFLAGS     Verilator flags for test builds: assertions on, random initial state, timing,
 #              default time unit 1 ns, rtl/include on the include path, two build jobs; lint
-#              warnings off (lint is `make lint`), other warnings fatal
+#              warnings off (lint is `make lint`), other warnings fatal; the C++ compiled without
+#              optimization: a unit bench runs for a second or less and takes minutes to compile
+#              optimized (dl_recovery's bench: 191 s of processor time at Verilator's -Os, 47 s at
+#              -O0, and its run 0.01 s against 0.05 s)
+#   VOPT_FAST  Verilator flags, after VFLAGS, of a bench whose run time matters (C++ models, long
+#              runs): the code that runs every cycle, the C++ models and Verilator's run-time
+#              library at -O2, the code that runs once (construction, initial values) at -O0
 #   VRUNFLAGS  run-time flags of a Verilator model: random reset values, fixed seed (SEED)
 #
 # A unit plugs in with dv/<unit>/unit.mk:
@@ -32,6 +38,9 @@
 #                                 test of TESTS matches the pattern (make's %)
 #   TEST_FIRST += <test>|bench-<name>
 #                                 jobs started before the others, longest first
+#   TEST_LATE += <test>           tests started after the others, in this order (a name that
+#                                 repeats keeps its first place): the tests of the bench whose
+#                                 build ends last, longest first
 #
 # Formatting: `make format FILES="<your files>"` applies lint/.verible-format to your own files;
 # `make lint` checks every .sv/.svh under rtl/ and lint/ against it.
@@ -51,9 +60,11 @@ VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT   ?= verible-verilog-lint
 
 VFLAGS    := --assert --x-initial unique --x-assign unique --timing --timescale 1ns/1ps \
-             -Wno-lint -Wno-style -Irtl/include -j 2
+             -Wno-lint -Wno-style -Irtl/include -j 2 \
+             -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS OPT_SLOW=-O0
+VOPT_FAST := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 VRUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
-export BUILD VERILATOR VFLAGS VRUNFLAGS
+export BUILD VERILATOR VFLAGS VOPT_FAST VRUNFLAGS
 # Yosys's abc can hang with a long TMPDIR.
 export TMPDIR := /tmp
 
@@ -65,7 +76,7 @@ vl_binary_test = mkdir -p $1 && $(VERILATOR) $(VFLAGS) --binary --quiet-stats --
 # <lock file>.
 define test_bench
 TEST_BUILDS += bench-$1
-TEST_BENCH_TESTS_bench-$1 := $4
+TEST_BENCH_TESTS_bench-$1 = $4
 .PHONY: bench-$1
 bench-$1:
 	@mkdir -p $(dir $(strip $2))
@@ -77,6 +88,7 @@ XFAIL       :=
 LINT_TOPS   :=
 TEST_BUILDS :=
 TEST_FIRST  :=
+TEST_LATE   :=
 LINT_FIRST  :=
 include $(wildcard dv/*/unit.mk)
 # Synthesis and layout targets (synth, pnr), outside the per-landing CI.
@@ -111,15 +123,19 @@ list:
 # second line is user and system time of every process the test ran). A test passes when it
 # exits 0 and its log holds a line starting with PASS.
 # Order of the jobs: those named in TEST_FIRST (tests and bench-<name> builds) in that order,
-# then the other bench builds, then the other tests in TESTS order. A bench build that fails
+# then the other bench builds, then the other tests in TESTS order, then those of TEST_LATE in
+# that order (make starts jobs in the order of its goals). A bench build that fails
 # fails no test by itself: each test of that bench builds it again in its own log, and fails
 # there.
 # ---------------------------------------------------------------------------------------------
 
-TEST_JOBS  = $(addprefix testbuild-,$(foreach b,$(TEST_BUILDS), \
-               $(if $(filter $(TEST_BENCH_TESTS_$b),$(TESTS)),$b))) $(addprefix testrun-,$(TESTS))
-TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter testbuild-$t testrun-$t,$(TEST_JOBS))) \
-             $(filter-out $(foreach t,$(TEST_FIRST),testbuild-$t testrun-$t),$(TEST_JOBS))
+uniq        = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
+TEST_JOBS   = $(addprefix testbuild-,$(foreach b,$(TEST_BUILDS), \
+                $(if $(filter $(TEST_BENCH_TESTS_$b),$(TESTS)),$b))) $(addprefix testrun-,$(TESTS))
+TEST_EARLY  = $(foreach t,$(TEST_FIRST),$(filter testbuild-$t testrun-$t,$(TEST_JOBS)))
+TEST_LATER  = $(filter $(TEST_JOBS),$(addprefix testrun-,$(call uniq,$(TEST_LATE))))
+TEST_ORDER  = $(TEST_EARLY) $(filter-out $(TEST_EARLY) $(TEST_LATER),$(TEST_JOBS)) \
+              $(filter-out $(TEST_EARLY),$(TEST_LATER))
 
 test:
 	@rm -rf $(BUILD)/logs && mkdir -p $(BUILD)/logs/build

@@ -76,7 +76,8 @@ core_deps = $(CORE_SIM) $(call core_prog_deps,$1,$2)
 core_build = @mkdir -p $(CORE_BUILD) && \
   flock $(CORE_BUILD)/.prog-$1.lock $(MAKE) --no-print-directory $(call core_prog_deps,$1,$2) && \
   flock $(CORE_BUILD)/.build.lock $(MAKE) --no-print-directory $(CORE_SIM)
-$(eval $(call test_bench,core,$(CORE_BUILD)/.build.lock,$(CORE_SIM),core_%))
+$(eval $(call test_bench,core,$(CORE_BUILD)/.build.lock,$(CORE_SIM),$$(CORE_TB_TESTS) \
+  core_compare_negative core_ipc_target))
 define core_run
 	$(call core_build,$1,$2)
 	$(CORE_SIM) $(VRUNFLAGS) +name=$1 +fabric_hex=$(CORE_PROG)/$1.fabric.hex \
@@ -87,6 +88,7 @@ endef
 # core_test <test>, <program>, <spike 0/1>, <plusargs>
 define core_test
 TESTS += core_$1
+CORE_TB_TESTS += core_$1
 test_core_$1: FORCE
 	$$(call core_run,$2,$3,$4)
 endef
@@ -250,7 +252,7 @@ $(eval $(call core2_prog_rules,1))
 core2_prog_deps = $(CORE2_BUILD)/prog$1/$2.img $(if $(filter 1,$3),$(CORE2_BUILD)/prog$1/$2.exp)
 core2_deps = $(CORE2_BUILD)/sim$1/Vdl_core_ext_tb $(call core2_prog_deps,$1,$2,$3)
 $(foreach p,0 1,$(eval $(call test_bench,core2_p$p,$(CORE2_BUILD)/.build$p.lock, \
-  $(CORE2_BUILD)/sim$p/Vdl_core_ext_tb,core_%)))
+  $(CORE2_BUILD)/sim$p/Vdl_core_ext_tb,$$(CORE2_TESTS_$p))))
 define core2_run
 	@mkdir -p $(CORE2_BUILD)
 	@flock $(CORE2_BUILD)/.prog$1-$2.lock $(MAKE) --no-print-directory \
@@ -267,6 +269,7 @@ endef
 # core2_test <test>, <preset>, <program>, <spike 0/1>, <plusargs>
 define core2_test
 TESTS += core_$1
+CORE2_TESTS_$2 += core_$1
 test_core_$1: FORCE
 	$$(call core2_run,$2,$3,$4,$5)
 endef

@@ -24,7 +24,7 @@ DMA_DV_DEPS  := $(wildcard rtl/dma/*.sv rtl/dma/*.f rtl/common/*.sv rtl/pkg/*.sv
 $(DMA_DV_BUILD)/p%/Vtb_dma: $(DMA_DV_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --binary --quiet-stats --Mdir $(@D) --top-module tb_dma \
-	  -GPreset=$* $(DMA_DV_RTL) $(DMA_DV_TB) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
+	  -GPreset=$* $(DMA_DV_RTL) $(DMA_DV_TB) -CFLAGS -I$(CURDIR)/dv/model $(VOPT_FAST) \
 	  $(DMA_DV_MODEL) -o Vtb_dma
 
 # test name: preset, plusargs (descriptors over all channels, a fixed seed each)

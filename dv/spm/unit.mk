@@ -23,7 +23,7 @@ ifeq ($(SPM_DV_LOCKED),1)
 $(SPM_DV_BUILD)/p%/Vtb_spm: $(SPM_DV_DEPS)
 	$(VERILATOR) $(VFLAGS) --binary --quiet-stats --Mdir $(@D) \
 	  --top-module tb_spm -GPreset=$* -f rtl/interconnect/interconnect.f $(SPM_DV_TECH) \
-	  +incdir+dv/common +incdir+dv/spm -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
+	  +incdir+dv/common +incdir+dv/spm -CFLAGS -I$(CURDIR)/dv/model \
 	  $(SPM_DV_SV) $(SPM_DV_MODEL) -o Vtb_spm
 else
 $(SPM_DV_BUILD)/p%/Vtb_spm: $(SPM_DV_DEPS)

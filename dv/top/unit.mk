@@ -76,6 +76,9 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
                dv/assertions/dl_axi_master_checker.sv rtl/dl_cluster.f $(TOP_MODEL) \
                $(wildcard dv/model/*.h)
 
+# TOP_VL_JOBS: the largest build, which every top-level test waits for, in four parts compiled
+# in parallel (Verilator's default is one part per build job of VFLAGS).
+TOP_VL_JOBS := --build-jobs 4 --output-groups 4
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
@@ -86,7 +89,7 @@ $(TOP_BUILD)/p%/sim/Vtb_top: $(TOP_DEPS)
 	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT -Wno-MULTIDRIVEN --coverage-user --binary --quiet-stats \
 	  --Mdir $(@D) \
 	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 -GPreset=$* \
-	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
+	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model $(VOPT_FAST) $(TOP_VL_JOBS) \
 	  $(TOP_MODEL) -o Vtb_top
 
 # Programs. A program set is a folder $(TOP_BUILD)/p<P>/<set>/ with one program per core: its
@@ -157,7 +160,7 @@ top_deps = $(TOP_BUILD)/p$1/sim/Vtb_top $(call top_progs,$1,$2)
 # The test bench of each Preset, built first by `make test` (Makefile, test_bench, TEST_FIRST):
 # the longest build, and every top-level test waits for it.
 $(foreach p,0 1,$(eval $(call test_bench,top_p$p,$(TOP_BUILD)/.build$p.lock, \
-  $(TOP_BUILD)/p$p/sim/Vtb_top,top_%)))
+  $(TOP_BUILD)/p$p/sim/Vtb_top,$$(TOP_TESTS_$p))))
 TEST_FIRST += bench-top_p0 bench-top_p1
 
 # top_test <name>, <preset>, <plusargs>, <program set (default prog)>: builds and runs one test
@@ -167,6 +170,7 @@ TEST_FIRST += bench-top_p0 bench-top_p1
 # with each other and with the test bench.
 define top_test
 TESTS += top_$1
+TOP_TESTS_$2 += top_$1
 test_top_$1: FORCE
 	@mkdir -p $(TOP_BUILD)/run/$1
 	@flock $(TOP_BUILD)/.prog$2_$(or $4,prog).lock $(MAKE) --no-print-directory \
@@ -258,3 +262,9 @@ $(eval $(call top_test,periph_bm,1,+test=periph +seed=72,periph))
 # Top-level tests of the later units, one file per unit (dv/top/tests_<unit>.mk), with the same
 # top_test and top_prog_set rules.
 include $(sort $(wildcard dv/top/tests_*.mk))
+
+# Order in `make test` (Makefile, TEST_LATE): the top-level tests after the unit tests, whose
+# benches build sooner; the longest first (the watchdog runs of failing tests among them), then
+# board-mgmt's tests (its bench builds sooner), then flow-offload's.
+TEST_LATE += top_matmul top_sl_barrier_dma top_debug_held top_regs top_matmul_bm \
+             top_sl_barrier_dma_bm top_debug_held_bm top_regs_bm $(TOP_TESTS_1) $(TOP_TESTS_0)
