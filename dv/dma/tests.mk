@@ -24,7 +24,7 @@ DMA_DV_DEPS  := $(wildcard rtl/dma/*.sv rtl/dma/*.f rtl/common/*.sv rtl/pkg/*.sv
 $(DMA_DV_BUILD)/p%/Vtb_dma: $(DMA_DV_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --binary --quiet-stats --Mdir $(@D) --top-module tb_dma \
-	  -GPreset=$* $(DMA_DV_RTL) $(DMA_DV_TB) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
+	  -GPreset=$* $(DMA_DV_RTL) $(DMA_DV_TB) -CFLAGS -I$(CURDIR)/dv/model $(VOPT_FAST) \
 	  $(DMA_DV_MODEL) -o Vtb_dma
 
 # test name: preset, plusargs (descriptors over all channels, a fixed seed each)
@@ -80,6 +80,9 @@ DMA_P_urgent       := 0
 DMA_ARGS_urgent    := +test=urgent +seed=821
 
 TESTS += $(addprefix dma_,$(DMA_DV_TESTS))
+
+$(foreach p,0 1,$(eval $(call test_bench,dma_p$p,$(DMA_DV_BUILD)/.p$p.lock, \
+  $(DMA_DV_BUILD)/p$p/Vtb_dma,dma_%)))
 
 define dma_test_rule
 test_dma_$1: FORCE

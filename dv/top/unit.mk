@@ -5,6 +5,7 @@ LINT_FILES_dl_cluster_ctrl_lint := rtl/pkg/pkg.f rtl/common/common.f rtl/top/top
 # The cluster top level (dl_cluster): lint and elaboration of the whole cluster at both presets.
 LINT_TOPS += dl_cluster_lint
 LINT_FILES_dl_cluster_lint := rtl/dl_cluster.f
+LINT_FIRST += dl_cluster_lint
 
 # ---------------------------------------------------------------------------------------------
 # Top-level tests (tb_top, dv/top): the whole cluster with the AXI memory agent on the master
@@ -32,11 +33,25 @@ TOP_DTS_0   := dv/core/sw/spike_platform.dts
 TOP_DTS_1   := dv/core/sw/spike_platform_bm.dts
 TOP_PMP_0   := 16
 TOP_PMP_1   := 4
-top_region   = $(shell printf '0x%x' $$(( $(TOP_SPM_$1) / 8 )))
-top_spm_own  = $(shell printf '0x%x' $$(( 0x10000000 + $(TOP_SPM_$1) / 8 * $2 )))
-top_shared   = $(shell printf '0x%x' $$(( 0x10000000 + $(TOP_SPM_$1) / 8 * 7 )))
-top_fab      = $(shell printf '0x%x' $$(( 0x80000000 + 0x10000 * $2 )))
-top_fab_res  = $(shell printf '0x%x' $$(( 0x80008000 + 0x10000 * $2 )))
+# The addresses of the layout, per Preset (and core), computed by one shell call when the make
+# files are read: every test runs make two or three times, and a shell per use cost seconds.
+TOP_ADDRS := $(shell for p in 0 1; do s=$$(( p ? $(TOP_SPM_1) : $(TOP_SPM_0) )); \
+  printf 'TOP_REGION_%d=0x%x TOP_SHARED_%d=0x%x ' $$p $$((s / 8)) \
+    $$p $$((0x10000000 + s / 8 * 7)); \
+  for c in 0 1 2 3 4 5; do \
+    printf 'TOP_SPM_OWN_%d_%d=0x%x ' $$p $$c $$((0x10000000 + s / 8 * c)); \
+  done; \
+done; \
+for c in 0 1 2 3 4 5; do \
+  printf 'TOP_FAB_%d=0x%x TOP_FAB_RES_%d=0x%x ' $$c $$((0x80000000 + 0x10000 * c)) \
+    $$c $$((0x80008000 + 0x10000 * c)); \
+done)
+$(foreach a,$(TOP_ADDRS),$(eval $(subst =, := ,$a)))
+top_region   = $(TOP_REGION_$1)
+top_spm_own  = $(TOP_SPM_OWN_$1_$2)
+top_shared   = $(TOP_SHARED_$1)
+top_fab      = $(TOP_FAB_$2)
+top_fab_res  = $(TOP_FAB_RES_$2)
 
 TOP_TB_SRCS := -Irtl/include -Idv/common -Idv/agents/axi -Idv/agents/axi_master -Idv/core/tb \
                -Idv/agents/apb -Idv/model -I$(TOP_DV) dv/common/dl_common_tb_pkg.sv \
@@ -61,6 +76,9 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
                dv/assertions/dl_axi_master_checker.sv rtl/dl_cluster.f $(TOP_MODEL) \
                $(wildcard dv/model/*.h)
 
+# TOP_VL_JOBS: the largest build, which every top-level test waits for, in four parts compiled
+# in parallel (Verilator's default is one part per build job of VFLAGS).
+TOP_VL_JOBS := --build-jobs 4 --output-groups 4
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
@@ -71,7 +89,7 @@ $(TOP_BUILD)/p%/sim/Vtb_top: $(TOP_DEPS)
 	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT -Wno-MULTIDRIVEN --coverage-user --binary --quiet-stats \
 	  --Mdir $(@D) \
 	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 -GPreset=$* \
-	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O2 \
+	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model $(VOPT_FAST) $(TOP_VL_JOBS) \
 	  $(TOP_MODEL) -o Vtb_top
 
 # Programs. A program set is a folder $(TOP_BUILD)/p<P>/<set>/ with one program per core: its
@@ -134,20 +152,30 @@ $(call top_prog_set,matmul,1,$(call top_all,top_matmul.c,1),$(TOP_CFLAGS) -DMAT_
 $(foreach p,0 1,$(call top_prog_set,faults,$p,$(call top_all,top_faults.S,$p)))
 $(foreach p,0 1,$(call top_prog_set,fencei,$p,$(call top_all,top_fencei.S,$p),,-DTOP_SPIKE_REF))
 
-# top_deps <preset>, <set>
-top_deps = $(TOP_BUILD)/p$1/sim/Vtb_top \
-           $(foreach c,$(TOP_CORES_$1),$(TOP_BUILD)/p$1/$2/core$c.img \
-             $(TOP_BUILD)/p$1/$2/core$c.exp)
+# top_progs <preset>, <set>: the programs of a set; top_deps: with the test bench
+top_progs = $(foreach c,$(TOP_CORES_$1),$(TOP_BUILD)/p$1/$2/core$c.img \
+              $(TOP_BUILD)/p$1/$2/core$c.exp)
+top_deps = $(TOP_BUILD)/p$1/sim/Vtb_top $(call top_progs,$1,$2)
 
-# top_test <name>, <preset>, <plusargs>, <program set (default prog)>: builds (one lock per
-# Preset: the tests of a Preset share the binary) and runs one test with its own seed and log
-# folder, where the run also writes its functional coverage (coverage.dat).
+# The test bench of each Preset, built first by `make test` (Makefile, test_bench, TEST_FIRST):
+# the longest build, and every top-level test waits for it.
+$(foreach p,0 1,$(eval $(call test_bench,top_p$p,$(TOP_BUILD)/.build$p.lock, \
+  $(TOP_BUILD)/p$p/sim/Vtb_top,$$(TOP_TESTS_$p))))
+TEST_FIRST += bench-top_p0 bench-top_p1
+
+# top_test <name>, <preset>, <plusargs>, <program set (default prog)>: builds and runs one test
+# with its own seed and log folder, where the run also writes its functional coverage
+# (coverage.dat). The programs build under one lock per Preset and set (the tests of a set
+# share them), the test bench under one lock per Preset, so that the sets build in parallel
+# with each other and with the test bench.
 define top_test
 TESTS += top_$1
+TOP_TESTS_$2 += top_$1
 test_top_$1: FORCE
 	@mkdir -p $(TOP_BUILD)/run/$1
-	@flock $(TOP_BUILD)/.build$2.lock $(MAKE) --no-print-directory \
-	  $$(call top_deps,$2,$(or $4,prog))
+	@flock $(TOP_BUILD)/.prog$2_$(or $4,prog).lock $(MAKE) --no-print-directory \
+	  $$(call top_progs,$2,$(or $4,prog))
+	@flock $(TOP_BUILD)/.build$2.lock $(MAKE) --no-print-directory $(TOP_BUILD)/p$2/sim/Vtb_top
 	$(TOP_BUILD)/p$2/sim/Vtb_top $(VRUNFLAGS) +prog=$(TOP_BUILD)/p$2/$(or $4,prog) \
 	  +out=$(TOP_BUILD)/run/$1 +amo_n=$(TOP_AMO_N) \
 	  +verilator+coverage+file+$(TOP_BUILD)/run/$1/coverage.dat $3
@@ -234,3 +262,9 @@ $(eval $(call top_test,periph_bm,1,+test=periph +seed=72,periph))
 # Top-level tests of the later units, one file per unit (dv/top/tests_<unit>.mk), with the same
 # top_test and top_prog_set rules.
 include $(sort $(wildcard dv/top/tests_*.mk))
+
+# Order in `make test` (Makefile, TEST_LATE): the top-level tests after the unit tests, whose
+# benches build sooner; the longest first (the watchdog runs of failing tests among them), then
+# board-mgmt's tests (its bench builds sooner), then flow-offload's.
+TEST_LATE += top_matmul top_sl_barrier_dma top_debug_held top_regs top_matmul_bm \
+             top_sl_barrier_dma_bm top_debug_held_bm top_regs_bm $(TOP_TESTS_1) $(TOP_TESTS_0)
