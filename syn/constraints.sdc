@@ -42,7 +42,9 @@
 #     do, in ps after the clock edge: the request out of the core by 300, out of dl_hmr by 500,
 #     into the arbiter by 650; the grant out of the arbiter by 1350, out of the data router by
 #     1425, into the core by 1500; the core has the rest of the cycle. Each unit top that has
-#     such a port is timed against its budget instead of 30 %.
+#     such a port is timed against its budget instead of 30 %. The slot's QoS class (a register
+#     of cluster control) travels with the request into the arbiter and gets the request's
+#     budget at the data router's input.
 # No other exception: no false or multicycle path inside a clock domain.
 
 set clk_core_period   2500
@@ -112,7 +114,7 @@ if {[llength $fabric_outputs] > 0} {
 set grant_loop_budgets {
   dl_core        {in  {data_gnt_i 1500}
                   out {data_req_valid_o 300 data_req_o* 300}}
-  dl_data_router {in  {core_req_valid_i 500 core_req_i* 500 spm_gnt_i 1350}
+  dl_data_router {in  {core_req_valid_i 500 core_req_i* 500 qos_class_i* 500 spm_gnt_i 1350}
                   out {spm_req_valid_o 650 spm_req_o* 650 core_gnt_o 1425}}
   dl_spm         {in  {req_valid_i* 650 req_i* 650}
                   out {gnt_o* 1350}}

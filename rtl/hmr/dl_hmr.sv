@@ -117,6 +117,10 @@ module dl_hmr #(
   logic      [  NumCores-1:0]               sp_saved;
   logic      [GroupSlots-1:0]               seq_busy;  // recovery or lock sequence
   logic      [GroupSlots-1:0]               seq_hold;  // members held by a sequence
+  // Next state of the modes, for the registered selects below.
+  logic      [  NumPairs-1:0]               pair_en_next;
+  logic      [NumTriples-1:0]               triple_en_next;
+  logic      [GroupSlots-1:0]               slot_triple_next;
 
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_splitlock
     logic triple_started_g;
@@ -147,6 +151,8 @@ module dl_hmr #(
       .group_release_i (group_release_i[g]),
       .pair_active_o   (pair_en[g]),
       .triple_active_o (slot_triple_active[g]),
+      .pair_next_o     (pair_en_next[g]),
+      .triple_next_o   (slot_triple_next[g]),
       .state_o         (sl_state[g]),
       .state_triple_o  (sl_triple[g]),
       .aborted_pair_o  (aborted_pair[g]),
@@ -189,6 +195,7 @@ module dl_hmr #(
   if (NumTriples < GroupSlots) begin : gen_unused_triple_slots
     logic unused_triple_slots;
     assign unused_triple_slots = ^{slot_triple_active[GroupSlots-1:NumTriples],
+                                   slot_triple_next[GroupSlots-1:NumTriples],
                                    slot_aborted_triple[GroupSlots-1:NumTriples]};
   end
 
@@ -219,26 +226,105 @@ module dl_hmr #(
   assign helper_irq_o = helper_irq_any;
 
   // ---------------------------------------------------------------------------------------------
-  // Group decode
+  // Group decode: registered one-hot selects
   // ---------------------------------------------------------------------------------------------
 
-  logic [NumCores-1:0] sel_pair;  // core takes its pair's main slot
-  logic [NumCores-1:0] sel_triple;  // core takes its triple's main slot
-  logic [NumCores-1:0] grouped;
-  logic [NumCores-1:0] helper;
+  // The selects of the datapath are flops of their own, loaded from the next state of the
+  // split-lock state machines' mode registers in the edge that loads those registers, so in
+  // every cycle each equals the decode of the present mode (asserted at the end). A mode
+  // register changes only through its state machine (a request decided in its acceptance cycle,
+  // a lock, a release, an abort), never from a datapath signal of the same cycle; its next state
+  // is settled well before the edge. The request, the grant and the hold of the cores therefore
+  // start at these flops, not at the mode registers and a decode behind them:
+  //   - sel_pair / sel_triple, per core: membership, for the hold, clear and mismatch flags
+  //     (small fanout, plain flops);
+  //   - fan_sel_q, per core: the fan-out's one-hot source select (own, pair main, triple main);
+  //   - slot_sel_q, per slot: the slot output's one-hot select (own, pair, triple, idle).
+  // The last two drive every bit of a bundle; they are loaded only when a mode changes, which
+  // keeps them distinct from the membership flops in synthesis (so the hold does not inherit
+  // their buffer trees).
+  localparam int unsigned SelOwn = 0;
+  localparam int unsigned SelPair = 1;
+  localparam int unsigned SelTriple = 2;
+  localparam int unsigned SelIdle = 3;  // slot selects only: a helper's slot is idle
+
+  logic [NumCores-1:0]      sel_pair;  // core takes its pair's main slot
+  logic [NumCores-1:0]      sel_triple;  // core takes its triple's main slot
+  logic [NumCores-1:0]      grouped;
+  logic [NumCores-1:0]      helper;
+  logic [NumCores-1:0]      sel_pair_d;
+  logic [NumCores-1:0]      sel_triple_d;
+  logic [NumCores-1:0]      helper_d;
+  logic [NumCores-1:0][2:0] fan_sel_d;
+  logic [NumCores-1:0][2:0] fan_sel_q;
+  logic [NumCores-1:0][3:0] slot_sel_d;
+  logic [NumCores-1:0][3:0] slot_sel_q;
+  logic                     mode_change;
 
   // Per core: its pair (if any), its triple and its member index there are constants.
   for (genvar c = 0; c < NumCores; c++) begin : gen_decode
     localparam int unsigned TripleIdx = hmr_triple_of(Cfg, c);
 
     if (hmr_in_pair(Cfg, c)) begin : gen_in_pair
-      assign sel_pair[c] = pair_en[hmr_pair_of(Cfg, c)];
+      assign sel_pair_d[c] = pair_en_next[hmr_pair_of(Cfg, c)];
     end else begin : gen_no_pair
-      assign sel_pair[c] = 1'b0;
+      assign sel_pair_d[c] = 1'b0;
     end
-    assign sel_triple[c] = triple_en[TripleIdx];
-    assign grouped[c]    = sel_pair[c] || sel_triple[c];
-    assign helper[c]     = (sel_pair[c] && (c >= NumPairs)) || (sel_triple[c] && (c >= NumTriples));
+    assign sel_triple_d[c] = triple_en_next[TripleIdx];
+    assign helper_d[c] = (sel_pair_d[c] && (c >= NumPairs))
+                      || (sel_triple_d[c] && (c >= NumTriples));
+    // The fan-out takes the triple's main slot over the pair's (the two never overlap).
+    assign fan_sel_d[c][SelTriple] = sel_triple_d[c];
+    assign fan_sel_d[c][SelPair] = sel_pair_d[c] && !sel_triple_d[c];
+    assign fan_sel_d[c][SelOwn] = !sel_pair_d[c] && !sel_triple_d[c];
+
+    // Slot c: main of a triple, else main of a pair, else idle for a helper, else its own core.
+    logic triple_main_d;
+    logic pair_main_d;
+    if (c < NumTriples) begin : gen_triple_main
+      assign triple_main_d = triple_en_next[c];
+    end else begin : gen_no_triple_main
+      assign triple_main_d = 1'b0;
+    end
+    if (c < NumPairs) begin : gen_pair_main
+      assign pair_main_d = pair_en_next[c];
+    end else begin : gen_no_pair_main
+      assign pair_main_d = 1'b0;
+    end
+    assign slot_sel_d[c][SelTriple] = triple_main_d;
+    assign slot_sel_d[c][SelPair]   = pair_main_d && !triple_main_d;
+    assign slot_sel_d[c][SelIdle]   = helper_d[c] && !pair_main_d && !triple_main_d;
+    assign slot_sel_d[c][SelOwn]    = !helper_d[c] && !pair_main_d && !triple_main_d;
+  end
+
+  assign triple_en_next = slot_triple_next[NumTriples-1:0];
+  assign mode_change    = (pair_en_next != pair_en) || (triple_en_next != triple_en);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_member_sel
+    if (!rst_ni) begin
+      sel_pair   <= '0;
+      sel_triple <= '0;
+    end else begin
+      sel_pair   <= sel_pair_d;
+      sel_triple <= sel_triple_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_datapath_sel
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCores; c++) begin
+        fan_sel_q[c]  <= 3'(1) << SelOwn;
+        slot_sel_q[c] <= 4'(1) << SelOwn;
+      end
+    end else if (mode_change) begin
+      fan_sel_q  <= fan_sel_d;
+      slot_sel_q <= slot_sel_d;
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : gen_core_state
+    assign grouped[c] = sel_pair[c] || sel_triple[c];
+    assign helper[c]  = slot_sel_q[c][SelIdle];
   end
 
   always_comb begin : proc_group_mode
@@ -258,13 +344,24 @@ module dl_hmr #(
   // Input fan-out
   // ---------------------------------------------------------------------------------------------
 
+  logic [NumCores-1:0] fan_own;
+  logic [NumCores-1:0] fan_pair;
+  logic [NumCores-1:0] fan_triple;
+
+  for (genvar c = 0; c < NumCores; c++) begin : gen_fan_sel
+    assign fan_own[c]    = fan_sel_q[c][SelOwn];
+    assign fan_pair[c]   = fan_sel_q[c][SelPair];
+    assign fan_triple[c] = fan_sel_q[c][SelTriple];
+  end
+
   dl_hmr_fanout #(
     .Cfg      (Cfg),
     .core_in_t(core_in_t)
   ) u_fanout (
     .slot_in_i,
-    .sel_pair_i  (sel_pair),
-    .sel_triple_i(sel_triple),
+    .sel_own_i   (fan_own),
+    .sel_pair_i  (fan_pair),
+    .sel_triple_i(fan_triple),
     .core_in_o
   );
 
@@ -278,6 +375,7 @@ module dl_hmr #(
   logic      [NumTriples-1:0]      triple_double;  // two members differ: no majority to trust
   logic      [NumTriples-1:0]      triple_held;  // held and still in triple mode
   core_out_t [NumTriples-1:0]      triple_out;
+  logic      [NumTriples-1:0]      triple_req_valid;  // voted data request valid, ungated
 
   for (genvar k = 0; k < NumTriples; k++) begin : gen_triple
     dl_hmr_triple #(
@@ -291,11 +389,13 @@ module dl_hmr #(
         core_out_i[dl_pkg::dl_triple_member(Cfg, k, 0)]
       }),
       .en_i(triple_en[k]),
+      .en_next_i(triple_en_next[k]),
       .seq_busy_i(seq_busy[k]),
       .seq_hold_i(seq_hold[k]),
       .release_i(group_release_i[k]),
       .outvoted_clear_i((mode_req[k] && mode_req_triple) || group_release_i[k]),
       .out_o(triple_out[k]),
+      .req_valid_o(triple_req_valid[k]),
       .flags_o(triple_flags[k]),
       .outvoted_o(outvoted_q[k]),
       .outvoted_new_o(outvoted_new[k]),
@@ -308,6 +408,7 @@ module dl_hmr #(
   logic      [NumPairs-1:0] pair_req_mismatch;  // data request valid or fields differ (early)
   logic      [NumPairs-1:0] pair_held;  // held and still in dual mode
   core_out_t [NumPairs-1:0] pair_out;
+  logic      [NumPairs-1:0] pair_req_valid;  // main request valid, request check passed
 
   for (genvar k = 0; k < NumPairs; k++) begin : gen_pair
     dl_hmr_pair #(
@@ -318,12 +419,14 @@ module dl_hmr #(
       .main_i        (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 0)]),
       .helper_i      (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 1)]),
       .en_i          (pair_en[k]),
+      .en_next_i     (pair_en_next[k]),
       .seq_busy_i    (seq_busy[k]),
       .seq_hold_i    (seq_hold[k]),
       .release_i     (group_release_i[k]),
       .out_o         (pair_out[k]),
       .mismatch_o    (pair_mismatch[k]),
       .req_mismatch_o(pair_req_mismatch[k]),
+      .req_valid_o   (pair_req_valid[k]),
       .held_o        (pair_held[k])
     );
   end
@@ -332,20 +435,44 @@ module dl_hmr #(
   // Slot outputs
   // ---------------------------------------------------------------------------------------------
 
-  for (genvar s = 0; s < NumCores; s++) begin : gen_slot_out
-    logic triple_main;
-    logic pair_main;
+  localparam int unsigned OutBits = $bits(core_out_t);
 
+  typedef logic [OutBits-1:0] out_vec_t;
+
+  for (genvar s = 0; s < NumCores; s++) begin : gen_slot_out
+    // One AND-OR of the one-hot registered selects: own core, pair check, triple vote (a
+    // helper's slot selects none and is idle).
+    out_vec_t own_part;
+    out_vec_t pair_part;
+    out_vec_t triple_part;
+    logic     own_valid;  // the selected source's data request valid, hold terms folded in
+    logic     pair_valid;
+    logic     triple_valid;
+    logic     req_valid;
+
+    // The data request valid is the head of the grant loop: the hold terms (held state,
+    // sequence hold, clear, all flops; the recovery unit's hold is a flop there) are folded into
+    // the select, so the request crosses only the voter's majority gate or the pair's request
+    // check and one AND-OR. It equals the selected bundle's gated valid (asserted at the end).
+    assign own_part  = out_vec_t'(core_out_i[s]) & {OutBits{slot_sel_q[s][SelOwn]}};
+    assign own_valid = core_out_i[s].data_req_valid && slot_sel_q[s][SelOwn] && !clear_q[s];
     if (s < NumTriples) begin : gen_triple_main
-      assign triple_main = triple_en[s];
+      assign triple_part = out_vec_t'(triple_out[s]) & {OutBits{slot_sel_q[s][SelTriple]}};
+      assign triple_valid = triple_req_valid[s] && slot_sel_q[s][SelTriple] && !clear_q[s]
+                         && !triple_held[s] && !seq_hold[s];
     end else begin : gen_no_triple_main
-      assign triple_main = 1'b0;
+      assign triple_part  = '0;
+      assign triple_valid = 1'b0;
     end
     if (s < NumPairs) begin : gen_pair_main
-      assign pair_main = pair_en[s];
+      assign pair_part = out_vec_t'(pair_out[s]) & {OutBits{slot_sel_q[s][SelPair]}};
+      assign pair_valid = pair_req_valid[s] && slot_sel_q[s][SelPair] && !clear_q[s]
+                       && !pair_held[s] && !seq_hold[s];
     end else begin : gen_no_pair_main
-      assign pair_main = 1'b0;
+      assign pair_part  = '0;
+      assign pair_valid = 1'b0;
     end
+    assign req_valid = own_valid || pair_valid || triple_valid;
 
     // A forced kill discards every answer the slot's L0 still owes, in the first cycle of a
     // lock (the members then take the main slot's answers, which only the main core asked for;
@@ -360,24 +487,35 @@ module dl_hmr #(
     end
 
     always_comb begin : proc_select
-      if (triple_main) begin
-        slot_out_o[s] = triple_out[(s<NumTriples)?s : 0];
-      end else if (pair_main) begin
-        slot_out_o[s] = pair_out[(s<NumPairs)?s : 0];
-      end else if (helper[s]) begin
-        slot_out_o[s] = '0;
-      end else begin
-        slot_out_o[s] = core_out_i[s];
-      end
+      slot_out_o[s] = core_out_t'(own_part | pair_part | triple_part);
       if (force_kill) slot_out_o[s].fetch_kill = 1'b1;
       // A core cleared by this unit is held in that cycle: nothing it computed leaves.
       if (clear_q[s]) begin
         slot_out_o[s].fetch_req_valid = 1'b0;
         slot_out_o[s].icache_flush    = 1'b0;
-        slot_out_o[s].data_req_valid  = 1'b0;
         slot_out_o[s].data_cancel     = 1'b0;
       end
+      slot_out_o[s].data_req_valid = req_valid;
     end
+
+`ifndef SYNTHESIS
+    // The folded request valid is the selected bundle's gated valid.
+    logic selected_valid;
+    always_comb begin : proc_selected_valid
+      selected_valid = core_out_i[s].data_req_valid && slot_sel_q[s][SelOwn];
+      if (s < NumPairs) begin
+        selected_valid |= pair_out[(s<NumPairs)?s : 0].data_req_valid && slot_sel_q[s][SelPair];
+      end
+      if (s < NumTriples) begin
+        selected_valid |= triple_out[(s<NumTriples)?s : 0].data_req_valid
+                       && slot_sel_q[s][SelTriple];
+      end
+      selected_valid &= !clear_q[s];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid == selected_valid)
+    else $error("dl_hmr: slot %0d request valid differs from its selected bundle", s);
+`endif
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -665,6 +803,48 @@ module dl_hmr #(
   // The main slots' forced kills (recovery clear, first cycle of a lock).
   logic [GroupSlots-1:0] kill_forced;
   assign kill_forced = rec_clear_i | lock_start;
+
+  // The registered selects equal the decode of the present mode and are one-hot.
+  for (genvar c = 0; c < NumCores; c++) begin : gen_assert_sel
+    logic pair_member;
+    logic triple_main;
+    logic pair_main;
+    logic helper_now;
+    if (hmr_in_pair(Cfg, c)) begin : gen_in_pair
+      assign pair_member = pair_en[hmr_pair_of(Cfg, c)];
+    end else begin : gen_no_pair
+      assign pair_member = 1'b0;
+    end
+    if (c < NumTriples) begin : gen_triple_main
+      assign triple_main = triple_en[c];
+    end else begin : gen_no_triple_main
+      assign triple_main = 1'b0;
+    end
+    if (c < NumPairs) begin : gen_pair_main
+      assign pair_main = pair_en[c];
+    end else begin : gen_no_pair_main
+      assign pair_main = 1'b0;
+    end
+    assign helper_now = (pair_member && (c >= NumPairs)) || (triple_en[hmr_triple_of(
+      Cfg, c
+    )] && (c >= NumTriples));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sel_pair[c] == pair_member && sel_triple[c] == triple_en[hmr_triple_of(
+      Cfg, c
+    )])
+    else $error("dl_hmr: membership select of core %0d differs from the mode", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+      fan_sel_q[c]
+    ) && fan_sel_q[c][SelTriple] == sel_triple[c] &&
+      fan_sel_q[c][SelPair] == (sel_pair[c] && !sel_triple[c]))
+    else $error("dl_hmr: fan-out select of core %0d differs from the mode", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+      slot_sel_q[c]
+    ) && slot_sel_q[c][SelTriple] == triple_main &&
+      slot_sel_q[c][SelPair] == (pair_main && !triple_main) &&
+      slot_sel_q[c][SelIdle] == (helper_now && !pair_main && !triple_main))
+    else $error("dl_hmr: slot select of slot %0d differs from the mode", c);
+  end
 
   // One-hot membership: a core is in at most one active group, a group slot has at most one.
   for (genvar c = 0; c < NumCores; c++) begin : gen_assert_core

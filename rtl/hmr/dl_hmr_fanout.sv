@@ -1,8 +1,9 @@
 // dl_hmr_fanout: input fan-out of the redundancy unit.
-// Each core receives the whole slot-side bundle of one slot: its own (independent), its pair's
-// main slot (sel_pair_i) or its triple's main slot (sel_triple_i). The candidates are constants
-// of the configuration, so the select is one AND-OR of at most three sources per bit. At most one
-// select of a core is set; a core outside every pair ignores sel_pair_i. Purely combinational.
+// Each core receives the whole slot-side bundle of one slot: its own (sel_own_i), its pair's main
+// slot (sel_pair_i) or its triple's main slot (sel_triple_i). The candidates are constants of the
+// configuration and the selects are one-hot flops of dl_hmr, so every bit is one AND-OR of at most
+// three sources (the grant's path through the unit). A core outside every pair ignores
+// sel_pair_i. Purely combinational.
 module dl_hmr_fanout #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
   parameter  type             core_in_t = dl_hmr_pkg::core_in_t,
@@ -10,7 +11,8 @@ module dl_hmr_fanout #(
 ) (
   // from the core slots
   input  core_in_t [NumCores-1:0] slot_in_i,
-  // source select per core
+  // source select per core, one-hot
+  input  logic     [NumCores-1:0] sel_own_i,
   input  logic     [NumCores-1:0] sel_pair_i,
   input  logic     [NumCores-1:0] sel_triple_i,
   // to the cores
@@ -21,34 +23,31 @@ module dl_hmr_fanout #(
     $fatal(1, "dl_hmr_fanout: invalid configuration");
   end
 
+  localparam int unsigned InBits = $bits(core_in_t);
+
+  typedef logic [InBits-1:0] in_vec_t;
+
   for (genvar c = 0; c < NumCores; c++) begin : gen_core
     localparam int unsigned TripleMain = dl_hmr_pkg::hmr_triple_of(Cfg, c);
 
+    in_vec_t own_part;
+    in_vec_t pair_part;
+    in_vec_t triple_part;
+
+    assign own_part    = in_vec_t'(slot_in_i[c]) & {InBits{sel_own_i[c]}};
+    assign triple_part = in_vec_t'(slot_in_i[TripleMain]) & {InBits{sel_triple_i[c]}};
+
     if (dl_hmr_pkg::hmr_in_pair(Cfg, c)) begin : gen_in_pair
       localparam int unsigned PairMain = dl_hmr_pkg::hmr_pair_of(Cfg, c);
-
-      always_comb begin : proc_select
-        if (sel_triple_i[c]) begin
-          core_in_o[c] = slot_in_i[TripleMain];
-        end else if (sel_pair_i[c]) begin
-          core_in_o[c] = slot_in_i[PairMain];
-        end else begin
-          core_in_o[c] = slot_in_i[c];
-        end
-      end
+      assign pair_part = in_vec_t'(slot_in_i[PairMain]) & {InBits{sel_pair_i[c]}};
     end else begin : gen_no_pair
       // This core belongs to no pair; its pair select is constant 0.
       logic unused_sel_pair;
       assign unused_sel_pair = sel_pair_i[c];
-
-      always_comb begin : proc_select
-        if (sel_triple_i[c]) begin
-          core_in_o[c] = slot_in_i[TripleMain];
-        end else begin
-          core_in_o[c] = slot_in_i[c];
-        end
-      end
+      assign pair_part       = '0;
     end
+
+    assign core_in_o[c] = core_in_t'(own_part | pair_part | triple_part);
   end
 
 endmodule

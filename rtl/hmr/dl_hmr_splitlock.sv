@@ -40,6 +40,8 @@ module dl_hmr_splitlock #(
   // mode and state
   output logic                                 pair_active_o,
   output logic                                 triple_active_o,
+  output logic                                 pair_next_o,       // mode of the next cycle
+  output logic                                 triple_next_o,
   output dl_hmr_pkg::sl_state_e                state_o,
   output logic                                 state_triple_o,    // kind of the ENTRY/SYNC/EXIT
   output logic                                 aborted_pair_o,
@@ -309,6 +311,9 @@ module dl_hmr_splitlock #(
   assign saved_o          = saved_q;
   assign group_event_o    = event_q;
   assign pending_o        = (state_q == SlEntry) ? kind_members : '0;
+  // The mode of the next cycle, for the registered selects of dl_hmr (loaded in the same edge).
+  assign pair_next_o      = pair_act_d;
+  assign triple_next_o    = triple_act_d && HasTriple;
 
   // Clears: the helpers at an exit and at a failed lock (the main core keeps its own state),
   // every member at the split of a held group.

@@ -7,8 +7,10 @@
 // the next cycle until release_i or until it is no longer active; while held, or while a
 // recovery or lock sequence holds it (seq_hold_i, a flop), the data request valid is gated too.
 // During a sequence (seq_busy_i) no flag is new and nothing sets the held state: the members
-// differ until they are restored.
-// Latency: combinational from the members to out_o; outvoted_o and held_o are registered.
+// differ until they are restored. held_o is a flop of its own (loaded with the next cycle's mode,
+// en_next_i), so the hold of the cores starts at a flop.
+// Latency: combinational from the members to out_o and req_valid_o (majority gates only);
+// outvoted_o and held_o are registered.
 module dl_hmr_triple #(
   parameter type core_out_t = dl_hmr_pkg::core_out_t
 ) (
@@ -22,12 +24,14 @@ module dl_hmr_triple #(
   input  core_out_t [2:0] member_i,
   // group state
   input  logic            en_i,              // triple active
+  input  logic            en_next_i,         // triple active in the next cycle
   input  logic            seq_busy_i,        // recovery or lock sequence running
   input  logic            seq_hold_i,        // members held by a sequence (flop)
   input  logic            release_i,         // the sequence ended: leave the held state
   input  logic            outvoted_clear_i,  // accepted request or release: clear OUTVOTED
   // outputs
   output core_out_t       out_o,             // to the main slot (when active)
+  output logic            req_valid_o,       // voted data request valid, ungated
   output logic      [2:0] flags_o,           // member m differs from the vote (late)
   output logic      [2:0] outvoted_o,        // flagged since the last clear
   output logic      [2:0] outvoted_new_o,    // flagged now and not before (not in sequences)
@@ -63,7 +67,7 @@ module dl_hmr_triple #(
   // Two members differing in one cycle, or a second member differing after the first was
   // outvoted: the majority may be wrong, so the triple is treated like a mismatching pair.
   assign double       = en_i && (multi || ((|outvoted_new) && (|outvoted_q)));
-  assign held         = held_q && en_i;
+  assign held         = held_q;
 
   core_out_t voted_out;
   logic      block_all;  // late: two members differ, held, or held by a sequence
@@ -78,12 +82,13 @@ module dl_hmr_triple #(
   // side effects.
   assign out_o = dl_hmr_pkg::hmr_gate_outputs(voted_out, block_all, block_req);
 
-  // Held from the cycle after two members differ until released or no longer active.
+  // Held from the cycle after two members differ until released or no longer active; the flop
+  // holds the held state of the next cycle including that cycle's mode (double includes en_i).
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held
     if (!rst_ni) begin
       held_q <= 1'b0;
     end else begin
-      held_q <= en_i && ((held_q && !release_i) || (double && !seq_busy_i));
+      held_q <= en_next_i && ((held_q && !release_i) || (double && !seq_busy_i));
     end
   end
 
@@ -97,6 +102,7 @@ module dl_hmr_triple #(
     end
   end
 
+  assign req_valid_o    = voted_out.data_req_valid;
   assign flags_o        = flags;
   assign outvoted_o     = outvoted_q;
   assign outvoted_new_o = outvoted_new;
@@ -104,6 +110,9 @@ module dl_hmr_triple #(
   assign held_o         = held;
 
 `ifndef SYNTHESIS
+  // The held state is that of an active triple only.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> en_i)
+  else $error("dl_hmr_triple: held while not active");
   // With two differing members or held, nothing but a cancelled data request leaves.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_all |-> !out_o.fetch_req_valid && !out_o.fetch_kill && !out_o.icache_flush

@@ -61,6 +61,16 @@ module dl_data_router #(
     $fatal(1, "dl_data_router: SlotIdx must name a core slot");
   end
 
+  // The scratchpad is a power-of-two range aligned to its size (dl_cfg_valid checks the bank
+  // geometry, SpmBase is aligned to the largest scratchpad), so its decode is an equality of the
+  // address bits above the range: one AND tree, the shallow form the grant loop needs.
+  localparam int unsigned SpmBytes = dl_pkg::dl_spm_bytes(Cfg);
+  localparam int unsigned SpmOffsetBits = $clog2(SpmBytes);
+
+  if (!dl_pkg::dl_is_pow2(SpmBytes) || ((dl_pkg::SpmBase % SpmBytes) != 0)) begin : gen_spm_check
+    $fatal(1, "dl_data_router: the scratchpad must be a power-of-two range aligned to its size");
+  end
+
   typedef enum logic [1:0] {
     StIdle  = 2'd0,  // accepting requests
     StIssue = 2'd1,  // registered register-bus or fabric access waits for its target
@@ -72,6 +82,7 @@ module dl_data_router #(
   // ---------------------------------------------------------------------------------------------
 
   dl_pkg::dl_region_e region;
+  logic               in_spm;  // the scratchpad range, decoded shallow for the request valid
   logic               is_atomic;
   logic               illegal;
   logic               to_spm;
@@ -81,10 +92,12 @@ module dl_data_router #(
   logic               idle;
 
   assign region    = dl_pkg::dl_decode_region(Cfg, core_req_i.addr);
+  assign in_spm    = (core_req_i.addr[31:SpmOffsetBits] == dl_pkg::SpmBase[31:SpmOffsetBits]);
   assign is_atomic = (core_req_i.amo != dl_pkg::AmoNone);
-  assign illegal   = (region == dl_pkg::RegionHole) || (is_atomic && (region != dl_pkg::RegionSpm));
-  assign to_spm    = !illegal && (region == dl_pkg::RegionSpm);
-  assign to_target = !illegal && (region != dl_pkg::RegionSpm);
+  // A scratchpad access is never illegal, so the scratchpad request needs in_spm alone.
+  assign illegal   = !in_spm && ((region == dl_pkg::RegionHole) || is_atomic);
+  assign to_spm    = in_spm;
+  assign to_target = !in_spm && !illegal;
   assign idle      = (state_q == StIdle);
 
   // ---------------------------------------------------------------------------------------------
@@ -221,6 +234,11 @@ module dl_data_router #(
   assign unused_rsp_src = ^reg_rsp_i.src;
 
 `ifndef SYNTHESIS
+  // The shallow scratchpad decode agrees with the address map.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   core_req_valid_i |-> in_spm == (region == dl_pkg::RegionSpm))
+  else $error("dl_data_router: scratchpad decode differs from the address map");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
     {spm_rsp_valid_i, err_rsp_q, local_rsp, routed_rsp}
   ))
