@@ -24,6 +24,8 @@ Structure
     R  <--- dl_fifo_async (8) <-|--- | dl_fabric_slv_rd   |--+                       requester C
                                 |    +--------------------+
 
+The W channel passes a spill register (``u_w_reg``) between its FIFO and the write engine.
+
 =========================  ===================================================================
 module                     function
 =========================  ===================================================================
@@ -80,7 +82,7 @@ port                       dir   type                         meaning
 ``reg_rsp_valid_i``        in    logic                        response (valid only)
 ``reg_rsp_i``              in    reg_rsp_t
 ``wq_push_valid_o``        out   logic                        push to ``dl_wq`` (valid/ready),
-``wq_push_o``              out   push_t                       from the W FIFO output
+``wq_push_o``              out   push_t                       from the W register
 ``wq_push_ready_i``        in    logic
 ``wq_push_rsp_valid_i``    in    logic                        the cycle after each push;
 ``wq_push_rsp_err_i``      in    logic                        err: the descriptor was dropped
@@ -186,9 +188,9 @@ candidate:
 ``wq_push_rsp_err_i``: full, disabled or absent queue, the descriptor dropped); an err makes the
 burst's B SLVERR. The response is known one cycle after the beat issues, so it is folded into the
 burst's error flag, or, for the burst's last beat, into the B close stage below. Pushes flow at
-one beat per core cycle, bursts back to back. The push path drives ``dl_wq`` from the W FIFO
-output and the burst register without a register stage; ``dl_wq`` puts only its queue-full
-select and the RAM write enable behind it.
+one beat per core cycle, bursts back to back. The push path drives ``dl_wq`` from the W
+register (*Ordering and throughput*) and the burst register without a further stage; ``dl_wq`` puts only its
+queue-full select and the RAM write enable behind it.
 
 Reads of the push page are SLVERR bursts. The push page never reaches the register bus or the
 lanes.
@@ -199,8 +201,8 @@ Write engine (``dl_fabric_slv_wr``)
 * Takes one AW burst at a time from the AW FIFO into its burst register. When the last beat of
   a burst is issued, the next AW is taken in the same cycle, so scratchpad bursts follow each
   other without a bubble.
-* Each beat needs a W beat at the W FIFO output; the W beat is popped when its beat is issued
-  (all needed lanes granted; for a register beat, the last word's response arrived; at once
+* Each beat needs a W beat in the W register (after the W FIFO); the W beat is popped when its
+  beat is issued (all needed lanes granted; for a register beat, the last word's response arrived; at once
   for an error burst).
   The beat count comes from AxLEN; WLAST is not used for control (asserted to match).
 * Scratchpad beats: the write is performed at the grant (the bank writes at the end of the grant
@@ -258,8 +260,19 @@ moves one 64-bit beat per core cycle (two words); with reads and writes both act
 are shared and the sum is at most one beat per core cycle on each lane. The AXI side runs at the
 fabric clock and is not the bottleneck (500 MHz against 400 MHz).
 
+Lane request timing. The lanes go to the bank arbiter, whose grant returns in the same cycle
+(the scratchpad grant loop), so a lane request must start at flops: its valid, address, byte
+enables, data and class are built from the burst register, the per-lane done flags, the read
+engine's stage count and, for writes, the W beat. The W beat therefore enters the write engine
+from a register: a ``dl_spill_reg`` between the W crossing FIFO and the engine (full
+throughput, ready and valid both registered), so no lane request starts at the FIFO's storage
+and read multiplexer. ``syn/constraints.sdc`` gives the lane requests out of the port a budget of
+500 ps after the clock edge (the debug module's merge and the arbiter's input follow by 650)
+and the lane grants an arrival of 1425 ps; ``make synth-dl_fabric_slv`` times them.
+
 Latency (core cycles, no contention, not counting the crossings): a burst taken from the AW or
-AR FIFO at edge *t* requests the lanes of its first beat in cycle *t + 1*; a write is performed
+AR FIFO at edge *t* requests the lanes of its first beat in cycle *t + 1*, a write once its
+first W beat has passed the W register (one cycle after it leaves the W FIFO); a write is performed
 at edge *t + 1* (a read-modify-write at *t + 2*), and the burst's B enters the close stage at
 the edge of its last beat's grant and the B register one edge later; a read beat granted in cycle *t + 1* is emitted in *t + 2* and
 reaches the R FIFO at the earliest in *t + 3*. Each crossing adds two to three cycles of the

@@ -32,7 +32,7 @@ dl_hmr                 top: split-lock state machine, triple and pair per group 
                        events; assertions
 dl_hmr_triple          one triple: majority voter, OUTVOTED mask, two-member detection, output
                        gating, held state
-dl_hmr_pair            one pair: request check and full check, output gating, held state
+dl_hmr_pair            one pair: full check, output gating, held state
 dl_hmr_fanout          input fan-out: each core takes its own slot's bundle or its group's main
                        slot's bundle
 dl_hmr_voter           bitwise majority of three vectors with a mismatch flag per input
@@ -223,10 +223,44 @@ Datapath
 Mode decode
 ~~~~~~~~~~~
 
-The mode registers hold one enable bit per pair and per triple. From them, each core has a
+The mode registers (the active pair and triple of each group slot, flops of
+``dl_hmr_splitlock``) hold one enable bit per pair and per triple. From them, each core has a
 one-hot source select among its own slot, its pair's main slot and its triple's main slot (the
-candidates are constants of the configuration), and each slot has an output mode: independent,
-pair main, triple main or helper. The decode is a few gates after the mode flops.
+candidates are constants of the configuration), and each slot has a one-hot output select:
+independent, pair main, triple main or idle (helper).
+
+These selects are registers of their own, not a decode behind the mode registers. Each state
+machine also gives the next state of its mode (``pair_next_o``, ``triple_next_o``), and
+``dl_hmr`` decodes that next state and loads the result in the same edge that loads the mode
+registers, so in every cycle every select equals the decode of the present mode (asserted). Three
+sets, by use:
+
+* membership (``sel_pair``, ``sel_triple`` per core): the hold, the clear, the mismatch flags
+  and the started and returning state; plain flops, small fanout;
+* fan-out source select (own, pair main, triple main, per core) and slot output select (own,
+  pair, triple, idle, per slot): each bit drives a whole bundle; loaded only in a cycle in which
+  a mode changes, which keeps them separate flops from the membership selects in synthesis.
+
+Timing argument. A mode register changes only through its split-lock state machine: a mode
+request decided in its acceptance cycle (a register write), a lock, the end of a lock sequence or
+a failed one, an exit or a split. Each of these is ordered by the split-lock and recovery
+sequences: a group is formed only at a lock, with every member asleep and its slot idle, or before
+its cores have started; it is split only with the helpers cleared (held in that cycle) or the
+group held. The next state comes from flops, the register request, the recovery unit's flops
+and the lock condition, whose latest inputs are a member's ``wake`` and its slot's data request
+valid; these paths end at the select flops (a decode of a few gates and, for the bundle selects,
+the enable) with most of the cycle left, and the grant never reaches them. The selects therefore start every datapath path at a flop: the data request crosses the triple's
+majority gate or the pair's AND of the two valids and one AND-OR into the slot; the grant crosses one
+AND-OR of the fan-out into the members; ``core_hold_o`` and ``core_clear_o`` are an AND-OR of
+membership flops, held-state flops (a pair's or triple's held flop holds the held state including
+the mode of its cycle, so it needs no gate with the mode) and the recovery unit's hold and clear
+flops. None of them starts at a mode register or crosses its fanout tree.
+
+The hold terms of the data request valid (held state, a sequence's hold, this unit's clear, all
+flops) are folded into the select of the slot output, so the request valid of slot ``s`` is
+``own valid AND own pass OR pair valid AND pair pass OR voted valid AND triple pass``, where the
+pair's valid is the AND of its copies' valids and the triple's the bare majority; it equals the
+valid of the selected, gated bundle (asserted).
 
 Fan-out (``dl_hmr_fanout``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -257,14 +291,10 @@ Slot ``s`` carries:
 Dual mode: what "nothing leaves" means
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two checkers compare the pair every cycle:
-
-* the *request check* compares ``data_req_valid`` and ``data_req`` only. These leave the core
-  from its EX/MEM register, so the result is early in the cycle;
-* the *full check* compares the whole bundle, the backup report, ``wake`` and ``data_cancel``
-  included. Some of these are combinational in the core (the backup report follows the WB stage,
-  ``data_cancel`` the PMP check and the trap of an older instruction, ``wake`` the interrupt
-  inputs), so the result is late.
+The full check compares the pair's whole bundle every cycle, the backup report, ``wake`` and
+``data_cancel`` included. Some of these are combinational in the core (the backup report
+follows the WB stage, ``data_cancel`` the PMP check and the trap of an older instruction,
+``wake`` the interrupt inputs), so the result is late.
 
 In a cycle where the full check fails, or while the pair is held:
 
@@ -272,26 +302,28 @@ In a cycle where the full check fails, or while the pair is held:
   ``dbg_reg_rsp_valid`` of the main slot are 0;
 * ``data_cancel`` of the main slot is 1 whenever a data request is presented.
 
-In a cycle where the request check fails, or while the pair is held, ``data_req_valid`` of the
-main slot is 0.
-
-The data request valid is deliberately not gated by the full check. The scratchpad grants in the
-same cycle, combinationally, so gating the valid with a late compare would put the whole compare
-in series with the bank arbitration and the grant that returns to the cores; worse, the full
-check covers ``data_cancel``, which the core computes in the grant cycle, and a valid that waited
-for it would be a timing loop through the grant. Where the two copies agree on the request but
-differ elsewhere, the request therefore does leave and may be granted: the grant has already been
-given when the late mismatch is known. The data port protocol makes that safe: the cancel is
-forced to 1 in that grant cycle, and a cancelled access has no side effect anywhere (no write, no
-AMO, no work-queue pop, no claim) while still returning its one response. So nothing the pair
-emits in a mismatch cycle takes effect in memory or at a register target; a grant and an ignored
-response are the only trace. That response reaches both cores in the next cycle, when they are
-already held, and a held core may drop a response (unit interfaces, Core: a hold is always
-followed by a clear).
+The data request valid of the main slot is the AND of the two copies' valids; it is 0 while the
+pair is held or held by a sequence. It is deliberately not gated by any compare. The scratchpad
+grants in the same cycle, combinationally, so a compare on the valid would sit in series with the
+bank arbitration and the grant that returns to the cores: the scratchpad grant loop leaves this
+unit 200 ps from the cores' request to the slot's (*Timing budget*), and a compare of the 73
+request bits alone (XOR, a 74-input reduction, the gate) takes about 380 ps at the slow corner
+(``make synth-dl_hmr``, before this choice). The full check, which covers the request fields, the
+late ``data_cancel`` and everything else, would moreover be a timing loop through the grant.
+Where the two copies present requests that differ (in the fields, or in anything else), the
+main core's request therefore does leave and may be granted: the grant has already been given
+when the mismatch is known. The data port protocol makes that safe: the cancel is forced to 1 in
+that grant cycle, and a cancelled access has no side effect anywhere (no write, no AMO, no
+work-queue pop, no claim; the data router registers a cancelled register or fabric access and
+answers it itself) while still returning its one response. So nothing the pair emits in a
+mismatch cycle takes effect in memory or at a register target; a grant and an ignored response
+are the only trace. That response reaches both cores in the next cycle, when they are already
+held, and a held core may drop a response (unit interfaces, Core: a hold is always followed by a
+clear). Where only one copy presents a request, none leaves.
 
 In the mismatch cycle the cores still see the slot's fetch ready and data grant: a core may believe
-a fetch was accepted that the L0 never saw, or (when the request check failed) that a data request
-was still waiting. Neither matters, because the pair is held from the next cycle and must be
+a fetch was accepted that the L0 never saw, or (when only the other copy presented a request)
+that a data request was still waiting. Neither matters, because the pair is held from the next cycle and must be
 cleared before it runs again. The pair's inputs are never altered: both members keep receiving the
 main slot's bundle bit for bit.
 
@@ -628,9 +660,8 @@ path                                logic added by ``dl_hmr``
 slot inputs to cores (grant, ready  one AND-OR of three sources (own, pair main, triple main),
 fetch and load data, ...)           selects from flops
 triple outputs to the slot          one majority gate (2 levels) per bit
-pair data request valid to the      request check: XOR and an OR tree over the 76 request bits
-scratchpad arbiter                  (7 two-input levels), then one AND; the operands come from the
-                                    core's EX/MEM register
+pair data request valid to the      AND of the two copies' valids, then the slot's AND-OR; the
+scratchpad arbiter                  operands come from the core's EX/MEM register
 pair data cancel                    full check: XOR and an OR tree over the whole bundle (about
                                     1.8 kbit at flow-offload, 11 two-input levels, fewer with wider
                                     gates), then one OR; late in the cycle, like the PMP cancel it
@@ -780,11 +811,13 @@ At the end of ``dl_hmr`` (Verilator, ``--assert``): every core belongs to at mos
 and every group slot has at most one active group (one-hot membership); every member of a group
 receives its main slot's bundle unchanged (fan-out identity); in a cycle where a pair's full check
 fails no fetch valid, flush or debug handshake leaves the main slot, no kill except the forced
-kill of a recovery clear, and a data request that leaves is cancelled; in a cycle where the
-request check fails no data request valid leaves; the same for a triple with two differing
+kill of a recovery clear, and a data request that leaves is cancelled; no data request valid
+leaves a pair unless both copies present one; the same for a triple with two differing
 members, and no data request valid from a held triple; a held group leaves its held state only
 through ``group_release_i`` or with a clear of every member; a clear comes with a hold; helper
-slots are idle; while a sequence holds a group (``rec_hold_i`` or the lock) nothing but the
+slots are idle and their slots grant nothing; the registered selects equal the decode of the
+present mode and are one-hot; each slot's folded request valid equals its selected bundle's;
+a held flop only while its group is active; while a sequence holds a group (``rec_hold_i`` or the lock) nothing but the
 forced kill leaves its main slot; a slot's response only for an outstanding access, and no
 overflow of the count; a returning core cleared only while independent, asleep and idle.
 ``dl_hmr_splitlock``: the helper interrupt only in ENTRY and only to an unsaved helper of the

@@ -121,9 +121,17 @@ Behaviour
   register or fabric access at least two cycles after; since nothing is granted outside
   ``Idle``, responses reach the core in request order. At most one response is delivered per
   cycle (asserted).
-* Timing: ``core_gnt_o`` depends combinationally on ``spm_gnt_i`` and on the region decode of
-  ``core_req_i.addr`` (comparators on registered core outputs); ``core_cancel_i`` reaches only
-  ``spm_cancel_o`` and a flop.
+* Timing (scratchpad grant loop: the request arrives from ``dl_hmr`` by 500 ps and is due at
+  the arbiter by 650; the grant arrives by 1350 and is due at the core slot by 1425, *Unit
+  interfaces* and ``syn/constraints.sdc``). The scratchpad range is a power of two aligned to
+  its size (checked at elaboration), so its decode is an equality of the address bits above the
+  range, one AND tree with the request valid and a registered copy of ``Idle``; a scratchpad
+  access is never illegal, so the full region decode (``dl_decode_region``, asserted to agree)
+  stays off ``spm_req_valid_o`` and decides only the other accesses. The scratchpad grants only
+  a presented request (asserted), so ``core_gnt_o = spm_gnt_i OR`` the local grant of an
+  illegal, register or fabric access: one OR after the arbiter. ``core_cancel_i`` reaches only
+  ``spm_cancel_o`` and a flop. Measured by ``make synth-dl_data_router`` (slow corner, no
+  wires): see *Known issues* for the request valid; the grant meets its budget.
 
 Scratchpad (``dl_spm``)
 -----------------------

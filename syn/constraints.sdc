@@ -44,7 +44,9 @@
 #     1425, into the core by 1500; the core has the rest of the cycle. Each unit top that has
 #     such a port is timed against its budget instead of 30 %. The slot's QoS class (a register
 #     of cluster control) travels with the request into the arbiter and gets the request's
-#     budget at the data router's input.
+#     budget at the data router's input. The slave port's lanes reach the arbiter through the
+#     debug module's merge: their requests are due by 500 (from registers, a few gates after a
+#     flop), their grants arrive by 1425.
 # No other exception: no false or multicycle path inside a clock domain.
 
 set clk_core_period   2500
@@ -118,6 +120,8 @@ set grant_loop_budgets {
                   out {spm_req_valid_o 650 spm_req_o* 650 core_gnt_o 1425}}
   dl_spm         {in  {req_valid_i* 650 req_i* 650}
                   out {gnt_o* 1350}}
+  dl_fabric_slv  {in  {lane_gnt_i* 1425}
+                  out {lane_req_valid_o* 500 lane_req_o* 500}}
 }
 set budget_unit ""
 foreach var {SYN_UNIT DESIGN_NICKNAME} {

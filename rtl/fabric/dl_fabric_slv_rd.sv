@@ -1,13 +1,16 @@
 // dl_fabric_slv_rd: read engine of the AXI slave port (clk_core side of the crossings).
-// Takes one AR burst at a time (the next in the cycle the last beat issues). Scratchpad beats
-// request the needed lanes (valid/gnt; a lane granted before its partner waits); a lane's data
-// arrives the cycle after its grant and is held until the beat is complete. The beat is emitted
-// the cycle after it issues, from the live response or the held word. Register beats read one
-// word at a time, low word first, each waiting for its response, and are emitted the cycle
-// after the last response (SLVERR if any word answered err). Error beats carry no access.
-// Emitted beats enter a four-entry dl_fifo_sync and then the R FIFO; a beat may issue (or a
-// register beat start) only while usage + (beat awaiting emission) < 4, because lane responses
-// cannot be stalled. Responses leave in burst and beat order.
+// Takes one AR burst at a time (the next in the cycle its last beat is staged or issues).
+// Scratchpad beats are loaded into a registered lane stage whose requests leave from flops
+// (valid/gnt; a lane granted before its partner waits); a lane's data arrives the cycle after
+// its grant and is held until the beat is complete. The beat is emitted the cycle after its last
+// lane's grant, from the live response or the held word. Register and error beats wait for an
+// empty lane stage. Register beats read one word at a time, low word first, each waiting for its
+// response, and are emitted the cycle after the last response (SLVERR if any word answered
+// err). Error beats carry no access.
+// Emitted beats enter a four-entry dl_fifo_sync and then the R FIFO; a beat may be staged only
+// while usage + (beat awaiting emission) + (staged beat) < 4, and an error or register beat
+// start only while usage + (beat awaiting emission) < 4, because lane responses cannot be
+// stalled. Responses leave in burst and beat order.
 // reg_beat_end_o pulses when a register beat finishes, so the port sharing can rotate.
 module dl_fabric_slv_rd #(
   parameter  dl_pkg::dl_cfg_t        Cfg           = dl_pkg::DlCfgFlowOffload,
@@ -113,22 +116,55 @@ module dl_fabric_slv_rd #(
   // Scratchpad beat
   // ---------------------------------------------------------------------------------------------
 
-  logic [1:0] lane_done_q;
-  logic       spm_beat;
-  logic       spm_issue;
+  logic     [               1:0] stage_valid_q;  // lane l of the staged beat waits for its grant
+  spm_req_t [               1:0] stage_req_q;
+  logic     [               1:0] stage_need_q;  // the staged beat's needed lanes
+  logic                          stage_last_q;
+  logic     [$bits(ar_i.id)-1:0] stage_id_q;
+  logic                          stage_busy;
+  logic                          stage_done;  // the staged beat's last lanes are granted now
+  logic                          stage_free;
+  logic                          stage_room;  // room for one more beat beside the staged one
+  logic                          spm_load;
 
-  assign spm_beat  = act_q && (kind_q == KindSpm) && room;
-  assign spm_issue = spm_beat && ((need & ~(lane_done_q | lane_gnt_i)) == 2'b00);
+  // The lane requests leave from the stage's flops (the bank arbiter grants them in the same
+  // cycle); the stage takes the next beat in the cycle its last lane is granted.
+  assign stage_busy = |stage_valid_q;
+  assign stage_done = stage_busy && ((stage_valid_q & ~lane_gnt_i) == 2'b00);
+  assign stage_free = !stage_busy || stage_done;
+  assign spm_load   = act_q && (kind_q == KindSpm) && stage_free && stage_room;
 
   always_comb begin : proc_lane_req
     for (int unsigned l = 0; l < 2; l++) begin
-      lane_req_valid_o[l]     = spm_beat && need[l] && !lane_done_q[l];
-      lane_req_o[l]           = '0;
-      lane_req_o[l].req.addr  = dl_pkg::SpmBase | 32'({addr_hi_q, addr_lo_q[11:3], 1'(l), 2'b00});
-      lane_req_o[l].req.we    = 1'b0;
-      lane_req_o[l].req.be    = beat_mask[4*l+:4];
-      lane_req_o[l].req.amo   = dl_pkg::AmoNone;
-      lane_req_o[l].qos_class = cls_q;
+      lane_req_valid_o[l] = stage_valid_q[l];
+      lane_req_o[l]       = stage_req_q[l];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_stage_valid
+    if (!rst_ni) begin
+      stage_valid_q <= 2'b00;
+    end else if (spm_load) begin
+      stage_valid_q <= need;
+    end else begin
+      stage_valid_q <= stage_valid_q & ~lane_gnt_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_stage_data
+    if (spm_load) begin
+      stage_need_q <= need;
+      stage_last_q <= is_last;
+      stage_id_q   <= id_q;
+      for (int unsigned l = 0; l < 2; l++) begin
+        stage_req_q[l] <= '0;
+        stage_req_q[l].req.addr  <= dl_pkg::SpmBase
+                                  | 32'({addr_hi_q, addr_lo_q[11:3], 1'(l), 2'b00});
+        stage_req_q[l].req.we <= 1'b0;
+        stage_req_q[l].req.be <= beat_mask[4*l+:4];
+        stage_req_q[l].req.amo <= dl_pkg::AmoNone;
+        stage_req_q[l].qos_class <= cls_q;
+      end
     end
   end
 
@@ -138,7 +174,8 @@ module dl_fabric_slv_rd #(
 
   logic err_issue;
 
-  assign err_issue = act_q && ((kind_q == KindDecErr) || (kind_q == KindSlvErr)) && room;
+  assign err_issue = act_q && ((kind_q == KindDecErr) || (kind_q == KindSlvErr)) && room
+                  && !stage_busy;
 
   // ---------------------------------------------------------------------------------------------
   // Register beat: starts only with room, then one word at a time
@@ -156,7 +193,7 @@ module dl_fabric_slv_rd #(
   logic       reg_handshake;
 
   assign reg_started = (reg_done_q != 2'b00);
-  assign reg_beat = act_q && (kind_q == KindReg) && (room || reg_started);
+  assign reg_beat = act_q && (kind_q == KindReg) && ((room && !stage_busy) || reg_started);
   assign words_left = need & ~reg_done_q;
   assign cur_lane = !words_left[0];
   assign reg_req_valid_o = reg_beat && (words_left != 2'b00) && !reg_wait_q;
@@ -175,7 +212,7 @@ module dl_fabric_slv_rd #(
     reg_req_o.try_only = 1'b1;
   end
 
-  assign beat_issue = spm_issue || err_issue || reg_issue;
+  assign beat_issue = spm_load || err_issue || reg_issue;
   assign ar_ready_o = !act_q || (beat_issue && is_last);
   assign ar_take    = ar_valid_i && ar_ready_o;
 
@@ -230,17 +267,25 @@ module dl_fabric_slv_rd #(
     if (!rst_ni) begin
       emit_q <= 1'b0;
     end else begin
-      emit_q <= beat_issue;
+      emit_q <= stage_done || err_issue || reg_issue;
     end
   end
 
+  // A staged beat emits from the stage's record; an error or register beat (issued only with the
+  // stage empty) from the burst register.
   always_ff @(posedge clk_i) begin : proc_emit_data
-    if (beat_issue) begin
-      emit_need_q      <= (kind_q == KindSpm || kind_q == KindReg) ? need : 2'b00;
+    if (stage_done) begin
+      emit_need_q      <= stage_need_q;
+      emit_resp_q      <= RespOkay;
+      emit_last_q      <= stage_last_q;
+      emit_id_q        <= stage_id_q;
+      emit_from_lane_q <= 1'b1;
+    end else if (err_issue || reg_issue) begin
+      emit_need_q      <= (kind_q == KindReg) ? need : 2'b00;
       emit_resp_q      <= beat_resp;
       emit_last_q      <= is_last;
       emit_id_q        <= id_q;
-      emit_from_lane_q <= (kind_q == KindSpm);
+      emit_from_lane_q <= 1'b0;
     end
   end
 
@@ -269,6 +314,8 @@ module dl_fabric_slv_rd #(
   );
 
   assign room = ({1'b0, stage_usage} + {{UsageBits{1'b0}}, emit_q}) < (UsageBits + 1)'(StageDepth);
+  assign stage_room = ({1'b0, stage_usage} + {{UsageBits{1'b0}}, emit_q}
+                    + {{UsageBits{1'b0}}, stage_busy}) < (UsageBits + 1)'(StageDepth);
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -276,19 +323,17 @@ module dl_fabric_slv_rd #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_ctrl
     if (!rst_ni) begin
-      act_q       <= 1'b0;
-      lane_done_q <= '0;
-      reg_done_q  <= '0;
-      reg_wait_q  <= 1'b0;
-      reg_lane_q  <= 1'b0;
-      reg_err_q   <= 1'b0;
+      act_q      <= 1'b0;
+      reg_done_q <= '0;
+      reg_wait_q <= 1'b0;
+      reg_lane_q <= 1'b0;
+      reg_err_q  <= 1'b0;
     end else begin
       if (ar_take) begin
         act_q <= 1'b1;
       end else if (beat_issue && is_last) begin
         act_q <= 1'b0;
       end
-      lane_done_q <= beat_issue ? 2'b00 : (lane_done_q | (lane_req_valid_o & lane_gnt_i));
       if (beat_issue) begin
         reg_done_q <= 2'b00;
       end else if (reg_handshake) begin

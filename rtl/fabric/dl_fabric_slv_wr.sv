@@ -1,7 +1,8 @@
 // dl_fabric_slv_wr: write engine of the AXI slave port (clk_core side of the crossings).
 // Takes one AW burst at a time (the next in the cycle the last beat issues) and, per W beat,
-// writes the lanes whose byte mask (size, address, WSTRB) is not empty: scratchpad bursts on the
-// two lanes (valid/gnt; a lane granted before its partner waits for it), register bursts as
+// writes the lanes whose byte mask (size, address, WSTRB) is not empty: scratchpad beats issue
+// into a registered lane stage whose requests leave from flops (valid/gnt; a lane granted before
+// its partner waits; the next beat loads as the last lane is granted), register bursts as
 // register writes one word at a time, low word first, each waiting for its response; error
 // bursts consume their W beats without access. The W beat is popped when its beat issues.
 // Push bursts (the work-queue push page): a beat with all eight bytes is one push to dl_wq
@@ -9,10 +10,11 @@
 // a push. dl_wq answers each push in the next cycle; an err, or a narrow beat, makes the B SLVERR.
 // B: one per burst into a one-entry close stage (which folds in the response of a push burst's
 // last push), the next cycle into a one-entry B register, then the B FIFO; a scratchpad burst
-// completes when its last beat issues (the bank writes at the grant), a register burst when the
-// last word's response has arrived (SLVERR if any word answered err), a push burst when its last
-// beat issues. Error bursts (holes, FIXED, WRAP, 4 KiB crossing) write nothing.
-// reg_beat_end_o pulses when a register beat finishes, so the port sharing can rotate.
+// completes when its last beat's lanes are granted (the bank writes at the grant), a register
+// burst when its last word's response has arrived (SLVERR if any word answered err), a push
+// burst when its last beat issues. Error bursts (holes, FIXED, WRAP, 4 KiB crossing) write
+// nothing. Beats other than scratchpad beats wait for an empty lane stage, so effects and B
+// responses keep burst order. reg_beat_end_o pulses when a register beat finishes.
 module dl_fabric_slv_wr #(
   parameter  dl_pkg::dl_cfg_t        Cfg           = dl_pkg::DlCfgFlowOffload,
   parameter  type                    aw_chan_t     = logic,
@@ -114,6 +116,8 @@ module dl_fabric_slv_wr #(
   logic        beat_issue;
   logic        b_free;
   logic        close_free;  // the close stage can take a completed burst this cycle
+  logic        close_valid_q;  // the close stage holds a completed burst
+  logic        b_valid_q;  // the B register holds a response
 
   dl_fabric_slv_beat u_beat (
     .addr_i     (addr_lo_q),
@@ -127,25 +131,67 @@ module dl_fabric_slv_wr #(
   assign is_last = (left_q == 8'd0);
   assign b_free  = !b_valid_o || b_ready_i;
 
-  // Scratchpad beat: every needed lane granted, now or before.
-  logic [1:0] lane_done_q;
-  logic       spm_beat;
-  logic       spm_issue;
+  // Scratchpad beat: loaded into the lane stage, whose lane requests leave from flops (the bank
+  // arbiter grants them in the same cycle); the stage takes the next beat in the cycle its last
+  // lane is granted, so beats follow at one per cycle. A beat without a needed lane (WSTRB 0)
+  // loads nothing and issues at once, with the stage empty.
+  logic [1:0] stage_valid_q;  // lane l of the staged beat waits for its grant
+  spm_req_t [1:0] stage_req_q;
+  logic stage_last_q;  // the staged beat is its burst's last: its grant closes it
+  logic [$bits(aw_i.id)-1:0] stage_id_q;
+  logic stage_busy;
+  logic stage_done;  // the staged beat's last lanes are granted in this cycle
+  logic stage_free;
+  logic stage_close;  // a burst completes at its last beat's grant
+  logic stage_block;  // the last beat waits until the close stage is sure to be free
+  logic spm_beat;
+  logic spm_load;
+  logic spm_issue;
+
+  assign stage_busy = |stage_valid_q;
+  assign stage_done = stage_busy && ((stage_valid_q & ~lane_gnt_i) == 2'b00);
+  assign stage_free = !stage_busy || stage_done;
+  assign stage_close = stage_done && stage_last_q;
+  // From flops only: with the close stage or the B register empty, the close stage can take the
+  // completed burst in its grant cycle (the B register drains it, or it is empty).
+  assign stage_block = stage_last_q && close_valid_q && b_valid_q;
 
   assign spm_beat = act_q && (kind_q == KindSpm) && w_valid_i;
-  assign spm_issue = spm_beat && ((need & ~(lane_done_q | lane_gnt_i)) == 2'b00)
-                  && (!is_last || close_free);
+  assign spm_load = spm_beat && (need != 2'b00) && stage_free;
+  assign spm_issue = spm_load
+                  || (spm_beat && (need == 2'b00) && !stage_busy && (!is_last || close_free));
 
   always_comb begin : proc_lane_req
     for (int unsigned l = 0; l < 2; l++) begin
-      lane_req_valid_o[l]     = spm_beat && need[l] && !lane_done_q[l];
-      lane_req_o[l]           = '0;
-      lane_req_o[l].req.addr  = dl_pkg::SpmBase | 32'({addr_hi_q, addr_lo_q[11:3], 1'(l), 2'b00});
-      lane_req_o[l].req.we    = 1'b1;
-      lane_req_o[l].req.be    = wr_mask[4*l+:4];
-      lane_req_o[l].req.wdata = w_i.data[32*l+:32];
-      lane_req_o[l].req.amo   = dl_pkg::AmoNone;
-      lane_req_o[l].qos_class = cls_q;
+      lane_req_valid_o[l] = stage_valid_q[l] && !stage_block;
+      lane_req_o[l]       = stage_req_q[l];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_stage_valid
+    if (!rst_ni) begin
+      stage_valid_q <= 2'b00;
+    end else if (spm_load) begin
+      stage_valid_q <= need;
+    end else begin
+      stage_valid_q <= stage_valid_q & ~(lane_gnt_i & lane_req_valid_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_stage_data
+    if (spm_load) begin
+      stage_last_q <= is_last;
+      stage_id_q   <= id_q;
+      for (int unsigned l = 0; l < 2; l++) begin
+        stage_req_q[l] <= '0;
+        stage_req_q[l].req.addr  <= dl_pkg::SpmBase
+                                  | 32'({addr_hi_q, addr_lo_q[11:3], 1'(l), 2'b00});
+        stage_req_q[l].req.we <= 1'b1;
+        stage_req_q[l].req.be <= wr_mask[4*l+:4];
+        stage_req_q[l].req.wdata <= w_i.data[32*l+:32];
+        stage_req_q[l].req.amo <= dl_pkg::AmoNone;
+        stage_req_q[l].qos_class <= cls_q;
+      end
     end
   end
 
@@ -153,7 +199,7 @@ module dl_fabric_slv_wr #(
   logic err_issue;
 
   assign err_issue = act_q && ((kind_q == KindDecErr) || (kind_q == KindSlvErr)) && w_valid_i
-                  && (!is_last || close_free);
+                  && !stage_busy && (!is_last || close_free);
 
   // Register beat: one word at a time, each waiting for its response.
   logic [1:0] reg_done_q;
@@ -164,7 +210,7 @@ module dl_fabric_slv_wr #(
   logic       reg_issue;
   logic       reg_handshake;
 
-  assign reg_beat = act_q && (kind_q == KindReg) && w_valid_i;
+  assign reg_beat = act_q && (kind_q == KindReg) && w_valid_i && !stage_busy;
   assign words_left = need & ~reg_done_q;
   assign cur_lane = !words_left[0];
   assign reg_req_valid_o = reg_beat && (words_left != 2'b00) && !reg_wait_q;
@@ -191,11 +237,12 @@ module dl_fabric_slv_wr #(
   logic push_issue;
   logic push_narrow;
 
-  assign push_beat       = act_q && (kind_q == KindPush) && w_valid_i && (!is_last || close_free);
-  assign push_full       = (wr_mask == 8'hFF);
+  assign push_beat       = act_q && (kind_q == KindPush) && w_valid_i && !stage_busy
+                        && (!is_last || close_free);
+  assign push_full = (wr_mask == 8'hFF);
   assign wq_push_valid_o = push_beat && push_full;
-  assign push_issue      = push_beat && (!push_full || wq_push_ready_i);
-  assign push_narrow     = push_beat && !push_full;
+  assign push_issue = push_beat && (!push_full || wq_push_ready_i);
+  assign push_narrow = push_beat && !push_full;
 
   always_comb begin : proc_push
     wq_push_o           = '0;
@@ -220,14 +267,12 @@ module dl_fabric_slv_wr #(
   // ---------------------------------------------------------------------------------------------
 
   logic    [               1:0] burst_resp;
-  logic                         close_valid_q;
   logic    [$bits(aw_i.id)-1:0] close_id_q;
   logic    [               1:0] close_resp_q;
   logic    [               1:0] close_resp;  // with the last push's response folded in
   logic                         burst_close;
   logic                         b_load;
   b_chan_t                      b_q;
-  logic                         b_valid_q;
 
   always_comb begin : proc_burst_resp
     case (kind_q)
@@ -239,10 +284,18 @@ module dl_fabric_slv_wr #(
     endcase
   end
 
-  assign burst_close = beat_issue && is_last;
-  assign close_resp  = (close_push_q && wq_push_rsp_err_i) ? RespSlv : close_resp_q;
-  assign b_load      = close_valid_q && b_free;
-  assign close_free  = !close_valid_q || b_free;
+  // A burst closes when its last beat issues, or, for a scratchpad beat that needs a lane, when
+  // that beat's lanes are granted; the other beats issue only with the lane stage empty, so the
+  // two never coincide.
+  logic                      direct_close;
+  logic [$bits(aw_i.id)-1:0] burst_id;
+
+  assign direct_close = beat_issue && is_last && !spm_load;
+  assign burst_close  = direct_close || stage_close;
+  assign burst_id     = stage_close ? stage_id_q : id_q;
+  assign close_resp   = (close_push_q && wq_push_rsp_err_i) ? RespSlv : close_resp_q;
+  assign b_load       = close_valid_q && b_free;
+  assign close_free   = !close_valid_q || b_free;
 
   // Close stage: a completed burst waits here one cycle at least, so that the response of its
   // last push (one cycle after the beat) is in its B.
@@ -256,14 +309,14 @@ module dl_fabric_slv_wr #(
       end else if (b_load) begin
         close_valid_q <= 1'b0;
       end
-      close_push_q <= burst_close && push_issue && push_full;
+      close_push_q <= direct_close && push_issue && push_full;
     end
   end
 
   always_ff @(posedge clk_i) begin : proc_close_data
     if (burst_close) begin
-      close_id_q   <= id_q;
-      close_resp_q <= burst_resp;
+      close_id_q   <= burst_id;
+      close_resp_q <= stage_close ? RespOkay : burst_resp;
     end else if (close_valid_q) begin
       close_resp_q <= close_resp;
     end
@@ -296,18 +349,16 @@ module dl_fabric_slv_wr #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_ctrl
     if (!rst_ni) begin
-      act_q       <= 1'b0;
-      lane_done_q <= '0;
-      reg_done_q  <= '0;
-      reg_wait_q  <= 1'b0;
-      reg_err_q   <= 1'b0;
+      act_q      <= 1'b0;
+      reg_done_q <= '0;
+      reg_wait_q <= 1'b0;
+      reg_err_q  <= 1'b0;
     end else begin
       if (aw_take) begin
         act_q <= 1'b1;
       end else if (beat_issue && is_last) begin
         act_q <= 1'b0;
       end
-      lane_done_q <= beat_issue ? 2'b00 : (lane_done_q | (lane_req_valid_o & lane_gnt_i));
       if (beat_issue) begin
         reg_done_q <= 2'b00;
       end else if (reg_handshake) begin
@@ -387,6 +438,19 @@ module dl_fabric_slv_wr #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_close |-> close_free)
   else $error("dl_fabric_slv_wr: burst completed into a full close stage");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(direct_close && stage_close))
+  else $error("dl_fabric_slv_wr: two bursts closed in one cycle");
+
+  // A staged lane request holds until granted (only the close-room block may withdraw it).
+  for (genvar l = 0; l < 2; l++) begin : gen_stage_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     stage_valid_q[l] && !lane_gnt_i[l] && !spm_load |=>
+                     stage_valid_q[l] && $stable(
+      stage_req_q[l]
+    ))
+    else $error("dl_fabric_slv_wr: staged lane request changed before its grant");
+  end
 
   if (!WqPushPresent) begin : gen_no_push
     assert property (@(posedge clk_i) disable iff (!rst_ni) !wq_push_valid_o)

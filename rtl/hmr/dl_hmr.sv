@@ -8,13 +8,14 @@
 // of the three members and flags one differing core; the group runs on. A pair's main slot
 // carries the main core's bundle: where the two differ, no fetch, flush, kill or debug handshake
 // leaves and a presented data request is cancelled in its grant cycle (late), while the data
-// request valid itself is gated only by the early compare of the request fields. A triple with
+// request valid itself needs only both copies' valids (no compare on the grant loop). A triple with
 // two differing members is gated the same way (late cancel only). Either group is then held until
 // group_release_i or its split (EN written 0), which clears the members for one cycle. Faults go
 // to the log and the group slot's fault output (dl_hmr_fault_log).
 // Latency: combinational between cores and slots; mode, split-lock, held, started and clear
 // state, helper interrupts, group events, fault outputs and irq_host_o are registered. Register
-// port: valid/ready, response one cycle later.
+// port: valid/ready, response one cycle later. Every datapath select is a flop loaded with the
+// decode of the next mode, so the request, grant and hold paths start at flops.
 module dl_hmr #(
   parameter  dl_pkg::dl_cfg_t Cfg           = dl_pkg::DlCfgFlowOffload,
   parameter  type             core_out_t    = dl_hmr_pkg::core_out_t,
@@ -405,10 +406,9 @@ module dl_hmr #(
   end
 
   logic      [NumPairs-1:0] pair_mismatch;  // any output differs (late)
-  logic      [NumPairs-1:0] pair_req_mismatch;  // data request valid or fields differ (early)
   logic      [NumPairs-1:0] pair_held;  // held and still in dual mode
   core_out_t [NumPairs-1:0] pair_out;
-  logic      [NumPairs-1:0] pair_req_valid;  // main request valid, request check passed
+  logic      [NumPairs-1:0] pair_req_valid;  // both copies present a data request
 
   for (genvar k = 0; k < NumPairs; k++) begin : gen_pair
     dl_hmr_pair #(
@@ -416,18 +416,17 @@ module dl_hmr #(
     ) u_pair (
       .clk_i,
       .rst_ni,
-      .main_i        (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 0)]),
-      .helper_i      (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 1)]),
-      .en_i          (pair_en[k]),
-      .en_next_i     (pair_en_next[k]),
-      .seq_busy_i    (seq_busy[k]),
-      .seq_hold_i    (seq_hold[k]),
-      .release_i     (group_release_i[k]),
-      .out_o         (pair_out[k]),
-      .mismatch_o    (pair_mismatch[k]),
-      .req_mismatch_o(pair_req_mismatch[k]),
-      .req_valid_o   (pair_req_valid[k]),
-      .held_o        (pair_held[k])
+      .main_i     (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 0)]),
+      .helper_i   (core_out_i[dl_pkg::dl_pair_member(Cfg, k, 1)]),
+      .en_i       (pair_en[k]),
+      .en_next_i  (pair_en_next[k]),
+      .seq_busy_i (seq_busy[k]),
+      .seq_hold_i (seq_hold[k]),
+      .release_i  (group_release_i[k]),
+      .out_o      (pair_out[k]),
+      .mismatch_o (pair_mismatch[k]),
+      .req_valid_o(pair_req_valid[k]),
+      .held_o     (pair_held[k])
     );
   end
 
@@ -452,8 +451,8 @@ module dl_hmr #(
 
     // The data request valid is the head of the grant loop: the hold terms (held state,
     // sequence hold, clear, all flops; the recovery unit's hold is a flop there) are folded into
-    // the select, so the request crosses only the voter's majority gate or the pair's request
-    // check and one AND-OR. It equals the selected bundle's gated valid (asserted at the end).
+    // the select, so the request crosses only the voter's majority gate or the pair's AND of the
+    // two valids, and one AND-OR. It equals the selected bundle's gated valid (asserted).
     assign own_part  = out_vec_t'(core_out_i[s]) & {OutBits{slot_sel_q[s][SelOwn]}};
     assign own_valid = core_out_i[s].data_req_valid && slot_sel_q[s][SelOwn] && !clear_q[s];
     if (s < NumTriples) begin : gen_triple_main
@@ -868,13 +867,16 @@ module dl_hmr #(
       !grouped[c] |-> core_in_o[c] == slot_in_i[c])
     else $error("dl_hmr: independent core %0d input differs from its slot", c);
 
-    // A helper's slot is idle.
+    // A helper's slot is idle, and its slot grants nothing (the fan-out's data grant relies on
+    // it).
     assert property (@(posedge clk_i) disable iff (!rst_ni) helper[c] |-> slot_out_o[c] == '0)
     else $error("dl_hmr: helper slot %0d not idle", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) helper[c] |-> !slot_in_i[c].data_gnt)
+    else $error("dl_hmr: helper slot %0d granted a data request", c);
   end
 
   // Nothing leaves a pair in a mismatch cycle: no fetch, kill, flush or debug handshake, and a
-  // data request that leaves is cancelled; no data request at all when the request differs.
+  // data request that leaves is cancelled; no data request unless both copies present one.
   for (genvar k = 0; k < NumPairs; k++) begin : gen_assert_pair
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pair_en[k] && (pair_mismatch[k] || pair_held[k]) |->
@@ -884,8 +886,8 @@ module dl_hmr #(
         && (!slot_out_o[k].data_req_valid || slot_out_o[k].data_cancel))
     else $error("dl_hmr: pair %0d emitted in a mismatch cycle", k);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_en[k] && (pair_req_mismatch[k] || pair_held[k]) |-> !slot_out_o[k].data_req_valid)
-    else $error("dl_hmr: pair %0d data request left with differing copies", k);
+      pair_en[k] && (!pair_req_valid[k] || pair_held[k]) |-> !slot_out_o[k].data_req_valid)
+    else $error("dl_hmr: pair %0d data request left from one copy or while held", k);
     // A held pair is left only through a release or through the split that clears its members.
     localparam int unsigned Member0 = dl_pkg::dl_pair_member(Cfg, k, 0);
     localparam int unsigned Member1 = dl_pkg::dl_pair_member(Cfg, k, 1);

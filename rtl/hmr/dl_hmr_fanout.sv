@@ -2,8 +2,8 @@
 // Each core receives the whole slot-side bundle of one slot: its own (sel_own_i), its pair's main
 // slot (sel_pair_i) or its triple's main slot (sel_triple_i). The candidates are constants of the
 // configuration and the selects are one-hot flops of dl_hmr, so every bit is one AND-OR of at most
-// three sources (the grant's path through the unit). A core outside every pair ignores
-// sel_pair_i. Purely combinational.
+// three sources; the data grant ORs its own slot's grant unselected (a helper's slot grants
+// nothing). A core outside every pair ignores sel_pair_i. Purely combinational.
 module dl_hmr_fanout #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
   parameter  type             core_in_t = dl_hmr_pkg::core_in_t,
@@ -47,7 +47,25 @@ module dl_hmr_fanout #(
       assign pair_part       = '0;
     end
 
-    assign core_in_o[c] = core_in_t'(own_part | pair_part | triple_part);
+    // The data grant, on the scratchpad grant loop, takes its own slot's grant without the select
+    // (one AND-OR gate less wide): a helper's slot presents no request, so its grant is 0 and
+    // the member still receives exactly its main slot's grant (asserted in dl_hmr).
+    logic own_gnt;
+    logic group_gnt;
+
+    assign own_gnt = slot_in_i[c].data_gnt;
+    if (dl_hmr_pkg::hmr_in_pair(Cfg, c)) begin : gen_pair_gnt
+      localparam int unsigned PairMain = dl_hmr_pkg::hmr_pair_of(Cfg, c);
+      assign group_gnt = (sel_pair_i[c] && slot_in_i[PairMain].data_gnt)
+                      || (sel_triple_i[c] && slot_in_i[TripleMain].data_gnt);
+    end else begin : gen_triple_gnt
+      assign group_gnt = sel_triple_i[c] && slot_in_i[TripleMain].data_gnt;
+    end
+
+    always_comb begin : proc_core_in
+      core_in_o[c]          = core_in_t'(own_part | pair_part | triple_part);
+      core_in_o[c].data_gnt = own_gnt || group_gnt;
+    end
   end
 
 endmodule

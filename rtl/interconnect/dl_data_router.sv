@@ -90,6 +90,7 @@ module dl_data_router #(
   state_e             state_q;
   state_e             state_d;
   logic               idle;
+  logic               idle_q;
 
   assign region    = dl_pkg::dl_decode_region(Cfg, core_req_i.addr);
   assign in_spm    = (core_req_i.addr[31:SpmOffsetBits] == dl_pkg::SpmBase[31:SpmOffsetBits]);
@@ -98,7 +99,8 @@ module dl_data_router #(
   assign illegal   = !in_spm && ((region == dl_pkg::RegionHole) || is_atomic);
   assign to_spm    = in_spm;
   assign to_target = !in_spm && !illegal;
-  assign idle      = (state_q == StIdle);
+  // idle_q is the registered decode of StIdle (a single flop on the request valid's path).
+  assign idle      = idle_q;
 
   // ---------------------------------------------------------------------------------------------
   // Scratchpad pass-through
@@ -118,7 +120,9 @@ module dl_data_router #(
 
   assign accept_illegal = idle && core_req_valid_i && illegal;
   assign accept_target  = idle && core_req_valid_i && to_target;
-  assign core_gnt_o     = (spm_req_valid_o && spm_gnt_i) || accept_illegal || accept_target;
+  // The scratchpad grants only a presented request (asserted below and in dl_spm), so its grant
+  // passes with one OR: the region decode stays off the grant's path.
+  assign core_gnt_o     = spm_gnt_i || accept_illegal || accept_target;
 
   // ---------------------------------------------------------------------------------------------
   // Registered register-bus and fabric access
@@ -161,9 +165,11 @@ module dl_data_router #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_state
     if (!rst_ni) begin
       state_q   <= StIdle;
+      idle_q    <= 1'b1;
       err_rsp_q <= 1'b0;
     end else begin
       state_q   <= state_d;
+      idle_q    <= (state_d == StIdle);
       err_rsp_q <= accept_illegal;
     end
   end
@@ -234,6 +240,12 @@ module dl_data_router #(
   assign unused_rsp_src = ^reg_rsp_i.src;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_q == (state_q == StIdle))
+  else $error("dl_data_router: idle flop differs from the state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spm_gnt_i |-> spm_req_valid_o)
+  else $error("dl_data_router: scratchpad grant without a request");
+
   // The shallow scratchpad decode agrees with the address map.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    core_req_valid_i |-> in_spm == (region == dl_pkg::RegionSpm))
