@@ -213,6 +213,22 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 ``dl_event``, ``dl_dma`` and ``dl_recovery``
                                                 among them. Not signed off: see *Sign-off
                                                 steps not run*.
+Scratchpad grant loop: data router request     Missed by 28.8 ps (``make synth-dl_data_router``,
+valid into the arbiter by 650 ps               slow corner, no wires): the request arrives at
+                                                500 ps and ``spm_req_valid_o`` needs the
+                                                scratchpad range decode of address bits 31:17
+                                                with the valid and the idle flop, mapped into
+                                                OR4, OR5 (fanout 3: the periph and hole decode
+                                                share its bits) and NOR2, 178.8 ps. Before:
+                                                -133.0 ps (the class input at 30 %; now at the
+                                                request's budget) and -100.1 ps on the valid;
+                                                abc's area script gave -4.0 ps on the same RTL
+                                                (not adopted). The grant meets its budget
+                                                (+34.5 ps, one OR). Not fixed: a registered
+                                                region hint from the core's EX/MEM register
+                                                (the scratchpad hit of the address computed in
+                                                EX) would leave one AND; it changes the core's
+                                                data port and is not this unit's to make.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
                                                 pop loop of about 66 core cycles, so six cores

@@ -164,7 +164,8 @@ At clk_fabric 500 MHz and clk_core 400 MHz with ``dl_spm`` on the lanes, 1,024 b
 
 * write: 1.000 64-bit beats per core cycle at the lanes (lane-0 grants over their span), 0.991
   end to end (from queueing the bursts to the last B, which passes the close stage);
-* read: 1.000 beats per core cycle at the lanes, 0.992 end to end (to the last R beat).
+* read: 1.000 beats per core cycle at the lanes, 0.991 end to end (to the last R beat; 0.992
+  before the lane requests were registered, which added a cycle of latency to each read).
 * push (``make perf_slave_push``): 1.000 pushes per core cycle at the push port (pushes over
   their span), 0.992 end to end (to the last B).
 

@@ -177,6 +177,7 @@ module dl_hmr #(
   // Clears of the cores by this unit (exit, failed lock, returning core, split of a held group),
   // registered: each in the first cycle of the core's independent mode.
   logic [  NumCores-1:0] clear_q;
+  logic [  NumCores-1:0] clear_d;
 
   // The first cycle of each lock (a forced fetch kill at the main slot).
   logic [GroupSlots-1:0] lock_q;
@@ -375,6 +376,7 @@ module dl_hmr #(
   logic      [NumTriples-1:0][2:0] outvoted_new;  // flagged now, not before
   logic      [NumTriples-1:0]      triple_double;  // two members differ: no majority to trust
   logic      [NumTriples-1:0]      triple_held;  // held and still in triple mode
+  logic      [NumTriples-1:0]      triple_held_next;
   core_out_t [NumTriples-1:0]      triple_out;
   logic      [NumTriples-1:0]      triple_req_valid;  // voted data request valid, ungated
 
@@ -401,12 +403,14 @@ module dl_hmr #(
       .outvoted_o(outvoted_q[k]),
       .outvoted_new_o(outvoted_new[k]),
       .double_o(triple_double[k]),
-      .held_o(triple_held[k])
+      .held_o(triple_held[k]),
+      .held_next_o(triple_held_next[k])
     );
   end
 
   logic      [NumPairs-1:0] pair_mismatch;  // any output differs (late)
   logic      [NumPairs-1:0] pair_held;  // held and still in dual mode
+  logic      [NumPairs-1:0] pair_held_next;
   core_out_t [NumPairs-1:0] pair_out;
   logic      [NumPairs-1:0] pair_req_valid;  // both copies present a data request
 
@@ -426,7 +430,8 @@ module dl_hmr #(
       .out_o      (pair_out[k]),
       .mismatch_o (pair_mismatch[k]),
       .req_valid_o(pair_req_valid[k]),
-      .held_o     (pair_held[k])
+      .held_o     (pair_held[k]),
+      .held_next_o(pair_held_next[k])
     );
   end
 
@@ -437,6 +442,44 @@ module dl_hmr #(
   localparam int unsigned OutBits = $bits(core_out_t);
 
   typedef logic [OutBits-1:0] out_vec_t;
+
+  // The slot selects with the flop-held terms of the request valid folded in (this unit's clear
+  // and the group's held state), registered from their next state: the request valid then
+  // crosses one AND-OR after the vote. The sequence hold (the recovery unit's flop and the lock)
+  // stays a separate term.
+  logic [NumCores-1:0][3:0] slot_pass_d;
+  logic [NumCores-1:0][3:0] slot_pass_q;
+  logic [NumCores-1:0][3:0] slot_sel_next;
+
+  for (genvar s = 0; s < NumCores; s++) begin : gen_slot_pass
+    logic pair_held_n;
+    logic triple_held_n;
+    if (s < NumPairs) begin : gen_pair_held
+      assign pair_held_n = pair_held_next[s];
+    end else begin : gen_no_pair_held
+      assign pair_held_n = 1'b0;
+    end
+    if (s < NumTriples) begin : gen_triple_held
+      assign triple_held_n = triple_held_next[s];
+    end else begin : gen_no_triple_held
+      assign triple_held_n = 1'b0;
+    end
+    assign slot_sel_next[s] = mode_change ? slot_sel_d[s] : slot_sel_q[s];
+    assign slot_pass_d[s][SelOwn] = slot_sel_next[s][SelOwn] && !clear_d[s];
+    assign slot_pass_d[s][SelPair] = slot_sel_next[s][SelPair] && !clear_d[s] && !pair_held_n;
+    assign slot_pass_d[s][SelTriple] = slot_sel_next[s][SelTriple] && !clear_d[s] && !triple_held_n;
+    assign slot_pass_d[s][SelIdle] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_slot_pass
+    if (!rst_ni) begin
+      for (int s = 0; s < NumCores; s++) begin
+        slot_pass_q[s] <= 4'(1) << SelOwn;
+      end
+    end else begin
+      slot_pass_q <= slot_pass_d;
+    end
+  end
 
   for (genvar s = 0; s < NumCores; s++) begin : gen_slot_out
     // One AND-OR of the one-hot registered selects: own core, pair check, triple vote (a
@@ -454,19 +497,17 @@ module dl_hmr #(
     // the select, so the request crosses only the voter's majority gate or the pair's AND of the
     // two valids, and one AND-OR. It equals the selected bundle's gated valid (asserted).
     assign own_part  = out_vec_t'(core_out_i[s]) & {OutBits{slot_sel_q[s][SelOwn]}};
-    assign own_valid = core_out_i[s].data_req_valid && slot_sel_q[s][SelOwn] && !clear_q[s];
+    assign own_valid = core_out_i[s].data_req_valid && slot_pass_q[s][SelOwn];
     if (s < NumTriples) begin : gen_triple_main
-      assign triple_part = out_vec_t'(triple_out[s]) & {OutBits{slot_sel_q[s][SelTriple]}};
-      assign triple_valid = triple_req_valid[s] && slot_sel_q[s][SelTriple] && !clear_q[s]
-                         && !triple_held[s] && !seq_hold[s];
+      assign triple_part  = out_vec_t'(triple_out[s]) & {OutBits{slot_sel_q[s][SelTriple]}};
+      assign triple_valid = triple_req_valid[s] && slot_pass_q[s][SelTriple] && !seq_hold[s];
     end else begin : gen_no_triple_main
       assign triple_part  = '0;
       assign triple_valid = 1'b0;
     end
     if (s < NumPairs) begin : gen_pair_main
-      assign pair_part = out_vec_t'(pair_out[s]) & {OutBits{slot_sel_q[s][SelPair]}};
-      assign pair_valid = pair_req_valid[s] && slot_sel_q[s][SelPair] && !clear_q[s]
-                       && !pair_held[s] && !seq_hold[s];
+      assign pair_part  = out_vec_t'(pair_out[s]) & {OutBits{slot_sel_q[s][SelPair]}};
+      assign pair_valid = pair_req_valid[s] && slot_pass_q[s][SelPair] && !seq_hold[s];
     end else begin : gen_no_pair_main
       assign pair_part  = '0;
       assign pair_valid = 1'b0;
@@ -514,6 +555,18 @@ module dl_hmr #(
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid == selected_valid)
     else $error("dl_hmr: slot %0d request valid differs from its selected bundle", s);
+
+    // The registered pass terms equal the select with this unit's clear and the held state.
+    logic pair_held_now;
+    logic triple_held_now;
+    assign pair_held_now   = (s < NumPairs) ? pair_held[(s<NumPairs)?s : 0] : 1'b0;
+    assign triple_held_now = (s < NumTriples) ? triple_held[(s<NumTriples)?s : 0] : 1'b0;
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_pass_q[s][SelOwn] == (slot_sel_q[s][SelOwn] && !clear_q[s])
+      && slot_pass_q[s][SelPair] == (slot_sel_q[s][SelPair] && !clear_q[s] && !pair_held_now)
+      && slot_pass_q[s][SelTriple]
+         == (slot_sel_q[s][SelTriple] && !clear_q[s] && !triple_held_now))
+    else $error("dl_hmr: pass term of slot %0d differs from its select and hold", s);
 `endif
   end
 
@@ -543,7 +596,6 @@ module dl_hmr #(
   logic [NumCores-1:0] core_held;  // member of a held group
   logic [NumCores-1:0] core_seq_hold;  // member of a group held by a sequence
   logic [NumCores-1:0] core_rec_clear;  // member of a group cleared by the recovery unit
-  logic [NumCores-1:0] clear_d;
   logic [NumCores-1:0] returning_q;
   logic [NumCores-1:0] returning_clear;
 
@@ -576,7 +628,10 @@ module dl_hmr #(
   // and no request presented, so that a member that joins or leaves a group receives no data
   // response to an access it did not send (fetch answers are discarded by a forced kill
   // instead). A granted request answers in the next cycle at the earliest, so the count never
-  // falls below zero.
+  // falls below zero. Neither uses the slot's request valid, which stays a single load on the
+  // grant loop: a slot grants only a presented request (data port protocol, asserted), and the
+  // meeting condition matters only for independent cores (the members of a pending entry and
+  // returning cores), whose slot request valid is their own valid outside a clear.
   localparam int unsigned OutstandingBits = 3;
   logic [NumCores-1:0][OutstandingBits-1:0] outstanding_q;
   logic [NumCores-1:0]                      slot_idle;
@@ -587,7 +642,7 @@ module dl_hmr #(
     end else begin
       for (int s = 0; s < NumCores; s++) begin
         outstanding_q[s] <= outstanding_q[s]
-                         + OutstandingBits'(slot_out_o[s].data_req_valid && slot_in_i[s].data_gnt)
+                         + OutstandingBits'(slot_in_i[s].data_gnt)
                          - OutstandingBits'(slot_in_i[s].data_rsp_valid);
       end
     end
@@ -595,7 +650,7 @@ module dl_hmr #(
 
   always_comb begin : proc_meet
     for (int c = 0; c < NumCores; c++) begin
-      slot_idle[c] = !slot_out_o[c].data_req_valid && (outstanding_q[c] == '0);
+      slot_idle[c] = !(core_out_i[c].data_req_valid && !clear_q[c]) && (outstanding_q[c] == '0);
       core_meet[c] = core_out_i[c].sleep && !core_out_i[c].wake && slot_idle[c];
     end
   end
@@ -925,8 +980,16 @@ module dl_hmr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (core_clear_o & ~core_hold_o) == '0)
   else $error("dl_hmr: core cleared without a hold");
 
-  // A slot answers only what it granted, and the count does not overflow.
+  // A slot answers only what it granted, and the count does not overflow. A slot grants only a
+  // presented request; an independent core's slot request is its own valid outside a clear.
   for (genvar s = 0; s < NumCores; s++) begin : gen_assert_outstanding
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_in_i[s].data_gnt |-> slot_out_o[s].data_req_valid)
+    else $error("dl_hmr: slot %0d granted without a request", s);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !grouped[s] |-> slot_out_o[s].data_req_valid
+                      == (core_out_i[s].data_req_valid && !clear_q[s]))
+    else $error("dl_hmr: independent slot %0d request differs from its core's", s);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_in_i[s].data_rsp_valid |-> outstanding_q[s] != '0)
     else $error("dl_hmr: slot %0d response without an outstanding access", s);

@@ -33,7 +33,8 @@ module dl_hmr_pair #(
   output core_out_t out_o,        // to the main slot (when active)
   output logic      mismatch_o,   // full check failed (late)
   output logic      req_valid_o,  // both copies present a data request
-  output logic      held_o        // held and still active
+  output logic      held_o,       // held and still active
+  output logic      held_next_o   // held in the next cycle
 );
 
   localparam int unsigned OutBits = $bits(core_out_t);
@@ -43,6 +44,7 @@ module dl_hmr_pair #(
   logic mismatch;
   logic req_valid;
   logic held_q;
+  logic held_d;
   logic held;
 
   dl_hmr_checker #(
@@ -68,16 +70,19 @@ module dl_hmr_pair #(
   // Held from the cycle after a mismatch until released or no longer active. A rewrite of the
   // mode register does not release it: a held core resumes only after a clear. The flop holds
   // the held state of the next cycle including that cycle's mode, so held_o needs no gate.
+  assign held_d    = en_next_i && ((held_q && !release_i) || (en_i && mismatch && !seq_busy_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held
     if (!rst_ni) begin
       held_q <= 1'b0;
     end else begin
-      held_q <= en_next_i && ((held_q && !release_i) || (en_i && mismatch && !seq_busy_i));
+      held_q <= held_d;
     end
   end
 
   assign mismatch_o  = mismatch;
   assign req_valid_o = req_valid;
+  assign held_next_o = held_d;
   assign held_o      = held;
 
 `ifndef SYNTHESIS

@@ -36,7 +36,8 @@ module dl_hmr_triple #(
   output logic      [2:0] outvoted_o,        // flagged since the last clear
   output logic      [2:0] outvoted_new_o,    // flagged now and not before (not in sequences)
   output logic            double_o,          // two members differ: no trusted majority (late)
-  output logic            held_o             // held and still active
+  output logic            held_o,            // held and still active
+  output logic            held_next_o        // held in the next cycle
 );
 
   localparam int unsigned OutBits = $bits(core_out_t);
@@ -50,6 +51,7 @@ module dl_hmr_triple #(
   logic           multi;
   logic           double;
   logic           held_q;
+  logic           held_d;
   logic           held;
 
   dl_hmr_voter #(
@@ -84,11 +86,13 @@ module dl_hmr_triple #(
 
   // Held from the cycle after two members differ until released or no longer active; the flop
   // holds the held state of the next cycle including that cycle's mode (double includes en_i).
+  assign held_d = en_next_i && ((held_q && !release_i) || (double && !seq_busy_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held
     if (!rst_ni) begin
       held_q <= 1'b0;
     end else begin
-      held_q <= en_next_i && ((held_q && !release_i) || (double && !seq_busy_i));
+      held_q <= held_d;
     end
   end
 
@@ -107,6 +111,7 @@ module dl_hmr_triple #(
   assign outvoted_o     = outvoted_q;
   assign outvoted_new_o = outvoted_new;
   assign double_o       = double;
+  assign held_next_o    = held_d;
   assign held_o         = held;
 
 `ifndef SYNTHESIS
