@@ -214,9 +214,9 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_fabric_mst``     43,192   5,557     5,297   none                  -20.4     -42     3/8125
 ``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
 ``dl_hmr``            76,620   6,983     584     none                  +294.0    0       0/13217
-``dl_fabric_slv``     12,200   1,663     2,147   none                  +899.7    0       0/2634
+``dl_fabric_slv``     12,738   1,750     2,285   none                  +123.9    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
-``dl_data_router``    547      69        79      none                  +749.9    0       0/329
+``dl_data_router``    545      69        80      none                  -28.8     -29     1/331
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64     +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
@@ -256,6 +256,9 @@ are the three backup sets (82 words of 39 bits, the report-stage register, 53 en
 16 check decoders each).
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
 same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
+``dl_data_router``, ``dl_fabric_slv`` and ``dl_hmr`` were rerun on 2026-12-19 after the
+grant-loop budgets (``syn/constraints.sdc``) and their timing changes, by ``make
+BUILD=build-hmrpath SYN_THREADS=1 synth-<unit>`` (reports ``build-hmrpath/syn/<unit>/``).
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -302,17 +305,28 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   follows the core's own output logic, whose backup port misses its budget (above).
 
 ``dl_fabric_slv``
-  +1002.4 ps in clk_fabric (R FIFO read pointer -> ``slv_resp_o``), +1065.4 ps in clk_core;
-  clock crossings +1152.5 ps or more against their maximum delay.
+  +123.9 ps in clk_core against the grant-loop budget of its lanes (requests out by 500 ps,
+  grants in at 1425 ps): the write engine's close-stage flop through the last beat's close-room
+  block, the lane request valid and the engines' lane multiplexer select to ``lane_req_o``,
+  7 levels, so a lane request is out at 376 ps; +1002.4 ps in clk_fabric (R FIFO read pointer
+  -> ``slv_resp_o``); clock crossings +989.2 ps or more against their maximum delay. Before the
+  lane stages (lanes at the 30 % port budget) +899.7 ps; with the lane budget and only a
+  register on the W beat before the write engine (its strobes, beat mask and lane sharing still
+  in front of the lanes) -105.6 ps, 11 levels.
 
 ``dl_periph_xbar``
   +305.4 ps, ``src_req_page_i`` -> ``tgt_req_o`` (page decode, per-target arbitration, request
   multiplexer), 14 levels, a through path.
 
-``dl_data_router``, ``dl_l0``, ``dl_cluster_ctrl``
-  +749.9 ps (address decode to ``spm_req_valid_o``), +542.3 ps (``l1_rsp_i`` -> ``fetch_rsp_o``,
-  the refill bypass to the core), +925.3 ps (``rsp_ready_i`` -> ``req_ready_o``); all through
-  paths.
+``dl_data_router``
+  -28.8 ps against the grant-loop budget (request in at 500 ps, ``spm_req_valid_o`` due at
+  650): the scratchpad range decode of the address with the valid, OR4, OR5, NOR2, 3 levels
+  (*Known issues*); ``spm_gnt_i`` -> ``core_gnt_o`` +34.5 ps (one OR2). Before the budgets (30 %
+  ports) +749.9 ps.
+
+``dl_l0``, ``dl_cluster_ctrl``
+  +542.3 ps (``l1_rsp_i`` -> ``fetch_rsp_o``, the refill bypass to the core), +925.3 ps
+  (``rsp_ready_i`` -> ``req_ready_o``); both through paths.
 
 ``dl_event``
   +851.4 ps, ``ic_rsp_ready_i`` -> ``ic_req_ready_o`` (the interrupt controller's request ready

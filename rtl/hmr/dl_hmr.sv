@@ -490,7 +490,6 @@ module dl_hmr #(
     logic     own_valid;  // the selected source's data request valid, hold terms folded in
     logic     pair_valid;
     logic     triple_valid;
-    logic     req_valid;
 
     // The data request valid is the head of the grant loop: the hold terms (held state,
     // sequence hold, clear, all flops; the recovery unit's hold is a flop there) are folded into
@@ -512,7 +511,6 @@ module dl_hmr #(
       assign pair_part  = '0;
       assign pair_valid = 1'b0;
     end
-    assign req_valid = own_valid || pair_valid || triple_valid;
 
     // A forced kill discards every answer the slot's L0 still owes, in the first cycle of a
     // lock (the members then take the main slot's answers, which only the main core asked for;
@@ -535,7 +533,8 @@ module dl_hmr #(
         slot_out_o[s].icache_flush    = 1'b0;
         slot_out_o[s].data_cancel     = 1'b0;
       end
-      slot_out_o[s].data_req_valid = req_valid;
+      // Straight into the port: a named copy of the valid would become a buffered alias.
+      slot_out_o[s].data_req_valid = own_valid || pair_valid || triple_valid;
     end
 
 `ifndef SYNTHESIS
@@ -553,7 +552,8 @@ module dl_hmr #(
       selected_valid &= !clear_q[s];
     end
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid == selected_valid)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_out_o[s].data_req_valid == selected_valid)
     else $error("dl_hmr: slot %0d request valid differs from its selected bundle", s);
 
     // The registered pass terms equal the select with this unit's clear and the held state.
