@@ -190,8 +190,8 @@ exactly one cycle after the grant, by a registered copy of the choice. The cance
 access passes through unchanged for the lane; the debug module never cancels. Cost on the
 scratchpad's request-to-grant path: one 2:1 select on the request and an AND on the grant.
 Both inputs start at flops: the bus master's request is decoded from its access register and
-state, and the lane's comes from the slave port's burst register, W register and lane flags
-(*Fabric slave port*, Ordering and throughput: due out of the port by 500 ps), so the merge's
+state, and the lane's comes from the slave port's lane stages (*Fabric slave port*, Ordering
+and throughput: due out of the port by 500 ps), so the merge's
 output into the arbiter is that one select (its choice is two gates on the two valids and the
 round-robin flop).
 

@@ -24,8 +24,6 @@ Structure
     R  <--- dl_fifo_async (8) <-|--- | dl_fabric_slv_rd   |--+                       requester C
                                 |    +--------------------+
 
-The W channel passes a spill register (``u_w_reg``) between its FIFO and the write engine.
-
 =========================  ===================================================================
 module                     function
 =========================  ===================================================================
@@ -82,7 +80,7 @@ port                       dir   type                         meaning
 ``reg_rsp_valid_i``        in    logic                        response (valid only)
 ``reg_rsp_i``              in    reg_rsp_t
 ``wq_push_valid_o``        out   logic                        push to ``dl_wq`` (valid/ready),
-``wq_push_o``              out   push_t                       from the W register
+``wq_push_o``              out   push_t                       from the W FIFO output
 ``wq_push_ready_i``        in    logic
 ``wq_push_rsp_valid_i``    in    logic                        the cycle after each push;
 ``wq_push_rsp_err_i``      in    logic                        err: the descriptor was dropped
@@ -149,10 +147,12 @@ Lane requests carry ``addr = SpmBase + word address`` (the scratchpad uses the l
 ``qos_class = axqos_class_map_i[AxQOS]``. A full-word write is a store; a partial one is a
 read-modify-write in the bank. Reads use ``be`` from the mask too (the bank returns the word).
 
-Per beat the engine presents every needed lane that has not yet been granted; a lane granted
-before its partner drops its request and waits (lanes may be granted in different cycles under
-bank conflicts). The beat is issued when every needed lane has been granted; the next beat's
-lanes are requested from the next cycle. So, without conflicts, one 64-bit beat per core cycle.
+Per beat the engine loads the lane requests of its needed lanes into a lane stage (per lane a
+valid flop and the request's flops) and presents them from there in the following cycles; a
+lane granted before its partner drops its request and waits (lanes may be granted in different
+cycles under bank conflicts). The stage takes the next beat in the cycle in which its last lane
+is granted, so the next beat's lanes are requested from the next cycle. So, without conflicts,
+one 64-bit beat per core cycle.
 
 Register accesses
 -----------------
@@ -188,9 +188,9 @@ candidate:
 ``wq_push_rsp_err_i``: full, disabled or absent queue, the descriptor dropped); an err makes the
 burst's B SLVERR. The response is known one cycle after the beat issues, so it is folded into the
 burst's error flag, or, for the burst's last beat, into the B close stage below. Pushes flow at
-one beat per core cycle, bursts back to back. The push path drives ``dl_wq`` from the W
-register (*Ordering and throughput*) and the burst register without a further stage; ``dl_wq`` puts only its
-queue-full select and the RAM write enable behind it.
+one beat per core cycle, bursts back to back. The push path drives ``dl_wq`` from the W FIFO
+output and the burst register without a register stage; ``dl_wq`` puts only its queue-full
+select and the RAM write enable behind it.
 
 Reads of the push page are SLVERR bursts. The push page never reaches the register bus or the
 lanes.
@@ -201,14 +201,20 @@ Write engine (``dl_fabric_slv_wr``)
 * Takes one AW burst at a time from the AW FIFO into its burst register. When the last beat of
   a burst is issued, the next AW is taken in the same cycle, so scratchpad bursts follow each
   other without a bubble.
-* Each beat needs a W beat in the W register (after the W FIFO); the W beat is popped when its
-  beat is issued (all needed lanes granted; for a register beat, the last word's response arrived; at once
-  for an error burst).
+* Each beat needs a W beat at the W FIFO output; the W beat is popped when its beat is issued
+  (a scratchpad beat: loaded into the lane stage; for a register beat, the last word's response
+  arrived; at once for an error burst or a scratchpad beat without a needed lane).
   The beat count comes from AxLEN; WLAST is not used for control (asserted to match).
 * Scratchpad beats: the write is performed at the grant (the bank writes at the end of the grant
   cycle, or one cycle later for a read-modify-write, before any later access to the bank), and
-  the scratchpad never answers an error, so the burst is complete when its last beat is issued.
-  Lane responses are ignored.
+  the scratchpad never answers an error, so the burst is complete when its last beat's lanes
+  are granted (the stage keeps the burst's ID for that). Lane responses are ignored. The next
+  burst is taken when the last beat enters the stage. A register, push or error beat waits for
+  an empty stage, so the effects and the B responses of successive bursts stay in order. The
+  last beat's lanes are presented only while the close stage or the B register is empty (both
+  flops), so that the close stage can take the burst in its grant cycle: back-to-back bursts of
+  one beat run at one beat per two cycles when the B channel is not drained at once; bursts of
+  two beats and more are not slowed.
 * Register beats: the burst is complete when the response of its last word has arrived.
 * Push beats: see *Work-queue push path*; the burst is complete when its last beat issues,
   with the response of that beat's push still to come.
@@ -222,17 +228,21 @@ Write engine (``dl_fabric_slv_wr``)
 Read engine (``dl_fabric_slv_rd``)
 ----------------------------------
 
-* Takes one AR burst at a time, the next in the cycle the last beat is issued.
+* Takes one AR burst at a time, the next in the cycle the last beat is issued (for a
+  scratchpad beat: loaded into the lane stage, as for writes).
 * Scratchpad beats: lane responses arrive the cycle after each lane's grant; a response that
   arrives before its partner is held in a per-lane register. The beat is emitted in the cycle
-  after it is issued (the last lane's response arrives then), with the data of each needed lane
-  (live response or held), zeros in lanes not needed, ``resp`` OKAY, ``last`` on the final beat
-  and the burst's ID. Because beat *i + 1*'s lanes are granted only after beat *i* is issued,
-  responses arrive in beat order and never overwrite a held word that is still needed.
+  after its last lane's grant (the last lane's response arrives then), with the data of each
+  needed lane (live response or held), zeros in lanes not needed, ``resp`` OKAY, ``last`` on the
+  final beat and the burst's ID, all kept in the stage. Because beat *i + 1*'s lanes are granted
+  only after beat *i*'s last grant, responses arrive in beat order and never overwrite a held
+  word that is still needed. Register and error beats wait for an empty stage.
 * Emitted beats go into a four-entry ``dl_fifo_sync`` in clk_core and from there into the R
-  FIFO. A beat may be issued only if ``usage + (a beat waiting for emission) < 4``, so every
-  emitted beat has room (lane responses cannot be stalled). With the FIFO draining one beat per
-  cycle this sustains one beat per core cycle.
+  FIFO. A scratchpad beat may be loaded into the stage only if ``usage + (a beat waiting for
+  emission) + (a beat in the stage) < 4``, and an error or register beat issued only if
+  ``usage + (a beat waiting for emission) < 4``, so every emitted beat has room (lane responses
+  cannot be stalled). With the FIFO draining one beat per cycle this sustains one beat per core
+  cycle.
 * Register beats: a register read beat sends its first word only under the same room check
   (nothing else is emitted until the beat ends, so its place is kept); its words are read one
   after the other, the data held per lane, and the beat is emitted the cycle after the last
@@ -261,21 +271,22 @@ are shared and the sum is at most one beat per core cycle on each lane. The AXI 
 fabric clock and is not the bottleneck (500 MHz against 400 MHz).
 
 Lane request timing. The lanes go to the bank arbiter, whose grant returns in the same cycle
-(the scratchpad grant loop), so a lane request must start at flops: its valid, address, byte
-enables, data and class are built from the burst register, the per-lane done flags, the read
-engine's stage count and, for writes, the W beat. The W beat therefore enters the write engine
-from a register: a ``dl_spill_reg`` between the W crossing FIFO and the engine (full
-throughput, ready and valid both registered), so no lane request starts at the FIFO's storage
-and read multiplexer. ``syn/constraints.sdc`` gives the lane requests out of the port a budget of
-500 ps after the clock edge (the debug module's merge and the arbiter's input follow by 650)
-and the lane grants an arrival of 1425 ps; ``make synth-dl_fabric_slv`` times them.
+(the scratchpad grant loop), so a lane request must start at flops: each engine presents its
+lane requests from its lane stage (valid, address, byte enables, data and class in flops), and
+the write engine adds only the close-room block of a last beat (two flops); the shared lanes
+then take one engine's request through ``dl_fabric_slv_mux`` (a select from the two valids and
+the round-robin flop), and lane 0 the debug module's merge. No lane request starts at a
+crossing FIFO's storage, its read multiplexer or the beat's strobe logic, which end at the stage
+flops. ``syn/constraints.sdc`` gives the lane requests out of the port a budget of 500 ps after
+the clock edge (the merge and the arbiter's input follow by 650) and the lane grants an
+arrival of 1425 ps; ``make synth-dl_fabric_slv`` times them (*Implementation*).
 
 Latency (core cycles, no contention, not counting the crossings): a burst taken from the AW or
-AR FIFO at edge *t* requests the lanes of its first beat in cycle *t + 1*, a write once its
-first W beat has passed the W register (one cycle after it leaves the W FIFO); a write is performed
-at edge *t + 1* (a read-modify-write at *t + 2*), and the burst's B enters the close stage at
-the edge of its last beat's grant and the B register one edge later; a read beat granted in cycle *t + 1* is emitted in *t + 2* and
-reaches the R FIFO at the earliest in *t + 3*. Each crossing adds two to three cycles of the
+AR FIFO at edge *t* loads its first beat into the lane stage at edge *t + 1* and requests its
+lanes in cycle *t + 2*; a write is performed at edge *t + 2* (a read-modify-write at *t + 3*),
+and the burst's B enters the close stage at the edge of its last beat's grant and the B register
+one edge later; a read beat granted in cycle *t + 2* is emitted in *t + 3* and reaches the R
+FIFO at the earliest in *t + 4*. The lane stages add one cycle to every scratchpad access. Each crossing adds two to three cycles of the
 receiving clock.
 
 Verification status

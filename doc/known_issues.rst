@@ -338,6 +338,13 @@ Weaknesses
   the lock waits while any member has an interrupt pending (``wake``), so an interrupt source
   that stays pending at a helper with ``mie`` cleared cannot block it, but one pending at the
   main core can. The unit's own test bench (``hmr_splitlock``) drives bundles, not cores.
+  In a cycle where a pair's two copies present data requests that differ, the main core's
+  request leaves and is cancelled by the full check in its grant cycle (no side effect, one
+  ignored response, a bank cycle and a grant count), where an earlier version blocked it with a
+  compare of the request fields: that compare does not fit the 200 ps the grant loop leaves the
+  unit (*Redundancy unit*, Dual mode). The fan-out's data grant and the outstanding count rely
+  on the data port rule that a slot grants only a presented request (asserted in ``dl_hmr`` and
+  ``dl_data_router``).
 * Unit-level timing budgets (30 % of the cycle at each port) do not add up along a path that
   crosses several units in one cycle (the core's data request through the redundancy unit, the
   data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.

@@ -145,7 +145,7 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_fabric_mst -20.4; eleven others +169.0 to +925.3 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -44.1, dl_data_router -28.8 (grant-loop budget), dl_fabric_mst -20.4; ten others +123.9 to +925.3 | `make synth-<unit>` |
 | setup slack at the slow corner before placement, the cluster as one design (the RTL before the work queues, event unit, DMA, debug and recovery were wired) | >= 0 ps | -870.3 (clk_core; 6,024 failing endpoints, all on the scratchpad grant into the cores' stall logic); clk_fabric +981.5 | `make synth-dl_cluster` |
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
