@@ -671,7 +671,30 @@ debug handshakes                    and the debug module's handshake
 voter flags, fault events           compare and OR trees ending in the fault log's capture flops
 ==================================  ================================================================
 
-No figure in this table has been measured: the unit has not been synthesized yet.
+Measured on the scratchpad grant loop (``make synth-dl_hmr``, flow-offload, slow corner, no
+wires; the through delays by ``syn/paths_dl_hmr.tcl``, which the timing step sources: the worst
+path from the named input bits to the named output bits, its arrival less the input delay;
+report ``build-hmrpath/syn/dl_hmr/report.txt`` of the branch's run on 2026-12-19):
+
+=========================================  ===========  =============  ======================
+path                                       budget       before         now
+=========================================  ===========  =============  ======================
+core data request -> slot data request     200 ps       433.1 ps       234.4 ps (6 levels)
+(fields and valid)                                      (pair request  (input buffer, majority
+                                                        check)         and pass terms as
+                                                                       AO21, OA21, AO32 x2,
+                                                                       output buffer)
+slot grant -> members' grant               75 ps        103.5 ps       70.1 ps (AO221)
+mode or select flop -> ``core_hold_o``     a few gates  395.4 ps       330.9 ps from a
+                                                        from the mode  membership flop
+                                                        register       (5 levels)
+recovery hold or clear -> ``core_hold_o``                149.0 ps       152.7 ps (3 levels)
+=========================================  ===========  =============  ======================
+
+"Before" is the unit before the registered selects (same recipe). The request misses its
+budget by 34.4 ps (*Known issues*): the input's buffer (the core's request valid drives the
+voter, the full check, the flags and the slot multiplexer, fanout 9, 41.8 ps) and the output's
+buffer take 70 ps of it; the logic is the majority and one AND-OR with registered pass terms.
 
 Full-check timing and the backup ordering. The core drives ``backup_o`` from a register (unit
 interfaces, Redundancy and recovery: the report of cycle ``t`` describes the commits of cycle
@@ -869,3 +892,16 @@ inputs tied to 0 in the cluster), on this branch after its last merge of main:
   the main core had sent (the core's fetch assertion), fixed by the forced kill at the lock.
   ``test_top_sl_barrier_dma`` needs the event unit and was not run.
 * Not run: synthesis.
+
+With the registered selects, the folded request valid and the pair's valid without a compare
+(this branch, 2026-12-19): ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1
+lint-dl_cluster_lint.0 lint-dl_cluster_lint.1 elab-dl_hmr_lint.0 elab-dl_hmr_lint.1
+elab-dl_cluster_lint.0 elab-dl_cluster_lint.1 lint-format lint-verible`` pass;
+``test_hmr_splitlock`` and ``test_hmr_splitlock_bm`` pass with the new assertions (selects
+equal to the decode of the mode, folded valid equal to the selected bundle's, pass terms,
+helper slots granting nothing, grants only to presented requests); at the top level
+(flow-offload) ``test_top_smoke``, ``test_top_matmul`` (IPC 1.121), ``test_top_group_pairs``,
+``test_top_group_triples``, ``test_top_upset_pair``, ``test_top_upset_triple``,
+``test_top_rec_pair_out``, ``test_top_rec_triple_out``, ``test_top_rec_latency_pair`` (24
+cycles), ``test_top_sl_mode_switch_triple`` (253 and 184 cycles) and the debug tests pass; the
+board-mgmt top-level tests were not rerun. ``make synth-dl_hmr``: *Timing budget*.

@@ -229,6 +229,18 @@ valid into the arbiter by 650 ps               slow corner, no wires): the reque
                                                 (the scratchpad hit of the address computed in
                                                 EX) would leave one AND; it changes the core's
                                                 data port and is not this unit's to make.
+Scratchpad grant loop: ``dl_hmr`` adds at      Missed: 234.4 ps from a core's data request to
+most 200 ps on the request, 75 ps on the       the slot's (``make synth-dl_hmr``, through
+grant                                           delays of ``syn/paths_dl_hmr.tcl``; before the
+                                                registered selects 433.1 ps through the pair's
+                                                request check). Path: the input's buffer
+                                                (fanout 9), the majority and the folded pass
+                                                terms (AO21, OA21, AO32, AO32), an output
+                                                buffer. The grant is met: 70.1 ps (was 103.5).
+                                                Not fixed: the remaining margin needs the
+                                                core's request valid to drive fewer loads in
+                                                this unit (a copy of the valid from the core)
+                                                or a mapping that does not buffer the port.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
                                                 pop loop of about 66 core cycles, so six cores
