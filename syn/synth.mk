@@ -34,12 +34,9 @@ SYN_UNITS += dl_event
 SYN_UNITS += dl_dma
 
 syn_sources = $(or $(SYN_SOURCES_$1),$(LINT_FILES_$1_lint)) lint/$1_lint.sv
-# abc maps for the unit's fastest clock: clk_fabric (2000 ps) where the unit has it. A unit
-# whose ports carry the scratchpad grant loop maps for its share of that loop instead
-# (SYN_ABC_PERIOD_<unit>): alone, abc would see its short through paths against a whole cycle
-# and map them for area, while in the cluster they sit on the cycle's longest path.
+# abc maps for the unit's fastest clock: clk_fabric (2000 ps) where the unit has it.
 SYN_FABRIC_UNITS := dl_fabric_mst dl_fabric_slv dl_cluster
-syn_abc_period = $(or $(SYN_ABC_PERIOD_$1),$(if $(filter $1,$(SYN_FABRIC_UNITS)),2000,2500))
+syn_abc_period = $(if $(filter $1,$(SYN_FABRIC_UNITS)),2000,2500)
 # abc's area script for a unit where the flow's speed script does not finish in reasonable time
 # (dl_l1: more than 25 minutes, its tag array is in flops); the area script maps for area, so
 # its timing is, if anything, pessimistic.
