@@ -222,8 +222,9 @@ valid into the arbiter by 650 ps               slow corner, no wires): the reque
                                                 share its bits) and NOR2, 178.8 ps. Before:
                                                 -133.0 ps (the class input at 30 %; now at the
                                                 request's budget) and -100.1 ps on the valid;
-                                                abc's area script gave -4.0 ps on the same RTL
-                                                (not adopted). The grant meets its budget
+                                                abc's area script (``SYN_ABC_AREA_UNITS``) gave
+                                                -4.0 ps without the idle flop and -11.8 ps with
+                                                it (not adopted). The grant meets its budget
                                                 (+34.5 ps, one OR). Not fixed: a registered
                                                 region hint from the core's EX/MEM register
                                                 (the scratchpad hit of the address computed in
