@@ -213,7 +213,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
 ``dl_fabric_mst``     43,192   5,557     5,297   none                  -20.4     -42     3/8125
 ``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
-``dl_hmr``            76,620   6,983     584     none                  +294.0    0       0/13217
+``dl_hmr``            75,814   7,430     1,083   none                  +230.0    0       0/14077
 ``dl_fabric_slv``     12,738   1,750     2,285   none                  +123.9    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
 ``dl_data_router``    545      69        80      none                  -28.8     -29     1/331
@@ -299,10 +299,13 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   decode), 21 levels.
 
 ``dl_hmr``
-  +294.0 ps, ``core_out_i`` -> ``slot_out_o``: the pair checker's XOR of the two copies, the OR
-  reduction of the mismatch over the whole output vector and the gate that holds the pair's
-  outputs in a cycle where they differ, 13 levels, a through path. In the cluster this path
-  follows the core's own output logic, whose backup port misses its budget (above).
+  +230.0 ps, ``core_out_i`` -> ``slot_out_o``: the pair's full check over the whole output
+  vector and the gate that holds the pair's outputs in a cycle where they differ, 15 levels, a
+  through path at the 30 % port budgets. On the scratchpad grant loop (``syn/paths_dl_hmr.tcl``,
+  in the report): the data request through the unit 234.4 ps (budget 200, *Known issues*), the
+  grant 70.1 ps (budget 75), ``core_hold_o`` 330.9 ps after the clock edge from a membership
+  flop (*Redundancy unit*, Timing budget). Before the registered selects: +255.3 ps, request
+  433.1 ps, grant 103.5 ps, hold 395.4 ps from a mode register.
 
 ``dl_fabric_slv``
   +123.9 ps in clk_core against the grant-loop budget of its lanes (requests out by 500 ps,
