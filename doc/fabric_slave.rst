@@ -147,10 +147,12 @@ Lane requests carry ``addr = SpmBase + word address`` (the scratchpad uses the l
 ``qos_class = axqos_class_map_i[AxQOS]``. A full-word write is a store; a partial one is a
 read-modify-write in the bank. Reads use ``be`` from the mask too (the bank returns the word).
 
-Per beat the engine presents every needed lane that has not yet been granted; a lane granted
-before its partner drops its request and waits (lanes may be granted in different cycles under
-bank conflicts). The beat is issued when every needed lane has been granted; the next beat's
-lanes are requested from the next cycle. So, without conflicts, one 64-bit beat per core cycle.
+Per beat the engine loads the lane requests of its needed lanes into a lane stage (per lane a
+valid flop and the request's flops) and presents them from there in the following cycles; a
+lane granted before its partner drops its request and waits (lanes may be granted in different
+cycles under bank conflicts). The stage takes the next beat in the cycle in which its last lane
+is granted, so the next beat's lanes are requested from the next cycle. So, without conflicts,
+one 64-bit beat per core cycle.
 
 Register accesses
 -----------------
@@ -200,13 +202,19 @@ Write engine (``dl_fabric_slv_wr``)
   a burst is issued, the next AW is taken in the same cycle, so scratchpad bursts follow each
   other without a bubble.
 * Each beat needs a W beat at the W FIFO output; the W beat is popped when its beat is issued
-  (all needed lanes granted; for a register beat, the last word's response arrived; at once
-  for an error burst).
+  (a scratchpad beat: loaded into the lane stage; for a register beat, the last word's response
+  arrived; at once for an error burst or a scratchpad beat without a needed lane).
   The beat count comes from AxLEN; WLAST is not used for control (asserted to match).
 * Scratchpad beats: the write is performed at the grant (the bank writes at the end of the grant
   cycle, or one cycle later for a read-modify-write, before any later access to the bank), and
-  the scratchpad never answers an error, so the burst is complete when its last beat is issued.
-  Lane responses are ignored.
+  the scratchpad never answers an error, so the burst is complete when its last beat's lanes
+  are granted (the stage keeps the burst's ID for that). Lane responses are ignored. The next
+  burst is taken when the last beat enters the stage. A register, push or error beat waits for
+  an empty stage, so the effects and the B responses of successive bursts stay in order. The
+  last beat's lanes are presented only while the close stage or the B register is empty (both
+  flops), so that the close stage can take the burst in its grant cycle: back-to-back bursts of
+  one beat run at one beat per two cycles when the B channel is not drained at once; bursts of
+  two beats and more are not slowed.
 * Register beats: the burst is complete when the response of its last word has arrived.
 * Push beats: see *Work-queue push path*; the burst is complete when its last beat issues,
   with the response of that beat's push still to come.
@@ -220,17 +228,21 @@ Write engine (``dl_fabric_slv_wr``)
 Read engine (``dl_fabric_slv_rd``)
 ----------------------------------
 
-* Takes one AR burst at a time, the next in the cycle the last beat is issued.
+* Takes one AR burst at a time, the next in the cycle the last beat is issued (for a
+  scratchpad beat: loaded into the lane stage, as for writes).
 * Scratchpad beats: lane responses arrive the cycle after each lane's grant; a response that
   arrives before its partner is held in a per-lane register. The beat is emitted in the cycle
-  after it is issued (the last lane's response arrives then), with the data of each needed lane
-  (live response or held), zeros in lanes not needed, ``resp`` OKAY, ``last`` on the final beat
-  and the burst's ID. Because beat *i + 1*'s lanes are granted only after beat *i* is issued,
-  responses arrive in beat order and never overwrite a held word that is still needed.
+  after its last lane's grant (the last lane's response arrives then), with the data of each
+  needed lane (live response or held), zeros in lanes not needed, ``resp`` OKAY, ``last`` on the
+  final beat and the burst's ID, all kept in the stage. Because beat *i + 1*'s lanes are granted
+  only after beat *i*'s last grant, responses arrive in beat order and never overwrite a held
+  word that is still needed. Register and error beats wait for an empty stage.
 * Emitted beats go into a four-entry ``dl_fifo_sync`` in clk_core and from there into the R
-  FIFO. A beat may be issued only if ``usage + (a beat waiting for emission) < 4``, so every
-  emitted beat has room (lane responses cannot be stalled). With the FIFO draining one beat per
-  cycle this sustains one beat per core cycle.
+  FIFO. A scratchpad beat may be loaded into the stage only if ``usage + (a beat waiting for
+  emission) + (a beat in the stage) < 4``, and an error or register beat issued only if
+  ``usage + (a beat waiting for emission) < 4``, so every emitted beat has room (lane responses
+  cannot be stalled). With the FIFO draining one beat per cycle this sustains one beat per core
+  cycle.
 * Register beats: a register read beat sends its first word only under the same room check
   (nothing else is emitted until the beat ends, so its place is kept); its words are read one
   after the other, the data held per lane, and the beat is emitted the cycle after the last
@@ -258,11 +270,23 @@ moves one 64-bit beat per core cycle (two words); with reads and writes both act
 are shared and the sum is at most one beat per core cycle on each lane. The AXI side runs at the
 fabric clock and is not the bottleneck (500 MHz against 400 MHz).
 
+Lane request timing. The lanes go to the bank arbiter, whose grant returns in the same cycle
+(the scratchpad grant loop), so a lane request must start at flops: each engine presents its
+lane requests from its lane stage (valid, address, byte enables, data and class in flops), and
+the write engine adds only the close-room block of a last beat (two flops); the shared lanes
+then take one engine's request through ``dl_fabric_slv_mux`` (a select from the two valids and
+the round-robin flop), and lane 0 the debug module's merge. No lane request starts at a
+crossing FIFO's storage, its read multiplexer or the beat's strobe logic, which end at the stage
+flops. ``syn/constraints.sdc`` gives the lane requests out of the port a budget of 500 ps after
+the clock edge (the merge and the arbiter's input follow by 650) and the lane grants an
+arrival of 1425 ps; ``make synth-dl_fabric_slv`` times them (*Implementation*).
+
 Latency (core cycles, no contention, not counting the crossings): a burst taken from the AW or
-AR FIFO at edge *t* requests the lanes of its first beat in cycle *t + 1*; a write is performed
-at edge *t + 1* (a read-modify-write at *t + 2*), and the burst's B enters the close stage at
-the edge of its last beat's grant and the B register one edge later; a read beat granted in cycle *t + 1* is emitted in *t + 2* and
-reaches the R FIFO at the earliest in *t + 3*. Each crossing adds two to three cycles of the
+AR FIFO at edge *t* loads its first beat into the lane stage at edge *t + 1* and requests its
+lanes in cycle *t + 2*; a write is performed at edge *t + 2* (a read-modify-write at *t + 3*),
+and the burst's B enters the close stage at the edge of its last beat's grant and the B register
+one edge later; a read beat granted in cycle *t + 2* is emitted in *t + 3* and reaches the R
+FIFO at the earliest in *t + 4*. The lane stages add one cycle to every scratchpad access. Each crossing adds two to three cycles of the
 receiving clock.
 
 Verification status

@@ -210,6 +210,35 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 ready) and ``dl_recovery`` among them. Not
                                                 signed off: see *Sign-off
                                                 steps not run*.
+Scratchpad grant loop: data router request     Missed by 28.8 ps (``make synth-dl_data_router``,
+valid into the arbiter by 650 ps               slow corner, no wires): the request arrives at
+                                                500 ps and ``spm_req_valid_o`` needs the
+                                                scratchpad range decode of address bits 31:17
+                                                with the valid and the idle flop, mapped into
+                                                OR4, OR5 (fanout 3: the periph and hole decode
+                                                share its bits) and NOR2, 178.8 ps. Before:
+                                                -133.0 ps (the class input at 30 %; now at the
+                                                request's budget) and -100.1 ps on the valid;
+                                                abc's area script (``SYN_ABC_AREA_UNITS``) gave
+                                                -4.0 ps without the idle flop and -11.8 ps with
+                                                it (not adopted). The grant meets its budget
+                                                (+34.5 ps, one OR). Not fixed: a registered
+                                                region hint from the core's EX/MEM register
+                                                (the scratchpad hit of the address computed in
+                                                EX) would leave one AND; it changes the core's
+                                                data port and is not this unit's to make.
+Scratchpad grant loop: ``dl_hmr`` adds at      Missed: 234.4 ps from a core's data request to
+most 200 ps on the request, 75 ps on the       the slot's (``make synth-dl_hmr``, through
+grant                                           delays of ``syn/paths_dl_hmr.tcl``; before the
+                                                registered selects 433.1 ps through the pair's
+                                                request check). Path: the input's buffer
+                                                (fanout 9), the majority and the folded pass
+                                                terms (AO21, OA21, AO32, AO32), an output
+                                                buffer. The grant is met: 70.1 ps (was 103.5).
+                                                Not fixed: the remaining margin needs the
+                                                core's request valid to drive fewer loads in
+                                                this unit (a copy of the valid from the core)
+                                                or a mapping that does not buffer the port.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
                                                 pop loop of about 66 core cycles, so six cores
@@ -323,6 +352,13 @@ Weaknesses
   the lock waits while any member has an interrupt pending (``wake``), so an interrupt source
   that stays pending at a helper with ``mie`` cleared cannot block it, but one pending at the
   main core can. The unit's own test bench (``hmr_splitlock``) drives bundles, not cores.
+  In a cycle where a pair's two copies present data requests that differ, the main core's
+  request leaves and is cancelled by the full check in its grant cycle (no side effect, one
+  ignored response, a bank cycle and a grant count), where an earlier version blocked it with a
+  compare of the request fields: that compare does not fit the 200 ps the grant loop leaves the
+  unit (*Redundancy unit*, Dual mode). The fan-out's data grant and the outstanding count rely
+  on the data port rule that a slot grants only a presented request (asserted in ``dl_hmr`` and
+  ``dl_data_router``).
 * Unit-level timing budgets (30 % of the cycle at each port) do not add up along a path that
   crosses several units in one cycle (the core's data request through the redundancy unit, the
   data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.

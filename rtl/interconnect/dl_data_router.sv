@@ -61,6 +61,16 @@ module dl_data_router #(
     $fatal(1, "dl_data_router: SlotIdx must name a core slot");
   end
 
+  // The scratchpad is a power-of-two range aligned to its size (dl_cfg_valid checks the bank
+  // geometry, SpmBase is aligned to the largest scratchpad), so its decode is an equality of the
+  // address bits above the range: one AND tree, the shallow form the grant loop needs.
+  localparam int unsigned SpmBytes = dl_pkg::dl_spm_bytes(Cfg);
+  localparam int unsigned SpmOffsetBits = $clog2(SpmBytes);
+
+  if (!dl_pkg::dl_is_pow2(SpmBytes) || ((dl_pkg::SpmBase % SpmBytes) != 0)) begin : gen_spm_check
+    $fatal(1, "dl_data_router: the scratchpad must be a power-of-two range aligned to its size");
+  end
+
   typedef enum logic [1:0] {
     StIdle  = 2'd0,  // accepting requests
     StIssue = 2'd1,  // registered register-bus or fabric access waits for its target
@@ -72,6 +82,7 @@ module dl_data_router #(
   // ---------------------------------------------------------------------------------------------
 
   dl_pkg::dl_region_e region;
+  logic               in_spm;  // the scratchpad range, decoded shallow for the request valid
   logic               is_atomic;
   logic               illegal;
   logic               to_spm;
@@ -79,13 +90,17 @@ module dl_data_router #(
   state_e             state_q;
   state_e             state_d;
   logic               idle;
+  logic               idle_q;
 
   assign region    = dl_pkg::dl_decode_region(Cfg, core_req_i.addr);
+  assign in_spm    = (core_req_i.addr[31:SpmOffsetBits] == dl_pkg::SpmBase[31:SpmOffsetBits]);
   assign is_atomic = (core_req_i.amo != dl_pkg::AmoNone);
-  assign illegal   = (region == dl_pkg::RegionHole) || (is_atomic && (region != dl_pkg::RegionSpm));
-  assign to_spm    = !illegal && (region == dl_pkg::RegionSpm);
-  assign to_target = !illegal && (region != dl_pkg::RegionSpm);
-  assign idle      = (state_q == StIdle);
+  // A scratchpad access is never illegal, so the scratchpad request needs in_spm alone.
+  assign illegal   = !in_spm && ((region == dl_pkg::RegionHole) || is_atomic);
+  assign to_spm    = in_spm;
+  assign to_target = !in_spm && !illegal;
+  // idle_q is the registered decode of StIdle (a single flop on the request valid's path).
+  assign idle      = idle_q;
 
   // ---------------------------------------------------------------------------------------------
   // Scratchpad pass-through
@@ -105,7 +120,9 @@ module dl_data_router #(
 
   assign accept_illegal = idle && core_req_valid_i && illegal;
   assign accept_target  = idle && core_req_valid_i && to_target;
-  assign core_gnt_o     = (spm_req_valid_o && spm_gnt_i) || accept_illegal || accept_target;
+  // The scratchpad grants only a presented request (asserted below and in dl_spm), so its grant
+  // passes with one OR: the region decode stays off the grant's path.
+  assign core_gnt_o     = spm_gnt_i || accept_illegal || accept_target;
 
   // ---------------------------------------------------------------------------------------------
   // Registered register-bus and fabric access
@@ -148,9 +165,11 @@ module dl_data_router #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_state
     if (!rst_ni) begin
       state_q   <= StIdle;
+      idle_q    <= 1'b1;
       err_rsp_q <= 1'b0;
     end else begin
       state_q   <= state_d;
+      idle_q    <= (state_d == StIdle);
       err_rsp_q <= accept_illegal;
     end
   end
@@ -221,6 +240,17 @@ module dl_data_router #(
   assign unused_rsp_src = ^reg_rsp_i.src;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_q == (state_q == StIdle))
+  else $error("dl_data_router: idle flop differs from the state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spm_gnt_i |-> spm_req_valid_o)
+  else $error("dl_data_router: scratchpad grant without a request");
+
+  // The shallow scratchpad decode agrees with the address map.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   core_req_valid_i |-> in_spm == (region == dl_pkg::RegionSpm))
+  else $error("dl_data_router: scratchpad decode differs from the address map");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
     {spm_rsp_valid_i, err_rsp_q, local_rsp, routed_rsp}
   ))
