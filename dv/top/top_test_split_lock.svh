@@ -8,15 +8,21 @@
 // watches every core's commits: entry = cycles from core 0's commit of tb_sl_enter (the call of
 // dl_split_enter, which writes the mode register) to its first commit of tb_sl_critical; back =
 // cycles from core 0's commit of tb_sl_exit (the call of dl_split_exit) to the last helper's
-// first commit in its thread (tb_sl_thread .. tb_sl_thread_end). It prints both figures and, for
+// first commit in its thread (tb_sl_thread_begin .. tb_sl_thread_end: with +sl_barrier the
+// thread resumes in its barrier wait, which it re-issues). It prints both figures and, for
 // a triple, fails above the requirements' targets (450 and 200 cycles). With +sl_barrier (the
 // program's SL_BARRIER build) every core but 0 first waits at barrier 0 (participants: every
-// core) with a 64-byte buffer on its stack; once a helper has been parked there for 20 cycles
-// the host starts a DMA copy of a pattern from fabric memory into that helper's buffer and
-// lets core 0 enter (its go word), so that the mode switch happens while the helper sleeps at
-// the barrier and the DMA writes its stack (requirements, corner cases). Checks: every core's
-// exit value (the critical section's sum, every kept register, the DMA buffer, the barrier
-// answers, the entry accepted), no fault output, the DMA descriptor's completion status OK, and
+// core) with a 64-byte buffer on its stack; once all of them have been parked there for 20
+// cycles the host pushes DMA descriptors that copy each waiting core's pattern from fabric
+// memory into its buffer (the helper h = member 1 of the group last, on channel 0, and again
+// and again until the group runs its section) and lets core 0 enter (its go word), so that the
+// mode switch happens while the helper sleeps at the barrier and the DMA writes its stack
+// (requirements, corner cases); each core's DMA word tells its thread that its DMA has ended.
+// Checks: every core's exit value (the critical section's sum, every kept register, the DMA
+// buffer, the barrier answers, the entry accepted), no fault output, every DMA descriptor's
+// completion status OK with its tag in push order, h's first descriptor pushed before h's helper
+// interrupt, DMA writes between that interrupt and the group's first instruction of the section
+// and one of h's descriptors ended after it (the corner case took place), and
 // at the end the mode register independent with no split-lock state and every SP register 0.
 class top_test_split_lock extends top_group_base;
   localparam int unsigned EntryTarget = 450;
@@ -24,6 +30,7 @@ class top_test_split_lock extends top_group_base;
   localparam logic [11:0] HmrSp0 = 12'h080;
   localparam logic [11:0] HmrSplitStatus = 12'h060;
   localparam logic [31:0] SlWords = 32'h100;
+  localparam logic [31:0] SlDmaRows = 32'd4;
 
   bit                 triple;
   bit                 barrier;
@@ -39,6 +46,20 @@ class top_test_split_lock extends top_group_base;
   longint             t_exit;
   longint             t_exit_write;
   longint             t_back       [MaxCores];
+  // the barrier and DMA case: the helper whose stack the corner case is about, the DMA
+  // descriptors pushed per channel with their tags, the cycles of the push of h's descriptor,
+  // of h's helper interrupt and of the end of h's descriptor
+  int unsigned        h;
+  int unsigned        dma_channels;
+  int unsigned        dma_expect   [4][$];
+  int unsigned        dma_left     [MaxCores];
+  bit                 dma_finished;
+  int unsigned        ch0_others;
+  longint             dma_words;
+  longint             t_dma_push;
+  longint             t_dma_last_push;
+  longint             t_hirq;
+  longint             t_dma_done;
 
   function new(top_cfg cfg);
     string kind;
@@ -53,6 +74,16 @@ class top_test_split_lock extends top_group_base;
     t_crit    = -1;
     t_exit    = -1;
     t_exit_write = -1;
+    t_dma_push = -1;
+    t_dma_last_push = -1;
+    dma_finished = 1'b0;
+    ch0_others = 0;
+    dma_words = 0;
+    foreach (dma_left[c]) dma_left[c] = 0;
+    t_hirq = -1;
+    t_dma_done = -1;
+    dma_channels = cfg.cfg.DmaChannels;
+    h = 0;
     foreach (t_back[c]) t_back[c] = -1;
   endfunction
 
@@ -89,40 +120,167 @@ class top_test_split_lock extends top_group_base;
     grpt.check(resp === 2'b00, $sformatf("page %0d +%h read: response %0d", page, offset, resp));
   endtask
 
-  // The barrier and DMA case: a helper parked at barrier 0, then the DMA into its stack buffer
-  // and core 0's go word.
+  // The barrier and DMA case. Once every core but 0 has been parked at barrier 0 for 20 cycles:
+  // one 1-row descriptor into the stack buffer of each of them but the helper h (channel i mod
+  // channels), then descriptors of SlDmaRows rows into h's buffer on channel 0, and core 0's go
+  // word. dma_feed keeps h's descriptors coming (at most one queued behind the active one) until
+  // the group runs the section, so that the DMA writes h's stack from before its helper
+  // interrupt through the lock at either preset's DMA rate, and then lets the rest drain.
   task barrier_dma();
-    int unsigned h;
-    logic [31:0] buf_addr;
     logic [1:0] resp;
     int unsigned parked;
-    logic [31:0] src;
+    int unsigned k;
     h      = triple ? triple_member(0, 1) : pair_member(0, 1);
     parked = 0;
     while (parked < 20 && env.ctrl.cycle < 200000) begin
+      bit all_parked;
       @(posedge env.ctrl.clk_core_i);
       #0.4;
-      parked = (acc_pending[h] > 0) ? parked + 1 : 0;
+      all_parked = 1'b1;
+      for (int unsigned c = 0; c < n; c++) begin
+        if (c != main_core && acc_pending[c] == 0) all_parked = 1'b0;
+      end
+      parked = all_parked ? parked + 1 : 0;
     end
-    grpt.check(parked >= 20, $sformatf("core %0d never parked at the barrier", h));
-    env.host.read32(cfg.slv_spm(cfg.spm_own(h) + SlWords + 32'h10), buf_addr, resp);
-    src = dl_pkg::FabricBase + 32'h000F_0000;
-    for (int unsigned i = 0; i < 16; i++) begin
-      logic [31:0] w;
-      w = 32'hB000_0000 + (32'(h) << 16) + 32'(i);
-      for (int b = 0; b < 4; b++) env.mem.image.write_byte(64'(src + 4 * i + b), w[8*b+:8]);
+    grpt.check(parked >= 20, "not every core but 0 parked at the barrier");
+    k = 0;
+    for (int unsigned i = 1; i <= n; i++) begin
+      int unsigned c;
+      c = (h + i) % n;  // h last
+      if (c == main_core) continue;
+      dma_stage(c, (c == h) ? SlDmaRows : 32'd1);
+      dma_push(c == h ? 0 : k % dma_channels, c);
+      if (c != h && k % dma_channels == 0) ch0_others++;
+      if (c == h) t_dma_push = env.ctrl.cycle;
+      k++;
     end
-    // the DMA document: staging SRC, DST, ROW_BYTES, ROWS, strides, then CH_PUSH of channel 0
+    env.host.write32(cfg.slv_spm(cfg.spm_own(main_core) + SlWords + 32'h14), 32'h1, resp);
+    $display("[cycle %0d] DMA into the stack buffers of cores 1 .. %0d started, core 0 goes",
+             env.ctrl.cycle, n - 1);
+    fork
+      watch_hirq();
+      dma_feed();
+    join_none
+  endtask
+
+  // The staging registers for a copy of core c's 64-byte pattern into its buffer, rows times
+  // (both strides 0); the pattern goes into fabric memory.
+  task dma_stage(int unsigned c, logic [31:0] rows);
+    logic [31:0] buf_addr;
+    logic [31:0] src;
+    logic [ 1:0] resp;
+    env.host.read32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'h10), buf_addr, resp);
+    grpt.check(resp === 2'b00 && buf_addr >= cfg.spm_own(0) &&
+               buf_addr + 64 <= dl_pkg::SpmBase + cfg.spm_bytes, $sformatf(
+               "core %0d's buffer address %h (response %0d)", c, buf_addr, resp));
+    src = dl_pkg::FabricBase + 32'h000F_0000 + 32'(64 * c);
+    for (int unsigned w = 0; w < 16; w++) begin
+      logic [31:0] word;
+      word = 32'hB000_0000 + (32'(c) << 16) + 32'(w);
+      for (int b = 0; b < 4; b++) env.mem.image.write_byte(64'(src + 4 * w + b), word[8*b+:8]);
+    end
+    // the DMA document: staging SRC, DST, ROW_BYTES, ROWS, strides
     host_write(dl_pkg::PageDma, 12'h010, src);
     host_write(dl_pkg::PageDma, 12'h014, buf_addr);
     host_write(dl_pkg::PageDma, 12'h018, 32'd64);
-    host_write(dl_pkg::PageDma, 12'h01C, 32'd1);
+    host_write(dl_pkg::PageDma, 12'h01C, rows);
     host_write(dl_pkg::PageDma, 12'h020, 32'd0);
     host_write(dl_pkg::PageDma, 12'h024, 32'd0);
-    host_write(dl_pkg::PageDma, 12'h104, 32'h1);
-    env.host.write32(cfg.slv_spm(cfg.spm_own(main_core) + SlWords + 32'h14), 32'h1, resp);
-    $display("[cycle %0d] DMA into core %0d's stack buffer %h started, core 0 goes",
-             env.ctrl.cycle, h, buf_addr);
+  endtask
+
+  // CH_PUSH of the staged descriptor with tag c; the tag is expected in that channel's order.
+  task dma_push(int unsigned ch, int unsigned c);
+    host_write(dl_pkg::PageDma, 12'h104 + 12'(32 * ch), 32'(c));
+    dma_expect[ch].push_back(c);
+    dma_left[c]++;
+  endtask
+
+  // h's helper interrupt at its slot; the completion events of channel 0 (after the others'
+  // descriptors there, each one of h's), and the DMA's scratchpad write words from h's helper
+  // interrupt to the section.
+  task watch_hirq();
+    int unsigned ch0_events;
+    ch0_events = 0;
+    while (!dma_finished) begin
+      @(posedge env.ctrl.clk_core_i);
+      #0.4;
+      if (t_hirq < 0 && inj.slot_in[h].irq.platform[dl_pkg::IrqPlatHelper] === 1'b1) begin
+        t_hirq = env.ctrl.cycle;
+      end
+      if (top_dma_vifs::dma.s_event_pulse[0] === 1'b1) begin
+        ch0_events++;
+        if (ch0_events > ch0_others) t_dma_done = env.ctrl.cycle;
+      end
+      if (t_hirq >= 0 && t_crit < 0) begin
+        for (int p = 0; p < 4; p++) dma_words += int'(top_dma_vifs::dma.s_spm_wr[p] === 1'b1);
+      end
+    end
+  endtask
+
+  // Every channel's completions in push order, each status OK with its tag, popped; h's
+  // descriptors pushed again (staging unchanged) while the section has not begun and nothing is
+  // queued on channel 0. A core's DMA word (+0x18) is set once its last descriptor has ended:
+  // its thread checks its buffer only then.
+  task dma_feed();
+    logic [31:0] value;
+    bit          left;
+    longint      limit;
+    limit = env.ctrl.cycle + 100000;
+    do begin
+      left = 1'b0;
+      for (int unsigned ch = 0; ch < dma_channels; ch++) begin
+        if (dma_expect[ch].size() == 0 && !(ch == 0 && t_crit < 0)) continue;
+        left = 1'b1;
+        // CH_STATUS: [11:8] QUEUED, [15:12] DONE_COUNT
+        host_read(dl_pkg::PageDma, 12'h10C + 12'(32 * ch), value);
+        for (int unsigned i = 0; i < 32'(value[15:12]); i++) dma_pop(ch);
+        if (ch == 0 && t_crit < 0 && value[11:8] == 4'd0) begin
+          dma_push(0, h);
+          t_dma_last_push = env.ctrl.cycle;
+        end
+      end
+    end while (left && env.ctrl.cycle < limit);
+    grpt.check(!left, "the DMA descriptors did not all end");
+    dma_word(h);
+    dma_finished = 1'b1;
+  endtask
+
+  task dma_pop(int unsigned ch);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    int unsigned c;
+    // CH_DONE_HEAD: [2:0] STATUS 1 (OK), [31:16] TAG
+    host_read(dl_pkg::PageDma, 12'h110 + 12'(32 * ch), value);
+    c = dma_expect[ch].pop_front();
+    grpt.check(value[2:0] === 3'd1 && value[31:16] === 16'(c), $sformatf(
+               "DMA channel %0d CH_DONE_HEAD %h, expected status OK, tag %0d", ch, value, c));
+    host_write(dl_pkg::PageDma, 12'h114 + 12'(32 * ch), 32'h1);
+    dma_left[c]--;
+    if (dma_left[c] == 0 && c != h) dma_word(c);
+  endtask
+
+  task dma_word(int unsigned c);
+    logic [1:0] resp;
+    env.host.write32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'h18), 32'h1, resp);
+    grpt.check(resp === 2'b00, $sformatf("DMA word of core %0d: response %0d", c, resp));
+  endtask
+
+  // After the run: the DMA ended, and the corner case took place: h's first descriptor was
+  // pushed before h's helper interrupt, the DMA wrote the scratchpad between that interrupt and
+  // the group's first instruction of the section, and one of h's descriptors ended after it.
+  task check_dma();
+    wait (dma_finished);
+    grpt.check(t_hirq >= 0 && t_dma_push >= 0 && t_dma_push < t_hirq, $sformatf(
+               "core %0d: DMA pushed in cycle %0d, helper interrupt in cycle %0d", h, t_dma_push,
+               t_hirq));
+    grpt.check(t_crit >= 0 && t_dma_done > t_crit && dma_words > 0, $sformatf(
+               {"core %0d's last DMA descriptor ended in cycle %0d, the section began in %0d, ",
+                "%0d DMA words written from the helper interrupt to then"}, h, t_dma_done,
+               t_crit, dma_words));
+    $display("%s", $sformatf(
+             {"core %0d: DMA from cycle %0d, helper interrupt %0d, section %0d, last push %0d, ",
+              "last end %0d, %0d DMA words written from the helper interrupt to the section"}, h,
+             t_dma_push, t_hirq, t_crit, t_dma_last_push, t_dma_done, dma_words));
   endtask
 
   virtual task body();
@@ -133,7 +291,7 @@ class top_test_split_lock extends top_group_base;
     string         barrier_name;
     for (int unsigned c = 0; c < n; c++) begin
       env.mon[c].sb.enabled = 1'b0;  // no Spike trace for this program
-      thread_lo[c] = env.prog_symbol(c, "tb_sl_thread");
+      thread_lo[c] = env.prog_symbol(c, "tb_sl_thread_begin");
       thread_hi[c] = env.prog_symbol(c, "tb_sl_thread_end");
     end
     pc_enter = env.prog_symbol(main_core, "tb_sl_enter");
@@ -152,13 +310,22 @@ class top_test_split_lock extends top_group_base;
         if (!env.in_reset && env.ctrl.rst_n === 1'b1) count_accesses();
       end
     join_none
-    // the programs' flag words start at 0 (the scratchpad's initial state is undefined)
+    // the programs' flag words start at 0 (the scratchpad's initial state is undefined); the
+    // cores write them, and without a Spike trace the host scoreboard's model cannot know what
+    // they write: it forgets them once the host's zeros are in
     for (int unsigned c = 0; c < n; c++) begin
-      for (int unsigned w = 0; w < 6; w++) begin
+      for (int unsigned w = 0; w < 7; w++) begin
         logic [1:0] resp;
         env.host.write32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'(4 * w)), 32'h0, resp);
         grpt.check(resp === 2'b00, $sformatf("flag word %0d of core %0d: response %0d", w, c,
                                              resp));
+      end
+    end
+    repeat (2) @(posedge env.ctrl.clk_core_i);
+    for (int unsigned c = 0; c < n; c++) begin
+      for (int unsigned b = 0; b < 6 * 4; b++) begin
+        dl_cluster_model_spm_forget(env.host_sb.model,
+                                    env.host_sb.spm_offset(cfg.spm_own(c) + SlWords) + int'(b));
       end
     end
     if (barrier) host_write(dl_pkg::PageEvent, 12'h100, 32'((64'(1) << n) - 1));
@@ -200,12 +367,7 @@ class top_test_split_lock extends top_group_base;
                  "independent to triple took %0d cycles", t_crit - t_enter));
       grpt.check(back <= BackTarget, $sformatf("back to independent took %0d cycles", back));
     end
-    if (barrier) begin
-      // CH_DONE_HEAD: [2:0] STATUS 1 (OK), [31:16] TAG 1
-      host_read(dl_pkg::PageDma, 12'h110, value);
-      grpt.check(value[2:0] === 3'd1 && value[31:16] === 16'd1, $sformatf(
-                 "DMA channel 0 CH_DONE_HEAD %h, expected status OK, tag 1", value));
-    end
+    if (barrier) check_dma();
     hmr_expect("mode register at the end", triple ? HmrTripleMode0 : HmrPairMode0, 32'h0,
                32'h0000_0033);
     hmr_expect("SPLIT_STATUS at the end", HmrSplitStatus, 32'h0);

@@ -6,19 +6,20 @@
 # ready word; with SL_BARRIER also the test bench's go word), calls dl_split_enter on its mode
 # register (tb_sl_enter), runs the critical section as the group (tb_sl_critical: a sum that it
 # checks), calls dl_split_exit (tb_sl_exit), sets its exited word and waits for every other core's
-# done word. Every other core runs its own thread (tb_sl_thread .. tb_sl_thread_end): s2 .. s11
-# hold constants of its own, s1 a running sum, until the exited word is set and at least
-# SL_MIN_ITERS iterations ran; it then checks s2 .. s11, which a helper's state save and reload
-# must keep. With SL_BARRIER a helper first waits at barrier 0 (BAR_WAIT, blocking; the test bench
-# makes the participants the helper and core 0) with a 64-byte buffer on its stack that the DMA
-# fills while it sleeps; the helper interrupt withdraws the wait (retry value), the thread
-# re-issues it after its reload, core 0 arrives after the exit, and the helper then checks the
-# buffer against the DMA's source pattern. Every core ends through tohost: 1 pass, or a failure
-# code (2 the critical section's sum, 3 a kept register, 4 the DMA buffer, 5 the entry was
-# refused, 6 a barrier error).
+# done word. Every other core runs its own thread (tb_sl_thread_begin .. tb_sl_thread_end, the
+# loop from tb_sl_thread on): s2 .. s11 hold constants of its own, s1 a running sum, until the
+# exited word is set and at least SL_MIN_ITERS iterations ran; it then checks s2 .. s11, which a
+# helper's state save and reload must keep. With SL_BARRIER every other core first waits at
+# barrier 0 (BAR_WAIT, blocking; the test bench makes every core a participant) with a 64-byte
+# buffer on its stack that the DMA fills while it sleeps; a helper's helper interrupt withdraws
+# its wait (retry value) and the thread re-issues it after the reload; core 0 arrives after the
+# exit; every other core then waits for its DMA word and checks its buffer against the DMA's
+# source pattern for it. Every core ends through tohost: 1 pass, or a failure code (2 the
+# critical section's sum, 3 a kept register, 4 the DMA buffer, 5 the entry was refused, 6 a
+# barrier error); a thread sets its done word on a failure too.
 # Words of a core's region, from +0x100 (the test bench zeroes them before the cores start):
 # +0x00 ready, +0x04 done, +0x08 exited (core 0), +0x0C the thread's sum, +0x10 the buffer's
-# address, +0x14 go (written by the test bench).
+# address, +0x14 go and +0x18 the DMA into the buffer has ended (both written by the test bench).
 #include "dl_cluster_regs.h"
 
   .option arch, +zicsr
@@ -42,6 +43,7 @@
 #define OFF_SUM 0x0C
 #define OFF_BUF 0x10
 #define OFF_GO 0x14
+#define OFF_DMA 0x18
 #define BAR_WAIT0 (DL_CORE_PERIPH_BASE + 0x3000 + 0x108)
 #define SL_RETRY (-1)
 
@@ -55,6 +57,7 @@ _sl_reset:
   .globl tb_sl_enter
   .globl tb_sl_critical
   .globl tb_sl_exit
+  .globl tb_sl_thread_begin
   .globl tb_sl_thread
   .globl tb_sl_thread_end
 main:
@@ -164,13 +167,15 @@ thread:
   li t0, SL_MINE
   li t1, 1
   sw t1, OFF_READY(t0)
+  # from here on the thread may take its helper interrupt and resume after the reload
+tb_sl_thread_begin:
 #ifdef SL_BARRIER
   li t0, BAR_WAIT0
 8:
   lw t1, 0(t0)
   li t2, SL_RETRY
   beq t1, t2, 8b
-  bnez t1, barrier_fail
+  bnez t1, thread_barrier_fail
 #endif
 tb_sl_thread:
   xor t0, s1, s0
@@ -203,7 +208,12 @@ tb_sl_thread_end:
   li t0, 0xB0000 + CORE_ID
   bne s11, t0, kept_fail
 #ifdef SL_BARRIER
-  # the DMA's pattern: word i = 0xB000_0000 + CORE_ID << 16 + i
+  # once the test bench has seen every DMA descriptor into this buffer end (its DMA word), the
+  # DMA's pattern: word i = 0xB000_0000 + CORE_ID << 16 + i
+  li t0, SL_MINE
+10:
+  lw t1, OFF_DMA(t0)
+  beqz t1, 10b
   li t1, 0
 9:
   sh2add t0, t1, sp
@@ -222,11 +232,23 @@ tb_sl_thread_end:
   sw t1, OFF_DONE(t0)
   li a0, 1
   j finish
+  # the thread's failures: the buffer leaves the stack before finish returns through it, and
+  # the done word is set all the same, so that core 0 ends and the exit value names the failure
 kept_fail:
   li a0, 3
-  j finish
+  j thread_fail
 buffer_fail:
   li a0, 4
+  j thread_fail
+thread_barrier_fail:
+  li a0, 6
+thread_fail:
+#ifdef SL_BARRIER
+  addi sp, sp, 64
+#endif
+  li t0, SL_MINE
+  li t1, 1
+  sw t1, OFF_DONE(t0)
   j finish
 
 finish:
