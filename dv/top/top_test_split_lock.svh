@@ -30,7 +30,7 @@ class top_test_split_lock extends top_group_base;
   localparam logic [11:0] HmrSp0 = 12'h080;
   localparam logic [11:0] HmrSplitStatus = 12'h060;
   localparam logic [31:0] SlWords = 32'h100;
-  localparam logic [31:0] SlDmaRows = 32'd4;
+  localparam logic [31:0] SlDmaRows = 32'd8;
 
   bit                 triple;
   bit                 barrier;
@@ -279,8 +279,9 @@ class top_test_split_lock extends top_group_base;
                t_crit, dma_words));
     $display("%s", $sformatf(
              {"core %0d: DMA from cycle %0d, helper interrupt %0d, section %0d, last push %0d, ",
-              "last end %0d, %0d DMA words written from the helper interrupt to the section"}, h,
-             t_dma_push, t_hirq, t_crit, t_dma_last_push, t_dma_done, dma_words));
+              "last end %0d, %0d DMA words written from the helper interrupt to the section; ",
+              "exit %0d"}, h, t_dma_push, t_hirq, t_crit, t_dma_last_push, t_dma_done, dma_words,
+             t_exit));
   endtask
 
   virtual task body();
