@@ -834,5 +834,11 @@ inputs tied to 0 in the cluster), on this branch after its last merge of main:
   missing SP and split-status registers; the board-mgmt entry exceeds the 450 cycles that the
   test also applies there). That run found a member receiving the answer to a fetch that only
   the main core had sent (the core's fetch assertion), fixed by the forced kill at the lock.
-  ``test_top_sl_barrier_dma`` needs the event unit and was not run.
+* With the event unit and the recovery unit wired (this branch): ``test_top_sl_barrier_dma``
+  passes (a triple entered while every other core waits at barrier 0 and the DMA writes their
+  stack buffers: the helpers' waits withdrawn by the helper interrupts and re-issued after the
+  reload, the other cores' waits kept through the group, while the helpers are no effective
+  participants of the barrier);
+  ``test_top_sl_barrier_dma_bm`` passes every functional check and misses only the way back's
+  200 cycles (*Known issues*).
 * Not run: synthesis.

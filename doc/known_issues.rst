@@ -119,13 +119,25 @@ top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch
                                 which the drain waits for (entries in the replay log at the
                                 release). With the hold from the cycle after the trigger it
                                 would be the pair's 24.
-top_sl_barrier_dma,             The scenario hangs: the helper parks at barrier 0, the DMA into
-top_sl_barrier_dma_bm           its stack buffer starts and core 0 requests the entry, and no
-                                core reaches its end before the 200,000-cycle watchdog (the host
-                                scoreboard also reads the flag word the cores should have
-                                written as 0). Not analysed: test program or design (the
-                                withdraw of the helper's barrier wait by the helper interrupt
-                                and the re-issue after the reload are the likely place).
+top_sl_barrier_dma_bm           Target missed at board-mgmt only: back to independent 248
+                                cycles (``test_top_sl_barrier_dma_bm``; the test applies the
+                                200-cycle target, which the requirements measure at
+                                flow-offload, to the board-mgmt triple too); every functional
+                                check passes, and the flow-offload case
+                                (``top_sl_barrier_dma``) passes with 248 / 179. By a waveform
+                                of the run: at the exit the main slot's L0 prefetches the lines
+                                after ``dl_split_exit`` and each returning helper's L0
+                                prefetches the line after its boot line; the helpers' demand
+                                misses of ``_start`` park in the L1 (both refill MSHRs busy),
+                                the park buffer is then full, and each prefetch waiting in the
+                                lookup stage takes the next MSHR that frees ahead of the parked
+                                older demands (the L1 document's in-order allocation does not
+                                hold while the park buffer is full): each helper's first
+                                instruction comes about 66 cycles after its clear, two refills
+                                later than its own miss would need. The plain board-mgmt switch
+                                (``sl_mode_switch_triple_bm``, the routines at other line
+                                offsets) measures 185. The fix belongs to the L1 (parked
+                                demands ahead of a stalled lookup for a freed MSHR).
 top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency) with
                                 every source row 3 bytes past a beat boundary writes 3.341 words per
                                 core cycle into the scratchpad, below the 3.5 target (``make
@@ -350,10 +362,10 @@ Weaknesses
   program has its handler), backup upsets of register words and
   upsets of backup words outside a sequence (the tests upset PC and machine-state words of the
   frozen set during the drain), lock sequences, the split of a held group after an
-  uncorrectable word, an abort of a split-lock entry. The work-queue and barrier tests
-  (rec_wq_pop, sl_barrier_dma) were written from the specifications and have not run to their
-  end (their units are not on this branch). The split-lock test compares no commit trace with
-  Spike (its checks are the programs' own and the measurement points).
+  uncorrectable word, an abort of a split-lock entry. The split-lock test compares no commit
+  trace with Spike (its checks are the programs' own and the measurement points); in its
+  barrier case the cores' flag words are unknown to the host scoreboard's model once the cores
+  start (forgotten after the host zeroes them).
 * Recovery model decisions where the rapid recovery document leaves room (to be confirmed in the
   document): GROUP_CAUSE after a restart holds the second mismatch's code
   (``FaultRecoveryAgain``); GROUP_STATE's restart count stays at 3 when the fourth second

@@ -85,8 +85,9 @@ A second fault hits the same group during recovery          rec_second_fault,
                                                             rec_second_fault_triple_bm,
                                                             rec_restart_limit_bm
 A mode switch while a helper sleeps at a barrier and the    sl_barrier_dma, sl_barrier_dma_bm
-DMA writes its stack                                        (expected failures: Known
-                                                            issues)
+DMA writes its stack                                        (the board-mgmt one an expected
+                                                            failure on the 200-cycle way
+                                                            back: Known issues)
 An LR/SC reservation spans a recovery                       rec_lrsc, rec_lrsc_triple_bm;
                                                             spm_random covers the reservation
                                                             clear input
@@ -409,10 +410,19 @@ helper reload                                          ``make perf_top_mode_swit
                                                        registers and split-lock state 0 at
                                                        the end
 Mode switch while a helper sleeps at a barrier and     sl_barrier_dma, sl_barrier_dma_bm:
-the DMA writes its stack                               barrier wait withdrawn by the helper
-                                                       interrupt and re-issued after the
-                                                       reload, DMA completion OK and its data
-                                                       in the helper's stack buffer
+the DMA writes its stack                               every core but 0 parked at barrier 0;
+                                                       the helper's wait withdrawn by its
+                                                       helper interrupt and re-issued after
+                                                       the reload, the others' waits kept
+                                                       through the group; DMA descriptors
+                                                       into every waiting core's stack
+                                                       buffer, the helper's pushed before its
+                                                       helper interrupt and kept coming until
+                                                       the section (DMA words written in
+                                                       between and one ending after it,
+                                                       checked); every completion OK with its
+                                                       tag in order, every buffer's data, the
+                                                       entry and back figures
 =====================================================  ========================================
 
 Common cells

@@ -39,20 +39,20 @@ class top_test_split_lock extends top_group_base;
   logic        [31:0] pc_enter;
   logic        [31:0] pc_crit;
   logic        [31:0] pc_exit;
-  logic        [31:0] thread_lo    [MaxCores];
-  logic        [31:0] thread_hi    [MaxCores];
+  logic        [31:0] thread_lo       [MaxCores];
+  logic        [31:0] thread_hi       [MaxCores];
   longint             t_enter;
   longint             t_crit;
   longint             t_exit;
   longint             t_exit_write;
-  longint             t_back       [MaxCores];
+  longint             t_back          [MaxCores];
   // the barrier and DMA case: the helper whose stack the corner case is about, the DMA
   // descriptors pushed per channel with their tags, the cycles of the push of h's descriptor,
   // of h's helper interrupt and of the end of h's descriptor
   int unsigned        h;
   int unsigned        dma_channels;
-  int unsigned        dma_expect   [4][$];
-  int unsigned        dma_left     [MaxCores];
+  int unsigned        dma_expect      [       4] [$];
+  int unsigned        dma_left        [MaxCores];
   bit                 dma_finished;
   int unsigned        ch0_others;
   longint             dma_words;
@@ -169,9 +169,10 @@ class top_test_split_lock extends top_group_base;
     logic [31:0] buf_addr;
     logic [31:0] src;
     logic [ 1:0] resp;
+    bit          in_spm;
     env.host.read32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'h10), buf_addr, resp);
-    grpt.check(resp === 2'b00 && buf_addr >= cfg.spm_own(0) &&
-               buf_addr + 64 <= dl_pkg::SpmBase + cfg.spm_bytes, $sformatf(
+    in_spm = buf_addr >= dl_pkg::SpmBase && buf_addr + 64 <= dl_pkg::SpmBase + cfg.spm_bytes;
+    grpt.check(resp === 2'b00 && in_spm, $sformatf(
                "core %0d's buffer address %h (response %0d)", c, buf_addr, resp));
     src = dl_pkg::FabricBase + 32'h000F_0000 + 32'(64 * c);
     for (int unsigned w = 0; w < 16; w++) begin
@@ -222,9 +223,9 @@ class top_test_split_lock extends top_group_base;
   // queued on channel 0. A core's DMA word (+0x18) is set once its last descriptor has ended:
   // its thread checks its buffer only then.
   task dma_feed();
-    logic [31:0] value;
-    bit          left;
-    longint      limit;
+    logic   [31:0] value;
+    bit            left;
+    longint        limit;
     limit = env.ctrl.cycle + 100000;
     do begin
       left = 1'b0;
@@ -247,7 +248,6 @@ class top_test_split_lock extends top_group_base;
 
   task dma_pop(int unsigned ch);
     logic [31:0] value;
-    logic [ 1:0] resp;
     int unsigned c;
     // CH_DONE_HEAD: [2:0] STATUS 1 (OK), [31:16] TAG
     host_read(dl_pkg::PageDma, 12'h110 + 12'(32 * ch), value);
@@ -269,19 +269,27 @@ class top_test_split_lock extends top_group_base;
   // pushed before h's helper interrupt, the DMA wrote the scratchpad between that interrupt and
   // the group's first instruction of the section, and one of h's descriptors ended after it.
   task check_dma();
+    string report;
+    bit    dma_first;
+    bit    dma_through;
     wait (dma_finished);
-    grpt.check(t_hirq >= 0 && t_dma_push >= 0 && t_dma_push < t_hirq, $sformatf(
-               "core %0d: DMA pushed in cycle %0d, helper interrupt in cycle %0d", h, t_dma_push,
-               t_hirq));
-    grpt.check(t_crit >= 0 && t_dma_done > t_crit && dma_words > 0, $sformatf(
-               {"core %0d's last DMA descriptor ended in cycle %0d, the section began in %0d, ",
-                "%0d DMA words written from the helper interrupt to then"}, h, t_dma_done,
-               t_crit, dma_words));
-    $display("%s", $sformatf(
-             {"core %0d: DMA from cycle %0d, helper interrupt %0d, section %0d, last push %0d, ",
-              "last end %0d, %0d DMA words written from the helper interrupt to the section; ",
-              "exit %0d"}, h, t_dma_push, t_hirq, t_crit, t_dma_last_push, t_dma_done, dma_words,
-             t_exit));
+    report = $sformatf(
+      "core %0d: DMA from cycle %0d, helper interrupt %0d, section %0d, ",
+      h,
+      t_dma_push,
+      t_hirq,
+      t_crit
+    );
+    report = {
+      report,
+      $sformatf("last push %0d, last end %0d, exit %0d, ", t_dma_last_push, t_dma_done, t_exit)
+    };
+    report = {report, $sformatf("%0d DMA words from the interrupt to the section", dma_words)};
+    dma_first = t_hirq >= 0 && t_dma_push >= 0 && t_dma_push < t_hirq;
+    dma_through = t_crit >= 0 && t_dma_done > t_crit && dma_words > 0;
+    grpt.check(dma_first, {"the DMA did not start before the helper interrupt: ", report});
+    grpt.check(dma_through, {"the DMA did not write through the entry: ", report});
+    $display("%s", report);
   endtask
 
   virtual task body();
@@ -312,21 +320,21 @@ class top_test_split_lock extends top_group_base;
       end
     join_none
     // the programs' flag words start at 0 (the scratchpad's initial state is undefined); the
-    // cores write them, and without a Spike trace the host scoreboard's model cannot know what
-    // they write: it forgets them once the host's zeros are in
+    // cores write the first six, and without a Spike trace the host scoreboard's model cannot
+    // know what they write: it forgets those once the host's zeros are in
     for (int unsigned c = 0; c < n; c++) begin
       for (int unsigned w = 0; w < 7; w++) begin
         logic [1:0] resp;
         env.host.write32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'(4 * w)), 32'h0, resp);
-        grpt.check(resp === 2'b00, $sformatf("flag word %0d of core %0d: response %0d", w, c,
-                                             resp));
+        grpt.check(resp === 2'b00, $sformatf("flag word %0d of core %0d: %0d", w, c, resp));
       end
     end
     repeat (2) @(posedge env.ctrl.clk_core_i);
     for (int unsigned c = 0; c < n; c++) begin
+      int flags;
+      flags = env.host_sb.spm_offset(cfg.spm_own(c) + SlWords);
       for (int unsigned b = 0; b < 6 * 4; b++) begin
-        dl_cluster_model_spm_forget(env.host_sb.model,
-                                    env.host_sb.spm_offset(cfg.spm_own(c) + SlWords) + int'(b));
+        dl_cluster_model_spm_forget(env.host_sb.model, flags + int'(b));
       end
     end
     if (barrier) host_write(dl_pkg::PageEvent, 12'h100, 32'((64'(1) << n) - 1));
