@@ -533,3 +533,12 @@ What has been run
   sequence on the unit alone and a program on the cluster (every core parked at a barrier with
   its clock gated, a chain of event waits through the alias page, a read withdrawn by a timer
   interrupt) outside the repository; these are not make targets and are no verification.
+* Since then the top-level tests ``top_event*`` verify the unit against its models (*Test
+  plan*, Top level). ``top_sl_barrier_dma`` and ``_bm`` (*Test plan*, Rapid recovery and
+  split-lock) run a split-lock entry while every core but the main one waits at barrier 0: each
+  helper's parked wait is withdrawn by its helper interrupt (the slot's ``wake``) with the retry
+  value and re-issued by its thread after the reload, the other cores' waits (flow-offload)
+  stay parked through the group (the helpers leave the effective participant mask and no
+  arrival completes it), and the barrier completes once the main core arrives after the exit;
+  both runs pass these checks (the board-mgmt one stands as an expected failure on its way-back
+  figure only).
