@@ -124,20 +124,20 @@ top_sl_barrier_dma_bm           Target missed at board-mgmt only: back to indepe
                                 200-cycle target, which the requirements measure at
                                 flow-offload, to the board-mgmt triple too); every functional
                                 check passes, and the flow-offload case
-                                (``top_sl_barrier_dma``) passes with 248 / 179. By a waveform
-                                of the run: at the exit the main slot's L0 prefetches the lines
-                                after ``dl_split_exit`` and each returning helper's L0
-                                prefetches the line after its boot line; the helpers' demand
-                                misses of ``_start`` park in the L1 (both refill MSHRs busy),
-                                the park buffer is then full, and each prefetch waiting in the
-                                lookup stage takes the next MSHR that frees ahead of the parked
-                                older demands (the L1 document's in-order allocation does not
-                                hold while the park buffer is full): each helper's first
-                                instruction comes about 66 cycles after its clear, two refills
-                                later than its own miss would need. The plain board-mgmt switch
-                                (``sl_mode_switch_triple_bm``, the routines at other line
+                                (``top_sl_barrier_dma``) passes (entry 246, back 176 cycles).
+                                By a waveform of the run: at the exit board-mgmt's two L1
+                                refill MSHRs are busy (the main slot's L0 prefetching the lines
+                                after ``dl_split_exit``), so both helpers' demand misses of
+                                ``_start`` park and fill the two-entry park buffer; each
+                                helper's next-line prefetch then waits in the lookup stage and
+                                takes the next MSHR that frees, ahead of the parked older
+                                demands (the L1 document's in-order allocation does not hold
+                                while the park buffer is full). Each helper's first instruction
+                                comes about 66 cycles after its clear, two refills later than
+                                its own miss needs. The plain board-mgmt switch
+                                (``sl_mode_switch_triple_bm``, the same routines at other line
                                 offsets) measures 185. The fix belongs to the L1 (parked
-                                demands ahead of a stalled lookup for a freed MSHR).
+                                demands served before a stalled lookup when an MSHR frees).
 top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric-cycle latency) with
                                 every source row 3 bytes past a beat boundary writes 3.341 words per
                                 core cycle into the scratchpad, below the 3.5 target (``make
