@@ -128,13 +128,14 @@ top_sl_barrier_dma_bm           Target missed at board-mgmt only: back to indepe
                                 By a waveform of the run: at the exit board-mgmt's two L1
                                 refill MSHRs are busy (the main slot's L0 prefetching the lines
                                 after ``dl_split_exit``), so both helpers' demand misses of
-                                ``_start`` park and fill the two-entry park buffer; each
-                                helper's next-line prefetch then waits in the lookup stage and
-                                takes the next MSHR that frees, ahead of the parked older
-                                demands (the L1 document's in-order allocation does not hold
-                                while the park buffer is full). Each helper's first instruction
-                                comes about 66 cycles after its clear, two refills later than
-                                its own miss needs. The plain board-mgmt switch
+                                ``_start`` park and fill the two-entry park buffer; the
+                                helpers' next-line prefetches and the main slot's next one then
+                                wait in turn in the lookup stage and take the next three MSHRs
+                                that free, ahead of the parked older demands (the L1 document's
+                                in-order allocation does not hold while the park buffer is
+                                full). Each helper's first instruction comes about 66 cycles
+                                after its clear, two to three refills later than its own miss
+                                needs. The plain board-mgmt switch
                                 (``sl_mode_switch_triple_bm``, the same routines at other line
                                 offsets) measures 185. The fix belongs to the L1 (parked
                                 demands served before a stalled lookup when an MSHR frees).
