@@ -540,5 +540,5 @@ What has been run
   value and re-issued by its thread after the reload, the other cores' waits (flow-offload)
   stay parked through the group (the helpers leave the effective participant mask and no
   arrival completes it), and the barrier completes once the main core arrives after the exit;
-  both runs pass these checks (the board-mgmt one stands as an expected failure on its way-back
-  figure only).
+  both runs pass these checks (the board-mgmt one stands as an expected failure on its
+  mode-switch figures only).

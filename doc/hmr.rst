@@ -839,6 +839,6 @@ inputs tied to 0 in the cluster), on this branch after its last merge of main:
   stack buffers: the helpers' waits withdrawn by the helper interrupts and re-issued after the
   reload, the other cores' waits kept through the group, while the helpers are no effective
   participants of the barrier);
-  ``test_top_sl_barrier_dma_bm`` passes every functional check and misses only the way back's
-  200 cycles (*Known issues*).
+  ``test_top_sl_barrier_dma_bm`` passes every functional check and misses the 450 / 200-cycle
+  figures, which it applies at board-mgmt too (*Known issues*).
 * Not run: synthesis.

@@ -119,26 +119,32 @@ top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch
                                 which the drain waits for (entries in the replay log at the
                                 release). With the hold from the cycle after the trigger it
                                 would be the pair's 24.
-top_sl_barrier_dma_bm           Target missed at board-mgmt only: back to independent 248
-                                cycles (``test_top_sl_barrier_dma_bm``; the test applies the
-                                200-cycle target, which the requirements measure at
-                                flow-offload, to the board-mgmt triple too); every functional
-                                check passes, and the flow-offload case
+top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the test applies
+                                there too (the requirements measure them at flow-offload):
+                                independent to triple 453 cycles (target 450), back 225
+                                (target 200), ``test_top_sl_barrier_dma_bm`` after the merge of
+                                the DMA's read credit (before it: 346 and 248); every
+                                functional check passes, and the flow-offload case
                                 (``top_sl_barrier_dma``) passes (entry 246, back 176 cycles).
-                                By a waveform of the run: at the exit board-mgmt's two L1
-                                refill MSHRs are busy (the main slot's L0 prefetching the lines
-                                after ``dl_split_exit``), so both helpers' demand misses of
-                                ``_start`` park and fill the two-entry park buffer; the
-                                helpers' next-line prefetches and the main slot's next one then
-                                wait in turn in the lookup stage and take the next three MSHRs
-                                that free, ahead of the parked older demands (the L1 document's
-                                in-order allocation does not hold while the park buffer is
-                                full). Each helper's first instruction comes about 66 cycles
-                                after its clear, two to three refills later than its own miss
-                                needs. The plain board-mgmt switch
-                                (``sl_mode_switch_triple_bm``, the same routines at other line
-                                offsets) measures 185. The fix belongs to the L1 (parked
-                                demands served before a stalled lookup when an MSHR frees).
+                                Entry: the DMA that the test keeps writing the helper's stack
+                                through the entry now has up to four read bursts outstanding
+                                and shares board-mgmt's 64-bit master port with the helpers'
+                                cold fetches of the trap entry and the save (not probed after
+                                the merge). Back, by a waveform of the run before the merge: at
+                                the exit board-mgmt's two L1 refill MSHRs are busy (the main
+                                slot's L0 prefetching the lines after ``dl_split_exit``), so
+                                both helpers' demand misses of ``_start`` park and fill the
+                                two-entry park buffer; the helpers' next-line prefetches and
+                                the main slot's next one then wait in turn in the lookup stage
+                                and take the next three MSHRs that free, ahead of the parked
+                                older demands (the L1 document's in-order allocation does not
+                                hold while the park buffer is full). Each helper's first
+                                instruction comes about 66 cycles after its clear, two to
+                                three refills later than its own miss needs. The plain
+                                board-mgmt switch (``sl_mode_switch_triple_bm``, no DMA, the
+                                routines at other line offsets) measures 298 and 185. The fix
+                                of the way back belongs to the L1 (parked demands served
+                                before a stalled lookup when an MSHR frees).
 top_debug_held,                 The test makes a pair held by upsetting its helper's output for a
 top_debug_held_bm               cycle, written when a mismatching pair stayed held for good; the
                                 recovery unit now rolls the pair back and releases it 24 cycles

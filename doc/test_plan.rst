@@ -86,8 +86,8 @@ A second fault hits the same group during recovery          rec_second_fault,
                                                             rec_restart_limit_bm
 A mode switch while a helper sleeps at a barrier and the    sl_barrier_dma, sl_barrier_dma_bm
 DMA writes its stack                                        (the board-mgmt one an expected
-                                                            failure on the 200-cycle way
-                                                            back: Known issues)
+                                                            failure on its mode-switch
+                                                            figures: Known issues)
 An LR/SC reservation spans a recovery                       rec_lrsc, rec_lrsc_triple_bm;
                                                             spm_random covers the reservation
                                                             clear input

@@ -141,7 +141,7 @@ $(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
   +sl_kind=triple +sl_barrier,sl_barrier))
 $(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
   +sl_kind=triple +sl_barrier,sl_barrier))
-# The board-mgmt barrier case misses the 200-cycle way back, which it applies at board-mgmt too
+# The board-mgmt barrier case misses the mode-switch figures, which it applies at board-mgmt too
 # (doc/known_issues.rst).
 XFAIL += top_sl_barrier_dma_bm
 
