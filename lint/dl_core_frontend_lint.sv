@@ -19,6 +19,7 @@ module dl_core_frontend_lint #(
   input dl_pkg::dl_fetch_rsp_t fetch_rsp_i,
   output dl_core_pkg::fe_instr_t [1:0] instr_o,
   input logic [1:0] issue_i,
+  input logic issue_stall_i,
   input dl_core_pkg::redirect_t redirect_i,
   input dl_core_pkg::bp_update_t bp_update_i
 );
@@ -44,6 +45,7 @@ module dl_core_frontend_lint #(
     .fetch_rsp_i      (fetch_rsp_i),
     .instr_o          (instr_o),
     .issue_i          (issue_i),
+    .issue_stall_i    (issue_stall_i),
     .redirect_i       (redirect_i),
     .bp_update_i      (bp_update_i)
   );

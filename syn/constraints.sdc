@@ -41,8 +41,10 @@
 #     port budgets do not add up along that path, so the ports on it get arrival budgets that
 #     do, in ps after the clock edge: the request out of the core by 300, out of dl_hmr by 500,
 #     into the arbiter by 650; the grant out of the arbiter by 1350, out of the data router by
-#     1425, into the core by 1500; the core has the rest of the cycle. Each unit top that has
-#     such a port is timed against its budget instead of 30 %.
+#     1425, into the core by 1500; the core has the rest of the cycle. The core's hold and
+#     clear inputs gate its request as its last gate (no request may leave a held core); they
+#     come from dl_hmr's registers through a few gates and are budgeted into the core by 200.
+#     Each unit top that has such a port is timed against its budget instead of 30 %.
 # No other exception: no false or multicycle path inside a clock domain.
 
 set clk_core_period   2500
@@ -110,7 +112,7 @@ if {[llength $fabric_outputs] > 0} {
 # at its budget; an output must be settled by its budget (output delay = period - budget). The
 # unit comes from SYN_UNIT (make synth) or DESIGN_NICKNAME (the flow).
 set grant_loop_budgets {
-  dl_core        {in  {data_gnt_i 1500}
+  dl_core        {in  {data_gnt_i 1500 hold_i 200 clear_i 200}
                   out {data_req_valid_o 300 data_req_o* 300}}
   dl_data_router {in  {core_req_valid_i 500 core_req_i* 500 spm_gnt_i 1350}
                   out {spm_req_valid_o 650 spm_req_o* 650 core_gnt_o 1425}}

@@ -29,6 +29,7 @@ module tb_core_frontend #(
     .fetch_rsp_i      (vif.rsp),
     .instr_o          (vif.instr),
     .issue_i          (vif.issue),
+    .issue_stall_i    (1'b0),
     .redirect_i       (vif.redirect),
     .bp_update_i      (vif.bp_update)
   );

@@ -1,5 +1,7 @@
 rtl/core/dl_core_pkg.sv
 rtl/core/dl_core_backend_pkg.sv
+rtl/core/dl_core_late_sel.sv
+rtl/core/dl_core_late_gate.sv
 rtl/core/dl_core_rvc_expand.sv
 rtl/core/dl_core_btb.sv
 rtl/core/dl_core_bht.sv

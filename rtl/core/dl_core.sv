@@ -81,7 +81,8 @@ module dl_core #(
   // ---------------------------------------------------------------------------------------------
 
   fe_instr_t             [             1:0]       fe_instr;
-  logic                  [             1:0]       issue;
+  logic                  [             1:0]       issue;  // offered by ID, taken unless ex_stall
+  logic                  [             1:0]       issue_taken;
   redirect_t                                      redirect;
   bp_update_t                                     bp_update;
   ex_instr_t             [             1:0]       ex_instr;
@@ -203,6 +204,7 @@ module dl_core #(
     .fetch_rsp_i      (fetch_rsp_i),
     .instr_o          (fe_instr),
     .issue_i          (issue),
+    .issue_stall_i    (ex_stall),
     .redirect_i       (redirect),
     .bp_update_i      (bp_update)
   );
@@ -256,6 +258,10 @@ module dl_core #(
     .ev_load_use_o    (ev_load_use),
     .ev_fetch_miss_o  (ev_fetch_miss)
   );
+
+  // The late stall (from the scratchpad grant) is applied last; what follows it here is one or
+  // two gates in front of a register.
+  assign issue_taken = ex_stall ? 2'b00 : issue;
 
   // Register file: read port 0 serves the debug module while halted; the restore port, then
   // the debug module, then WB own write port 0.
@@ -430,7 +436,7 @@ module dl_core #(
       refill_after_mispredict_q <= 1'b0;
     end else if (ev_mispredict) begin
       refill_after_mispredict_q <= 1'b1;
-    end else if (issue[0]) begin
+    end else if (issue_taken[0]) begin
       refill_after_mispredict_q <= 1'b0;
     end
   end
@@ -511,7 +517,7 @@ module dl_core #(
     .step_active_o  (step_active),
     .single_only_o  (single_only),
     .issue_block_o  (issue_block),
-    .issued_i       (issue[0] || trap),
+    .issued_i       (issue_taken[0] || trap),
     .pipe_empty_i   (pipe_empty),
     .step_enter_o   (step_enter),
     .csr_acc_i      (csr_acc),
@@ -642,7 +648,7 @@ module dl_core #(
   a_data_cancel_with_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_cancel_o |-> data_req_valid_o);
   a_issue_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue[1] |-> issue[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_taken[1] |-> issue_taken[0]);
 `endif
 
 endmodule

@@ -8,8 +8,9 @@
 // position, followed by those of the next block, form a window of four; slot 0 starts at the
 // window's first halfword, slot 1 right after it; a 32-bit instruction may take its second
 // halfword from the next block. RVC instructions are expanded (illegal ones give instr = 0).
-// issue_i consumes slot 0, or slots 0 and 1, at the clock edge; a block is freed with its last
-// halfword. A predicted branch end that falls on the first half of a 32-bit instruction cannot
+// issue_i offers slot 0, or slots 0 and 1, consumed at the clock edge unless issue_stall_i is
+// high (that stall arrives late and only selects between the two next states of the read side);
+// a block is freed with its last halfword. A predicted branch end that falls on the first half of a 32-bit instruction cannot
 // be delivered: when that instruction is in slot 0, fix_valid_o refetches it without prediction
 // (and its BTB entry is removed); in slot 1 it waits. flush_i empties the buffer at the edge;
 // hold_i ignores issue_i (responses are still written into their allocated entries).
@@ -39,7 +40,8 @@ module dl_core_align #(
   input logic drop_rsp_i,
   // to decode
   output dl_core_pkg::fe_instr_t [1:0] instr_o,
-  input logic [1:0] issue_i,
+  input logic [1:0] issue_i,  // offered slots
+  input logic issue_stall_i,  // late: the back end stalls, issue_i is not consumed
   // refetch of a mispredicted block end
   output logic fix_valid_o,
   output logic [31:1] fix_pc_o,
@@ -90,7 +92,6 @@ module dl_core_align #(
 
   logic fill;
   logic alloc;
-  logic [1:0] advance;  // blocks freed this cycle
 
   assign space_o = (count_q != count_t'(BufEntries));
   assign fill    = rsp_valid_i && !drop_rsp_i;
@@ -206,47 +207,101 @@ module dl_core_align #(
   assign fix_end_o   = {block_q[h_idx], end_q[h_idx]};
 
   // ---------------------------------------------------------------------------------------------
-  // Consumption
+  // Consumption, for both outcomes of the back end's stall: the offer issue_i is consumed when
+  // issue_stall_i is low, nothing when it is high. The stall arrives late (it comes from the
+  // scratchpad grant), so the read-side state is computed for both from registers and
+  // issue_stall_i selects between them as the last gate in front of the registers.
   // ---------------------------------------------------------------------------------------------
 
-  logic [1:0] issue;
-  logic [2:0] consumed;  // halfwords consumed this cycle
-  logic [1:0] hw_d;
-  logic       fresh_d;
+  typedef struct packed {
+    ptr_t                  rd_ptr;
+    count_t                count;
+    logic [1:0]            hw;
+    logic                  fresh;
+    logic [BufEntries-1:0] filled;
+  } read_state_t;
+
+  logic        [1:0] issue;
+  read_state_t [1:0] state_d;  // 0: issue consumed, 1: nothing consumed (stall)
+  read_state_t       state_next;
 
   assign issue = hold_i ? 2'b00 : issue_i;
 
-  always_comb begin
-    consumed = 3'd0;
-    if (issue[0]) begin
-      consumed = slot_is32[0] ? 3'd2 : 3'd1;
-      if (issue[1]) begin
-        consumed = consumed + (slot_is32[1] ? 3'd2 : 3'd1);
+  for (genvar k = 0; k < 2; k++) begin : gen_outcome
+    logic [1:0] take;
+    logic [2:0] consumed;  // halfwords consumed this cycle
+    logic [1:0] advance;  // blocks freed this cycle
+    logic [1:0] hw_d;
+    logic       fresh_d;
+
+    assign take = (k == 0) ? issue : 2'b00;
+
+    always_comb begin
+      consumed = 3'd0;
+      if (take[0]) begin
+        consumed = slot_is32[0] ? 3'd2 : 3'd1;
+        if (take[1]) begin
+          consumed = consumed + (slot_is32[1] ? 3'd2 : 3'd1);
+        end
+      end
+    end
+
+    always_comb begin
+      advance = 2'd0;
+      hw_d    = hw_q;
+      fresh_d = fresh_q;
+      if (consumed == 3'd0) begin
+        // nothing consumed
+      end else if (consumed < h_len) begin
+        hw_d    = h_pos + consumed[1:0];
+        fresh_d = 1'b0;
+      end else if (consumed == h_len) begin
+        advance = 2'd1;
+        fresh_d = 1'b1;
+      end else if (consumed < h_len + n_len) begin
+        advance = 2'd1;
+        hw_d    = start_q[n_idx] + 2'(consumed - h_len);
+        fresh_d = 1'b0;
+      end else begin
+        advance = 2'd2;
+        fresh_d = 1'b1;
+      end
+    end
+
+    always_comb begin
+      state_d[k].rd_ptr = rd_ptr_q + ptr_t'(advance);
+      state_d[k].count  = count_q + count_t'(alloc) - count_t'(advance);
+      state_d[k].hw     = hw_d;
+      state_d[k].fresh  = fresh_d;
+      state_d[k].filled = filled_q;
+      for (int unsigned i = 0; i < BufEntries; i++) begin
+        if ((advance != 2'd0) && (ptr_t'(i) == h_idx)) begin
+          state_d[k].filled[i] = 1'b0;
+        end
+        if ((advance == 2'd2) && (ptr_t'(i) == n_idx)) begin
+          state_d[k].filled[i] = 1'b0;
+        end
+        if (fill && (ptr_t'(i) == rsp_ptr_q)) begin
+          state_d[k].filled[i] = 1'b1;
+        end
+        if (alloc && alloc_local_i && (ptr_t'(i) == wr_ptr_q)) begin
+          state_d[k].filled[i] = 1'b1;
+        end
+      end
+      if (flush_i) begin
+        state_d[k] = '{rd_ptr: '0, count: '0, hw: '0, fresh: 1'b1, filled: '0};
       end
     end
   end
 
-  always_comb begin
-    advance = 2'd0;
-    hw_d    = hw_q;
-    fresh_d = fresh_q;
-    if (consumed == 3'd0) begin
-      // nothing consumed
-    end else if (consumed < h_len) begin
-      hw_d    = h_pos + consumed[1:0];
-      fresh_d = 1'b0;
-    end else if (consumed == h_len) begin
-      advance = 2'd1;
-      fresh_d = 1'b1;
-    end else if (consumed < h_len + n_len) begin
-      advance = 2'd1;
-      hw_d    = start_q[n_idx] + 2'(consumed - h_len);
-      fresh_d = 1'b0;
-    end else begin
-      advance = 2'd2;
-      fresh_d = 1'b1;
-    end
-  end
+  dl_core_late_sel #(
+    .T(read_state_t)
+  ) u_state_sel (
+    .sel_i (issue_stall_i),
+    .one_i (state_d[1]),
+    .zero_i(state_d[0]),
+    .y_o   (state_next)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -261,34 +316,18 @@ module dl_core_align #(
       hw_q      <= '0;
       fresh_q   <= 1'b1;
       filled_q  <= '0;
-    end else if (flush_i) begin
-      rd_ptr_q  <= '0;
-      wr_ptr_q  <= '0;
-      rsp_ptr_q <= '0;
-      count_q   <= '0;
-      hw_q      <= '0;
-      fresh_q   <= 1'b1;
-      filled_q  <= '0;
     end else begin
-      rd_ptr_q  <= rd_ptr_q + ptr_t'(advance);
-      wr_ptr_q  <= wr_ptr_q + ptr_t'(alloc);
-      rsp_ptr_q <= rsp_ptr_q + ptr_t'(fill);
-      count_q   <= count_q + count_t'(alloc) - count_t'(advance);
-      hw_q      <= hw_d;
-      fresh_q   <= fresh_d;
-      for (int unsigned i = 0; i < BufEntries; i++) begin
-        if ((advance != 2'd0) && (ptr_t'(i) == h_idx)) begin
-          filled_q[i] <= 1'b0;
-        end
-        if ((advance == 2'd2) && (ptr_t'(i) == n_idx)) begin
-          filled_q[i] <= 1'b0;
-        end
-        if (fill && (ptr_t'(i) == rsp_ptr_q)) begin
-          filled_q[i] <= 1'b1;
-        end
-        if (alloc && alloc_local_i && (ptr_t'(i) == wr_ptr_q)) begin
-          filled_q[i] <= 1'b1;
-        end
+      rd_ptr_q <= state_next.rd_ptr;
+      count_q  <= state_next.count;
+      hw_q     <= state_next.hw;
+      fresh_q  <= state_next.fresh;
+      filled_q <= state_next.filled;
+      if (flush_i) begin
+        wr_ptr_q  <= '0;
+        rsp_ptr_q <= '0;
+      end else begin
+        wr_ptr_q  <= wr_ptr_q + ptr_t'(alloc);
+        rsp_ptr_q <= rsp_ptr_q + ptr_t'(fill);
       end
     end
   end

@@ -12,7 +12,8 @@
 // CSR read values are never forwarded.
 // Mispredict: resolved when EX advances; redirect_o and the predictor update leave from
 // registers in the next cycle (bp_update_o in the same cycle as the redirect). A slot-0
-// mispredict kills slot 1; ex_kill_o clears what ID loads into ID/EX in the same edge.
+// mispredict kills slot 1; ex_kill_o clears what ID loads into ID/EX in the same edge (it is
+// the mispredict without the stall; it matters only when EX advances).
 // The divider accepts only slot 0 and holds EX until its result is registered.
 // Latency: one cycle (EX/MEM register).
 module dl_core_ex
@@ -33,7 +34,7 @@ module dl_core_ex
   input  logic                          mem_stall_i,
   input  logic                          flush_i,           // WB trap or redirect
   output logic                          ex_stall_o,
-  output logic                          ex_kill_o,         // mispredict: clear ID/EX
+  output logic                          ex_kill_o,         // mispredict if EX advances
   output logic             [ 1:0][31:0] fwd_a_o,
   output logic             [ 1:0][31:0] fwd_b_o,
   // privilege and debug configuration for the system instructions
@@ -299,9 +300,13 @@ module dl_core_ex
   logic [31:0] redirect_pc;
   logic        redirect_slot;
   assign redirect_slot = !mispredict[0];
-  assign redirect = ex_advance && !flush_i && (mispredict[0] || (slot_valid[1] && mispredict[1]));
+  // ex_kill_o is the mispredict without the stall: the issue stage applies it only when EX
+  // advances, so the late stall stays the last select of the ID/EX register.
+  logic mispredict_pair;
+  assign mispredict_pair = !flush_i && (mispredict[0] || (slot_valid[1] && mispredict[1]));
+  assign redirect = ex_advance && mispredict_pair;
   assign redirect_pc = next_pc[redirect_slot];
-  assign ex_kill_o = redirect;
+  assign ex_kill_o = mispredict_pair;
 
   // Predictor update for the branch of the pair, or for a predicted-taken non-branch.
   logic             upd_slot;

@@ -6,7 +6,9 @@
 // decode in t + 2. A predicted-taken branch costs no bubble. redirect_i in cycle t: fetch_kill_o
 // and the new request in t + 1, its instructions in t + 3 on an L0 hit.
 // Handshakes: fetch port valid/ready, responses in order, kill as in dl_pkg; instr_o/issue_i:
-// slot 0 older, issue_i[1] only with issue_i[0], consumed at the clock edge.
+// slot 0 older, issue_i[1] only with issue_i[0], consumed at the clock edge unless
+// issue_stall_i is high. issue_stall_i arrives late (the back end's stall, made from the
+// scratchpad grant): it only selects between the fetch buffer's two next read states.
 // clear_i: every control flop and the predictor tables return to their reset state, fetch
 // waits for fetch_enable_i and restarts at boot_addr_i. hold_i: no new fetch, issue_i ignored,
 // responses of requests already sent are written into their entries (space was reserved);
@@ -34,7 +36,8 @@ module dl_core_frontend #(
   input fetch_rsp_t fetch_rsp_i,
   // to decode
   output dl_core_pkg::fe_instr_t [1:0] instr_o,
-  input logic [1:0] issue_i,
+  input logic [1:0] issue_i,  // offered slots
+  input logic issue_stall_i,  // late: the back end stalls, issue_i is not consumed
   // from the back end
   input dl_core_pkg::redirect_t redirect_i,  // effective next cycle
   input dl_core_pkg::bp_update_t bp_update_i
@@ -143,6 +146,7 @@ module dl_core_frontend #(
     .drop_rsp_i    (drop_rsp),
     .instr_o       (instr_o),
     .issue_i       (issue_i),
+    .issue_stall_i (issue_stall_i),
     .fix_valid_o   (fix_valid),
     .fix_pc_o      (fix_pc),
     .fix_ghr_o     (fix_ghr),

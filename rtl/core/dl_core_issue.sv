@@ -12,8 +12,11 @@
 // Pairing: slot 1 issues with slot 0 unless either issues alone (decoded_t.single_issue, fetch
 // error), both use the load/store unit, both are branches, both are multiply/divide, slot 1 is a
 // divide, or slot 1 reads slot 0's rd.
-// Latency: one cycle (ID/EX register). Handshake: issue_o consumes front-end slots at the clock
-// edge; issue_o never depends on the flush inputs, which only clear the ID/EX register.
+// Latency: one cycle (ID/EX register). Handshake: issue_o offers the slots to be consumed at the
+// clock edge; they are consumed unless ex_stall_i is high (the front end applies the stall
+// itself). issue_o depends on neither the stall nor the flush inputs, so the late stall (it
+// comes from the scratchpad grant) selects at the registers only: the ID/EX register, and the
+// front end's fetch buffer state, choose between their next values for stall and no stall.
 module dl_core_issue
   import dl_core_pkg::*;
   import dl_core_backend_pkg::*;
@@ -25,13 +28,13 @@ module dl_core_issue
   input logic clear_i,
   // front end
   input fe_instr_t [1:0] fe_instr_i,
-  output logic [1:0] issue_o,
+  output logic [1:0] issue_o,  // offered: consumed unless ex_stall_i
   // control
   input logic issue_allow_i,  // no global block
   input logic single_only_i,  // single step
   input logic ex_stall_i,  // ID/EX holds
   input logic flush_i,  // WB trap or redirect
-  input logic ex_kill_i,  // EX mispredict
+  input logic ex_kill_i,  // EX mispredicts (applies when EX advances)
   input logic serialize_busy_i,  // MEM or WB serializes
   // forwarded operands of the instructions in EX (refresh while EX holds)
   input logic [1:0][31:0] ex_fwd_a_i,
@@ -183,8 +186,9 @@ module dl_core_issue
   assign ex_serialize = (ex_valid_q[0] && ex_q[0].serialize) ||
                         (ex_valid_q[1] && ex_q[1].serialize);
 
+  // Without the stall: the stall arrives late and only selects at the registers.
   logic can_issue;
-  assign can_issue = issue_allow_i && !ex_stall_i && !ex_serialize && !serialize_busy_i;
+  assign can_issue = issue_allow_i && !ex_serialize && !serialize_busy_i;
 
   logic pairable;
   always_comb begin
@@ -213,7 +217,7 @@ module dl_core_issue
   assign issue_o = {issue1, issue0};
 
   assign ev_load_use_o = issue_allow_i && !ex_stall_i && fe_instr_i[0].valid && hazard[0];
-  assign ev_fetch_miss_o = can_issue && !fe_instr_i[0].valid;
+  assign ev_fetch_miss_o = can_issue && !ex_stall_i && !fe_instr_i[0].valid;
 
   // ---------------------------------------------------------------------------------------------
   // Register read with bypass of this cycle's WB writes (write port 1 is younger)
@@ -278,31 +282,55 @@ module dl_core_issue
   end
 
   // ---------------------------------------------------------------------------------------------
-  // ID/EX register: valid bits reset, payload with enables
+  // ID/EX register: valid bits reset, payload with enables. The next value is computed for both
+  // outcomes of the stall, from registers; ex_stall_i (late: it comes from the scratchpad
+  // grant) selects between them as the last gate in front of the register.
   // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [1:0]      valid;
+    ex_instr_t [1:0] instr;
+  } ex_reg_t;
+
+  ex_reg_t ex_if_run;  // EX advances: the issued instructions enter
+  ex_reg_t ex_if_stall;  // EX holds: its operands are refreshed with the forwarded values
+  ex_reg_t ex_d;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      ex_if_run.instr[s]        = issue_o[s] ? id_instr[s] : ex_q[s];
+      ex_if_stall.instr[s]      = ex_q[s];
+      ex_if_stall.instr[s].op_a = ex_fwd_a_i[s];
+      ex_if_stall.instr[s].op_b = ex_fwd_b_i[s];
+    end
+    // ex_kill_i: the instruction in EX mispredicts (applies when EX advances)
+    ex_if_run.valid   = {issue1 && !ex_kill_i, issue0 && !ex_kill_i};
+    ex_if_stall.valid = ex_valid_q;
+    if (clear_i || flush_i) begin
+      ex_if_run.valid   = '0;
+      ex_if_stall.valid = '0;
+    end
+  end
+
+  dl_core_late_sel #(
+    .T(ex_reg_t)
+  ) u_ex_sel (
+    .sel_i (ex_stall_i),
+    .one_i (ex_if_stall),
+    .zero_i(ex_if_run),
+    .y_o   (ex_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_valid_q <= '0;
-    end else if (clear_i || flush_i) begin
-      ex_valid_q <= '0;
-    end else if (!ex_stall_i) begin
-      ex_valid_q[0] <= issue0 && !ex_kill_i;
-      ex_valid_q[1] <= issue1 && !ex_kill_i;
+    end else begin
+      ex_valid_q <= ex_d.valid;
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : gen_ex_reg
-    always_ff @(posedge clk_i) begin
-      if (!ex_stall_i) begin
-        if (issue_o[s]) begin
-          ex_q[s] <= id_instr[s];
-        end
-      end else begin
-        ex_q[s].op_a <= ex_fwd_a_i[s];
-        ex_q[s].op_b <= ex_fwd_b_i[s];
-      end
-    end
+  always_ff @(posedge clk_i) begin
+    ex_q <= ex_d.instr;
   end
 
   always_comb begin

@@ -2,12 +2,15 @@
 // or LR/SC from the EX/MEM register, cancels it late in the grant cycle when the PMP check
 // made in EX denies it (pmp_deny, registered), takes the multiplier's result, and loads the
 // MEM/WB register.
-// Request rules: the request leaves only from registers (no path from data_gnt_i or
-// data_rsp_i to data_req_valid_o / data_req_o). A scratchpad access answers exactly one cycle
-// after its grant and so may follow another scratchpad access back to back; an access outside
-// the scratchpad (fabric, peripherals) answers later and is blocking: it is sent only when no
-// other access is outstanding and nothing is sent until its response. A granted access always
-// moves to WB in the same edge, so its response finds it there.
+// Request rules: the request is computed from registers only and passes hold_i / clear_i
+// through one AND as its last gate (no path from data_gnt_i or data_rsp_i to data_req_valid_o /
+// data_req_o). A scratchpad access answers exactly one cycle after its grant and so may follow
+// another scratchpad access back to back; an access outside the scratchpad (fabric,
+// peripherals) answers later and is blocking: it is sent only when no other access is
+// outstanding and nothing is sent until its response. A granted access always moves to WB in
+// the same edge, so its response finds it there.
+// Grant timing: data_gnt_i arrives late; it only selects, as the last gate, between the values
+// of mem_stall_o, the grant-wait event and the orphan flag computed for both outcomes.
 // Cancel: data_cancel_o in the grant cycle when the PMP denies the access or an older
 // instruction traps (flush_i); a cancelled access whose instruction is flushed leaves an
 // orphan response that is dropped, and no request leaves until it has arrived.
@@ -69,44 +72,87 @@ module dl_core_lsu
   logic wb_sent;
   logic wb_sent_blocking;
   logic can_send;
+  logic req_early;  // the request before the hold, from registers
   logic granted;
   assign need_send = |acc_in_mem;
   assign wb_sent = (wb_valid_q[0] && wb_q[0].sent) || (wb_valid_q[1] && wb_q[1].sent);
   assign wb_sent_blocking = (wb_valid_q[0] && wb_q[0].sent && wb_q[0].blocking) ||
                             (wb_valid_q[1] && wb_q[1].sent && wb_q[1].blocking);
-  assign can_send         = !hold_i && !clear_i && !orphan_q && !wb_sent_blocking &&
-                            !(acc.blocking && wb_sent);
+  assign can_send = !orphan_q && !wb_sent_blocking && !(acc.blocking && wb_sent);
+  assign req_early = need_send && can_send;
 
-  assign data_req_valid_o = need_send && can_send;
+  // Payload zero when the valid is low, so that the copies of a group compare equal.
+  localparam int unsigned ReqBits = $bits(data_req_t);
+  typedef logic [ReqBits:0] req_vec_t;
+  data_req_t req_fields;
   always_comb begin
-    data_req_o = '0;
-    if (data_req_valid_o) begin
-      data_req_o.addr  = acc.addr;
-      data_req_o.we    = acc.mem_store;
-      data_req_o.be    = acc.be;
-      data_req_o.wdata = acc.wdata;
-      data_req_o.amo   = acc.amo;
+    req_fields = '0;
+    if (req_early) begin
+      req_fields.addr  = acc.addr;
+      req_fields.we    = acc.mem_store;
+      req_fields.be    = acc.be;
+      req_fields.wdata = acc.wdata;
+      req_fields.amo   = acc.amo;
     end
   end
-  assign granted         = data_req_valid_o && data_gnt_i;
+
+  // hold_i and clear_i come late (a few gates after the redundancy unit's registers); they
+  // gate the request as its last gate, so that nothing leaves a held or cleared core.
+  req_vec_t req_out;
+  dl_core_late_gate #(
+    .T(req_vec_t)
+  ) u_req_gate (
+    .en_i(!hold_i && !clear_i),
+    .d_i (req_vec_t'({req_early, req_fields})),
+    .y_o (req_out)
+  );
+  assign data_req_valid_o = req_out[ReqBits];
+  assign data_req_o       = data_req_t'(req_out[ReqBits-1:0]);
+  assign granted          = data_req_valid_o && data_gnt_i;
 
   // The PMP result comes registered from EX, so the cancel is one gate behind the flush.
-  assign data_cancel_o   = data_req_valid_o && (acc.pmp_deny || flush_i);
+  assign data_cancel_o    = data_req_valid_o && (acc.pmp_deny || flush_i);
 
-  // An access waits in MEM for its grant; everything behind it waits too.
-  assign mem_stall_o     = wb_stall_i || (need_send && !granted);
-  assign ev_grant_wait_o = need_send && !granted;
+  // An access waits in MEM for its grant; everything behind it waits too. The grant is the
+  // last select: MEM stalls, and the grant-wait event counts, for either outcome of the grant
+  // computed from registers (and the hold) before it arrives.
+  logic [1:0] stall_if_gnt;
+  logic [1:0] stall_if_no_gnt;
+  logic [1:0] stall_late;
+  assign stall_if_gnt = {
+    wb_stall_i || (need_send && !data_req_valid_o), need_send && !data_req_valid_o
+  };
+  assign stall_if_no_gnt = {wb_stall_i || need_send, need_send};
+  dl_core_late_sel #(
+    .T(logic [1:0])
+  ) u_stall_sel (
+    .sel_i (data_gnt_i),
+    .one_i (stall_if_gnt),
+    .zero_i(stall_if_no_gnt),
+    .y_o   (stall_late)
+  );
+  assign mem_stall_o     = stall_late[1];
+  assign ev_grant_wait_o = stall_late[0];
 
-  // A granted access whose instruction does not reach WB leaves a response to drop.
+  // A granted access whose instruction does not reach WB leaves a response to drop. The next
+  // value for either outcome of the grant, the grant selecting last.
+  logic orphan_if_gnt;
+  logic orphan_if_no_gnt;
+  logic orphan_d;
+  assign orphan_if_no_gnt = !clear_i && !data_rsp_valid_i && orphan_q;
+  assign orphan_if_gnt    = !clear_i && ((data_req_valid_o && flush_i) || orphan_if_no_gnt);
+  dl_core_late_sel u_orphan_sel (
+    .sel_i (data_gnt_i),
+    .one_i (orphan_if_gnt),
+    .zero_i(orphan_if_no_gnt),
+    .y_o   (orphan_d)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       orphan_q <= 1'b0;
-    end else if (clear_i) begin
-      orphan_q <= 1'b0;
-    end else if (granted && flush_i) begin
-      orphan_q <= 1'b1;
-    end else if (data_rsp_valid_i) begin
-      orphan_q <= 1'b0;
+    end else begin
+      orphan_q <= orphan_d;
     end
   end
 
@@ -121,7 +167,8 @@ module dl_core_lsu
       if (mem_instr_i[s].unit == UnitMul) begin
         wb_d[s].result = mul_result_i;
       end
-      wb_d[s].sent = acc_in_mem[s] && granted;
+      // The register loads only when MEM does not stall, and then an access in MEM is granted.
+      wb_d[s].sent = acc_in_mem[s];
       if (acc_in_mem[s] && mem_instr_i[s].pmp_deny) begin
         wb_d[s].exc = 1'b1;
         wb_d[s].cause = mem_instr_i[s].mem_store ? CauseBits'(ExcStoreAccessFault) :
@@ -159,6 +206,9 @@ module dl_core_lsu
   // A granted access always reaches WB in the same edge unless it is flushed.
   a_granted_advances :
   assert property (@(posedge clk_i) disable iff (!rst_ni) granted |-> !wb_stall_i);
+  // MEM/WB loads an access as sent without looking at the grant: it loads only when granted.
+  a_loaded_access_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mem_stall_o && need_send |-> granted);
   a_no_rsp_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       data_rsp_valid_i |-> orphan_q || wb_sent || hold_i || clear_i);
