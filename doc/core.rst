@@ -33,6 +33,10 @@ dl_core_csr            machine CSRs, counters, PMP CSRs, trap entry, mret, inter
 dl_core_debug          debug mode, dcsr, dpc, dscratch0/1, single step (with stepie),
                        register access port
 dl_core_trigger        two mcontrol triggers (tselect, tdata1..3, tinfo)
+dl_core_late_sel       2:1 select by a late signal (the grant, the stall) in front of
+                       registers; kept as its own module in synthesis
+dl_core_late_gate      AND of a late enable (hold, clear) in front of the data request port;
+                       kept as its own module in synthesis
 =====================  =========================================================================
 
 References: RISC-V Unprivileged ISA manual; RISC-V Privileged Specification (machine level,
@@ -150,6 +154,10 @@ Stall and flush rules
 * MEM stalls when WB stalls, or when its access must be sent and is not granted (or may not be
   sent yet, see the load/store unit).
 * EX stalls when MEM stalls or the divider has not finished; ID issues nothing while EX stalls.
+* The MEM stall, and every stall behind it, depends on ``data_gnt_i``, which comes late (see
+  *Grant timing* below). ID therefore offers its issue to the front end without the stall, and
+  every register that the stall controls is loaded through a last select by the stall (or the
+  grant) between its next values for both outcomes.
 * ID issues nothing while a redirect is on its way to the front end (its instructions are stale),
   in debug mode, during WFI sleep, after the stepped instruction, while a serializing instruction
   is in flight, or while held.
@@ -168,9 +176,11 @@ Load/store unit
 ---------------
 
 * One access per pair. The request leaves from the EX/MEM register (address, byte enables,
-  store data on its byte lanes, AMO type); ``data_req_valid_o`` depends only on registers and
-  ``hold_i`` / ``clear_i``, never on ``data_gnt_i`` or ``data_rsp_i``. Payloads are zero when
-  the valid is low (lockstep-friendly).
+  store data on its byte lanes, AMO type); ``data_req_valid_o`` and ``data_req_o`` are computed
+  from registers only and pass ``!hold_i && !clear_i`` through one AND as their last gate
+  (``dl_core_late_gate``), never ``data_gnt_i`` or ``data_rsp_i``. So no request leaves in a
+  held or cleared cycle, and the request is settled a gate after the later of the registers'
+  logic and the hold. Payloads are zero when the valid is low (lockstep-friendly).
 * Scratchpad accesses answer exactly one cycle after the grant and may follow each other back
   to back; a granted access moves to WB in the same edge.
 * Accesses outside the scratchpad (fabric region, uncached; peripherals) are blocking: such an
@@ -406,14 +416,15 @@ EX         forwarding select (registered rd compares) -> operand mux -> 32-bit a
            -> region decode / trigger compare / data PMP -> exception and ``pmp_deny``; forward
            mux -> multiplier partial products and carry-save levels; WB response word (word
            loads only) -> last forward select -> ALU, multiplier, store data
-MEM        EX/MEM register -> data request (registered), grant -> MEM stall -> stage enables
-           and issue; registered ``pmp_deny`` or flush -> cancel; multiplier final add
+MEM        EX/MEM register -> data request (from registers, hold as the last AND); grant ->
+           last select of the stall-controlled registers (see *Grant timing*); registered
+           ``pmp_deny`` or flush -> cancel; multiplier final add
 WB         response valid/err -> commit/trap decision -> flush, redirect register, CSR update,
            register write, cancel of the younger access; CSR read mux -> read-modify-write
 =========  ==================================================================================
 
-The longest control paths are the grant -> MEM stall -> every stage enable and ``issue_o``, and
-the response error -> trap -> flush and cancel. The unit's ports have 70 % of the period from an
+The longest control paths were the grant -> MEM stall -> every stage enable and ``issue_o``
+(now a last select, below), and the response error -> trap -> flush and cancel. The unit's ports have 70 % of the period from an
 input to a register or from a register to an output and 40 % from an input to an output (the
 port budgets of the implementation document); the design keeps those paths short as follows.
 
@@ -443,6 +454,56 @@ port budgets of the implementation document); the design keeps those paths short
   output is the OR of that register and the flush, gated by the request valid.
 * The debug register request is registered before it reaches the register file and the CSR
   next state.
+
+Grant timing
+~~~~~~~~~~~~
+
+The data request goes out, through the redundancy unit and the data router, to the bank
+arbiter of the scratchpad, and its grant comes back in the same cycle. The cluster's path budgets
+(the implementation document, *path budgets of the scratchpad grant loop*) give the core: the
+request (``data_req_valid_o``, ``data_req_o``) settled 300 ps after the clock edge; the grant
+(``data_gnt_i``) arriving 1,500 ps after it, leaving 1,000 ps to the core's registers, setup
+included. The hold and clear inputs are budgeted at 200 ps (a few gates after the redundancy
+unit's registers). The core meets these as follows.
+
+* Request: computed from the EX/MEM register, the MEM/WB register's sent and blocking bits and
+  the orphan flag; ``!hold_i && !clear_i`` is one AND behind it, in a module kept apart in
+  synthesis (``dl_core_late_gate``) so that the mapper cannot fold the late hold back into the
+  request logic.
+* Grant: every register whose next value depends on the grant gets that value as a 2:1 select,
+  as its last gate, between the next value computed for each outcome from registers only. The
+  grant itself selects only: the MEM stall and the grant-wait event, each computed for "granted"
+  and "not granted" (``stall_if_gnt``, ``stall_if_no_gnt`` in ``dl_core_lsu``), and the orphan
+  flag. The MEM stall (late) then selects, through an OR with the divider wait for the EX stall,
+  between the stalled and the running next values of:
+
+  - the ID/EX register with its valid bits (``dl_core_issue``: issued instructions when EX
+    advances, the forwarded operands refreshed when it holds);
+  - the fetch buffer's read side in the front end (read pointer, count, filled flags, read
+    position, fresh flag: ``dl_core_align`` computes them for the issue that ID offers and for
+    no issue);
+  - the EX/MEM and MEM/WB registers, the multiplier's stage register, the divider flags and the
+    redirect and predictor-update registers, whose stall is already a plain enable or one AND in
+    front of the register;
+  - the single-step flag, the mispredict-refill flag and the performance-event register, one or
+    two gates behind the taken issue and the redirect.
+
+  ID's ``issue_o`` is the offer without the stall; the front end consumes it unless
+  ``issue_stall_i`` (the EX stall) is high. The mispredict kill that ID applies to its valid bits
+  (``ex_kill_o``) is likewise the mispredict without the stall. The selects that sit in front of
+  deep next-state logic (the MEM stall, the ID/EX register, the fetch buffer's read side, the
+  orphan flag) are instances of ``dl_core_late_sel``, kept apart in synthesis: the mapper does not
+  see the grant's late arrival and would otherwise merge the select into the logic in front of
+  it (it did: the earlier form put about 14 levels between the issue and the fetch buffer's
+  count, 1,370 ps after the grant). The stall's fanout tree (about 2,000 register inputs) is
+  built behind the select.
+* Ordering: none of this changes what the core computes. Each selected register takes, in every
+  cycle, the value the earlier form gave it: the two alternatives are the earlier next-state
+  logic evaluated with the stall at 0 and at 1, and the stall is the same signal. One rewrite
+  needs an argument: the MEM/WB register records an access as sent when it loads it, without
+  looking at the grant, because it loads only when MEM does not stall, and MEM does not stall
+  with an access in it unless that access is granted (asserted: ``a_loaded_access_granted``).
+  The orphan flag is set by a grant of a flushed access exactly as before.
 
 The ALU's operation-select path: the 5-bit ``alu_op_e`` is decoded in ID/IS into
 ``alu_ctrl_t`` (adder subtract and signed-compare bits, a one-hot pre-shift, shifter controls, a

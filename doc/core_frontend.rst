@@ -31,7 +31,7 @@ taken prediction for the block fetched in t    target block requested in t + 1: 
 ``redirect_i.valid``                           buffer emptied at the end of t; ``fetch_kill_o``
                                                and the request for the new address in t + 1;
                                                first instruction to decode in t + 3 on a hit
-``issue_i``                                    slots consumed at the end of t
+``issue_i`` and not ``issue_stall_i``          slots consumed at the end of t
 ``bp_update_i``                                registered; BTB and BHT written at the end of
                                                t + 1
 =============================================  ==============================================
@@ -214,6 +214,11 @@ halfword, ``pred_taken`` only when that halfword is the block's predicted end.
 
 ``issue_i`` consumes one or two slots: the halfwords consumed advance the read position; a block
 is freed in the cycle its last valid halfword is consumed (two blocks may be freed together).
+``issue_i`` is the back end's offer; ``issue_stall_i`` (the back end's EX stall) cancels it. The
+stall arrives late in the cycle (it is made from the scratchpad grant), so the read side of the
+buffer (read pointer, count, filled flags, read position, fresh flag) is computed twice from
+registers, for the offer consumed and for nothing consumed, and ``issue_stall_i`` selects between
+them as the last gate in front of the registers (``dl_core_late_sel``, kept apart in synthesis).
 
 Predicted end inside an instruction
 -----------------------------------

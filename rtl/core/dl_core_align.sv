@@ -25,8 +25,9 @@ module dl_core_align #(
   input logic hold_i,
   input logic flush_i,
   // allocation from IF, in request order
-  input logic alloc_i,
-  input logic alloc_local_i,  // error block, no response
+  input logic alloc_i,  // a block is allocated if alloc_ready_i (or alloc_local_i)
+  input logic alloc_ready_i,  // late: the fetch request is accepted
+  input logic alloc_local_i,  // error block, no response, no request: needs no ready
   input logic [31:1] alloc_pc_i,  // block and first halfword
   input logic alloc_taken_i,
   input logic [1:0] alloc_end_i,
@@ -83,19 +84,27 @@ module dl_core_align #(
   logic [BufEntries-1:0][31:1] target_q;
   logic [BufEntries-1:0][GhrBits-1:0] ghr_q;
 
-  ptr_t rd_ptr_q;
-  ptr_t wr_ptr_q;
+  // Read and allocation positions with a wrap bit: their difference is the count of allocated
+  // entries, so that each side is a register of its own and the two late selects (the stall
+  // on the read side, the fetch acceptance on the allocation side) never meet.
+  count_t rd_pos_q;
+  count_t wr_pos_q;
+  ptr_t rd_ptr;
+  ptr_t wr_ptr;
   ptr_t rsp_ptr_q;
-  count_t count_q;
+  count_t count;
   logic [1:0] hw_q;  // read position in the head block, unless fresh_q
   logic fresh_q;  // the head block is read from its first valid halfword
 
   logic fill;
-  logic alloc;
+  logic alloc_local;  // an error block is allocated (needs no acceptance)
 
-  assign space_o = (count_q != count_t'(BufEntries));
-  assign fill    = rsp_valid_i && !drop_rsp_i;
-  assign alloc   = alloc_i && !flush_i;
+  assign rd_ptr      = rd_pos_q[PtrBits-1:0];
+  assign wr_ptr      = wr_pos_q[PtrBits-1:0];
+  assign count       = wr_pos_q - rd_pos_q;
+  assign space_o     = (count != count_t'(BufEntries));
+  assign fill        = rsp_valid_i && !drop_rsp_i;
+  assign alloc_local = alloc_i && alloc_local_i && !flush_i;
 
   // ---------------------------------------------------------------------------------------------
   // Window of the head block H and the next block N
@@ -112,8 +121,8 @@ module dl_core_align #(
   logic [Window-1:0]       w_last;  // it is the last valid halfword of its block
   logic [Window-1:0][ 1:0] w_pos;  // its halfword offset in its block
 
-  assign h_idx = rd_ptr_q;
-  assign n_idx = rd_ptr_q + ptr_t'(1);
+  assign h_idx = rd_ptr;
+  assign n_idx = rd_ptr + ptr_t'(1);
   assign h_pos = fresh_q ? start_q[h_idx] : hw_q;
   assign h_len = {1'b0, end_q[h_idx]} - {1'b0, h_pos} + 3'd1;
   assign n_len = {1'b0, end_q[n_idx]} - {1'b0, start_q[n_idx]} + 3'd1;
@@ -214,8 +223,7 @@ module dl_core_align #(
   // ---------------------------------------------------------------------------------------------
 
   typedef struct packed {
-    ptr_t                  rd_ptr;
-    count_t                count;
+    count_t                rd_pos;
     logic [1:0]            hw;
     logic                  fresh;
     logic [BufEntries-1:0] filled;
@@ -269,8 +277,7 @@ module dl_core_align #(
     end
 
     always_comb begin
-      state_d[k].rd_ptr = rd_ptr_q + ptr_t'(advance);
-      state_d[k].count  = count_q + count_t'(alloc) - count_t'(advance);
+      state_d[k].rd_pos = rd_pos_q + count_t'(advance);
       state_d[k].hw     = hw_d;
       state_d[k].fresh  = fresh_d;
       state_d[k].filled = filled_q;
@@ -284,12 +291,12 @@ module dl_core_align #(
         if (fill && (ptr_t'(i) == rsp_ptr_q)) begin
           state_d[k].filled[i] = 1'b1;
         end
-        if (alloc && alloc_local_i && (ptr_t'(i) == wr_ptr_q)) begin
+        if (alloc_local && (ptr_t'(i) == wr_ptr)) begin
           state_d[k].filled[i] = 1'b1;
         end
       end
       if (flush_i) begin
-        state_d[k] = '{rd_ptr: '0, count: '0, hw: '0, fresh: 1'b1, filled: '0};
+        state_d[k] = '{rd_pos: '0, hw: '0, fresh: 1'b1, filled: '0};
       end
     end
   end
@@ -304,29 +311,92 @@ module dl_core_align #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Allocation, for both outcomes of the fetch handshake: alloc_i allocates the next entry when
+  // alloc_ready_i is high (an error block, alloc_local_i, also without it). The acceptance can
+  // arrive late (it may depend on what the redundancy unit lets through to the L0), so the
+  // allocation side is computed for both from registers and alloc_ready_i selects between them
+  // as the last gate in front of the registers.
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [31:3]        block;
+    logic [1:0]         first;
+    logic [1:0]         last;
+    logic               taken;
+    logic [31:1]        target;
+    logic [GhrBits-1:0] ghr;
+  } desc_t;
+
+  typedef struct packed {
+    count_t                 wr_pos;
+    desc_t [BufEntries-1:0] desc;
+  } write_state_t;
+
+  write_state_t [1:0] write_d;  // 0: nothing allocated but an error block, 1: alloc_i taken
+  write_state_t       write_next;
+  desc_t              alloc_desc;
+
+  assign alloc_desc = '{
+      block: alloc_pc_i[31:3],
+      first: alloc_pc_i[2:1],
+      last: alloc_end_i,
+      taken: alloc_taken_i,
+      target: alloc_target_i,
+      ghr: alloc_ghr_i
+    };
+
+  for (genvar k = 0; k < 2; k++) begin : gen_alloc_outcome
+    logic alloc;
+    assign alloc = (k == 1) ? (alloc_i && !flush_i) : alloc_local;
+
+    always_comb begin
+      write_d[k].wr_pos = flush_i ? '0 : wr_pos_q + count_t'(alloc);
+      for (int unsigned i = 0; i < BufEntries; i++) begin
+        write_d[k].desc[i] = '{
+          block: block_q[i],
+          first: start_q[i],
+          last: end_q[i],
+          taken: taken_q[i],
+          target: target_q[i],
+          ghr: ghr_q[i]
+        };
+        if (alloc && (ptr_t'(i) == wr_ptr)) begin
+          write_d[k].desc[i] = alloc_desc;
+        end
+      end
+    end
+  end
+
+  dl_core_late_sel #(
+    .T(write_state_t)
+  ) u_write_sel (
+    .sel_i (alloc_ready_i),
+    .one_i (write_d[1]),
+    .zero_i(write_d[0]),
+    .y_o   (write_next)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q  <= '0;
-      wr_ptr_q  <= '0;
+      rd_pos_q  <= '0;
+      wr_pos_q  <= '0;
       rsp_ptr_q <= '0;
-      count_q   <= '0;
       hw_q      <= '0;
       fresh_q   <= 1'b1;
       filled_q  <= '0;
     end else begin
-      rd_ptr_q <= state_next.rd_ptr;
-      count_q  <= state_next.count;
+      rd_pos_q <= state_next.rd_pos;
       hw_q     <= state_next.hw;
       fresh_q  <= state_next.fresh;
       filled_q <= state_next.filled;
+      wr_pos_q <= write_next.wr_pos;
       if (flush_i) begin
-        wr_ptr_q  <= '0;
         rsp_ptr_q <= '0;
       end else begin
-        wr_ptr_q  <= wr_ptr_q + ptr_t'(alloc);
         rsp_ptr_q <= rsp_ptr_q + ptr_t'(fill);
       end
     end
@@ -335,18 +405,16 @@ module dl_core_align #(
   // Block contents: the description at allocation, the data at the response.
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < BufEntries; i++) begin
-      if (alloc && (ptr_t'(i) == wr_ptr_q)) begin
-        block_q[i]  <= alloc_pc_i[31:3];
-        start_q[i]  <= alloc_pc_i[2:1];
-        end_q[i]    <= alloc_end_i;
-        taken_q[i]  <= alloc_taken_i;
-        target_q[i] <= alloc_target_i;
-        ghr_q[i]    <= alloc_ghr_i;
-      end
+      block_q[i]  <= write_next.desc[i].block;
+      start_q[i]  <= write_next.desc[i].first;
+      end_q[i]    <= write_next.desc[i].last;
+      taken_q[i]  <= write_next.desc[i].taken;
+      target_q[i] <= write_next.desc[i].target;
+      ghr_q[i]    <= write_next.desc[i].ghr;
       if (fill && (ptr_t'(i) == rsp_ptr_q)) begin
         data_q[i] <= rsp_err_i ? '0 : rsp_data_i;
         err_q[i]  <= rsp_err_i;
-      end else if (alloc && alloc_local_i && (ptr_t'(i) == wr_ptr_q)) begin
+      end else if (alloc_local && (ptr_t'(i) == wr_ptr)) begin
         data_q[i] <= '0;
         err_q[i]  <= 1'b1;
       end
@@ -367,14 +435,16 @@ module dl_core_align #(
   // FIFO: no allocation when full, no fill of an entry that is free or already filled.
   a_no_alloc_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> space_o);
+  a_local_alloc_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_local_i |-> alloc_i);
   a_fill_allocated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill && !flush_i |-> (count_q != '0) && !filled_q[rsp_ptr_q]);
+      fill && !flush_i |-> (count != '0) && !filled_q[rsp_ptr_q]);
   a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(BufEntries));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count <= count_t'(BufEntries));
   a_head_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (count_q != '0) && !fresh_q |-> (hw_q >= start_q[h_idx]) && (hw_q <= end_q[h_idx]));
+      (count != '0) && !fresh_q |-> (hw_q >= start_q[h_idx]) && (hw_q <= end_q[h_idx]));
 `endif
 
 endmodule

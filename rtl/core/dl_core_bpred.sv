@@ -4,9 +4,11 @@
 // conditional one is taken when the gshare counter at (block address xor folded history) says
 // so, every other kind always; a return takes its target from the return stack. The block ends
 // at the branch (pred_end_o) when taken, else at its last halfword.
-// Speculative update at fire_i (the fetch was accepted): the history shifts in the direction of
-// a predicted conditional branch, calls push the return address, returns pop; a resolved copy
-// of the return stack follows the reports and repairs it on redirect_i.
+// Speculative update when the fetch is accepted (fire_i, the request presented, and
+// fire_ready_i, its late acceptance): the history shifts in the direction of a predicted
+// conditional branch, calls push the return address, returns pop; a resolved copy of the return
+// stack follows the reports and repairs it on redirect_i. fire_ready_i selects last between
+// the next history and return stack computed for both outcomes.
 // History repair: redirect_i loads the history after the last mispredicted branch reported on
 // bp_update_i (same cycle or earlier); fix_valid_i (the align stage's own refetch) loads
 // fix_ghr_i. Training: bp_update_i is registered and written into the BHT and BTB one cycle
@@ -26,7 +28,8 @@ module dl_core_bpred #(
   output logic [31:1] pred_target_o,
   output logic [dl_core_pkg::GhrBits-1:0] ghr_o,  // history used by this lookup
   // speculative update and repair
-  input logic fire_i,
+  input logic fire_i,  // the request is presented and not flushed
+  input logic fire_ready_i,  // late: it is accepted
   input logic redirect_i,
   input logic fix_valid_i,
   input logic [dl_core_pkg::GhrBits-1:0] fix_ghr_i,
@@ -99,6 +102,7 @@ module dl_core_bpred #(
 
   // The return address follows the call's last halfword.
   assign return_addr   = {fetch_pc_i[31:3], btb_offset} + 30'd1;
+  // Push and pop if the request is accepted; the return stack applies them with fire_ready_i.
   assign ras_push      = fire_i && taken && btb_is_call;
   assign ras_pop       = fire_i && taken && btb_is_ret;
 
@@ -114,16 +118,29 @@ module dl_core_bpred #(
     end
   end
 
-  always_comb begin
-    ghr_d = ghr_q;
-    if (redirect_i) begin
-      ghr_d = repair_d;
-    end else if (fix_valid_i) begin
-      ghr_d = fix_ghr_i;
-    end else if (fire_i && hit && btb_is_cond) begin
-      ghr_d = {ghr_q[GhrBits-2:0], taken};
+  // Index 1: the request is accepted, 0: it is not; fire_ready_i selects.
+  ghr_t [1:0] ghr_if;
+  for (genvar k = 0; k < 2; k++) begin : gen_ghr_outcome
+    always_comb begin
+      ghr_if[k] = ghr_q;
+      if (redirect_i) begin
+        ghr_if[k] = repair_d;
+      end else if (fix_valid_i) begin
+        ghr_if[k] = fix_ghr_i;
+      end else if ((k == 1) && fire_i && hit && btb_is_cond) begin
+        ghr_if[k] = {ghr_q[GhrBits-2:0], taken};
+      end
     end
   end
+
+  dl_core_late_sel #(
+    .T(ghr_t)
+  ) u_ghr_sel (
+    .sel_i (fire_ready_i),
+    .one_i (ghr_if[1]),
+    .zero_i(ghr_if[0]),
+    .y_o   (ghr_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,6 +275,7 @@ module dl_core_bpred #(
     .clear_i             (clear_i),
     .push_i              (ras_push),
     .pop_i               (ras_pop),
+    .op_valid_i          (fire_ready_i),
     .push_addr_i         (return_addr),
     .resolved_push_i     (res_push),
     .resolved_pop_i      (res_pop),

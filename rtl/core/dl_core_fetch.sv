@@ -12,6 +12,11 @@
 // Fetch starts one cycle after fetch_enable_i is first seen after reset or clear.
 // hold_i: no request leaves; one presented but not accepted is withdrawn and presented again
 // with the same address when the hold ends (a held core leaves nothing on its ports).
+// Timing: fetch_req_valid_o and the address come from registers (hold_i one gate before the
+// port). fetch_req_ready_i may arrive late (it can depend on what the redundancy unit lets
+// through to the L0): the registers that an acceptance changes (the fetch address, the
+// suppress flag, and in the predictor and the fetch buffer the speculative state and the
+// allocation) take their next value for both outcomes, and the ready selects last.
 module dl_core_fetch #(
   parameter dl_pkg::dl_cfg_t Cfg = dl_pkg::DlCfgFlowOffload
 ) (
@@ -31,11 +36,11 @@ module dl_core_fetch #(
   input logic [31:1] fix_pc_i,
   // fetch buffer
   input logic space_i,  // a free entry
-  output logic fire_o,  // request accepted: entry allocated
+  output logic fire_o,  // request accepted: entry allocated (verification only)
   output logic local_alloc_o,  // error block allocated, not sent
   output logic flush_o,  // discard the buffer at the clock edge
   output logic drop_rsp_o,  // ignore the response of this cycle
-  output logic spec_fire_o,  // fire that is not flushed: update predictors
+  output logic spec_fire_o,  // presented, not flushed: the predictors update if accepted
   output logic [31:1] fetch_pc_o,  // address of the block being fetched
   output logic suppress_o,  // no prediction for this block
   // prediction for the block being fetched
@@ -78,25 +83,56 @@ module dl_core_fetch #(
   assign fetch_req_valid_o = can_fetch && pc_q[31];
   assign fire_o            = fetch_req_valid_o && fetch_req_ready_i;
   assign local_alloc_o     = can_fetch && !pc_q[31] && !hold_i;
-  assign spec_fire_o       = fire_o && !flush_o;
+  assign spec_fire_o       = fetch_req_valid_o && !flush_o;
 
   assign pc_seq            = {pc_q[31:3] + 29'd1, 2'b00};
 
-  // Next fetch address by priority: clear, redirect, align refetch, boot, prediction.
-  always_comb begin
-    pc_d = pc_q;
-    if (clear_i) begin
-      pc_d = boot_addr_i[31:1];
-    end else if (redirect_i.valid) begin
-      pc_d = redirect_i.pc[31:1];
-    end else if (fix_valid_i) begin
-      pc_d = fix_pc_i;
-    end else if (boot_q) begin
-      pc_d = boot_addr_i[31:1];
-    end else if (fire_o) begin
-      pc_d = pred_taken_i ? pred_target_i : pc_seq;
+  // Next fetch address by priority: clear, redirect, align refetch, boot, prediction; and the
+  // suppress flag. Index 1: the request is accepted (if one is presented), 0: it is not.
+  typedef struct packed {
+    logic [31:1] pc;
+    logic        suppress;
+  } accept_state_t;
+
+  accept_state_t [1:0] accept_d;
+  accept_state_t       accept_next;
+
+  for (genvar k = 0; k < 2; k++) begin : gen_accept_outcome
+    logic fire;
+    assign fire = (k == 1) && fetch_req_valid_o;
+
+    always_comb begin
+      accept_d[k].pc = pc_q;
+      if (clear_i) begin
+        accept_d[k].pc = boot_addr_i[31:1];
+      end else if (redirect_i.valid) begin
+        accept_d[k].pc = redirect_i.pc[31:1];
+      end else if (fix_valid_i) begin
+        accept_d[k].pc = fix_pc_i;
+      end else if (boot_q) begin
+        accept_d[k].pc = boot_addr_i[31:1];
+      end else if (fire) begin
+        accept_d[k].pc = pred_taken_i ? pred_target_i : pc_seq;
+      end
+      if (clear_i) begin
+        accept_d[k].suppress = 1'b0;
+      end else if (redirect) begin
+        accept_d[k].suppress = !redirect_i.valid;
+      end else begin
+        accept_d[k].suppress = suppress_q && !fire && !local_alloc_o;
+      end
     end
   end
+
+  dl_core_late_sel #(
+    .T(accept_state_t)
+  ) u_accept_sel (
+    .sel_i (fetch_req_ready_i),
+    .one_i (accept_d[1]),
+    .zero_i(accept_d[0]),
+    .y_o   (accept_next)
+  );
+  assign pc_d = accept_next.pc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,18 +148,17 @@ module dl_core_fetch #(
       started_q  <= 1'b0;
       stopped_q  <= 1'b0;
       kill_q     <= 1'b1;
-      suppress_q <= 1'b0;
+      suppress_q <= accept_next.suppress;
     end else begin
-      pc_q      <= pc_d;
-      boot_q    <= boot_q && !redirect_i.valid && !fetch_enable_i;
-      started_q <= started_q || fetch_enable_i;
-      kill_q    <= redirect;
+      pc_q       <= pc_d;
+      boot_q     <= boot_q && !redirect_i.valid && !fetch_enable_i;
+      started_q  <= started_q || fetch_enable_i;
+      kill_q     <= redirect;
+      suppress_q <= accept_next.suppress;
       if (redirect) begin
-        stopped_q  <= 1'b0;
-        suppress_q <= !redirect_i.valid;
+        stopped_q <= 1'b0;
       end else begin
-        stopped_q  <= stopped_q || local_alloc_o;
-        suppress_q <= suppress_q && !fire_o && !local_alloc_o;
+        stopped_q <= stopped_q || local_alloc_o;
       end
     end
   end

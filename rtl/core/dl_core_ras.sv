@@ -7,7 +7,9 @@
 // or return, or the predictions fetched behind a mispredict, leave no trace.
 // top_o/valid_o: combinational from the registers (the most recent return address). A push
 // writes above the top, a pop removes the top, both together replace the top (a jalr that
-// returns and calls). Effective at the clock edge; restore_i wins over push_i and pop_i.
+// returns and calls). Effective at the clock edge when op_valid_i is high; restore_i wins over
+// push_i and pop_i. op_valid_i may arrive late (the fetch acceptance): the speculative stack's
+// next state is computed with and without the operation, and op_valid_i selects last.
 // The pointers and the fill counts reset asynchronously and clear synchronously on clear_i;
 // the entries are data.
 module dl_core_ras #(
@@ -19,6 +21,7 @@ module dl_core_ras #(
   // speculative stack operations
   input  logic        push_i,
   input  logic        pop_i,
+  input  logic        op_valid_i,            // late: push_i and pop_i take effect
   input  logic [31:1] push_addr_i,
   // resolved stack operations and repair
   input  logic        resolved_push_i,
@@ -95,31 +98,67 @@ module dl_core_ras #(
     if (res_op.write) res_entry_d[res_op.write_idx] = resolved_push_addr_i;
   end
 
+  // The speculative stack's next state, index 1 with the operation, 0 without it.
+  typedef struct packed {
+    ptr_t                   top;
+    count_t                 count;
+    logic [Depth-1:0][31:1] entry;
+  } spec_state_t;
+
+  spec_state_t [1:0] spec_d;
+  spec_state_t       spec_next;
+  ras_op_t     [1:0] op;
+  assign op[1] = spec_op;
+  assign op[0] = '{top: top_q, count: count_q, write: 1'b0, write_idx: top_q};
+
+  for (genvar k = 0; k < 2; k++) begin : gen_op_outcome
+    always_comb begin
+      spec_d[k].top   = op[k].top;
+      spec_d[k].count = op[k].count;
+      spec_d[k].entry = entry_q;
+      if (op[k].write) spec_d[k].entry[op[k].write_idx] = push_addr_i;
+      if (restore_i) begin
+        spec_d[k].top   = res_op.top;
+        spec_d[k].count = res_op.count;
+        spec_d[k].entry = res_entry_d;
+      end
+      if (clear_i) begin
+        spec_d[k].top   = '0;
+        spec_d[k].count = '0;
+      end
+    end
+  end
+
+  dl_core_late_sel #(
+    .T(spec_state_t)
+  ) u_spec_sel (
+    .sel_i (op_valid_i),
+    .one_i (spec_d[1]),
+    .zero_i(spec_d[0]),
+    .y_o   (spec_next)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       top_q       <= '0;
       count_q     <= '0;
       res_top_q   <= '0;
       res_count_q <= '0;
-    end else if (clear_i) begin
-      top_q       <= '0;
-      count_q     <= '0;
-      res_top_q   <= '0;
-      res_count_q <= '0;
     end else begin
-      top_q       <= restore_i ? res_op.top : spec_op.top;
-      count_q     <= restore_i ? res_op.count : spec_op.count;
-      res_top_q   <= res_op.top;
-      res_count_q <= res_op.count;
+      top_q   <= spec_next.top;
+      count_q <= spec_next.count;
+      if (clear_i) begin
+        res_top_q   <= '0;
+        res_count_q <= '0;
+      end else begin
+        res_top_q   <= res_op.top;
+        res_count_q <= res_op.count;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (restore_i) begin
-      entry_q <= res_entry_d;
-    end else if (spec_op.write) begin
-      entry_q[spec_op.write_idx] <= push_addr_i;
-    end
+    entry_q <= spec_next.entry;
     if (res_op.write) begin
       res_entry_q[res_op.write_idx] <= resolved_push_addr_i;
     end
