@@ -68,6 +68,19 @@ emits nothing on any port, and presented again with the same address when the ho
 address changes without acceptance only in a kill cycle, which the fetch-port definition allows
 (a request in the kill cycle is a new request).
 
+Timing of the handshake. ``fetch_req_valid_o`` and ``fetch_req_o`` come from registers (the
+fetch address, the started and stopped flags, the buffer's positions), with ``hold_i`` one gate
+before the port. ``fetch_req_ready_i`` can arrive late in the cluster: inside a group the
+redundancy unit's full output check gates the request and the kill on their way to the L0,
+whose ready depends on the kill. Every register that an acceptance changes therefore takes its
+next value for both outcomes, computed from registers and the presented request, and the ready
+selects between them as the last gate (``dl_core_late_sel``, kept apart in synthesis): the
+fetch address and the suppress flag in IF, the speculative history and return stack in the
+predictor (``fire_i`` is the presented request, ``fire_ready_i`` its acceptance; the return
+stack applies ``push_i`` / ``pop_i`` with ``op_valid_i``), and the allocation position and the
+block descriptions in the fetch buffer (``alloc_i`` allocates with ``alloc_ready_i``; an error
+block needs no acceptance).
+
 A block outside the fabric region (address bit 31 clear) is never sent. IF allocates it as an
 error block (data zero, ``fetch_err``) without a request and stops fetching until the next
 redirect or clear: its instructions reach decode with ``fetch_err`` set, the first traps at WB,
@@ -186,7 +199,10 @@ ghr             12        history of the lookup
 ==============  ========  ===============================================================
 
 572 bits in all. Three pointers walk it: allocation (IF), fill (responses in order) and read
-(AL); a count of allocated entries gives ``space``. A read position (halfword in the head block)
+(AL); the allocation and read positions carry a wrap bit, and their difference, the count of
+allocated entries, gives ``space`` (so each side is a register of its own: the read side is
+selected by the late issue stall, the allocation side by the late fetch acceptance, and the two
+selects never meet in one next-state function). A read position (halfword in the head block)
 says how much of the head is consumed; a *fresh* flag makes a newly reached head start at its
 ``start`` without needing that value at the time the previous block is freed.
 

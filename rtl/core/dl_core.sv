@@ -87,6 +87,8 @@ module dl_core #(
   bp_update_t                                     bp_update;
   ex_instr_t             [             1:0]       ex_instr;
   mem_instr_t            [             1:0]       mem_instr;
+  mem_instr_t            [             1:0]       mem_next;
+  logic                                           div_wait;
   mem_instr_t            [             1:0]       wb_instr;
 
   logic                                           ex_stall;
@@ -325,6 +327,8 @@ module dl_core #(
     .trig_debug_i    (trig_data_debug),
     .mul_result_o    (mul_result),
     .mem_instr_o     (mem_instr),
+    .mem_next_o      (mem_next),
+    .div_wait_o      (div_wait),
     .redirect_valid_o(ex_redirect_valid),
     .redirect_pc_o   (ex_redirect_pc),
     .bp_update_o     (bp_update),
@@ -345,6 +349,8 @@ module dl_core #(
     .clear_i         (clear_i),
     .hold_i          (hold_i),
     .mem_instr_i     (mem_instr),
+    .ex_next_i       (mem_next),
+    .ex_div_wait_i   (div_wait),
     .mul_result_i    (mul_result),
     .wb_stall_i      (wb_stall),
     .flush_i         (flush),

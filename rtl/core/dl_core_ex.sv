@@ -54,8 +54,11 @@ module dl_core_ex
   input  logic                          trig_debug_i,
   // multiplier result for the instruction in MEM
   output logic             [31:0]       mul_result_o,
-  // EX/MEM register
+  // EX/MEM register, and its next value when EX advances (the MEM stage's request register
+  // is loaded from it)
   output mem_instr_t       [ 1:0]       mem_instr_o,
+  output mem_instr_t       [ 1:0]       mem_next_o,
+  output logic                          div_wait_o,
   // to the front end
   output logic                          redirect_valid_o,  // registered mispredict
   output logic             [31:0]       redirect_pc_o,
@@ -538,6 +541,9 @@ module dl_core_ex
       mem_q <= mem_d;
     end
   end
+
+  assign mem_next_o = mem_d;
+  assign div_wait_o = div_wait;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin

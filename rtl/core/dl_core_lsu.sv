@@ -26,8 +26,10 @@ module dl_core_lsu
   input  logic              rst_ni,
   input  logic              clear_i,
   input  logic              hold_i,
-  // EX/MEM register and multiplier result
+  // EX/MEM register, its next value when EX advances, and the multiplier result
   input  mem_instr_t [ 1:0] mem_instr_i,
+  input  mem_instr_t [ 1:0] ex_next_i,
+  input  logic              ex_div_wait_i,     // EX holds for the divider
   input  logic       [31:0] mul_result_i,
   // control
   input  logic              wb_stall_i,
@@ -69,46 +71,106 @@ module dl_core_lsu
   assign acc           = mem_instr_i[acc_sel];
 
   logic need_send;
-  logic wb_sent;
-  logic wb_sent_blocking;
-  logic can_send;
-  logic req_early;  // the request before the hold, from registers
   logic granted;
   assign need_send = |acc_in_mem;
-  assign wb_sent = (wb_valid_q[0] && wb_q[0].sent) || (wb_valid_q[1] && wb_q[1].sent);
-  assign wb_sent_blocking = (wb_valid_q[0] && wb_q[0].sent && wb_q[0].blocking) ||
-                            (wb_valid_q[1] && wb_q[1].sent && wb_q[1].blocking);
-  assign can_send = !orphan_q && !wb_sent_blocking && !(acc.blocking && wb_sent);
-  assign req_early = need_send && can_send;
 
-  // Payload zero when the valid is low, so that the copies of a group compare equal.
-  localparam int unsigned ReqBits = $bits(data_req_t);
-  typedef logic [ReqBits:0] req_vec_t;
-  data_req_t req_fields;
-  always_comb begin
-    req_fields = '0;
-    if (req_early) begin
-      req_fields.addr  = acc.addr;
-      req_fields.we    = acc.mem_store;
-      req_fields.be    = acc.be;
-      req_fields.wdata = acc.wdata;
-      req_fields.amo   = acc.amo;
+  // The request as a function of the MEM and WB state: an access in MEM, no orphan response
+  // owed, no blocking access in WB, and a blocking access only with nothing sent in WB. The
+  // payload is zero without a request, so that the copies of a group compare equal.
+  typedef struct packed {
+    logic      valid;
+    data_req_t fields;
+  } req_reg_t;
+
+  function automatic req_reg_t request_of(input mem_instr_t [1:0] mi, input logic [1:0] wb_valid,
+                                          input logic [1:0] wb_sent, input logic [1:0] wb_blocking,
+                                          input logic orphan);
+    req_reg_t       r;
+    logic     [1:0] in_mem;
+    logic           sel;
+    logic           sent;
+    logic           sent_blocking;
+    in_mem[0]     = mi[0].valid && mi[0].access;
+    in_mem[1]     = mi[1].valid && mi[1].access && !mi[0].exc;
+    sel           = !in_mem[0];
+    sent          = |(wb_valid & wb_sent);
+    sent_blocking = |(wb_valid & wb_sent & wb_blocking);
+    r             = '0;
+    r.valid       = (|in_mem) && !orphan && !sent_blocking && !(mi[sel].blocking && sent);
+    if (r.valid) begin
+      r.fields.addr  = mi[sel].addr;
+      r.fields.we    = mi[sel].mem_store;
+      r.fields.be    = mi[sel].be;
+      r.fields.wdata = mi[sel].wdata;
+      r.fields.amo   = mi[sel].amo;
+    end
+    return r;
+  endfunction
+
+  // The request register: loaded with the request of the next cycle's MEM and WB state, so that
+  // data_req_o comes straight from flip-flops and data_req_valid_o passes one AND with the
+  // hold. The next state depends on the MEM stall, which depends on the late grant: it is
+  // computed for both outcomes of the grant, and the grant selects last. A hold or clear
+  // empties it for the next cycle (a hold ends only after a clear, which empties MEM).
+  req_reg_t req_q;
+  req_reg_t req_next;
+  req_reg_t [1:0] req_d;  // 1: granted, 0: not granted
+  logic [1:0] stall_if;  // the MEM stall for each outcome
+  logic [1:0] orphan_if;  // the orphan flag after each outcome
+
+  for (genvar k = 0; k < 2; k++) begin : gen_req_outcome
+    mem_instr_t [1:0] mem_next;
+    logic       [1:0] wb_valid_next;
+    logic       [1:0] wb_sent_next;
+    logic       [1:0] wb_blocking_next;
+    always_comb begin
+      for (int s = 0; s < 2; s++) begin
+        // EX/MEM: loads from EX when EX advances, else holds
+        mem_next[s] = (stall_if[k] || ex_div_wait_i) ? mem_instr_i[s] : ex_next_i[s];
+        mem_next[s].valid = stall_if[k] ? mem_instr_i[s].valid :
+                                          (!ex_div_wait_i && ex_next_i[s].valid);
+        // MEM/WB: loads from MEM unless MEM stalls; empties when MEM stalls and WB does not
+        wb_valid_next[s] = wb_stall_i ? wb_valid_q[s] : (!stall_if[k] && mem_instr_i[s].valid);
+        wb_sent_next[s] = stall_if[k] ? wb_q[s].sent : acc_in_mem[s];
+        wb_blocking_next[s] = stall_if[k] ? wb_q[s].blocking : mem_instr_i[s].blocking;
+        if (clear_i || flush_i) begin
+          mem_next[s].valid = 1'b0;
+          wb_valid_next[s]  = 1'b0;
+        end
+      end
+      req_d[k] = request_of(mem_next, wb_valid_next, wb_sent_next, wb_blocking_next, orphan_if[k]);
+      if (hold_i || clear_i) req_d[k] = '0;
+    end
+  end
+
+  dl_core_late_sel #(
+    .T(req_reg_t)
+  ) u_req_sel (
+    .sel_i (data_gnt_i),
+    .one_i (req_d[1]),
+    .zero_i(req_d[0]),
+    .y_o   (req_next)
+  );
+
+  // Control state: reset, so that the payload is zero out of reset as well.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= req_next;
     end
   end
 
   // hold_i and clear_i come late (a few gates after the redundancy unit's registers); they
-  // gate the request as its last gate, so that nothing leaves a held or cleared core.
-  req_vec_t req_out;
-  dl_core_late_gate #(
-    .T(req_vec_t)
-  ) u_req_gate (
+  // gate the request valid as its last gate, so that nothing leaves a held or cleared core.
+  // The payload stays as registered in the first cycle of a hold or clear (zero from the next).
+  dl_core_late_gate u_req_gate (
     .en_i(!hold_i && !clear_i),
-    .d_i (req_vec_t'({req_early, req_fields})),
-    .y_o (req_out)
+    .d_i (req_q.valid),
+    .y_o (data_req_valid_o)
   );
-  assign data_req_valid_o = req_out[ReqBits];
-  assign data_req_o       = data_req_t'(req_out[ReqBits-1:0]);
-  assign granted          = data_req_valid_o && data_gnt_i;
+  assign data_req_o = req_q.fields;
+  assign granted    = data_req_valid_o && data_gnt_i;
 
   // The PMP result comes registered from EX, so the cancel is one gate behind the flush.
   assign data_cancel_o    = data_req_valid_o && (acc.pmp_deny || flush_i);
@@ -123,6 +185,7 @@ module dl_core_lsu
     wb_stall_i || (need_send && !data_req_valid_o), need_send && !data_req_valid_o
   };
   assign stall_if_no_gnt = {wb_stall_i || need_send, need_send};
+  assign stall_if = {stall_if_gnt[1], stall_if_no_gnt[1]};
   dl_core_late_sel #(
     .T(logic [1:0])
   ) u_stall_sel (
@@ -141,6 +204,7 @@ module dl_core_lsu
   logic orphan_d;
   assign orphan_if_no_gnt = !clear_i && !data_rsp_valid_i && orphan_q;
   assign orphan_if_gnt    = !clear_i && ((data_req_valid_o && flush_i) || orphan_if_no_gnt);
+  assign orphan_if = {orphan_if_gnt, orphan_if_no_gnt};
   dl_core_late_sel u_orphan_sel (
     .sel_i (data_gnt_i),
     .one_i (orphan_if_gnt),
@@ -209,9 +273,32 @@ module dl_core_lsu
   // MEM/WB loads an access as sent without looking at the grant: it loads only when granted.
   a_loaded_access_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mem_stall_o && need_send |-> granted);
+  // The request register holds the request of the current state, or nothing after a hold.
+  req_reg_t       req_now;
+  logic           held_q;
+  logic     [1:0] wb_sent_now;
+  logic     [1:0] wb_blocking_now;
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      wb_sent_now[s]     = wb_q[s].sent;
+      wb_blocking_now[s] = wb_q[s].blocking;
+    end
+  end
+  assign req_now = request_of(mem_instr_i, wb_valid_q, wb_sent_now, wb_blocking_now, orphan_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b1;
+    end else begin
+      held_q <= hold_i || clear_i;
+    end
+  end
+  a_req_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_q |-> (req_q == req_now));
+  a_req_after_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> (req_q == '0));
   a_no_rsp_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_rsp_valid_i |-> orphan_q || wb_sent || hold_i || clear_i);
+      data_rsp_valid_i |-> orphan_q || (|(wb_valid_q & wb_sent_now)) || hold_i || clear_i);
 `endif
 
 endmodule
