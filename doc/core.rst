@@ -175,12 +175,20 @@ Stall and flush rules
 Load/store unit
 ---------------
 
-* One access per pair. The request leaves from the EX/MEM register (address, byte enables,
-  store data on its byte lanes, AMO type); ``data_req_valid_o`` and ``data_req_o`` are computed
-  from registers only and pass ``!hold_i && !clear_i`` through one AND as their last gate
-  (``dl_core_late_gate``), never ``data_gnt_i`` or ``data_rsp_i``. So no request leaves in a
-  held or cleared cycle, and the request is settled a gate after the later of the registers'
-  logic and the hold. Payloads are zero when the valid is low (lockstep-friendly).
+* One access per pair. The request (address, byte enables, store data on its byte lanes, AMO
+  type) is the EX/MEM register's access, sent when no orphan response is owed and no blocking
+  access is in WB (a blocking access also only with nothing sent in WB). It leaves from a
+  request register of its own: each cycle that register is loaded with the request of the
+  next cycle's MEM and WB state (the next values of the EX/MEM, MEM/WB and orphan registers),
+  computed for both outcomes of the grant, the grant selecting last. ``data_req_o`` is the
+  register; ``data_req_valid_o`` is its valid through one AND with ``!hold_i && !clear_i``
+  (``dl_core_late_gate``), so no request leaves in a held or cleared cycle. A hold or clear also
+  empties the register for the next cycle; this never delays a request, because a hold ends
+  only after a clear, which empties MEM. Neither ``data_gnt_i`` nor ``data_rsp_i`` reaches the
+  request in its own cycle. Payloads are zero when the valid is low (lockstep-friendly), except
+  in the first cycle of a hold or clear, where the valid drops at once and the payload one cycle
+  later. Assertions check that the register equals the request of the current state in every
+  cycle not preceded by a hold or clear (``a_req_register``), and is empty after one.
 * Scratchpad accesses answer exactly one cycle after the grant and may follow each other back
   to back; a granted access moves to WB in the same edge.
 * Accesses outside the scratchpad (fabric region, uncached; peripherals) are blocking: such an
@@ -389,7 +397,8 @@ Commit, backup, restore, clear
   cycle after the last restore write with ``csr_we``: the counters' sum registers are
   recomputed from the restored values in that cycle (an assertion checks that no counter counts
   then).
-* Outputs with a valid bit carry zero payloads when not valid, so that the copies of a group
+* Outputs with a valid bit carry zero payloads when not valid (``data_req_o``: from the cycle
+  after a hold or clear rises, see the load/store unit), so that the copies of a group
   compare equal even though datapath registers have no reset.
 
 Commit trace
@@ -466,10 +475,13 @@ request (``data_req_valid_o``, ``data_req_o``) settled 300 ps after the clock ed
 included. The hold and clear inputs are budgeted at 200 ps (a few gates after the redundancy
 unit's registers). The core meets these as follows.
 
-* Request: computed from the EX/MEM register, the MEM/WB register's sent and blocking bits and
-  the orphan flag; ``!hold_i && !clear_i`` is one AND behind it, in a module kept apart in
-  synthesis (``dl_core_late_gate``) so that the mapper cannot fold the late hold back into the
-  request logic.
+* Request: the request register (see the load/store unit) drives ``data_req_o`` directly and
+  ``data_req_valid_o`` through one AND with ``!hold_i && !clear_i``, in a module kept apart in
+  synthesis (``dl_core_late_gate``) so that the mapper cannot fold the late hold back into other
+  logic. An earlier form computed the request from the EX/MEM and MEM/WB registers in its own
+  cycle (about ten levels: 517 ps after the edge, -217 ps against the budget, ``make
+  synth-dl_core``); the register's next value is now computed one cycle ahead, behind the EX
+  stage's EX/MEM input.
 * Grant: every register whose next value depends on the grant gets that value as a 2:1 select,
   as its last gate, between the next value computed for each outcome from registers only. The
   grant itself selects only: the MEM stall and the grant-wait event, each computed for "granted"

@@ -137,6 +137,17 @@ Port delays
   this kind; its parent ``dl_core`` times the whole EX stage. At the cluster top the same 30 %
   stands for the integrator's logic at the AXI, APB and interrupt ports.
 
+Path budgets of the scratchpad grant loop
+  A core's data request crosses ``dl_hmr`` and ``dl_data_router`` to the bank arbiter of
+  ``dl_spm``, and the grant comes back through the same units into the core's stall logic, in
+  one clk_core cycle; the 30 % budgets do not add up along it. The ports on it get arrival
+  budgets instead, in ps after the clock edge (``syn/constraints.sdc``): the request out of
+  ``dl_core`` by 300, out of ``dl_hmr`` by 500, into the arbiter by 650; the grant out of the
+  arbiter by 1350, out of the data router by 1425, into the core by 1500, which leaves the core
+  1000 ps to its registers. The core's ``hold_i`` and ``clear_i`` arrive by 200: they come from
+  ``dl_hmr``'s registers through a few gates (211 ps in the cluster run) and gate the core's
+  request valid as its last gate, since no request may leave a held core.
+
 Exceptions, each with its reason
   ``set_max_delay`` of one period of the capturing clock between clk_core and clk_fabric, in
   both directions (2000 ps into clk_fabric, 2500 ps into clk_core), ignoring clock latency
