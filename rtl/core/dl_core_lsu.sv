@@ -2,15 +2,16 @@
 // or LR/SC from the EX/MEM register, cancels it late in the grant cycle when the PMP check
 // made in EX denies it (pmp_deny, registered), takes the multiplier's result, and loads the
 // MEM/WB register.
-// Request rules: the request is computed from registers only and passes hold_i / clear_i
-// through one AND as its last gate (no path from data_gnt_i or data_rsp_i to data_req_valid_o /
-// data_req_o). A scratchpad access answers exactly one cycle after its grant and so may follow
+// Request rules: the request leaves from a request register loaded with the next cycle's
+// request; its valid passes hold_i / clear_i through one gate (no path from data_gnt_i or
+// data_rsp_i to data_req_valid_o / data_req_o in their cycle). A scratchpad access answers exactly one cycle after its grant and so may follow
 // another scratchpad access back to back; an access outside the scratchpad (fabric,
 // peripherals) answers later and is blocking: it is sent only when no other access is
 // outstanding and nothing is sent until its response. A granted access always moves to WB in
 // the same edge, so its response finds it there.
 // Grant timing: data_gnt_i arrives late; it only selects, as the last gate, between the values
-// of mem_stall_o, the grant-wait event and the orphan flag computed for both outcomes.
+// of mem_stall_o, the grant-wait event, the orphan flag and the request register's next value
+// computed for both outcomes.
 // Cancel: data_cancel_o in the grant cycle when the PMP denies the access or an older
 // instruction traps (flush_i); a cancelled access whose instruction is flushed leaves an
 // orphan response that is dropped, and no request leaves until it has arrived.
@@ -164,16 +165,21 @@ module dl_core_lsu
   // hold_i and clear_i come late (a few gates after the redundancy unit's registers); they
   // gate the request valid as its last gate, so that nothing leaves a held or cleared core.
   // The payload stays as registered in the first cycle of a hold or clear (zero from the next).
-  dl_core_late_gate u_req_gate (
-    .en_i(!hold_i && !clear_i),
-    .d_i (req_q.valid),
-    .y_o (data_req_valid_o)
+  // The port's gate drives the port only; the core's own uses have a copy (req_valid).
+  logic req_valid;
+  dl_core_late_gate #(
+    .NumOff(2)
+  ) u_req_gate (
+    .off_i({hold_i, clear_i}),
+    .d_i  (req_q.valid),
+    .y_o  (data_req_valid_o)
   );
+  assign req_valid  = req_q.valid && !hold_i && !clear_i;
   assign data_req_o = req_q.fields;
-  assign granted    = data_req_valid_o && data_gnt_i;
+  assign granted    = req_valid && data_gnt_i;
 
   // The PMP result comes registered from EX, so the cancel is one gate behind the flush.
-  assign data_cancel_o    = data_req_valid_o && (acc.pmp_deny || flush_i);
+  assign data_cancel_o    = req_valid && (acc.pmp_deny || flush_i);
 
   // An access waits in MEM for its grant; everything behind it waits too. The grant is the
   // last select: MEM stalls, and the grant-wait event counts, for either outcome of the grant
@@ -181,9 +187,7 @@ module dl_core_lsu
   logic [1:0] stall_if_gnt;
   logic [1:0] stall_if_no_gnt;
   logic [1:0] stall_late;
-  assign stall_if_gnt = {
-    wb_stall_i || (need_send && !data_req_valid_o), need_send && !data_req_valid_o
-  };
+  assign stall_if_gnt = {wb_stall_i || (need_send && !req_valid), need_send && !req_valid};
   assign stall_if_no_gnt = {wb_stall_i || need_send, need_send};
   assign stall_if = {stall_if_gnt[1], stall_if_no_gnt[1]};
   dl_core_late_sel #(
@@ -203,7 +207,7 @@ module dl_core_lsu
   logic orphan_if_no_gnt;
   logic orphan_d;
   assign orphan_if_no_gnt = !clear_i && !data_rsp_valid_i && orphan_q;
-  assign orphan_if_gnt    = !clear_i && ((data_req_valid_o && flush_i) || orphan_if_no_gnt);
+  assign orphan_if_gnt    = !clear_i && ((req_valid && flush_i) || orphan_if_no_gnt);
   assign orphan_if = {orphan_if_gnt, orphan_if_no_gnt};
   dl_core_late_sel u_orphan_sel (
     .sel_i (data_gnt_i),
