@@ -2,6 +2,7 @@
 # $(BUILD)/core_frontend/p<Preset>/; each test runs it with its own knobs and seed.
 
 CORE_FE_RTL  := rtl/pkg/dl_pkg.sv rtl/core/dl_core_pkg.sv rtl/core/dl_core_late_sel.sv \
+                rtl/core/dl_core_late_gate.sv \
                 rtl/core/dl_core_rvc_expand.sv \
                 rtl/core/dl_core_btb.sv rtl/core/dl_core_bht.sv rtl/core/dl_core_ras.sv \
                 rtl/core/dl_core_bpred.sv rtl/core/dl_core_fetch.sv rtl/core/dl_core_align.sv \

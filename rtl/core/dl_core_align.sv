@@ -99,10 +99,13 @@ module dl_core_align #(
   logic fill;
   logic alloc_local;  // an error block is allocated (needs no acceptance)
 
-  assign rd_ptr      = rd_pos_q[PtrBits-1:0];
-  assign wr_ptr      = wr_pos_q[PtrBits-1:0];
-  assign count       = wr_pos_q - rd_pos_q;
-  assign space_o     = (count != count_t'(BufEntries));
+  assign rd_ptr = rd_pos_q[PtrBits-1:0];
+  assign wr_ptr = wr_pos_q[PtrBits-1:0];
+  assign count  = wr_pos_q - rd_pos_q;
+  // space_o from a register of its own (it gates the fetch request port): the count of the
+  // next state, after both late selects.
+  logic space_q;
+  assign space_o     = space_q;
   assign fill        = rsp_valid_i && !drop_rsp_i;
   assign alloc_local = alloc_i && alloc_local_i && !flush_i;
 
@@ -384,6 +387,7 @@ module dl_core_align #(
     if (!rst_ni) begin
       rd_pos_q  <= '0;
       wr_pos_q  <= '0;
+      space_q   <= 1'b1;
       rsp_ptr_q <= '0;
       hw_q      <= '0;
       fresh_q   <= 1'b1;
@@ -394,6 +398,7 @@ module dl_core_align #(
       fresh_q  <= state_next.fresh;
       filled_q <= state_next.filled;
       wr_pos_q <= write_next.wr_pos;
+      space_q  <= (count_t'(write_next.wr_pos - state_next.rd_pos) != count_t'(BufEntries));
       if (flush_i) begin
         rsp_ptr_q <= '0;
       end else begin
@@ -435,6 +440,8 @@ module dl_core_align #(
   // FIFO: no allocation when full, no fill of an entry that is free or already filled.
   a_no_alloc_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> space_o);
+  a_space_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) space_q == (count != count_t'(BufEntries)));
   a_local_alloc_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_local_i |-> alloc_i);
   a_fill_allocated :

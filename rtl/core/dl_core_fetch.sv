@@ -12,8 +12,9 @@
 // Fetch starts one cycle after fetch_enable_i is first seen after reset or clear.
 // hold_i: no request leaves; one presented but not accepted is withdrawn and presented again
 // with the same address when the hold ends (a held core leaves nothing on its ports).
-// Timing: fetch_req_valid_o and the address come from registers (hold_i one gate before the
-// port). fetch_req_ready_i may arrive late (it can depend on what the redundancy unit lets
+// Timing: fetch_req_valid_o and the address come from registers of their own, copies of the
+// fetch address register that drive only the port (the address register itself fans out into
+// the predictor lookup), with hold_i meeting the valid in one gate before the port. fetch_req_ready_i may arrive late (it can depend on what the redundancy unit lets
 // through to the L0): the registers that an acceptance changes (the fetch address, the
 // suppress flag, and in the predictor and the fetch buffer the speculative state and the
 // allocation) take their next value for both outcomes, and the ready selects last.
@@ -69,23 +70,32 @@ module dl_core_fetch #(
   logic        suppress_q;  // the first block after an align refetch is not predicted
   logic        redirect;
   logic        can_fetch;
+  logic        req_valid;  // fetch_req_valid_o, for the unit's own use
+  logic [31:3] req_block_q;  // copy of pc_q[31:3] that drives the port
 
-  assign redirect          = redirect_i.valid || fix_valid_i;
-  assign flush_o           = clear_i || redirect;
+  assign redirect         = redirect_i.valid || fix_valid_i;
+  assign flush_o          = clear_i || redirect;
 
-  assign fetch_pc_o        = pc_q;
-  assign suppress_o        = suppress_q;
-  assign fetch_req_addr_o  = {pc_q[31:3], 3'b000};
-  assign fetch_kill_o      = kill_q;
-  assign drop_rsp_o        = kill_q;
+  assign fetch_pc_o       = pc_q;
+  assign suppress_o       = suppress_q;
+  assign fetch_req_addr_o = {req_block_q, 3'b000};
+  assign fetch_kill_o     = kill_q;
+  assign drop_rsp_o       = kill_q;
 
-  assign can_fetch         = started_q && !stopped_q && space_i && !hold_i;
-  assign fetch_req_valid_o = can_fetch && pc_q[31];
-  assign fire_o            = fetch_req_valid_o && fetch_req_ready_i;
-  assign local_alloc_o     = can_fetch && !pc_q[31] && !hold_i;
-  assign spec_fire_o       = fetch_req_valid_o && !flush_o;
+  assign can_fetch        = started_q && !stopped_q && space_i && !hold_i;
+  assign req_valid        = can_fetch && pc_q[31];
+  assign fire_o           = req_valid && fetch_req_ready_i;
+  assign local_alloc_o    = can_fetch && !pc_q[31] && !hold_i;
+  assign spec_fire_o      = req_valid && !flush_o;
 
-  assign pc_seq            = {pc_q[31:3] + 29'd1, 2'b00};
+  // The port's copy: the same request from the port's own registers, one gate with the hold.
+  dl_core_late_gate u_req_gate (
+    .off_i(hold_i),
+    .d_i  (started_q && !stopped_q && space_i && req_block_q[31]),
+    .y_o  (fetch_req_valid_o)
+  );
+
+  assign pc_seq = {pc_q[31:3] + 29'd1, 2'b00};
 
   // Next fetch address by priority: clear, redirect, align refetch, boot, prediction; and the
   // suppress flag. Index 1: the request is accepted (if one is presented), 0: it is not.
@@ -99,7 +109,7 @@ module dl_core_fetch #(
 
   for (genvar k = 0; k < 2; k++) begin : gen_accept_outcome
     logic fire;
-    assign fire = (k == 1) && fetch_req_valid_o;
+    assign fire = (k == 1) && req_valid;
 
     always_comb begin
       accept_d[k].pc = pc_q;
@@ -133,6 +143,14 @@ module dl_core_fetch #(
     .y_o   (accept_next)
   );
   assign pc_d = accept_next.pc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_block_q <= BootDefault[31:3];
+    end else begin
+      req_block_q <= pc_d[31:3];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,6 +189,10 @@ module dl_core_fetch #(
       fetch_kill_o || hold_i || (fetch_req_valid_o && $stable(
     fetch_req_addr_o
   )));
+  // The port's copies equal the request.
+  a_port_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (req_block_q == pc_q[31:3]) && (fetch_req_valid_o == req_valid));
   // Nothing leaves during hold.
   a_hold_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !fetch_req_valid_o);
