@@ -10,8 +10,8 @@
 // halfword from the next block. RVC instructions are expanded (illegal ones give instr = 0).
 // issue_i offers slot 0, or slots 0 and 1, consumed at the clock edge unless issue_stall_i is
 // high (that stall arrives late and only selects between the two next states of the read side);
-// a block is freed with its last halfword. A predicted branch end that falls on the first half of a 32-bit instruction cannot
-// be delivered: when that instruction is in slot 0, fix_valid_o refetches it without prediction
+// a block is freed with its last halfword. A predicted branch end on the first half of a 32-bit
+// instruction cannot be delivered: in slot 0, fix_valid_o refetches it without prediction
 // (and its BTB entry is removed); in slot 1 it waits. flush_i empties the buffer at the edge;
 // hold_i ignores issue_i (responses are still written into their allocated entries).
 module dl_core_align #(
@@ -441,7 +441,8 @@ module dl_core_align #(
   a_no_alloc_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> space_o);
   a_space_register :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) space_q == (count != count_t'(BufEntries)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      space_q == (count != count_t'(BufEntries)));
   a_local_alloc_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_local_i |-> alloc_i);
   a_fill_allocated :

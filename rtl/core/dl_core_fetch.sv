@@ -2,22 +2,20 @@
 // per cycle while the fetch buffer has a free entry (space_i counts entries in flight and
 // filled alike). The next address comes in the same cycle from the predictor (taken target)
 // or the sequential block, so a predicted-taken branch costs no bubble.
-// fetch_req_valid_o stays high with a stable address until accepted, except that it may change
-// in a kill cycle and drops while hold_i is high. A block outside the fabric region (address
-// bit 31 clear) is not sent: it is allocated as an error block (local_alloc_o) and fetching
-// stops until the next redirect.
+// fetch_req_valid_o stays high with a stable address until accepted, except in a kill cycle and
+// while hold_i is high (withdrawn, presented again with the same address after the hold). A
+// block outside the fabric region (address bit 31 clear) is not sent: it is allocated as an
+// error block (local_alloc_o) and fetching stops until the next redirect.
 // Redirect (redirect_i, or fix_valid_i from align): the buffer is flushed at the end of that
 // cycle (flush_o); in the next cycle fetch_kill_o is high, responses are dropped (drop_rsp_o)
 // and the request for the new address may go out. clear_i acts as a redirect to boot_addr_i.
 // Fetch starts one cycle after fetch_enable_i is first seen after reset or clear.
-// hold_i: no request leaves; one presented but not accepted is withdrawn and presented again
-// with the same address when the hold ends (a held core leaves nothing on its ports).
-// Timing: fetch_req_valid_o and the address come from registers of their own, copies of the
-// fetch address register that drive only the port (the address register itself fans out into
-// the predictor lookup), with hold_i meeting the valid in one gate before the port. fetch_req_ready_i may arrive late (it can depend on what the redundancy unit lets
-// through to the L0): the registers that an acceptance changes (the fetch address, the
-// suppress flag, and in the predictor and the fetch buffer the speculative state and the
-// allocation) take their next value for both outcomes, and the ready selects last.
+// Timing: the request port is driven by registers of its own (a copy of the fetch address
+// register, which itself fans out into the predictor lookup), hold_i meeting the valid in one
+// gate. fetch_req_ready_i may arrive late (it can depend on what the redundancy unit lets
+// through to the L0): the registers that an acceptance changes (fetch address, suppress flag,
+// and in the predictor and the fetch buffer the speculative state and the allocation) take
+// their next value for both outcomes, and the ready selects last.
 module dl_core_fetch #(
   parameter dl_pkg::dl_cfg_t Cfg = dl_pkg::DlCfgFlowOffload
 ) (

@@ -4,11 +4,10 @@
 // MEM/WB register.
 // Request rules: the request leaves from a request register loaded with the next cycle's
 // request; its valid passes hold_i / clear_i through one gate (no path from data_gnt_i or
-// data_rsp_i to data_req_valid_o / data_req_o in their cycle). A scratchpad access answers exactly one cycle after its grant and so may follow
-// another scratchpad access back to back; an access outside the scratchpad (fabric,
-// peripherals) answers later and is blocking: it is sent only when no other access is
-// outstanding and nothing is sent until its response. A granted access always moves to WB in
-// the same edge, so its response finds it there.
+// data_rsp_i to the request in its cycle). A scratchpad access answers one cycle after its
+// grant, so scratchpad accesses may follow back to back; an access outside the scratchpad
+// (fabric, peripherals) is blocking: sent only when no access is outstanding, and nothing is
+// sent until its response. A granted access always moves to WB in the same edge.
 // Grant timing: data_gnt_i arrives late; it only selects, as the last gate, between the values
 // of mem_stall_o, the grant-wait event, the orphan flag and the request register's next value
 // computed for both outcomes.
