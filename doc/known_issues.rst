@@ -191,14 +191,19 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one desig
                                                 kill +1134.2 ps, the bank response into the
                                                 core +681.6 ps, the backup report +765.0 ps;
                                                 clk_fabric +981.5 ps (*Implementation*, The
-                                                cluster as one design). Not yet fixed: the fix
-                                                is a registered grant boundary in the slot (a
-                                                one-entry request register, the core's stall
-                                                from its occupancy) or the fetch buffer's and
-                                                issue register's next state computed for both
-                                                grant outcomes; either changes the load-use
-                                                timing that the matmul IPC (1.128) depends on.
-                                                The cluster has not been re-timed since.
+                                                cluster as one design). The core's part is
+                                                restructured since: the grant selects last
+                                                between next states computed from registers
+                                                for both outcomes (fetch buffer, issue
+                                                register and every other stall-controlled
+                                                register), the data request leaves from a
+                                                register with the hold as one gate, and the
+                                                fetch request from copies of its registers;
+                                                cycle-exact, matmul IPC still 1.128 (``make
+                                                perf_top_matmul``). The other units' parts
+                                                (``dl_hmr``, ``dl_data_router``, ``dl_spm``,
+                                                the slave lanes) are outside the core, and the
+                                                cluster has not been re-timed since.
                                                 Unit tops (``make synth-<unit>``): ``dl_core``
                                                 -156.7 ps (interrupt input to the backup
                                                 port's next PC; the backup report is now
