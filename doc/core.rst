@@ -570,6 +570,15 @@ by 26 % (cells by 28 %): the carry-save multiplier and the counters' sum registe
 flip-flops) with their adders. The counter adders behind the write data and the recomputation
 after a restore could share one adder per sum (both are register paths), which was not done.
 
+* The RTL with the grant-loop rework (grant as the last select, request register, port copies
+  of the fetch request), against the grant-loop budgets (request out by 300 ps, grant in at
+  1,500 ps, hold and clear in at 200 ps): 126,354 cells, 15,285 um2, 10,704 flip-flops; worst
+  slack +21.5 ps (``hold_i`` -> ``data_req_valid_o``, 2 levels), no failing endpoint of
+  17,518. The grant reaches its worst register (an EX/MEM bit) at 2,067.8 ps, +424.5 ps;
+  ``data_req_o`` settles at 124.8 ps, ``fetch_req_valid_o`` at 269 ps (``make synth-dl_core``;
+  the grant and fetch figures from OpenSTA on the same netlist). ``make
+  synth-dl_core_frontend``: +734.4 ps, no failing endpoint.
+
 Not run: board-mgmt synthesis, placement and routing (the figures above have no wire delay;
 a path with little margin is not yet safe).
 

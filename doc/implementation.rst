@@ -219,11 +219,11 @@ with other jobs during the runs.
 ====================  =======  ========  ======  ====================  ========  ======  ========
 unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
 ====================  =======  ========  ======  ====================  ========  ======  ========
-``dl_core``           117,588  14,449    10,468  none                  -156.7    -1,154  17/17095
+``dl_core``           126,354  15,285    10,704  none                  +21.5     0       0/17518
 ``dl_spm``            61,764   60,857    3,759   16 fakeram7_2048x39   -44.1     -222    7/7046
 ``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
 ``dl_fabric_mst``     43,192   5,557     5,297   none                  -20.4     -42     3/8125
-``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
+``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
 ``dl_hmr``            76,620   6,983     584     none                  +294.0    0       0/13217
 ``dl_fabric_slv``     12,200   1,663     2,147   none                  +899.7    0       0/2634
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
@@ -275,14 +275,21 @@ Instance names of the mapped cells are generated, so each path below is named by
 end and by the logic it runs through, inferred from the RTL. The full lists (failing endpoints
 grouped by bus, the ten worst paths with their cells) are in each unit's ``report.txt``.
 
-``dl_core`` (misses timing)
-  17 failing endpoints, worst -156.7 ps, 25 levels, all on one through path (1000 ps budget):
-  ``irq_i`` -> the interrupt take decision -> the trap target (an adder, most likely the
-  vectored target from ``mtvec`` and the cause) -> the next PC -> ``backup_o.next_pc`` (bits
-  17 to 31), which the backup port reports combinationally. From a register the same logic
-  passes (register to output +224.3 ps); input to register +512.5 ps; register to register
-  +588.4 ps. The fix belongs to the core's RTL: a registered interrupt request ahead of the
-  trap decision, or a trap target precomputed from registered state.
+``dl_core`` (meets timing; run of 2026-12-19 with the grant-loop budgets)
+  No failing endpoint of 17,518; worst +21.5 ps, 2 levels: ``hold_i`` (budget 200 ps) -> the
+  one gate that forces the request valid low -> ``data_req_valid_o`` (budget 300 ps). The
+  request payload leaves from its register (+175.2 ps); the grant (``data_gnt_i`` at
+  1500 ps) reaches its worst register, an EX/MEM register bit, at 2,067.8 ps with +424.5 ps
+  (OpenSTA on the same netlist, ``report_checks -from data_gnt_i``): the grant selects the MEM
+  stall, which selects the ID/EX, EX/MEM and fetch-buffer registers' next values. The fetch
+  acceptance (``fetch_req_ready_i`` at 750 ps) reaches its worst register with +1,454.3 ps;
+  ``fetch_req_valid_o`` settles at 269 ps (1,249 ps before its port copies, through a chain of
+  buffers on the fetch buffer's read position). Input to register +247.6 ps (``irq_i`` ->
+  the WB redirect register), register to register +357.4 ps. Two earlier runs of the same
+  work: the request computed from the EX/MEM and MEM/WB registers in its own cycle missed by
+  217.1 ps (74 endpoints, 10 levels); with the request register, the hold shared with the
+  core's own uses missed by 20.6 ps (1 endpoint). Before the grant rework the core's part of
+  the cluster's worst path was about 1,370 ps from the grant to the fetch buffer's count.
 
 ``dl_spm`` (misses timing)
   7 failing endpoints, worst -44.1 ps, 20 levels, all grant outputs on one through path (1000 ps
