@@ -33,6 +33,10 @@ dl_core_csr            machine CSRs, counters, PMP CSRs, trap entry, mret, inter
 dl_core_debug          debug mode, dcsr, dpc, dscratch0/1, single step (with stepie),
                        register access port
 dl_core_trigger        two mcontrol triggers (tselect, tdata1..3, tinfo)
+dl_core_late_sel       2:1 select by a late signal (the grant, the stall) in front of
+                       registers; kept as its own module in synthesis
+dl_core_late_gate      AND of a late enable (hold, clear) in front of the data request port;
+                       kept as its own module in synthesis
 =====================  =========================================================================
 
 References: RISC-V Unprivileged ISA manual; RISC-V Privileged Specification (machine level,
@@ -150,6 +154,10 @@ Stall and flush rules
 * MEM stalls when WB stalls, or when its access must be sent and is not granted (or may not be
   sent yet, see the load/store unit).
 * EX stalls when MEM stalls or the divider has not finished; ID issues nothing while EX stalls.
+* The MEM stall, and every stall behind it, depends on ``data_gnt_i``, which comes late (see
+  *Grant timing* below). ID therefore offers its issue to the front end without the stall, and
+  every register that the stall controls is loaded through a last select by the stall (or the
+  grant) between its next values for both outcomes.
 * ID issues nothing while a redirect is on its way to the front end (its instructions are stale),
   in debug mode, during WFI sleep, after the stepped instruction, while a serializing instruction
   is in flight, or while held.
@@ -167,10 +175,20 @@ Stall and flush rules
 Load/store unit
 ---------------
 
-* One access per pair. The request leaves from the EX/MEM register (address, byte enables,
-  store data on its byte lanes, AMO type); ``data_req_valid_o`` depends only on registers and
-  ``hold_i`` / ``clear_i``, never on ``data_gnt_i`` or ``data_rsp_i``. Payloads are zero when
-  the valid is low (lockstep-friendly).
+* One access per pair. The request (address, byte enables, store data on its byte lanes, AMO
+  type) is the EX/MEM register's access, sent when no orphan response is owed and no blocking
+  access is in WB (a blocking access also only with nothing sent in WB). It leaves from a
+  request register of its own: each cycle that register is loaded with the request of the
+  next cycle's MEM and WB state (the next values of the EX/MEM, MEM/WB and orphan registers),
+  computed for both outcomes of the grant, the grant selecting last. ``data_req_o`` is the
+  register; ``data_req_valid_o`` is its valid through one AND with ``!hold_i && !clear_i``
+  (``dl_core_late_gate``), so no request leaves in a held or cleared cycle. A hold or clear also
+  empties the register for the next cycle; this never delays a request, because a hold ends
+  only after a clear, which empties MEM. Neither ``data_gnt_i`` nor ``data_rsp_i`` reaches the
+  request in its own cycle. Payloads are zero when the valid is low (lockstep-friendly), except
+  in the first cycle of a hold or clear, where the valid drops at once and the payload one cycle
+  later. Assertions check that the register equals the request of the current state in every
+  cycle not preceded by a hold or clear (``a_req_register``), and is empty after one.
 * Scratchpad accesses answer exactly one cycle after the grant and may follow each other back
   to back; a granted access moves to WB in the same edge.
 * Accesses outside the scratchpad (fabric region, uncached; peripherals) are blocking: such an
@@ -379,7 +397,8 @@ Commit, backup, restore, clear
   cycle after the last restore write with ``csr_we``: the counters' sum registers are
   recomputed from the restored values in that cycle (an assertion checks that no counter counts
   then).
-* Outputs with a valid bit carry zero payloads when not valid, so that the copies of a group
+* Outputs with a valid bit carry zero payloads when not valid (``data_req_o``: from the cycle
+  after a hold or clear rises, see the load/store unit), so that the copies of a group
   compare equal even though datapath registers have no reset.
 
 Commit trace
@@ -406,14 +425,15 @@ EX         forwarding select (registered rd compares) -> operand mux -> 32-bit a
            -> region decode / trigger compare / data PMP -> exception and ``pmp_deny``; forward
            mux -> multiplier partial products and carry-save levels; WB response word (word
            loads only) -> last forward select -> ALU, multiplier, store data
-MEM        EX/MEM register -> data request (registered), grant -> MEM stall -> stage enables
-           and issue; registered ``pmp_deny`` or flush -> cancel; multiplier final add
+MEM        EX/MEM register -> data request (from registers, hold as the last AND); grant ->
+           last select of the stall-controlled registers (see *Grant timing*); registered
+           ``pmp_deny`` or flush -> cancel; multiplier final add
 WB         response valid/err -> commit/trap decision -> flush, redirect register, CSR update,
            register write, cancel of the younger access; CSR read mux -> read-modify-write
 =========  ==================================================================================
 
-The longest control paths are the grant -> MEM stall -> every stage enable and ``issue_o``, and
-the response error -> trap -> flush and cancel. The unit's ports have 70 % of the period from an
+The longest control paths were the grant -> MEM stall -> every stage enable and ``issue_o``
+(now a last select, below), and the response error -> trap -> flush and cancel. The unit's ports have 70 % of the period from an
 input to a register or from a register to an output and 40 % from an input to an output (the
 port budgets of the implementation document); the design keeps those paths short as follows.
 
@@ -443,6 +463,59 @@ port budgets of the implementation document); the design keeps those paths short
   output is the OR of that register and the flush, gated by the request valid.
 * The debug register request is registered before it reaches the register file and the CSR
   next state.
+
+Grant timing
+~~~~~~~~~~~~
+
+The data request goes out, through the redundancy unit and the data router, to the bank
+arbiter of the scratchpad, and its grant comes back in the same cycle. The cluster's path budgets
+(the implementation document, *path budgets of the scratchpad grant loop*) give the core: the
+request (``data_req_valid_o``, ``data_req_o``) settled 300 ps after the clock edge; the grant
+(``data_gnt_i``) arriving 1,500 ps after it, leaving 1,000 ps to the core's registers, setup
+included. The hold and clear inputs are budgeted at 200 ps (a few gates after the redundancy
+unit's registers). The core meets these as follows.
+
+* Request: the request register (see the load/store unit) drives ``data_req_o`` directly and
+  ``data_req_valid_o`` through one AND with ``!hold_i && !clear_i``, in a module kept apart in
+  synthesis (``dl_core_late_gate``) so that the mapper cannot fold the late hold back into other
+  logic. An earlier form computed the request from the EX/MEM and MEM/WB registers in its own
+  cycle (about ten levels: 517 ps after the edge, -217 ps against the budget, ``make
+  synth-dl_core``); the register's next value is now computed one cycle ahead, behind the EX
+  stage's EX/MEM input.
+* Grant: every register whose next value depends on the grant gets that value as a 2:1 select,
+  as its last gate, between the next value computed for each outcome from registers only. The
+  grant itself selects only: the MEM stall and the grant-wait event, each computed for "granted"
+  and "not granted" (``stall_if_gnt``, ``stall_if_no_gnt`` in ``dl_core_lsu``), and the orphan
+  flag. The MEM stall (late) then selects, through an OR with the divider wait for the EX stall,
+  between the stalled and the running next values of:
+
+  - the ID/EX register with its valid bits (``dl_core_issue``: issued instructions when EX
+    advances, the forwarded operands refreshed when it holds);
+  - the fetch buffer's read side in the front end (read pointer, count, filled flags, read
+    position, fresh flag: ``dl_core_align`` computes them for the issue that ID offers and for
+    no issue);
+  - the EX/MEM and MEM/WB registers, the multiplier's stage register, the divider flags and the
+    redirect and predictor-update registers, whose stall is already a plain enable or one AND in
+    front of the register;
+  - the single-step flag, the mispredict-refill flag and the performance-event register, one or
+    two gates behind the taken issue and the redirect.
+
+  ID's ``issue_o`` is the offer without the stall; the front end consumes it unless
+  ``issue_stall_i`` (the EX stall) is high. The mispredict kill that ID applies to its valid bits
+  (``ex_kill_o``) is likewise the mispredict without the stall. The selects that sit in front of
+  deep next-state logic (the MEM stall, the ID/EX register, the fetch buffer's read side, the
+  orphan flag) are instances of ``dl_core_late_sel``, kept apart in synthesis: the mapper does not
+  see the grant's late arrival and would otherwise merge the select into the logic in front of
+  it (it did: the earlier form put about 14 levels between the issue and the fetch buffer's
+  count, 1,370 ps after the grant). The stall's fanout tree (about 2,000 register inputs) is
+  built behind the select.
+* Ordering: none of this changes what the core computes. Each selected register takes, in every
+  cycle, the value the earlier form gave it: the two alternatives are the earlier next-state
+  logic evaluated with the stall at 0 and at 1, and the stall is the same signal. One rewrite
+  needs an argument: the MEM/WB register records an access as sent when it loads it, without
+  looking at the grant, because it loads only when MEM does not stall, and MEM does not stall
+  with an access in it unless that access is granted (asserted: ``a_loaded_access_granted``).
+  The orphan flag is set by a grant of a flushed access exactly as before.
 
 The ALU's operation-select path: the 5-bit ``alu_op_e`` is decoded in ID/IS into
 ``alu_ctrl_t`` (adder subtract and signed-compare bits, a one-hot pre-shift, shifter controls, a
@@ -496,6 +569,15 @@ vectored address is a 5-bit add and a select. The load forwarding paths now have
 by 26 % (cells by 28 %): the carry-save multiplier and the counters' sum registers (1,409 more
 flip-flops) with their adders. The counter adders behind the write data and the recomputation
 after a restore could share one adder per sum (both are register paths), which was not done.
+
+* The RTL with the grant-loop rework (grant as the last select, request register, port copies
+  of the fetch request), against the grant-loop budgets (request out by 300 ps, grant in at
+  1,500 ps, hold and clear in at 200 ps): 126,354 cells, 15,285 um2, 10,704 flip-flops; worst
+  slack +21.5 ps (``hold_i`` -> ``data_req_valid_o``, 2 levels), no failing endpoint of
+  17,518. The grant reaches its worst register (an EX/MEM bit) at 2,067.8 ps, +424.5 ps;
+  ``data_req_o`` settles at 124.8 ps, ``fetch_req_valid_o`` at 269 ps (``make synth-dl_core``;
+  the grant and fetch figures from OpenSTA on the same netlist). ``make
+  synth-dl_core_frontend``: +734.4 ps, no failing endpoint.
 
 Not run: board-mgmt synthesis, placement and routing (the figures above have no wire delay;
 a path with little margin is not yet safe).

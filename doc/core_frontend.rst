@@ -31,7 +31,7 @@ taken prediction for the block fetched in t    target block requested in t + 1: 
 ``redirect_i.valid``                           buffer emptied at the end of t; ``fetch_kill_o``
                                                and the request for the new address in t + 1;
                                                first instruction to decode in t + 3 on a hit
-``issue_i``                                    slots consumed at the end of t
+``issue_i`` and not ``issue_stall_i``          slots consumed at the end of t
 ``bp_update_i``                                registered; BTB and BHT written at the end of
                                                t + 1
 =============================================  ==============================================
@@ -67,6 +67,19 @@ keeps its address until accepted. It is withdrawn while ``hold_i`` is high, beca
 emits nothing on any port, and presented again with the same address when the hold ends; its
 address changes without acceptance only in a kill cycle, which the fetch-port definition allows
 (a request in the kill cycle is a new request).
+
+Timing of the handshake. ``fetch_req_valid_o`` and ``fetch_req_o`` come from registers (the
+fetch address, the started and stopped flags, the buffer's positions), with ``hold_i`` one gate
+before the port. ``fetch_req_ready_i`` can arrive late in the cluster: inside a group the
+redundancy unit's full output check gates the request and the kill on their way to the L0,
+whose ready depends on the kill. Every register that an acceptance changes therefore takes its
+next value for both outcomes, computed from registers and the presented request, and the ready
+selects between them as the last gate (``dl_core_late_sel``, kept apart in synthesis): the
+fetch address and the suppress flag in IF, the speculative history and return stack in the
+predictor (``fire_i`` is the presented request, ``fire_ready_i`` its acceptance; the return
+stack applies ``push_i`` / ``pop_i`` with ``op_valid_i``), and the allocation position and the
+block descriptions in the fetch buffer (``alloc_i`` allocates with ``alloc_ready_i``; an error
+block needs no acceptance).
 
 A block outside the fabric region (address bit 31 clear) is never sent. IF allocates it as an
 error block (data zero, ``fetch_err``) without a request and stops fetching until the next
@@ -186,7 +199,10 @@ ghr             12        history of the lookup
 ==============  ========  ===============================================================
 
 572 bits in all. Three pointers walk it: allocation (IF), fill (responses in order) and read
-(AL); a count of allocated entries gives ``space``. A read position (halfword in the head block)
+(AL); the allocation and read positions carry a wrap bit, and their difference, the count of
+allocated entries, gives ``space`` (so each side is a register of its own: the read side is
+selected by the late issue stall, the allocation side by the late fetch acceptance, and the two
+selects never meet in one next-state function). A read position (halfword in the head block)
 says how much of the head is consumed; a *fresh* flag makes a newly reached head start at its
 ``start`` without needing that value at the time the previous block is freed.
 
@@ -214,6 +230,11 @@ halfword, ``pred_taken`` only when that halfword is the block's predicted end.
 
 ``issue_i`` consumes one or two slots: the halfwords consumed advance the read position; a block
 is freed in the cycle its last valid halfword is consumed (two blocks may be freed together).
+``issue_i`` is the back end's offer; ``issue_stall_i`` (the back end's EX stall) cancels it. The
+stall arrives late in the cycle (it is made from the scratchpad grant), so the read side of the
+buffer (read pointer, count, filled flags, read position, fresh flag) is computed twice from
+registers, for the offer consumed and for nothing consumed, and ``issue_stall_i`` selects between
+them as the last gate in front of the registers (``dl_core_late_sel``, kept apart in synthesis).
 
 Predicted end inside an instruction
 -----------------------------------

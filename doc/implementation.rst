@@ -138,6 +138,17 @@ Port delays
   this kind; its parent ``dl_core`` times the whole EX stage. At the cluster top the same 30 %
   stands for the integrator's logic at the AXI, APB and interrupt ports.
 
+Path budgets of the scratchpad grant loop
+  A core's data request crosses ``dl_hmr`` and ``dl_data_router`` to the bank arbiter of
+  ``dl_spm``, and the grant comes back through the same units into the core's stall logic, in
+  one clk_core cycle; the 30 % budgets do not add up along it. The ports on it get arrival
+  budgets instead, in ps after the clock edge (``syn/constraints.sdc``): the request out of
+  ``dl_core`` by 300, out of ``dl_hmr`` by 500, into the arbiter by 650; the grant out of the
+  arbiter by 1350, out of the data router by 1425, into the core by 1500, which leaves the core
+  1000 ps to its registers. The core's ``hold_i`` and ``clear_i`` arrive by 200: they come from
+  ``dl_hmr``'s registers through a few gates (211 ps in the cluster run) and gate the core's
+  request valid as its last gate, since no request may leave a held core.
+
 Exceptions, each with its reason
   ``set_max_delay`` of one period of the capturing clock between clk_core and clk_fabric, in
   both directions (2000 ps into clk_fabric, 2500 ps into clk_core), ignoring clock latency
@@ -209,11 +220,11 @@ with other jobs during the runs.
 ====================  =======  ========  ======  ====================  ========  ======  ========
 unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
 ====================  =======  ========  ======  ====================  ========  ======  ========
-``dl_core``           117,588  14,449    10,468  none                  -156.7    -1,154  17/17095
+``dl_core``           126,354  15,285    10,704  none                  +21.5     0       0/17518
 ``dl_spm``            74,135   61,870    3,795   16 fakeram7_2048x39   -203.5    -1,966  12/7118
 ``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
-``dl_core_frontend``  28,813   3,748     3,990   none                  +701.3    0       0/5449
+``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
 ``dl_hmr``            75,814   7,430     1,083   none                  +230.0    0       0/14077
 ``dl_fabric_slv``     12,738   1,750     2,285   none                  +123.9    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
@@ -278,14 +289,21 @@ Instance names of the mapped cells are generated, so each path below is named by
 end and by the logic it runs through, inferred from the RTL. The full lists (failing endpoints
 grouped by bus, the ten worst paths with their cells) are in each unit's ``report.txt``.
 
-``dl_core`` (misses timing)
-  17 failing endpoints, worst -156.7 ps, 25 levels, all on one through path (1000 ps budget):
-  ``irq_i`` -> the interrupt take decision -> the trap target (an adder, most likely the
-  vectored target from ``mtvec`` and the cause) -> the next PC -> ``backup_o.next_pc`` (bits
-  17 to 31), which the backup port reports combinationally. From a register the same logic
-  passes (register to output +224.3 ps); input to register +512.5 ps; register to register
-  +588.4 ps. The fix belongs to the core's RTL: a registered interrupt request ahead of the
-  trap decision, or a trap target precomputed from registered state.
+``dl_core`` (meets timing; run of 2026-12-19 with the grant-loop budgets)
+  No failing endpoint of 17,518; worst +21.5 ps, 2 levels: ``hold_i`` (budget 200 ps) -> the
+  one gate that forces the request valid low -> ``data_req_valid_o`` (budget 300 ps). The
+  request payload leaves from its register (+175.2 ps); the grant (``data_gnt_i`` at
+  1500 ps) reaches its worst register, an EX/MEM register bit, at 2,067.8 ps with +424.5 ps
+  (OpenSTA on the same netlist, ``report_checks -from data_gnt_i``): the grant selects the MEM
+  stall, which selects the ID/EX, EX/MEM and fetch-buffer registers' next values. The fetch
+  acceptance (``fetch_req_ready_i`` at 750 ps) reaches its worst register with +1,454.3 ps;
+  ``fetch_req_valid_o`` settles at 269 ps (1,249 ps before its port copies, through a chain of
+  buffers on the fetch buffer's read position). Input to register +247.6 ps (``irq_i`` ->
+  the WB redirect register), register to register +357.4 ps. Two earlier runs of the same
+  work: the request computed from the EX/MEM and MEM/WB registers in its own cycle missed by
+  217.1 ps (74 endpoints, 10 levels); with the request register, the hold shared with the
+  core's own uses missed by 20.6 ps (1 endpoint). Before the grant rework the core's part of
+  the cluster's worst path was about 1,370 ps from the grant to the fetch buffer's count.
 
 ``dl_spm`` (misses timing)
   Timed against the grant-loop budgets (requests in at 650 ps, ``gnt_o`` by 1350 ps, so 700 ps

@@ -14,7 +14,7 @@ set named_paths {
   {"bank response -> dl_hmr -> load data into the core"
     {u_dut/u_spm/rsp_o[*]} {u_dut/gen_slot\[*\].u_core/data_rsp_i[*]}}
   {"triple voters (any pin of a voter)"
-    {u_dut/u_hmr/gen_triple\[*\].u_voter/*}}
+    {u_dut/u_hmr/gen_triple\[*\].u_triple.u_voter/*}}
   {"backup report into dl_hmr's checks"
     {u_dut/gen_slot\[*\].u_core/backup_o[*]}}
 }

@@ -81,11 +81,14 @@ module dl_core #(
   // ---------------------------------------------------------------------------------------------
 
   fe_instr_t             [             1:0]       fe_instr;
-  logic                  [             1:0]       issue;
+  logic                  [             1:0]       issue;  // offered by ID, taken unless ex_stall
+  logic                  [             1:0]       issue_taken;
   redirect_t                                      redirect;
   bp_update_t                                     bp_update;
   ex_instr_t             [             1:0]       ex_instr;
   mem_instr_t            [             1:0]       mem_instr;
+  mem_instr_t            [             1:0]       mem_next;
+  logic                                           div_wait;
   mem_instr_t            [             1:0]       wb_instr;
 
   logic                                           ex_stall;
@@ -203,6 +206,7 @@ module dl_core #(
     .fetch_rsp_i      (fetch_rsp_i),
     .instr_o          (fe_instr),
     .issue_i          (issue),
+    .issue_stall_i    (ex_stall),
     .redirect_i       (redirect),
     .bp_update_i      (bp_update)
   );
@@ -256,6 +260,10 @@ module dl_core #(
     .ev_load_use_o    (ev_load_use),
     .ev_fetch_miss_o  (ev_fetch_miss)
   );
+
+  // The late stall (from the scratchpad grant) is applied last; what follows it here is one or
+  // two gates in front of a register.
+  assign issue_taken = ex_stall ? 2'b00 : issue;
 
   // Register file: read port 0 serves the debug module while halted; the restore port, then
   // the debug module, then WB own write port 0.
@@ -319,6 +327,8 @@ module dl_core #(
     .trig_debug_i    (trig_data_debug),
     .mul_result_o    (mul_result),
     .mem_instr_o     (mem_instr),
+    .mem_next_o      (mem_next),
+    .div_wait_o      (div_wait),
     .redirect_valid_o(ex_redirect_valid),
     .redirect_pc_o   (ex_redirect_pc),
     .bp_update_o     (bp_update),
@@ -339,6 +349,8 @@ module dl_core #(
     .clear_i         (clear_i),
     .hold_i          (hold_i),
     .mem_instr_i     (mem_instr),
+    .ex_next_i       (mem_next),
+    .ex_div_wait_i   (div_wait),
     .mul_result_i    (mul_result),
     .wb_stall_i      (wb_stall),
     .flush_i         (flush),
@@ -430,7 +442,7 @@ module dl_core #(
       refill_after_mispredict_q <= 1'b0;
     end else if (ev_mispredict) begin
       refill_after_mispredict_q <= 1'b1;
-    end else if (issue[0]) begin
+    end else if (issue_taken[0]) begin
       refill_after_mispredict_q <= 1'b0;
     end
   end
@@ -511,7 +523,7 @@ module dl_core #(
     .step_active_o  (step_active),
     .single_only_o  (single_only),
     .issue_block_o  (issue_block),
-    .issued_i       (issue[0] || trap),
+    .issued_i       (issue_taken[0] || trap),
     .pipe_empty_i   (pipe_empty),
     .step_enter_o   (step_enter),
     .csr_acc_i      (csr_acc),
@@ -642,7 +654,7 @@ module dl_core #(
   a_data_cancel_with_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_cancel_o |-> data_req_valid_o);
   a_issue_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue[1] |-> issue[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_taken[1] |-> issue_taken[0]);
 `endif
 
 endmodule
