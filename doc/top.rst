@@ -107,7 +107,9 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ================================  ==========================================================
 ``clock_en``                      ``slot_clock_en[s]`` = ``(!slot_out[s].sleep &&
                                   !reg_park[s]) || slot_out[s].wake ||
-                                  slot_fetch_busy[s] || !rst_core_n``; ``slot_fetch_busy[s]``
+                                  slot_fetch_busy[s] || reset_clock_run_q``
+                                  (a flop set by the core reset, cleared one edge after its
+                                  release); ``slot_fetch_busy[s]``
                                   is the slot's fetch request or kill, or a fetch that the L0
                                   accepted and has not answered (``slot_fetch_pending_q``):
                                   a core that sleeps or parks with its front end still
@@ -211,13 +213,15 @@ Clocks and resets
 * Each core has its own clock gate (``dl_clock_gate``, latch-based) on ``clk_core_i``, enabled by
   ``core_in[c].clock_en || core_hold[c] || core_clear[c]``; ``test_mode_i`` forces it on. The
   slot-side enable is ``slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) ||
-  slot_out[s].wake || !rst_core_n``: ``reg_park`` is the OR of the blocking register targets'
-  park flags (today ``dl_wq``'s ``park_o``; the event unit's is 0 until it exists), so a core
+  slot_out[s].wake || slot_fetch_busy[s] || reset_clock_run_q``: ``reg_park`` is the OR of the
+  blocking register targets' park flags (``dl_wq``'s and ``dl_event``'s), so a core
   whose blocking pop is parked sleeps gated until the pop is answered or withdrawn
   (``reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake``, the recovery unit's term high while
   it drains the slot's group); *Unit interfaces*, *Blocking reads, park and withdraw*. The
-  enable is open while the reset is asserted, so that a gate that powered up closed still gives
-  the core its reset edges, and while the core is held or cleared, so that a core that slept
+  enable is open while the reset is asserted and one cycle after it, so that a gate that powered
+  up closed still gives the core its reset edges (from a flop on the ungated clock, not from the
+  reset net, which as a data input of the gates would put its whole buffer tree in front of
+  their enable check), and while the core is held or cleared, so that a core that slept
   when its group was held still takes its clear. All three terms are identical across the members
   of a group. The gate's latch is transparent while ``clk_core_i`` is low and closes at the
   rising edge, so the enable must be settled, with the latch's setup time, before the rising

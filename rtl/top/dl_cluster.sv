@@ -376,11 +376,24 @@ module dl_cluster #(
 
   assign slot_fetch_busy = fetch_req_valid | fetch_kill | slot_fetch_pending_q;
 
-  // The slot clock-gate enable is open in reset (see the slot-side inputs below) and while the
-  // slot's fetch port is busy; dl_hmr fans the main slot's enable out to every member of a group.
+  // The slot clock-gate enable is open in reset and in the cycle after it (see the slot-side
+  // inputs below) and while the slot's fetch port is busy; dl_hmr fans the main slot's enable
+  // out to every member of a group. The reset term comes from a flop of its own: the core reset
+  // is the cluster's largest net, and as a data input of the clock gates it would put its whole
+  // buffer tree in front of the gates' enable check.
+  logic reset_clock_run_q;
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_reset_clock_run
+    if (!rst_core_n) begin
+      reset_clock_run_q <= 1'b1;
+    end else begin
+      reset_clock_run_q <= 1'b0;
+    end
+  end
+
   for (genvar c = 0; c < NumCores; c++) begin : gen_slot_clock_en
     assign slot_clock_en[c] = (!slot_out[c].sleep && !reg_park[c]) || slot_out[c].wake
-                           || slot_fetch_busy[c] || !rst_core_n;
+                           || slot_fetch_busy[c] || reset_clock_run_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -501,8 +514,8 @@ module dl_cluster #(
     // latch samples. It also runs while the reset is asserted: a gate that powered up closed
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
-    // reset edge). rst_core_n deasserts synchronously to clk_core, so the term meets the
-    // latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). The
+    // reset edge). The term is a flop on the ungated clock, set by the reset and cleared one
+    // edge after its release, so it meets the latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). The
     // event unit's interrupts and the debug module's halt request are masked while the main
     // slot's replay log replays (rec_irq_mask), so that the replayed stream takes the path of
     // the logged one.
