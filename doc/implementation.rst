@@ -398,9 +398,9 @@ What was not run
 
 - ``make synth`` over the whole list in one invocation: the units were run one by one with
   ``make synth-<unit>``, the same recipe, so no single run of ``make synth`` shows all of them.
-- The cluster top with the units merged after the cluster run (work queues, event unit, DMA,
-  debug module, recovery and the split-lock state machines): ``make synth-dl_cluster`` ran once,
-  on the RTL before they were wired (*The cluster as one design*), and has not been rerun.
+- The cluster top with the grant-loop changes, the DMA's read credit in beats, the slave
+  port's lane stages and the clock-gate reset flop: ``make synth-dl_cluster`` ran twice, the
+  second time with every unit wired but before these changes (*The cluster as one design*).
 - ``make pnr`` (layout of the board-mgmt configuration): not run. So there is no routed
   netlist, no timing with wires and a clock tree, no hold check, and no router DRC check.
 - Hold at the fast corner: not run (no hold check is meaningful before clock-tree synthesis;
@@ -415,58 +415,94 @@ The cluster as one design
 
 ``make synth-dl_cluster`` (flow-offload, slow corner, the project SDC: clk_core 2500 ps,
 clk_fabric 2000 ps, delays on every port, the asynchronous clock groups and the crossing
-constraints of the common cells). The RTL of that run is the cluster with the cores (registered
-backup report), the instruction caches, the scratchpad (registered class weights), the
-redundancy unit without its split-lock state machines and the fabric bridge; the work queues,
-event unit, DMA, debug module and recovery unit were wired after it and are not in these
-figures.
+constraints of the common cells). It has been run twice; the second run's RTL is the cluster
+with every unit wired (work queues, event unit, DMA, debug module, recovery unit and the
+split-lock state machines included) as it stood before the grant-loop changes below, on
+2026-12-19 (``make synth-dl_cluster SYN_ABC_AREA_UNITS="dl_l1 dl_cluster" SYN_THREADS=1`` in a
+copy of the repository; synthesis 1 h 13 min, timing 12 min; a first attempt was killed by the
+kernel's out-of-memory handler after 31 minutes, with the machine's memory taken by test
+builds).
 
 A flat synthesis of the whole cluster did not finish: abc's mapping of the flattened netlist ran
-45 minutes on this two-core machine (shared with other builds) without ending and was stopped.
+45 minutes on this machine (shared with other builds) without ending and was stopped.
 ``syn/config.mk`` therefore keeps the hierarchy of every module above 20,000 gate equivalents
 (each core's issue, execute, CSR and predictor parts, each core, the scratchpad, the L1, the
-fabric master, the redundancy unit and its voters); yosys maps each kept module alone (abc area
-script, as for ``dl_l1``) and the timing run reads the whole hierarchical netlist, so a path
-across a kept boundary is timed as one path. Synthesis 1 h 25 min, timing 7 min.
+fabric master, the redundancy unit and its voters, the recovery unit's backup sets, the DMA
+channels); yosys maps each kept module alone (abc area script, as for ``dl_l1``) and the timing
+run reads the whole hierarchical netlist, so a path across a kept boundary is timed as one path.
 
-Result: 1,210,895 cells, 202,518 um2, 99,561 flip-flops, macros 16 x ``fakeram7_2048x39``
-(banks), 6 x ``fakeram7_128x64`` (L0), 4 x ``fakeram_256x128`` (L1 data). Worst setup slack
--870.3 ps, total negative slack -1,322,557 ps, 6,024 failing endpoints of 157,930, all in
-clk_core; clk_fabric +981.5 ps; the crossings meet their constraints (the worst
-clk_fabric-to-clk_core crossing path is the data path below, which starts at a crossing FIFO's
-storage).
+Result of the second run: 1,582,974 cells, 255,177 um2, 154,351 flip-flops, macros 16 x
+``fakeram7_2048x39`` (banks), 6 x ``fakeram7_128x64`` (L0), 4 x ``fakeram_256x128`` (L1 data),
+10 x ``fakeregfile_128x64`` (DMA reorder buffers, work-queue descriptors). 13,900 failing
+endpoints of 208,997, all in clk_core; clk_fabric +745.7 ps (the debug module's APB response).
+The reported worst slack, -241,139.6 ps at two slots' clock-gate enables, is a path through the
+core reset net: before placement that net (40,295 loads) has no buffer tree, and the slot
+clock-gate enable had the reset as a data term. The enable now takes a flop set by the reset
+instead (*Top level*, clock gates); that change came after the run. Without that path the worst
+is -1,300.5 ps (95 levels): a split-lock state register of ``dl_hmr`` through the triple voters,
+the data router, the bank arbiter and the grant back into a core's stall chain to its fetch
+buffer.
 
-The named paths (``syn/paths_dl_cluster.tcl``, the worst path through each set of pins):
+The named paths (``syn/paths_dl_cluster.tcl``, the worst path through each set of pins), first
+run (before the last units were wired) and second run:
 
-=======================================================  ========  ======  ======================
-path                                                     slack ps  levels  worst start -> end
-=======================================================  ========  ======  ======================
-request -> scratchpad arbiter -> grant -> core stall       -420.0      72  slave-lane request
-                                                                           (crossing FIFO) ->
-                                                                           core 4 fetch buffer
-                                                                           count
-same, started at a mode register of ``dl_hmr`` (through    -870.3      86  ``pair_en`` -> triple
-the triple voters)                                                         voter -> arbiter ->
-                                                                           core 5 fetch buffer
-data cancel (pair full check, PMP, trap) -> bank write     +124.5      68  core 3 debug mode ->
-                                                                           bank write event
-L0 fetch kill through ``dl_hmr``                          +1134.2      37
-bank response -> ``dl_hmr`` -> load data into the core     +681.6      50  bank request register
-                                                                           -> core 4 multiplier
-backup report into ``dl_hmr``'s checks                     +765.0      45
-=======================================================  ========  ======  ======================
+=======================================================  =======  =======  ======================
+path                                                     first    second   worst start -> end
+                                                         ps       ps       (second run)
+=======================================================  =======  =======  ======================
+request -> scratchpad arbiter -> grant -> core stall       -420.0   -692.3  slave-lane request
+                                                                            (crossing FIFO) ->
+                                                                            core 2 fetch buffer
+                                                                            count, 80 levels
+same, through the triple voters                            -870.3  -1292.0  split-lock
+                                                                            ``pair_active`` ->
+                                                                            core 2 fetch buffer,
+                                                                            95 levels
+data cancel (pair full check, PMP, trap) -> bank write     +124.5   +144.5  core 3 debug mode ->
+                                                                            bank write event
+L0 fetch kill through ``dl_hmr``                          +1134.2   +989.4
+bank response -> ``dl_hmr`` -> load data into the core     +681.6   +615.7  bank request register
+                                                                            -> core 3 multiplier
+backup report into ``dl_hmr``'s checks                     +765.0   +646.9
+=======================================================  =======  =======  ======================
 
-Every failing endpoint is a register of a core's fetch buffer, issue register or the state
-behind them: the grant of the scratchpad arrives late in the cycle (request from a register,
-the redundancy unit's voters or checkers, the data router, the bank arbiter among every port,
-the fan-out back to the group's members) and then runs through the core's whole stall chain
-(MEM stall, EX stall, the issue decision, the fetch buffer's consumption) to the fetch buffer's
-read position. The registered backup report keeps the full check of a pair off the cancel
-(+124.5 ps). The paths from the mode registers are quasi-static in operation but are timed as
-ordinary paths, and there is no timing exception for them. What fixes the data path is in the
-known-issues list (two options: a registered grant boundary in the slot, or the stall-dependent
-next state of the fetch buffer and issue register computed for both outcomes so that the grant
-only selects at the flip-flops); neither is built.
+In the second run the failing endpoints are, besides the grant loop (the cores' fetch buffer,
+issue, EX/MEM and multiplier registers, -1,300.5 to -88 ps): a core's debug mode through the
+recovery unit's inputs to its register page's counters and replay timers (-228.1 and -130.1 ps),
+the same start through the fetch request to the return stacks and the L0 tag registers (-105.3
+and -89.3 ps), and the slave port's read and write engines after their crossing FIFOs (-100.1
+to -66.2 ps).
+
+The grant loop after the second run
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The fix is built and timed unit by unit against arrival budgets that add up along the loop
+(``syn/constraints.sdc``, path budgets of the scratchpad grant loop; ps after the clock edge):
+hold and clear into the core by 200, the core's request out by 300, out of ``dl_hmr`` by 500,
+into the arbiter by 650, the grant out of the arbiter by 1350, out of the data router by 1425,
+into the core by 1500. What each unit does now and what its run measured (``make
+synth-<unit>``, 2026-12-19):
+
+- ``dl_core``: the request leaves from a register loaded with the next cycle's request for both
+  grant outcomes, hold and clear meet its valid in one gate, and the grant selects last between
+  next states computed from registers (fetch buffer, issue register, MEM stall); the fetch
+  acceptance likewise. +21.5 ps, no failing endpoint; the worst grant-to-register path has
+  +424.5 ps of slack (arrival 2,067.8 ps). Matrix-multiply IPC unchanged, 1.128.
+- ``dl_hmr``: the datapath selects are one-hot registers loaded with the mode registers; the
+  slot request valid is the own valid, the AND of a pair's or the majority of a triple's valids
+  with a registered pass term. Request through-delay 234.4 ps against 200 (was 433.1), grant
+  70.1 ps against 75 (was 103.5) (``syn/paths_dl_hmr.tcl``); hold and clear leave it at
+  330.9 ps, against the 200 the core's budget assumes.
+- ``dl_data_router``: scratchpad decode as one equality on address bits 31:17. -28.8 ps.
+- ``dl_spm``: one precomputed priority order of the arbiter's categories, parallel masked
+  searches, the level-2 flag as the last select. -203.5 ps (was -343.4 ps against these
+  budgets).
+- ``dl_fabric_slv``: its lanes' requests leave from a lane stage per engine. +123.9 ps.
+
+Added along the loop, the misses (131 ps at the hold, 34 in ``dl_hmr``, 29 in the data router,
+204 in the arbiter) are about what the core's spare 424.5 ps absorbs: the sum is within a few
+ps of zero. That is an estimate from unit runs without wires; the cluster has not been
+re-timed with these changes.
 
 Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -183,86 +183,37 @@ Independent to triple <= 450 cycles, back       Met: 221 and 154 cycles at flow-
                                                 it: 220 and 179); board-mgmt 305 and 174.
                                                 Builds before the split-lock branch's
                                                 fetch-kill fix gave 257 / 209 and 304 / 202.
-clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed. The cluster as one design (``make
-                                                synth-dl_cluster``, slow corner, before
-                                                placement, one run, on the RTL before the work
-                                                queues, event unit, DMA, debug module and
-                                                recovery unit were wired): -870.3 ps worst,
-                                                6,024 failing endpoints, all in clk_core on
-                                                one path class: a request (a core's, a slave
-                                                lane's, or a mode register of ``dl_hmr``
-                                                through the voters) -> the bank arbiter ->
-                                                the grant fanned out to the group -> the
-                                                core's stall chain (MEM, EX, issue) -> its
-                                                fetch buffer; -420.0 ps from a data request,
-                                                -870.3 ps from a mode register, 72 and 86
-                                                levels. The other named paths pass: the data
-                                                cancel to the bank write +124.5 ps, the fetch
-                                                kill +1134.2 ps, the bank response into the
-                                                core +681.6 ps, the backup report +765.0 ps;
-                                                clk_fabric +981.5 ps (*Implementation*, The
-                                                cluster as one design). The core's part is
-                                                restructured since: the grant selects last
-                                                between next states computed from registers
-                                                for both outcomes (fetch buffer, issue
-                                                register and every other stall-controlled
-                                                register), the data request leaves from a
-                                                register with the hold as one gate, and the
-                                                fetch request from copies of its registers;
-                                                cycle-exact, matmul IPC still 1.128 (``make
-                                                perf_top_matmul``). The other units' parts
-                                                (``dl_hmr``, ``dl_data_router``, ``dl_spm``,
-                                                the slave lanes) are outside the core, and the
-                                                cluster has not been re-timed since.
-                                                Unit tops (``make synth-<unit>``): ``dl_core``
-                                                -156.7 ps (interrupt input to the backup
-                                                port's next PC; the backup report is now
-                                                registered, which removes that path, not
-                                                re-run alone), ``dl_spm`` -203.5 ps against
-                                                the grant-loop budgets (request at 650 ps to
-                                                ``gnt_o`` by 1350 ps; the request path takes
-                                                about 900 ps of its 700; -343.4 ps before the
-                                                arbiter's rework; *Interconnect*, Timing; left:
-                                                the input buffer trees and bank decode, the
-                                                fan-out of each bank's category flags to its
-                                                ports, and the per-port choice of the bank,
-                                                which abc maps as a chain of AND-OR cells since
-                                                it does not see the port budgets). The other
-                                                unit tops pass, ``dl_wq``, ``dl_event``,
-                                                ``dl_dma``, ``dl_fabric_mst`` (+41.9 ps, a
-                                                burst source's request to its same-cycle
-                                                ready) and ``dl_recovery`` among them. Not
-                                                signed off: see *Sign-off
-                                                steps not run*.
-Scratchpad grant loop: data router request     Missed by 28.8 ps (``make synth-dl_data_router``,
-valid into the arbiter by 650 ps               slow corner, no wires): the request arrives at
-                                                500 ps and ``spm_req_valid_o`` needs the
-                                                scratchpad range decode of address bits 31:17
-                                                with the valid and the idle flop, mapped into
-                                                OR4, OR5 (fanout 3: the periph and hole decode
-                                                share its bits) and NOR2, 178.8 ps. Before:
-                                                -133.0 ps (the class input at 30 %; now at the
-                                                request's budget) and -100.1 ps on the valid;
-                                                abc's area script (``SYN_ABC_AREA_UNITS``) gave
-                                                -4.0 ps without the idle flop and -11.8 ps with
-                                                it (not adopted). The grant meets its budget
-                                                (+34.5 ps, one OR). Not fixed: a registered
-                                                region hint from the core's EX/MEM register
-                                                (the scratchpad hit of the address computed in
-                                                EX) would leave one AND; it changes the core's
-                                                data port and is not this unit's to make.
-Scratchpad grant loop: ``dl_hmr`` adds at      Missed: 234.4 ps from a core's data request to
-most 200 ps on the request, 75 ps on the       the slot's (``make synth-dl_hmr``, through
-grant                                           delays of ``syn/paths_dl_hmr.tcl``; before the
-                                                registered selects 433.1 ps through the pair's
-                                                request check). Path: the input's buffer
-                                                (fanout 9), the majority and the folded pass
-                                                terms (AO21, OA21, AO32, AO32), an output
-                                                buffer. The grant is met: 70.1 ps (was 103.5).
-                                                Not fixed: the remaining margin needs the
-                                                core's request valid to drive fewer loads in
-                                                this unit (a copy of the valid from the core)
-                                                or a mapping that does not buffer the port.
+clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (two attempts; best figures below). The
+                                                cluster as one design (``make synth-dl_cluster``,
+                                                slow corner, before placement), second run, every
+                                                unit wired, RTL before the grant-loop changes:
+                                                13,900 failing endpoints, all in clk_core. Worst
+                                                -241,139.6 ps at two clock-gate enables through the
+                                                unbuffered core reset net (the enable's reset term;
+                                                now from a flop, not re- timed); next -1,300.5 ps, a
+                                                split-lock state register of ``dl_hmr`` through the
+                                                voters, the bank arbiter and the grant into a core's
+                                                fetch buffer (95 levels); -692.3 ps from a data
+                                                request (first run: -420.0 and -870.3). Other
+                                                failing classes: a core's debug mode into the
+                                                recovery unit's counters and replay timers (-228.1,
+                                                -130.1 ps), into the return stacks and L0 tags
+                                                (-105.3, -89.3 ps), the slave port's engines (-100.1
+                                                ps). clk_fabric +745.7 ps. The grant-loop fix is
+                                                built and timed per unit against arrival budgets
+                                                that add up along the loop (*Implementation*, The
+                                                grant loop after the second run): ``dl_core`` +21.5
+                                                ps (met), ``dl_fabric_slv`` +123.9 ps (met),
+                                                ``dl_hmr`` 234.4 ps through the request against 200
+                                                and its hold out at 330.9 ps against 200,
+                                                ``dl_data_router`` -28.8 ps, ``dl_spm`` -203.5 ps;
+                                                their sum is about what the core's +424.5 ps
+                                                absorbs, an estimate: the cluster has not been
+                                                re-timed with the fix. Unit tops: ``dl_spm`` and
+                                                ``dl_data_router`` miss their budgets as above; the
+                                                others pass (``dl_fabric_mst`` +41.9 ps;
+                                                *Implementation*, Results). Not signed off: see
+                                                *Sign- off steps not run*.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
                                                 pop loop of about 66 core cycles, so six cores
@@ -278,11 +229,12 @@ Sign-off steps not run
 * ``make pnr`` (layout of the board-mgmt configuration) has not been run; no routed netlist
   exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
 * Coverage (90 % of lines and branches, the test plan's cover points), the formal target in CI
-  and the 30 mutants join CI once every unit runs at the top level; none of them runs in CI yet.
-* ``make synth`` fails: two unit tops and the cluster have negative setup slack (above); the
-  cluster was timed once, before the last units were wired; hold at the fast corner and the
-  reset recovery and removal checks belong to ``make pnr``, which has not been run. The
-  ``dl_hmr``, ``dl_core`` and ``dl_spm`` figures predate their last changes.
+  and the 30 mutants: every unit now runs at the top level, so they are due in CI; none of them
+  is built into CI yet.
+* ``make synth`` fails: two unit tops (``dl_spm``, ``dl_data_router``, against the grant-loop
+  budgets) and the cluster have negative setup slack (above); the cluster was timed twice, the
+  second time with every unit wired but before the grant-loop changes; hold at the fast corner
+  and the reset recovery and removal checks belong to ``make pnr``, which has not been run.
 * ``make formal`` (*Formal proofs*) passes its 42 tasks but is not run by CI. The urgent-wait
   bound of the bank arbiter is proved with one urgent requester only; the weighted shares are
   not proved.
