@@ -58,31 +58,41 @@ bool HmrGroups::request(Kind kind, int k, bool enable) {
   Group& g = groups(kind)[k];
   const Kind other = kind == Kind::kPair ? Kind::kTriple : Kind::kPair;
   const uint32_t mine = members(kind, k);
-  const bool overlap = enable && !g.enabled && (mine & active(other)) != 0;
-  const bool change = g.enabled != enable;
+  const uint32_t helpers = mine & ~(1u << k);
   const bool started = (mine & started_) != 0;
-  const bool split = g.enabled && !enable;
-  // Only the split of a held group may change EN once a member has started.
-  if (change && started && split && !held_known_) {
-    // the outcome depends on a HELD state the model does not know
-    modes_known_ = false;
-    return true;
-  }
-  const bool running = change && started && !(split && g.held);
-  if (overlap || running) {
-    g.rejected = true;
-    return false;
-  }
-  if (change) ++resv_clears_;
-  if (split && g.held) {
-    // the clearing split: the members are cleared and start again from their own fetch enable
+  if (enable && !g.enabled) {
+    // case 1: a core of the target is in an active group of the other kind; case 5: the
+    // target has started and the requester is not its main core (the host never is)
+    if ((mine & active(other)) != 0 || started) {
+      g.rejected = true;
+      return false;
+    }
+    // case 3: active from the next cycle
+    g.enabled = true;
+    ++resv_clears_;
+  } else if (!enable && g.enabled) {
+    if (!started) {
+      // case 8 (not held), or case 9 (held: every member cleared; none has started, so the
+      // started state is the same) or case 7 (a sequence runs: applied after its release)
+    } else if (held_known_) {
+      // case 10 (nothing sets HELD while it is known): the exit clears the helpers, the main
+      // core goes on
+      started_ &= ~helpers;
+    } else {
+      // case 9 (held: every member cleared), case 10 or case 7 (an exit applied after the
+      // release): the helpers are cleared in each; the main core only in case 9, where it
+      // starts again at once from its own FETCH_EN bit, so only a main core whose FETCH_EN
+      // bit is 0 now has an outcome the model cannot know
+      started_ &= ~helpers;
+      if (((fetch_en_ >> k) & 1u) == 0) modes_known_ = false;
+    }
+    g.enabled = false;
     g.held = false;
-    started_ &= ~mine;
+    ++resv_clears_;
   }
-  g.enabled = enable;
+  // cases 2 and 11 change nothing; every accepted request clears REJECTED and OUTVOTED
   g.rejected = false;
   g.outvoted = 0;
-  if (!enable) g.held = false;
   update_started(fetch_en_);
   return true;
 }

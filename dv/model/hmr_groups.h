@@ -1,14 +1,20 @@
 // HmrGroups: the grouping rules of the redundancy unit (redundancy document, "Groups", "Leaving
-// the held state" and "Mode registers and overlap rejection"): pair k = (k, k + N/2), triple
-// k = (k, k + N/3, k + 2N/3). A request is rejected when it enables a group one of whose cores
-// belongs to an active group of the other kind, or when it changes EN while a member has
-// started, unless it is the split (EN = 0) of a held group, which clears the members. A core
-// has started once its fetch enable input after the fan-out (the FETCH_EN bit of its group's
-// main core, or its own) has been 1 since reset or since the clear of its group's split.
-// Per group the EN, REJECTED, HELD and (triple) OUTVOTED state; an accepted request clears
-// REJECTED and OUTVOTED and keeps HELD, which only the clearing split or a release leaves.
-// Mismatches are not predicted, so nothing sets HELD while it is known; once it is unknown
-// (set_held_unknown) a request whose outcome depends on it makes every mode unknown.
+// the held state", "Mode requests" and "Split-lock", Exit): pair k = (k, k + N/2), triple
+// k = (k, k + N/3, k + 2N/3). Requests come from the host, which is never the target's main
+// core, so no split-lock entry starts here: an enable is rejected when a core of the group
+// belongs to an active group of the other kind (case 1) or when a member has started (case 5);
+// otherwise it forms the group (case 3) or, for an active group, changes nothing (case 2). A
+// disable of an active group is always accepted: before startup the group splits without a
+// clear (case 8) or, held, with every member cleared (case 9); once started it is the
+// split-lock exit (case 10: the helpers are cleared, the main core goes on), the split of a
+// held group (case 9) or an exit applied after a running sequence's release (case 7). A
+// disable of an inactive group changes nothing (case 11). A core has started once its fetch
+// enable input after the fan-out (the FETCH_EN bit of its group's main core, or its own) has
+// been 1 since reset or since its last clear. Per group the EN, REJECTED, HELD and (triple)
+// OUTVOTED state; an accepted request clears REJECTED and OUTVOTED and keeps HELD, which only a
+// split or a release leaves. Mismatches are not predicted, so nothing sets HELD while it is
+// known; once it is unknown (set_held_unknown) a split whose started state depends on it (a
+// started group whose main core's FETCH_EN bit is 0 now) makes every mode unknown.
 #ifndef DL_MODEL_HMR_GROUPS_H
 #define DL_MODEL_HMR_GROUPS_H
 
@@ -33,8 +39,8 @@ class HmrGroups {
   explicit HmrGroups(const ClusterConfig& cfg);
 
   void reset();
-  // A mode request; true if accepted (or, with modes_known() false, unknown). A rejected
-  // request sets REJECTED and keeps the mode.
+  // A mode request of the host; true if accepted. A rejected request sets REJECTED and keeps
+  // the mode.
   bool request(Kind kind, int k, bool enable);
   // The FETCH_EN bits of cluster control now: every core whose fetch enable input (after the
   // fan-out) is 1 has started.

@@ -1,14 +1,15 @@
 // HmrPage: the redundancy unit's register target (page 0x1) of the redundancy document: ID,
 // CONFIG, GROUP_STATUS, PAIR_MODE[k], TRIPLE_MODE[k], the fault log (FAULT_STATUS, FAULT_HEAD,
 // FAULT_STAMP, FAULT_POP), FAULT_OUT, FAULT_CODE, IRQ_ENABLE, SPLIT_STATUS and SP[i] (not
-// compared once a core has started: the cores' split-lock software drives them). Mode writes go through
-// HmrGroups (overlap and started-core rejection, HELD kept by accepted requests); a rejected
-// request logs FaultModeReject. Lockstep mismatches are not predicted (the host-level model
-// sees no core outputs): until set_faults_unknown() (the test bench saw a fault output set)
-// the model expects none, so HELD, OUTVOTED, FAULT_OUT and FAULT_CODE read 0; afterwards the
-// fault-dependent fields and the unit's interrupt are not compared, and once a request's
-// outcome depends on an unknown HELD (a split of a started group) the mode registers and
-// GROUP_STATUS are not compared either. As that
+// compared once a core has started: the cores' split-lock software drives them). Mode writes go
+// through HmrGroups (the mode-request cases for a requester that is not a core: overlap and
+// started-group rejection of an enable, the split or split-lock exit of a disable, HELD kept
+// by accepted requests); a rejected request logs FaultModeReject. Lockstep mismatches are not
+// predicted (the host-level model sees no core outputs): until set_faults_unknown() (the test
+// bench saw a fault output set) the model expects none, so HELD, OUTVOTED, FAULT_OUT and
+// FAULT_CODE read 0; afterwards the fault-dependent fields and the unit's interrupt are not
+// compared, and once a split's outcome depends on an unknown HELD (HmrGroups) the mode
+// registers and GROUP_STATUS are not compared either. As that
 // document says, offsets without a register answer err and writes to read-only registers are
 // ignored.
 // FAULT_STAMP is not compared.

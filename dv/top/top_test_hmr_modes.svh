@@ -3,22 +3,23 @@
 // register answer err, writes to read-only registers are ignored without an error. A fixed
 // sequence of mode requests: an enable is rejected exactly when a core of the group belongs to
 // an active group of the other kind, a disable before the cores start is accepted; after each
-// request the
-// register (EN, REJECTED) and GROUP_STATUS against the model; each rejection is a
-// FaultModeReject log entry (main core, group slot) that sets no fault output; each accepted
-// change of EN pulses every member's reservation clear for one cycle, a split invalidates each
-// helper's L0 once (top-level document, Group transitions). A write without byte 0 is no request.
-// The log: entries in order, stamps, reading never pops, FAULT_POP; the host interrupt while it
-// is not empty (IRQ_ENABLE bit 1); overflow: with the log and the capture register full, one more
-// rejection is lost and sets OVERFLOW. Started cores: with pair 0 formed, FETCH_EN (every core)
-// starts the cores; a split of the running pair, an enable of another group and a triple
-// overlapping it are rejected (REJECTED, FaultModeReject, EN unchanged), a rewrite with EN = 1
-// is accepted; then a cluster reset. Last, groups formed with a helper whose boot address
-// differs from the main core's (redundancy unit document, Mode requests): in the first cycle
-// of the new mode the bundles differ, so triple 0 logs FaultTripleOutvote for that helper, then
-// pair 0 logs FaultDualMismatch; each is re-synchronized by the rapid recovery unit (one
-// sequence, GROUP_CAUSE of the recovery page, reservation clears at the release), after which
-// OUTVOTED and HELD are clear; group slot 0's fault output keeps the first code.
+// request the register (EN, ACTIVE, REJECTED) and GROUP_STATUS against the model; each
+// rejection is a FaultModeReject log entry (main core, group slot) that sets no fault output;
+// each accepted change of EN pulses every member's reservation clear for one cycle, a split
+// invalidates each helper's L0 once (top-level document, Group transitions). A write without
+// byte 0 is no request. The log: entries in order, stamps, reading never pops, FAULT_POP; the
+// host interrupt while it is not empty (IRQ_ENABLE bit 1); overflow: with the log and the
+// capture register full, one more rejection is lost and sets OVERFLOW. Started cores (mode
+// requests, cases 1, 2, 5, 10, 11): with pair 0 formed, FETCH_EN (every core) starts the cores;
+// a rewrite of pair 0 with EN = 1 is accepted, an enable of another group and of a triple
+// overlapping it are rejected (REJECTED, FaultModeReject, EN unchanged), the split of the
+// running pair is a split-lock exit (accepted, the helper cleared, no fault), an enable of the
+// split pair is rejected; then a cluster reset. Last, groups formed with a helper whose boot
+// address differs from the main core's (redundancy unit document, Mode requests): in the first
+// cycle of the new mode the bundles differ, so triple 0 logs FaultTripleOutvote for that
+// helper, then pair 0 logs FaultDualMismatch; each is re-synchronized by the rapid recovery
+// unit (one sequence, GROUP_CAUSE of the recovery page, reservation clears at the release),
+// after which OUTVOTED and HELD are clear; group slot 0's fault output keeps the first code.
 class top_test_hmr_modes extends top_group_base;
   function new(top_cfg cfg);
     super.new(cfg);
@@ -69,25 +70,28 @@ class top_test_hmr_modes extends top_group_base;
     end
   endfunction
 
-  // One mode request and its checks. An accepted request clears OUTVOTED and keeps HELD
-  // unless it splits the group; status_after is what the test expects there once the new mode
-  // is in effect (a mismatch of the members). A request that changes EN while a member has
-  // started is rejected unless it splits a held group.
+  // One mode request of the host and its checks (redundancy unit document, Mode requests; the
+  // host is never the target's main core, so no split-lock entry starts). An enable of an
+  // inactive group is rejected when it overlaps an active group of the other kind (case 1) or
+  // a member has started (case 5), and forms the group otherwise (case 3); an enable of an
+  // active group is accepted without a change (case 2). A disable is always accepted: an
+  // active group splits (case 8 before startup; once started, the split-lock exit of case 10,
+  // which clears the helpers and lets the main core go on), an inactive one does not change
+  // (case 11). An accepted request clears OUTVOTED and keeps HELD unless it splits the group;
+  // status_after is what the test expects there once the new mode is in effect (a mismatch of
+  // the members).
   task request(bit is_triple, int unsigned k, bit en, logic [2:0] status_after = 3'b000);
     bit          accept;
     bit          is_on;
-    bit          is_held;
-    bit          running;
+    bit          grp_started;
     logic [11:0] offset;
     logic [31:0] want;
     longint      cyc;
     if (k >= (is_triple ? num_triples : num_pairs)) return;
-    offset  = is_triple ? HmrTripleMode0 + 12'(4 * k) : HmrPairMode0 + 12'(4 * k);
-    is_on   = is_triple ? triple_on[k] : pair_on[k];
-    is_held = is_on && (is_triple ? held_t[k] : held[k]);
-    running = (en != is_on) && ((started & (is_triple ? triple_mask(k) : pair_mask(k))) != '0)
-           && !(!en && is_held);
-    accept  = (!en || !overlaps(is_triple, k)) && !running;
+    offset      = is_triple ? HmrTripleMode0 + 12'(4 * k) : HmrPairMode0 + 12'(4 * k);
+    is_on       = is_triple ? triple_on[k] : pair_on[k];
+    grp_started = (started & (is_triple ? triple_mask(k) : pair_mask(k))) != '0;
+    accept      = !en || is_on || (!overlaps(is_triple, k) && !grp_started);
     cyc    = env.ctrl.cycle;
     hmr_write(offset, 32'(en));
     if (accept && (en != (is_triple ? triple_on[k] : pair_on[k]))) begin
@@ -160,25 +164,38 @@ class top_test_hmr_modes extends top_group_base;
     ctrl_write(12'h040 + 12'(4 * c), addr);
   endtask
 
-  // The started rule (redundancy unit document, Mode registers and overlap rejection): pair 0
-  // formed before FETCH_EN, the other cores' and the main core's commits against Spike; after
-  // FETCH_EN no request that changes EN is accepted (the pair is not held). Ends with a cluster
-  // reset, which clears the modes and the started state.
+  // The started rule (redundancy unit document, Mode requests): pair 0 formed before
+  // FETCH_EN (case 3); once FETCH_EN has started every core, a rewrite of the running pair with
+  // EN = 1 is accepted without a change (case 2), an enable of another pair (case 5) and of a
+  // triple overlapping pair 0 (case 1) are rejected (REJECTED, FaultModeReject, EN unchanged);
+  // the host's split of the running, unheld pair is the split-lock exit (case 10): accepted,
+  // independent at once, reservation clears of both members and an L0 invalidate of the
+  // helper, no fault; an enable of pair 0 again is rejected (case 5, its cores have started),
+  // a disable of the inactive pair changes nothing (case 11). Ends with a cluster reset, which
+  // clears the modes and the started state.
   task started_rule();
     request(0, 0, 1);
     hmr_expect("GROUP_STATUS with pair 0 before FETCH_EN", HmrGroupStatus, group_status());
-    // the helper runs the main core's program, not its own: its monitor (already running)
-    // stops comparing with Spike until the reset
+    // the helper runs the main core's program, not its own, and after the exit its own from
+    // its boot address: its monitor (already running) stops comparing with Spike until the
+    // reset
     env.mon[pair_member(0, 1)].done = 1'b1;
     env.boot();
     started = 8'((16'(1) << n) - 1);
     repeat (20) @(posedge env.ctrl.clk_core_i);
-    request(0, 0, 0);
-    grpt.check(rejected_p[0] && pair_on[0], "the split of the running pair 0 was not rejected");
+    request(0, 0, 1);
+    grpt.check(!rejected_p[0] && pair_on[0], "the rewrite of the running pair 0 was rejected");
     request(0, 1, 1);
     request(1, 0, 1);
+    request(0, 0, 0);
+    grpt.check(!rejected_p[0] && !pair_on[0],
+               "the split of the running pair 0 was not accepted as an exit");
+    grpt.check(env.ctrl.fault_valid === '0, "the exit of the running pair 0 set a fault output");
     request(0, 0, 1);
-    grpt.check(events.size() >= 2,
+    grpt.check(rejected_p[0] && !pair_on[0],
+               "the enable of pair 0 with started cores was not rejected");
+    request(0, 0, 0);
+    grpt.check(events.size() >= 3,
                $sformatf("only %0d rejections after FETCH_EN", events.size()));
     grpt.check(env.ctrl.fault_valid === '0, "a rejected request after FETCH_EN set a fault output");
     check_reject_log(events.size());
