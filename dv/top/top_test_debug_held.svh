@@ -1,11 +1,16 @@
 // top_test_debug_held: a hart whose group the redundancy unit holds (the debug module
 // document, Harts: a held group reads neither halted nor running). Every pair runs in dual
-// mode; one pair's helper output bundle is upset for a cycle (as top_test_upset_pair does), so
-// the pair is held for good (no recovery unit yet). Its main core's hart then reads neither
-// halted nor running in dmstatus, a halt request to it halts nothing (it stays held and commits
-// nothing), a register command to it ends with cmderr = 4, and its helper reads unavailable.
-// Another pair's hart is halted and resumed normally meanwhile. The other programs end as
-// Spike's; the fault event, log and outputs are checked as in top_test_upset_pair.
+// mode; one pair's helper output bundle is upset for a cycle (one bit of the backup report's
+// next PC), which starts a recovery, and in its drain two bits of a PC or machine-state word
+// of the pair's frozen backup set are inverted by force (as the rec_*_backup2 tests do): the
+// check finds an uncorrectable word, so the pair stays held (rapid recovery document,
+// Uncorrectable word: a pair goes to RecHeld, left only by its split). Its main core's hart
+// then reads neither halted nor running in dmstatus, a halt request to it halts nothing (it
+// stays held and commits nothing), a register command to it ends with cmderr = 4, and its
+// helper reads unavailable. Another pair's hart is halted and resumed normally meanwhile. The
+// other programs end as Spike's; the recovery model follows every cycle of the sequence, and
+// the fault events (FaultDualMismatch, then FaultBackupUncorr), log and outputs are checked as
+// in top_test_recovery.
 class top_test_debug_held extends top_group_base;
   top_debugger                   dbg;
   dl_common_tb_pkg::dl_tb_report drpt;
@@ -23,7 +28,6 @@ class top_test_debug_held extends top_group_base;
   endfunction
 
   virtual task body();
-    dl_hmr_pkg::core_out_t        mask;
     longint                       t_up;
     int unsigned                  main;
     int unsigned                  help;
@@ -43,13 +47,22 @@ class top_test_debug_held extends top_group_base;
     help = pair_member(k, 1);
     wait_retired(main, 300);
     dbg.activate();
-    mask = '0;
-    mask.data_req.addr[$urandom_range(9, 2)] = 1'b1;
-    upset_bundle(help, mask, 1'b1, t_up);
-    ends[main] = 1'b0;
-    ends[help] = 1'b0;
+    // a mismatch, then an uncorrectable backup word found by the recovery's check
+    upset_next_pc(help, t_up);
+    upset_backup(k, 2);
+    // the pair's commits so far stand; its program does not end (as top_test_recovery's
+    // hold_group)
+    for (int unsigned m = 0; m < 2; m++) begin
+      int unsigned c;
+      c                    = pair_member(k, m);
+      ends[c]              = 1'b0;
+      env.mon[c].done      = 1'b1;
+    end
     repeat (dbg.StableCycles + 16) @(posedge env.ctrl.clk_core_i);
-    drpt.check(inj.core_hold[main] === 1'b1, $sformatf("core %0d not held after the upset", main));
+    drpt.check(rtrack[k].held_forever, $sformatf(
+               "pair %0d with an uncorrectable backup word is not held by the recovery unit", k));
+    drpt.check(inj.core_hold[main] === 1'b1 && inj.core_hold[help] === 1'b1,
+               $sformatf("cores %0d and %0d not held after the upset", main, help));
     // the held hart: neither halted nor running; a halt request halts nothing
     dbg.select(main);
     dbg.dm_read(dbg.RegDmStatus, value);
@@ -82,8 +95,13 @@ class top_test_debug_held extends top_group_base;
     end
     wait_ends();
     end_run();
-    grpt.check(events.size() == 1, $sformatf("%0d fault events, expected 1", events.size()));
-    grpt.check(held[k], $sformatf("pair %0d not held in the model", k));
+    grpt.check(events.size() == 2 && events[0].code == CodeDual
+               && events[1].code == 4'(dl_pkg::FaultBackupUncorr),
+               $sformatf("%0d fault events, expected FaultDualMismatch and FaultBackupUncorr",
+                         events.size()));
+    grpt.check(held[k] && rtrack[k].held_forever, $sformatf("pair %0d not held in the models",
+                                                            k));
+    drpt.check(inj.core_hold[main] === 1'b1, $sformatf("core %0d not held at the end", main));
     check_log(events);
     clear_faults();
     $display("%s", dbg.stats());

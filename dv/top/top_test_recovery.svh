@@ -131,44 +131,6 @@ class top_test_recovery extends top_group_base;
            inj.core_out[s].data_req_valid !== 1'b1 && inj.slot_out[s].data_req_valid !== 1'b1;
   endfunction
 
-  // A one-cycle output upset of core c: one bit of the backup report's next PC (the request
-  // fields agree, nothing but the compare sees it).
-  task upset_next_pc(int unsigned c, output longint cyc);
-    dl_hmr_pkg::core_out_t mask;
-    mask = '0;
-    mask.backup.next_pc[$urandom_range(31, 1)] = 1'b1;
-    upset_bundle(c, mask, 1'b0, cyc);
-  endtask
-
-  // A backup-word upset of group slot k: bits (one or two) of a random word of its set among
-  // the PC and machine-state words (32 .. 81: valid once a report was taken). Made in the
-  // drain of a sequence, while the set is frozen, two cycles after the trigger, so that the
-  // check (beat b reads words 16b .. 16b + 15 in the b-th cycle of the drain) reads it.
-  task upset_backup(int unsigned k, int unsigned bits);
-    int unsigned w;
-    int unsigned b0;
-    int unsigned b1;
-    w = $urandom_range(81, 32);
-    b0 = $urandom_range(38, 0);
-    b1 = (b0 + $urandom_range(38, 1)) % 39;
-    inj.bk_done = 1'b0;
-    inj.bk_word = w;
-    inj.bk_mask = (64'(1) << b0) | ((bits > 1) ? (64'(1) << b1) : 64'(0));
-    inj.bk_req[k] = 1'b1;
-    repeat (4) begin
-      if (!inj.bk_done) @(posedge env.ctrl.clk_core_i);
-    end
-    inj.bk_req[k] = 1'b0;
-    if (!inj.bk_done) begin
-      grpt.error($sformatf("backup upset of group %0d not served by the test bench", k));
-      return;
-    end
-    if (bits > 1) rtrack[k].upset_uncorr++;
-    else rtrack[k].upset_corr++;
-    $display("[cycle %0d] backup upset of group %0d: word %0d mask %h", inj.bk_cycle, k, w,
-             inj.bk_mask);
-  endtask
-
   // One upset of the given kind in member m of group k; applied = 0 when the group left the
   // loop before it could be applied.
   task one_upset(int unsigned k, int unsigned m, string kind, output bit applied);
