@@ -114,8 +114,9 @@ a replay-log entry that no accepted ``mem_retire`` has retired: an entry is reti
 accepted report that carries the instruction's commit (or trap). The restored state plus the log
 is therefore exactly the state before those accesses plus their responses. With a combinational
 report (the report of cycle ``t`` describes the commits of cycle ``t``, and ``mem_retire`` is
-0, as the core had it before its report was registered), the same holds with every index one lower, except that ``mem_retire`` is not
-there; ``dl_recovery`` can then derive it (parameter ``RetireOnResponse`` = 1): the retire of
+0, as the core had it before its report was registered), the same holds with every index one
+lower, except that ``mem_retire`` is not there; ``dl_recovery`` can then derive it (parameter
+``RetireOnResponse`` = 1): the retire of
 the report of cycle ``t`` is "the oldest logged entry received its response in cycle ``t``".
 That is exact for such a core, whose instruction with a granted, uncancelled access leaves WB in
 its response cycle (WB stalls only for an outstanding response or ``hold_i``). ``dl_cluster``
@@ -222,12 +223,13 @@ it is answered from the log.
 Data-port interposition timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The only logic on the main slot's paths is a 2:1 select by a flop on each:
+The only logic on the main slot's paths is a 2:1 select on each, selected by a flop (the
+request valid's select is the OR of four flops, ``quiesce_q`` from the controller):
 
 ==========================  ====================================================================
 path                        logic
 ==========================  ====================================================================
-request valid to router     ``(replaying_q || block_q) ? 0 : valid``
+request valid to router     ``(replaying_q || block_q || stop_q || quiesce_q) ? 0 : valid``
 grant to the group          ``replaying_q ? valid : router grant``
 response valid and data     ``replay_rsp_q ? entry response (flop) : router response``
 ==========================  ====================================================================
@@ -240,10 +242,11 @@ Outstanding count and drain
 
 ``outstanding`` = depth of the response FIFO: forwarded grants (cancelled ones included) whose
 response has not come. The drain ends in the first cycle with ``outstanding = 0``; while the
-controller drains, ``rec_withdraw[g]`` is 1 (``dl_cluster``: ``reg_withdraw[g] = rec_withdraw[g]
-|| slot_out[g].wake``), so a parked blocking read of the group is answered within two cycles
-(unit interfaces, Blocking reads, park and withdraw) with its data, if it was satisfied, or with
-the retry value; both land in the log. A read already satisfied has its response in flight or
+controller is in ``RecDrain`` (held or quiesced) or ``RecHeld``, ``rec_withdraw[g]`` is 1
+(``dl_cluster``: ``reg_withdraw[g] = rec_withdraw[g] || slot_out[g].wake``), so a parked
+blocking read of the group is answered within two cycles (unit interfaces, Blocking reads, park
+and withdraw) with its data, if it was satisfied, or with the retry value; both land in the
+log. A read already satisfied has its response in flight or
 in the log.
 
 Sequence controller (``dl_recovery_ctrl``)
@@ -255,14 +258,16 @@ States (``rec_state_e``, also GROUP_STATE[g].STATE):
 code   state             behaviour
 =====  ================  =======================================================================
 0      ``RecIdle``       backup written from accepted reports; triggers evaluated
-1      ``RecDrain``      members held (a first trigger of a triple whose majority stands: only
-                         once the check is done, below); withdraw while held; check beats
-                         0 .. 5 run in parallel with the drain; leaves when both are done
+1      ``RecDrain``      members held (a first trigger of a triple whose majority stands: the
+                         outvoted member held, the majority quiesced until the check is done,
+                         below); withdraw; check beats 0 .. 5 run in parallel with the drain;
+                         leaves when both are done
 2      ``RecClear``      one cycle: ``rec_clear_o[g]`` (synchronous clear of every member, with
                          the hold; ``dl_hmr`` forces the main slot's fetch kill in this cycle)
 3      ``RecRestore``    16 restore beats to every member; ``group_release_o[g]`` in beat 15
-4      ``RecSwWait``     triple, uncorrectable word, never held: ``sw_recovery_irq_o[g]`` = 1
-                         until the group writes a non-zero value to its SP register; then, in
+4      ``RecSwWait``     triple, uncorrectable word, majority never held:
+                         ``sw_recovery_irq_o[g]`` = 1 until the group writes a non-zero value
+                         to its SP register; then, in
                          the first cycle the main slot sleeps (``sleep`` and not ``wake``) with
                          nothing outstanding, one cycle of hold and clear of every member
 5      ``RecSwReload``   software re-synchronization running (members cleared at entry to the
@@ -291,16 +296,57 @@ restored CSR state reaches their reports) and ignored.
 
 *When the hold starts.* The members are held from the cycle after the trigger (``rec_hold_o``,
 a flop), except for a first trigger of a triple whose majority stands (one outvoted member with
-DEFER_TRIPLE = 0, or RESYNC): that triple keeps running on its voted outputs while the check
-runs, and is held from the cycle after the check has found no uncorrectable word, or from the
-cycle after a second member differs (``group_nomajority``). The reason is the software path: a
-held core may drop a response that arrives while it is held (unit interfaces, Core), so a
-triple that was held must be cleared and restored before it runs again, and a triple with an
-uncorrectable word cannot be restored; it keeps its majority and its state only if it was never
-held. The backup set is frozen from the trigger in either case, and the accesses the triple
-makes meanwhile are logged (the log fills and then holds the core's request ungranted) and
-replayed after the restore. A trigger while replaying, and a restart in the restore beats,
-hold at once.
+DEFER_TRIPLE = 0, or RESYNC). The reason is the software path: a held core may drop a response
+that arrives while it is held (unit interfaces, Core), so a triple whose majority was held must
+be cleared and restored before it runs again, and a triple with an uncorrectable word cannot be
+restored; it keeps its majority's state only if the majority was never held. For such a first
+trigger, in cycle ``t``:
+
+* the outvoted member is held alone from cycle ``t + 1`` (*Outvoted member*, below): it is
+  cleared and restored in any case, and it is not part of the majority;
+* the majority is *quiesced* from cycle ``t + 1`` until the end of the check (``quiesce_q``, a
+  flop of the controller, 1 in ``RecDrain`` while ``rec_hold_o`` is 0): no new data request of
+  the main slot is forwarded to the router (the request waits ungranted, as valid/gnt allows),
+  responses of accesses granted before land as usual (in the members and in the log), and the
+  withdraw of the main slot is 1, so that a parked blocking read is answered (with its data or
+  the retry value, both logged). Fetches go on (the clear kills them). The majority runs, may
+  commit, and is never held, so it keeps its state for the software path;
+* in the cycle the check ends (its last beat) without an uncorrectable word, the group is held
+  from the next cycle (``rec_hold_o``); if nothing is outstanding in that cycle (the drain
+  condition, below), the next cycle is also ``RecClear``: hold and clear rise together. Otherwise
+  the group is held and drains (withdraw on) until nothing is outstanding, then clears in the
+  cycle after, as for a pair;
+* a second member differing before the end of the check (``group_nomajority``) holds the group
+  from the next cycle; the sequence goes on as a held one.
+
+The drain condition of ``RecDrain`` is therefore the same for every sequence: leave to
+``RecClear`` in the cycle after the first cycle in which the check is done without an
+uncorrectable word and nothing is outstanding, whether ``rec_hold_o`` is already 1 or not. The
+backup set is frozen from the trigger in either case. Because the quiesced majority issues no new
+access, nothing the drain waits for was issued after the trigger cycle. A trigger while
+replaying, and a restart in the restore beats, hold at once.
+
+*Outvoted member.* ``rec_member_hold_o[c]`` (a flop per core, reset 0) holds one member of a
+triple alone. For core ``c``, member of triple ``g`` (group slot ``g``):
+
+* it is set at the end of a cycle in which ``group_mode[g]`` is triple, ``core_mismatch[c]`` of
+  ``dl_hmr`` is 1 (core ``c`` differs from the vote), ``rec_hold_o[g]`` is 0 (no sequence holds
+  the group) and ``sync_req[g]`` is 0 (no lock: the split-lock state machine holds a locking
+  group itself, and its members differ until they are restored);
+* once set it stays set until the end of a cycle in which ``rec_clear_o[g]`` is 1 (the clear of
+  every member: ``RecClear``, or the clear that starts ``RecSwReload``), or the end of a cycle in
+  which ``group_mode[g]`` is not triple (the split clears the members itself);
+* it is 0 for a core in no active triple.
+
+``dl_cluster`` ORs it into core ``c``'s hold (``hold_i`` and the clock-gate enable) and forces
+core ``c``'s ``fetch_rsp_valid`` and ``data_rsp_valid`` to 0 while it is 1: the held member
+receives none of the majority's responses, for fetches and accesses it may never have made (its
+control flow differs), and sends nothing. The member's outputs go on into the voter; it stays
+flagged and in OUTVOTED, so it is never *newly* flagged and does not make the triple lose its
+majority; a second member that differs does (``group_nomajority``). The hold of the member is
+not visible to ``dl_hmr`` (its ``core_hold_o``, which also drives the debug module's view, is
+unchanged). The rule is the same with DEFER_TRIPLE = 1: the outvoted member is held until the
+next sequence clears it (a second differing member, RESYNC), or the group is split.
 
 *Second mismatch* (``FaultRecoveryAgain``, or ``FaultReplay`` when a replay fault alone is the
 trigger): a trigger in restore beats 3 .. 15, or after the release while the log is still
@@ -312,9 +358,10 @@ fourth second mismatch goes to ``RecHeld`` (logged with the same code).
 
 Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBackupUncorr``:
 
-* triple never held (above): ``RecSwWait``. The triple runs on with its voted outputs (the
-  majority is intact; the set is not), and its reports are accepted again (so that the log
-  retires). ``sw_recovery_irq_o[g]`` (level, to the
+* triple whose majority was never held (above): ``RecSwWait``. The quiesce ends and the
+  majority runs on with its voted outputs (it is intact; the set is not); the outvoted member
+  stays held until the clear that starts ``RecSwReload``; the reports are accepted again (so
+  that the log retires). ``sw_recovery_irq_o[g]`` (level, to the
   group's main logical core, platform bit ``IrqPlatRecovery`` through ``dl_event``) asks the
   group to unload its state to its stack and write the stack pointer to SP[g] (page
   ``PageHmr``); once it has written SP[g] and sleeps in WFI with nothing outstanding, every
@@ -324,8 +371,8 @@ Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBack
   writes 0 to SP[g], which ends the recovery (``RecIdle``; OUTVOTED cleared, group event). The
   uncorrectable words heal as the reload rewrites them (every CSR and PC word is rewritten every
   cycle);
-* pair, or a triple that was held (two members differ, a restart): ``RecHeld``; the group stays
-  held until it is split (the log is then flushed);
+* pair, or a triple whose majority was held (two members differ, a restart): ``RecHeld``; the
+  group stays held until it is split (the log is then flushed);
 * lock sequence: the lock is aborted (*Redundancy unit*, Split-lock).
 
 Correctable words found by the check are logged once per check as ``FaultBackupCorr`` (when
@@ -361,12 +408,14 @@ release, plus one cycle from the lock to the request (*Redundancy unit*, Split-l
 With the core that redirects its front end to the restored PC while still held (unit
 interfaces, Core), cycles 24 and 25 disappear: the first fetch leaves in cycle 24.
 
-A triple with one outvoted member (or RESYNC) is held only after its check (above): the hold
-starts in cycle 7; an access the triple was granted in cycle 6 answers in cycle 7, so the drain
-ends in cycle 8 (7 when nothing was granted in cycle 6), the clear is in cycle 9 (8), the
-restore beats in cycles 10 .. 25 (9 .. 24) and the first fetch in cycle 28 (27), or two
-cycles earlier with the core that redirects while held. Those figures have not been measured
-(no make target measures the recovery latency yet).
+A triple with one outvoted member (or RESYNC) is held only after its check (above), and reaches
+the same cycles: the outvoted member is held from cycle 1; the majority is quiesced in cycles
+1 .. 6, so the only access it can wait for is one granted in cycle 0, which answers in cycle 1;
+the check ends in cycle 6 with nothing outstanding, so cycle 7 is ``RecClear`` with the hold of
+every member rising in the same cycle; the restore beats are in cycles 8 .. 23 and the first
+fetch leaves in cycle 26, or 24 with the core that redirects while held. Measured by ``make
+perf_top_recovery`` (top-level tests ``top_rec_latency_pair`` and ``top_rec_latency_triple``,
+*Known issues* and the README carry the figures).
 
 Outputs to the cores and to ``dl_hmr``
 --------------------------------------
@@ -382,6 +431,8 @@ port                       dir   width     meaning
 ``group_mode_i``           in    G         ``dl_hmr`` ``group_mode_o``
 ``core_helper_i``          in    N         ``dl_hmr`` ``core_helper_o``
 ``group_mismatch_i``       in    G         outputs of group slot ``g`` differ (late)
+``core_mismatch_i``        in    N         ``dl_hmr`` ``core_mismatch_o``: core ``c`` differs
+                                           (triple: from the vote; late, into a flop only)
 ``group_nomajority_i``     in    G         triple with two differing members (late)
 ``sync_req_i``             in    G         lock of a new group (level until ``group_release_o``)
 ``sp_write_i``             in    N         SP register ``i`` written by the requester ``i``
@@ -394,6 +445,9 @@ port                       dir   width     meaning
                                            ``cancel``, ``rsp_valid``, ``rsp``), ``rtr_`` the
                                            slot's ``dl_data_router``
 ``rec_hold_o``             out   G         hold every member (flop)
+``rec_member_hold_o``      out   N         hold core ``c`` alone and give it no response: the
+                                           outvoted member of a triple (flop, *Outvoted
+                                           member*)
 ``rec_clear_o``            out   G         synchronous clear of every member (flop, one cycle)
 ``group_release_o``        out   G         sequence ends: last restore beat, the end of
                                            ``RecSwReload``; ``dl_hmr`` ends its held state, clears
@@ -406,7 +460,8 @@ port                       dir   width     meaning
 ``rec_event_o``            out   G         ``dl_hmr_pkg::fault_event_t``
 ``restore_valid_o``        out   N         restore port of each core
 ``restore_o``              out   N         ``dl_restore_t``
-``rec_withdraw_o``         out   N         withdraw of core slot ``s`` (main slots while draining)
+``rec_withdraw_o``         out   N         withdraw of core slot ``s`` (main slots in
+                                           ``RecDrain`` and ``RecHeld``)
 ``irq_mask_o``             out   N         mask the slot's interrupts and debug halt (replaying)
 ``sw_recovery_irq_o``      out   N         software re-synchronization request to main core ``g``
 ``irq_host_o``             out   1         host interrupt (``HostIrqRecovery``)
@@ -429,7 +484,8 @@ offset  name                access  reset        fields
                                                  [20:16] check lanes (16), [27:24] check beats
 0x008   POLICY              RW      0            [0] DEFER_TRIPLE: a triple with one outvoted
                                                  member is not re-synchronized at once (only on
-                                                 two differing members or RESYNC)
+                                                 two differing members or RESYNC); the member
+                                                 stays held meanwhile
 0x00C   IRQ_ENABLE          RW      0            [0] uncorrectable backup word, [1] recovery
                                                  completed: ``irq_host_o`` = OR over g of
                                                  STATUS bits AND their enable
@@ -481,7 +537,10 @@ only of an entry with its response; no create while the log is full or replaying
 response only with the response FIFO not empty; nothing forwarded while replaying; the replay
 response comes exactly one cycle after the replay grant; the controller state is one of the
 encoded states; the drain ends with no outstanding access; ``rec_hold_o`` is high from the cycle
-after a trigger until the release (sequence states ``RecDrain`` .. ``RecRestore``).
+after a trigger until the release (sequence states ``RecDrain`` .. ``RecRestore``), except while
+the majority is quiesced; nothing is forwarded while quiesced; quiesce only in ``RecDrain``
+without the hold; a member hold only for a core of an active triple, and never for every member
+of a triple at once unless the group is held too.
 
 Integration in the cluster
 --------------------------
@@ -494,6 +553,9 @@ Integration in the cluster
 * the data port of main slot ``g`` passes the replay log: ``slot_out[g].data_req*`` and
   ``data_cancel`` enter it, ``slot_in[g].data_gnt`` and ``data_rsp*`` leave it, and the slot's
   ``dl_data_router`` sits behind it; the other slots connect their routers directly;
+* ``rec_member_hold[c]`` is ORed into core ``c``'s hold (``hold_i`` and its clock-gate enable)
+  and forces its ``fetch_rsp_valid_i`` and ``data_rsp_valid_i`` to 0 (*Outvoted member*);
+  ``core_mismatch`` of ``dl_hmr`` feeds ``core_mismatch_i``;
 * ``restore_valid`` / ``restore`` drive every core's restore port; ``group_release`` drives
   ``dl_hmr`` ``group_release_i``; ``rec_irq_host`` is host-interrupt source ``HostIrqRecovery``
   of cluster control; the page ``PageRecovery`` is present on the register crossbar;
