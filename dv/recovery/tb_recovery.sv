@@ -8,8 +8,10 @@
 // T+1 .. T+23, clear T+7, restore beats T+8 .. T+23 to both members with the accepted state and
 // not the reports of the frozen cycles, release T+23, CORR_COUNT, FaultBackupCorr; (2) pair with
 // an uncorrectable word: Held, FaultBackupUncorr, UNCORR_COUNT and STATUS, no clear, left by the
-// split; (3) triple outvote: running until its check ends, hold from T+7, clear T+8, release
-// T+24, restore to three members; (4) triple with an uncorrectable word: never held, the
+// split; (3) triple outvote: the outvoted member held alone from T+1 until the clear, the
+// majority quiesced (no access forwarded, withdraw) until its check ends, hold and clear from
+// T+7, release T+23, restore to three members; (4) triple with an uncorrectable word: the
+// majority never held, quiesced until T+6, the outvoted member held until the clear, the
 // software-recovery interrupt until SP[0] is written, one clear cycle with the hold once the
 // group sleeps, release when SP[0] is written 0; (5) replay: a logged access re-executed after
 // the rollback is granted at once, answered from the log with its first response and not
@@ -17,8 +19,8 @@
 // restarts the sequence; (6) retire by mem_retire; (7) lock sequence, and a lock that finds an
 // uncorrectable word; (8) second mismatches in restore beat 5 up to the held group; (9) the
 // drain of an outstanding access with the withdraw; (10) a cancelled replay grant;
-// (11) DEFER_TRIPLE; (12) RESYNC; (13) a full log; (14) interrupts delivered again to a group
-// that sleeps while it replays.
+// (11) DEFER_TRIPLE (the outvoted member held alone); (12) RESYNC (quiesced like an outvote);
+// (13) a full log; (14) interrupts delivered again to a group that sleeps while it replays.
 module tb_recovery #(
   parameter int unsigned Preset = 0
 );
@@ -34,6 +36,7 @@ module tb_recovery #(
   dl_hmr_pkg::hmr_mode_e    [G-1:0]               group_mode;
   logic                     [N-1:0]               core_helper;
   logic                     [G-1:0]               mismatch;
+  logic                     [N-1:0]               core_mismatch;
   logic                     [G-1:0]               nomajority;
   logic                     [G-1:0]               sync_req;
   logic                     [N-1:0]               sp_write;
@@ -58,6 +61,7 @@ module tb_recovery #(
   logic                                           reg_rsp_valid;
   dl_pkg::dl_reg_rsp_t                            reg_rsp;
   logic                     [G-1:0]               rec_hold;
+  logic                     [N-1:0]               member_hold;
   logic                     [G-1:0]               rec_clear;
   logic                     [G-1:0]               group_release;
   logic                     [G-1:0]               rec_busy;
@@ -80,6 +84,7 @@ module tb_recovery #(
     .group_mode_i      (group_mode),
     .core_helper_i     (core_helper),
     .group_mismatch_i  (mismatch),
+    .core_mismatch_i   (core_mismatch),
     .group_nomajority_i(nomajority),
     .sync_req_i        (sync_req),
     .sp_write_i        (sp_write),
@@ -105,6 +110,7 @@ module tb_recovery #(
     .reg_rsp_ready_i   (1'b1),
     .reg_rsp_o         (reg_rsp),
     .rec_hold_o        (rec_hold),
+    .rec_member_hold_o (member_hold),
     .rec_clear_o       (rec_clear),
     .group_release_o   (group_release),
     .rec_busy_o        (rec_busy),
@@ -318,15 +324,44 @@ module tb_recovery #(
 
   // Runs a sequence started by the trigger of this cycle; hold_from is the first held cycle,
   // clear_at the clear cycle, counted from the trigger cycle. upset_csr: a CSR word is flipped
-  // in the first frozen cycle.
+  // in the first frozen cycle. outvoted: the core flagged in the trigger cycle (-1: none); it
+  // stays flagged until the release and must be held alone from T+1 to the clear. quiesce: the
+  // group presents an access in every cycle before the hold, which must be neither forwarded
+  // nor granted, and the withdraw must be high from T+1 to the clear.
   task automatic run_sequence(string what, bit triple, int unsigned hold_from,
-                              int unsigned clear_at, int unsigned csr_word = 0);
+                              int unsigned clear_at, int unsigned csr_word = 0,
+                              int outvoted = -1, bit quiesce = 1'b0);
     logic [N-1:0] mem;
+    logic [N-1:0] want_member;
     mem = members(triple);
     frozen = 1'b1;
     for (int unsigned t = 1; t <= clear_at + RestoreBeats; t++) begin
       // in cycle T + t
       if (t == 1 && csr_word != 0) flip_word(csr_word, 17);
+      want_member = '0;
+      if (outvoted >= 0) begin
+        core_mismatch[outvoted] = t < clear_at + RestoreBeats;
+        if (t <= clear_at) want_member[outvoted] = 1'b1;
+      end
+      if (quiesce && t < hold_from) begin
+        grp_req_valid[0] = 1'b1;
+        grp_req[0]       = '0;
+        grp_req[0].addr  = 32'h1000_0200 + 32'(4 * t);
+        #1;
+        rpt.check(!rtr_req_valid[0] && !grp_gnt[0],
+                  $sformatf("%s: cycle T+%0d access forwarded or granted while quiesced", what,
+                            t));
+      end else begin
+        grp_req_valid[0] = 1'b0;
+        grp_req[0]       = '0;
+        #1;
+      end
+      if (quiesce && t < clear_at) begin
+        rpt.check(rec_withdraw[0], $sformatf("%s: cycle T+%0d no withdraw", what, t));
+      end
+      rpt.check(member_hold == want_member,
+                $sformatf("%s: cycle T+%0d member hold %b, expected %b", what, t, member_hold,
+                          want_member));
       rpt.check(rec_hold[0] == ((t >= hold_from) && (t <= clear_at + RestoreBeats)),
                 $sformatf("%s: cycle T+%0d hold %b", what, t, rec_hold[0]));
       rpt.check(rec_busy[0], $sformatf("%s: cycle T+%0d not busy", what, t));
@@ -371,7 +406,8 @@ module tb_recovery #(
       step();
     end
     frozen = 1'b0;
-    rpt.check(!rec_busy[0] && !rec_hold[0] && restore_valid == '0,
+    if (outvoted >= 0) core_mismatch[outvoted] = 1'b0;
+    rpt.check(!rec_busy[0] && !rec_hold[0] && restore_valid == '0 && member_hold == '0,
               $sformatf("%s: not idle after the release", what));
   endtask
 
@@ -419,6 +455,7 @@ module tb_recovery #(
     group_mode    = '{default: dl_hmr_pkg::HmrIndependent};
     core_helper   = '0;
     mismatch      = '0;
+    core_mismatch = '0;
     nomajority    = '0;
     sync_req      = '0;
     sp_write      = '0;
@@ -503,13 +540,15 @@ module tb_recovery #(
     idle_cycles(10);
 
     $display("[%0d] sequence (%s)", cyc, "3");
-    // (3) triple: one outvoted member, held only after the check
+    // (3) triple: one outvoted member, held alone at once; the majority quiesced, held with the
+    // clear after the check
     group_mode[0] = dl_hmr_pkg::HmrTriple;
     idle_cycles(10);
     mismatch[0] = 1'b1;
+    core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 1)] = 1'b1;
     step(1'b1);
     mismatch[0] = 1'b0;
-    run_sequence("triple", 1'b1, 7, 8);
+    run_sequence("triple", 1'b1, 7, 7, 0, dl_pkg::dl_triple_member(Cfg, 0, 1), 1'b1);
     want.delete();
     expect_events("triple", want);
     reg_expect(OffGroupCause0, 32'h0002_001F, 32'h0002_0000 | 32'(dl_pkg::FaultTripleOutvote),
@@ -522,9 +561,24 @@ module tb_recovery #(
     idle_cycles(3);
     flip_word(9, 0, 1);
     mismatch[0] = 1'b1;
+    core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 2)] = 1'b1;
     step(1'b1);
     mismatch[0] = 1'b0;
     for (int t = 1; t <= 20; t++) begin
+      // an access in T+2 .. T+7 waits while the majority is quiesced and leaves after the check
+      grp_req_valid[0] = t >= 2 && t <= 7;
+      grp_req[0]       = '0;
+      grp_req[0].addr  = 32'h1000_0300;
+      #1;
+      if (t >= 2 && t <= 7) begin
+        rpt.check((rtr_req_valid[0] && grp_gnt[0]) == (t == 7),
+                  $sformatf("software recovery: cycle T+%0d access forwarded %b", t,
+                            rtr_req_valid[0]));
+      end
+      rpt.check(rec_withdraw[0] == (t <= 6),
+                $sformatf("software recovery: cycle T+%0d withdraw %b", t, rec_withdraw[0]));
+      rpt.check(member_hold == (N'(1) << dl_pkg::dl_triple_member(Cfg, 0, 2)),
+                $sformatf("software recovery: cycle T+%0d member hold %b", t, member_hold));
       rpt.check(!rec_hold[0] && !rec_clear[0],
                 $sformatf("software recovery: cycle T+%0d held or cleared", t));
       rpt.check(sw_irq[0] == (t >= 7),
@@ -546,9 +600,11 @@ module tb_recovery #(
     step();
     slot_sleep[0] = 1'b0;
     rpt.check(rec_clear[0] && rec_hold[0], "software recovery: no clear with hold once asleep");
+    rpt.check(member_hold != '0, "software recovery: member released before the clear");
+    core_mismatch = '0;
     step();
-    rpt.check(!rec_clear[0] && !rec_hold[0],
-              "software recovery: clear or hold longer than a cycle");
+    rpt.check(!rec_clear[0] && !rec_hold[0] && member_hold == '0,
+              "software recovery: clear or hold longer than a cycle, or member still held");
     idle_cycles(10);
     rpt.check(rec_busy[0] && !group_release[0], "software recovery ended before SP was zeroed");
     sp_write[0]      = 1'b1;
@@ -801,13 +857,16 @@ module tb_recovery #(
     defer = 1'b1;
     idle_cycles(3);
     mismatch[0] = 1'b1;
+    core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 1)] = 1'b1;
     idle_cycles(20);  // the voted reports are accepted while the member stays outvoted
     rpt.check(!rec_busy[0] && !rec_hold[0], "deferred triple: sequence started");
+    rpt.check(member_hold == (N'(1) << dl_pkg::dl_triple_member(Cfg, 0, 1)),
+              "deferred triple: outvoted member not held alone");
     nomajority[0] = 1'b1;
     step(1'b1);
     mismatch[0]   = 1'b0;
     nomajority[0] = 1'b0;
-    run_sequence("no majority", 1'b1, 1, 7);
+    run_sequence("no majority", 1'b1, 1, 7, 0, dl_pkg::dl_triple_member(Cfg, 0, 1));
     reg_write(OffPolicy, 32'h0);
     defer = 1'b0;
 
@@ -816,7 +875,7 @@ module tb_recovery #(
     idle_cycles(5);
     reg_write(OffResync, 32'h1);  // returns in the cycle after the acceptance: the trigger
     step(1'b1);
-    run_sequence("resync", 1'b1, 7, 8);
+    run_sequence("resync", 1'b1, 7, 7, 0, -1, 1'b1);
     reg_expect(OffGroupCause0, 32'h1F, 32'h0, "GROUP_CAUSE after RESYNC");
     want.delete();
     expect_events("resync", want);

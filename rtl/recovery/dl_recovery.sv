@@ -9,6 +9,8 @@
 // RetireOnResponse: 1 while the core's report carries no mem_retire (the oldest logged entry is
 // retired by the report of its response cycle), 0 once it does. irq_mask_o masks a main slot's
 // interrupts while its log replays, except after the group slept in WFI during the replay.
+// rec_member_hold_o holds the outvoted member of a triple alone from the cycle after it differs
+// until the clear of its group (the cluster gives it no response meanwhile).
 // Latency: data port interposition one 2:1 select by a flop per path; hold, clear, release,
 // withdraw and events from flops; restore data from the set's flops through two selects.
 // Register port: valid/ready, response one cycle after acceptance.
@@ -34,6 +36,7 @@ module dl_recovery #(
   input  dl_hmr_pkg::hmr_mode_e    [GroupSlots-1:0] group_mode_i,
   input  logic                     [  NumCores-1:0] core_helper_i,
   input  logic                     [GroupSlots-1:0] group_mismatch_i,    // late
+  input  logic                     [  NumCores-1:0] core_mismatch_i,     // late
   input  logic                     [GroupSlots-1:0] group_nomajority_i,  // late
   input  logic                     [GroupSlots-1:0] sync_req_i,
   input  logic                     [  NumCores-1:0] sp_write_i,
@@ -64,6 +67,7 @@ module dl_recovery #(
   output reg_rsp_t                                  reg_rsp_o,
   // to the redundancy unit
   output logic                     [GroupSlots-1:0] rec_hold_o,
+  output logic                     [  NumCores-1:0] rec_member_hold_o,
   output logic                     [GroupSlots-1:0] rec_clear_o,
   output logic                     [GroupSlots-1:0] group_release_o,
   output logic                     [GroupSlots-1:0] rec_busy_o,
@@ -122,6 +126,7 @@ module dl_recovery #(
   logic                [GroupSlots-1:0][    CntBits-1:0] check_corr;
   logic                [GroupSlots-1:0][    CntBits-1:0] check_uncorr;
   logic                [GroupSlots-1:0]                  withdraw;
+  logic                [GroupSlots-1:0]                  quiesce;
 
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_group
     logic                                      capture;
@@ -200,6 +205,7 @@ module dl_recovery #(
       .flush_i        (log_flush),
       .replay_start_i (replay_start),
       .run_i          (replay_run),
+      .quiesce_i      (quiesce[g]),
       .rsp_commit_o   (rsp_commit),
       .drained_o      (drained),
       .replaying_o    (replaying[g]),
@@ -246,6 +252,7 @@ module dl_recovery #(
       .rec_held_o       (rec_held_o[g]),
       .sync_fail_o      (sync_fail_o[g]),
       .withdraw_o       (withdraw[g]),
+      .quiesce_o        (quiesce[g]),
       .sw_recovery_irq_o(sw_irq[g]),
       .rec_event_valid_o(rec_event_valid_o[g]),
       .rec_event_o      (rec_event_o[g]),
@@ -289,6 +296,23 @@ module dl_recovery #(
     end else begin : gen_no_pair
       assign from_pair = 1'b0;
     end
+
+    // The outvoted member of a triple: held alone from the cycle after it differs from the vote
+    // while no sequence holds the group and no lock runs, until the clear of every member (or
+    // the triple is no longer active). Its majority runs on; the member is restored anyway.
+    logic member_hold_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_member_hold
+      if (!rst_ni) begin
+        member_hold_q <= 1'b0;
+      end else begin
+        member_hold_q <= from_triple && !rec_clear_o[TripleIdx]
+                      && (member_hold_q || (core_mismatch_i[c] && !rec_hold_o[TripleIdx]
+                                            && !sync_req_i[TripleIdx]));
+      end
+    end
+
+    assign rec_member_hold_o[c] = member_hold_q;
 
     always_comb begin : proc_restore_select
       restore_valid_o[c] = 1'b0;
@@ -376,6 +400,22 @@ module dl_recovery #(
                      restore_valid_o[c] |-> (rec_hold_o[TripleIdx] && gen_core[c].from_triple)
                                             || (rec_hold_o[PairIdx] && gen_core[c].from_pair))
     else $error("dl_recovery: restore of core %0d outside a held group", c);
+    // A member is held alone only in a triple that was active in the cycle before.
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rec_member_hold_o[c] |-> $past(
+      gen_core[c].from_triple
+    ))
+    else $error("dl_recovery: member hold of core %0d outside a triple", c);
+  end
+  for (genvar k = 0; k < NumCores / 3; k++) begin : gen_assert_triple
+    logic [2:0] member_hold;
+    for (genvar m = 0; m < 3; m++) begin : gen_member
+      assign member_hold[m] = rec_member_hold_o[k+m*(NumCores/3)];
+    end
+    // Two members held alone leave no majority: the whole group is held then.
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      member_hold
+    ) > 1 |-> rec_hold_o[k])
+    else $error("dl_recovery: two members of triple %0d held alone", k);
   end
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_assert_group
     // Independent mode compares nothing: only a lock starts a sequence there.

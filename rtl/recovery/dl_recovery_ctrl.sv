@@ -3,8 +3,9 @@
 // mismatch, a triple without majority, a triple's outvoted member (unless deferred), a replay
 // fault, a RESYNC request, the lock of a new group (sync_req_i). Drain: the check beats run; the
 // members are held from the cycle after the trigger (a triple with one outvoted member, or
-// RESYNC, only once the check found no uncorrectable word: it keeps running on its majority
-// until then); held, the main slot's parked read is withdrawn until nothing is outstanding.
+// RESYNC, only once the check found no uncorrectable word: until then its majority runs
+// quiesced, quiesce_o: no new data request is forwarded, responses still land); the main slot's
+// parked read is withdrawn until nothing is outstanding.
 // Clear: one cycle of synchronous clear. Restore: RestoreBeats beats into every member (CSR state
 // and PC in beat 0), release in the last beat, replay of the log from then on. A trigger in
 // restore beats RestoreSettleBeats and later, or while the log replays after the release,
@@ -67,6 +68,7 @@ module dl_recovery_ctrl #(
   output logic rec_held_o,
   output logic sync_fail_o,
   output logic withdraw_o,
+  output logic quiesce_o,  // flop: forward no new data request of the main slot
   output logic sw_recovery_irq_o,
   output logic rec_event_valid_o,
   output dl_hmr_pkg::fault_event_t rec_event_o,
@@ -110,6 +112,8 @@ module dl_recovery_ctrl #(
   logic                         release_q;  // SwReload: SP[g] written 0, release in this cycle
   logic       [RestartBits-1:0] restarts_q;
   logic                         sync_fail_q;
+  logic                         quiesce_q;  // majority quiesced during its check (quiesce_o)
+  logic                         quiesce_d;
 
   logic                         grouped;
   logic                         dual;
@@ -209,7 +213,7 @@ module dl_recovery_ctrl #(
     if ((state_q == RecDrain) && check_done && check_uncorr) begin
       if (lock_q) begin
         lock_fail = 1'b1;
-      end else if (triple && !hold_q) begin
+      end else if (triple && !hold_q && !nomajority_i) begin
         go_sw_wait = 1'b1;
       end else begin
         go_held = 1'b1;
@@ -234,7 +238,8 @@ module dl_recovery_ctrl #(
           state_d = RecSwWait;
         end else if (go_held) begin
           state_d = RecHeld;
-        end else if (check_done && hold_q && drained_i) begin
+        end else if (check_done && drained_i) begin
+          // Held, or a quiesced majority: then the hold rises with the clear.
           state_d = RecClear;
         end
       end
@@ -304,7 +309,11 @@ module dl_recovery_ctrl #(
     end
   end
 
-  assign clear_d = ((state_q == RecDrain) && (state_d == RecClear)) || sw_clear;
+  assign clear_d   = ((state_q == RecDrain) && (state_d == RecClear)) || sw_clear;
+  // The majority of an unheld triple in its drain forwards no new access, so that nothing is
+  // outstanding when its check ends; it is never held, so it keeps its state for the software
+  // path.
+  assign quiesce_d = (state_d == RecDrain) && !hold_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_state
     if (!rst_ni) begin
@@ -312,11 +321,13 @@ module dl_recovery_ctrl #(
       hold_q      <= 1'b0;
       clear_q     <= 1'b0;
       sync_fail_q <= 1'b0;
+      quiesce_q   <= 1'b0;
     end else begin
       state_q     <= state_d;
       hold_q      <= hold_d;
       clear_q     <= clear_d && !split;
       sync_fail_q <= lock_fail;
+      quiesce_q   <= quiesce_d;
     end
   end
 
@@ -463,7 +474,8 @@ module dl_recovery_ctrl #(
   assign rec_busy_o = state_q != RecIdle;
   assign rec_held_o = state_q == RecHeld;
   assign sync_fail_o = sync_fail_q;
-  assign withdraw_o = ((state_q == RecDrain) && hold_q) || (state_q == RecHeld);
+  assign withdraw_o = (state_q == RecDrain) || (state_q == RecHeld);
+  assign quiesce_o = quiesce_q;
   assign sw_recovery_irq_o = (state_q == RecSwWait) && !saved_q;
   assign state_o = state_q;
   assign restarts_o = restarts_q;
@@ -496,6 +508,14 @@ module dl_recovery_ctrl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q inside {RecDrain, RecClear, RecRestore, RecHeld}) |-> !capture_o)
   else $error("dl_recovery_ctrl: report captured during a sequence");
+  // Quiesced only in the drain of an unheld group.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   quiesce_o |-> (state_q == RecDrain) && !rec_hold_o)
+  else $error("dl_recovery_ctrl: quiesced outside an unheld drain");
+  // A drain without the hold is always quiesced.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (state_q == RecDrain) && !rec_hold_o |-> quiesce_o)
+  else $error("dl_recovery_ctrl: unheld drain not quiesced");
   // The check is started only from idle or a restore beat.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    check_start_o |-> (state_q inside {RecIdle, RecRestore}))

@@ -5,14 +5,14 @@
 // An in-order FIFO of one bit per forwarded grant (cancelled ones included) tells which response
 // belongs to an entry; its depth is the outstanding count (drain). retire_i removes the head;
 // flush_i (nothing outstanding) empties the log. While the log is full no request reaches the
-// router (the group's request waits ungranted).
+// router (the group's request waits ungranted); nor while quiesce_i (a quiesced majority).
 // Replay: replay_start_i points the replay pointer at the head; while entries are left to
 // replay, nothing is forwarded, the group's request is granted in its cycle and answered in the
 // next cycle from its entry, and compared with it: a difference of an uncancelled access, or
 // ReplayTimeout cycles of run_i without a replay grant, raise replay_fault_o (registered). A
 // cancelled replayed access is answered but consumes no entry. After a replay fault nothing is
 // forwarded until the next replay start or flush.
-// Timing: request valid, grant and response each pass one 2:1 select whose select is a flop.
+// Timing: request valid, grant and response each pass one 2:1 select selected by flops.
 // Latency: replay response one cycle after the replay grant; router responses pass unchanged.
 module dl_recovery_replay #(
   parameter  dl_pkg::dl_cfg_t Cfg        = dl_pkg::DlCfgFlowOffload,
@@ -46,6 +46,7 @@ module dl_recovery_replay #(
   input  logic                      flush_i,          // members cleared: drop every entry
   input  logic                      replay_start_i,   // rollback done: replay from the head
   input  logic                      run_i,            // the group runs: the watchdog counts
+  input  logic                      quiesce_i,        // flop: forward no new request
   output logic                      rsp_commit_o,     // logged or replayed response of a commit
   output logic                      drained_o,        // no forwarded access without its response
   output logic                      replaying_o,      // flop
@@ -77,8 +78,10 @@ module dl_recovery_replay #(
   logic      fwd_grant;  // a request forwarded and granted by the router
   logic      replay_grant;
   logic      replay_take;  // a replay grant that consumes its entry (not cancelled, late)
+  logic      no_forward;  // from flops: replaying, full, stopped or quiesced
 
-  assign rtr_req_valid_o = (replaying_q || block_q || stop_q) ? 1'b0 : grp_req_valid_i;
+  assign no_forward      = replaying_q || block_q || stop_q || quiesce_i;
+  assign rtr_req_valid_o = no_forward ? 1'b0 : grp_req_valid_i;
   assign rtr_req_o       = grp_req_i;
   assign rtr_cancel_o    = grp_cancel_i;
   assign grp_gnt_o       = replaying_q ? grp_req_valid_i : rtr_gnt_i;
@@ -299,10 +302,10 @@ module dl_recovery_replay #(
   // A grant reaches the group only for its request.
   assert property (@(posedge clk_i) disable iff (!rst_ni) grp_gnt_o |-> grp_req_valid_i)
   else $error("dl_recovery_replay: grant without a request");
-  // Nothing is forwarded while replaying, while the log is full or after a replay fault.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (replaying_q || block_q || stop_q) |-> !rtr_req_valid_o)
-  else $error("dl_recovery_replay: request forwarded while replaying, full or stopped");
+  // The router grants only a forwarded request: while replaying, full, stopped or quiesced the
+  // group's request then waits ungranted.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rtr_gnt_i |-> rtr_req_valid_o)
+  else $error("dl_recovery_replay: router grant without a forwarded request");
   // A replay response comes exactly one cycle after its replay grant.
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_grant |=> replay_rsp_q)
   else $error("dl_recovery_replay: replay response not in the cycle after its grant");

@@ -233,6 +233,7 @@ module dl_cluster #(
   logic                      [       NumCores-1:0]                  restore_valid;
   dl_restore_t               [       NumCores-1:0]                  restore;
   logic                      [  NumGroupSlots-1:0]                  rec_hold;
+  logic                      [       NumCores-1:0]                  rec_member_hold;
   logic                      [  NumGroupSlots-1:0]                  rec_clear;
   logic                      [  NumGroupSlots-1:0]                  rec_busy;
   logic                      [  NumGroupSlots-1:0]                  rec_held;
@@ -445,12 +446,17 @@ module dl_cluster #(
     assign sleep = core_out[c].sleep;
     assign wake  = core_out[c].wake;
 
+    // The recovery unit holds an outvoted triple member alone (rapid recovery document,
+    // Outvoted member): its majority runs on, and none of its responses reach the member.
+    logic hold;
+    assign hold = core_hold[c] || rec_member_hold[c];
+
     // The enable comes from dl_hmr: the main slot's enable for every member of a group, so that
-    // the members sleep and wake in the same cycle. Hold and clear (registered, identical across
-    // the members) open the gate too: a sleeping core must see the edges of its hold and clear.
+    // the members sleep and wake in the same cycle. Hold and clear (registered) open the gate
+    // too: a sleeping core must see the edges of its hold and clear.
     dl_clock_gate u_clock_gate (
       .clk_i    (clk_core_i),
-      .en_i     (core_in[c].clock_en || core_hold[c] || core_clear[c]),
+      .en_i     (core_in[c].clock_en || hold || core_clear[c]),
       .test_en_i(test_mode_i),
       .clk_o    (clk_gated)
     );
@@ -461,7 +467,7 @@ module dl_cluster #(
       .clk_i              (clk_gated),
       .rst_ni             (rst_core_n),
       .clear_i            (core_clear[c]),
-      .hold_i             (core_hold[c]),
+      .hold_i             (hold),
       .fetch_enable_i     (core_in[c].fetch_enable),
       .boot_addr_i        (core_in[c].boot_addr),
       .hart_id_i          (core_in[c].hart_id),
@@ -469,14 +475,14 @@ module dl_cluster #(
       .fetch_req_o        (core_out[c].fetch_req),
       .fetch_req_ready_i  (core_in[c].fetch_req_ready),
       .fetch_kill_o       (core_out[c].fetch_kill),
-      .fetch_rsp_valid_i  (core_in[c].fetch_rsp_valid),
+      .fetch_rsp_valid_i  (core_in[c].fetch_rsp_valid && !rec_member_hold[c]),
       .fetch_rsp_i        (core_in[c].fetch_rsp),
       .icache_flush_o     (core_out[c].icache_flush),
       .data_req_valid_o   (core_out[c].data_req_valid),
       .data_req_o         (core_out[c].data_req),
       .data_gnt_i         (core_in[c].data_gnt),
       .data_cancel_o      (core_out[c].data_cancel),
-      .data_rsp_valid_i   (core_in[c].data_rsp_valid),
+      .data_rsp_valid_i   (core_in[c].data_rsp_valid && !rec_member_hold[c]),
       .data_rsp_i         (core_in[c].data_rsp),
       .irq_i              (core_in[c].irq),
       .debug_halt_req_i   (core_in[c].debug_halt_req),
@@ -720,6 +726,7 @@ module dl_cluster #(
     .group_mode_i      (group_mode),
     .core_helper_i     (core_helper),
     .group_mismatch_i  (group_mismatch),
+    .core_mismatch_i   (core_mismatch),
     .group_nomajority_i(group_nomajority),
     .sync_req_i        (sync_req),
     .sp_write_i        (sp_write),
@@ -745,6 +752,7 @@ module dl_cluster #(
     .reg_rsp_ready_i   (reg_tgt_rsp_ready[TgtRecovery]),
     .reg_rsp_o         (reg_tgt_rsp[TgtRecovery]),
     .rec_hold_o        (rec_hold),
+    .rec_member_hold_o (rec_member_hold),
     .rec_clear_o       (rec_clear),
     .group_release_o   (group_release),
     .rec_busy_o        (rec_busy),
