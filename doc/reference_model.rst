@@ -46,11 +46,13 @@ slave-port burst decode, beats and lanes          done      *Fabric slave port*,
 scratchpad image, byte by byte                    done      *Fabric slave port*, "Scratchpad
                                                             accesses"; core stores from Spike
 cluster control registers                         done      *Registers*, "Cluster control"
-redundancy unit registers and grouping rules      done      *Redundancy unit*, "Mode registers
-                                                            and overlap rejection" (overlap
-                                                            and started-core rejection),
-                                                            "Leaving the held state", "Fault
-                                                            log", "Registers"
+redundancy unit registers and grouping rules      done      *Redundancy unit*, "Mode requests"
+                                                            (every case of a requester that
+                                                            is not a core: overlap and
+                                                            started-group rejection, split,
+                                                            split-lock exit), "Leaving the
+                                                            held state", "Fault log",
+                                                            "Registers"
 fabric regulator settings and class counters      done      *Fabric master*, "Registers"
 scratchpad counter page                           done      *Interconnect*, "Registers",
                                                             "Counters"
@@ -71,7 +73,16 @@ port): push and drop, dispatch by class, WRR                ``WqPage``, one disp
 and affinity, pop kinds, park and withdraw,                 per cycle as the document gives
 pop registers, watermarks, events, overflow,                it; predicts every pop's
 host interrupt                                              descriptor and every push's drop
-DMA, mode and recovery FSMs                       not yet   to be added as classes beside these
+*state machines stepped by the top-level bench*
+rapid recovery sequence controller, one per       done      *Rapid recovery unit*, "Sequence
+group slot: hold, quiesce of a triple's                     controller" ("When the hold
+majority, hold of an outvoted member alone,                 starts", "Outvoted member",
+drain and check, clear, restore beats,                      second mismatch, uncorrectable
+release, restarts, held group, software                     word), "Cycle budget",
+re-synchronization handshake, the recovery                  "Registers": ``RecoveryCtrl``,
+page's counts                                               ``RecoveryPage``
+split-lock state machines of the redundancy unit  not yet   the cluster model masks SP[i] and
+                                                            SPLIT_STATUS once a core started
 ================================================  ========  ====================================
 
 Classes
@@ -122,6 +133,15 @@ file                           content
 ``event_page.h/.cc``           ``EventPage``: page 0x3 and the alias event window
 ``irq_ctrl_page.h/.cc``        ``IrqCtrlPage``: page 0x4 and the alias interrupt window
 ``wq_page.h/.cc``              ``WqPage``: page 0x5, the alias pop window and the push port
+``recovery_ctrl.h/.cc``        ``RecoveryCtrl``: the rapid recovery unit's sequence
+                               controller of one group slot, stepped every core cycle with
+                               what the test bench observed (mode, mismatch, no majority, the
+                               members that differ from the vote, outstanding accesses,
+                               backup-word upsets, RESYNC, lock, the software handshake)
+``recovery_page.h/.cc``        ``RecoveryPage``: page 0x2 for the cluster model
+``recovery_dpi.cc``            the DPI-C functions of the controller (``dl_recovery_model_*``),
+                               called by the top-level recovery tracker
+                               (``dv/top/top_recovery_track.svh``)
 ``unit_dpi.cc``                the DPI-C functions of the unit models (``dl_unit_*``,
                                ``dl_event_*``, ``dl_irq_*``, ``dl_wq_*``), called by the
                                top-level unit monitor every core cycle
@@ -236,21 +256,31 @@ Register pages follow their documents' tables. Choices where the documents leave
   the last value read since the last CTRL clear; SRC_TOKENS is bounded by the largest
   SRC_BUCKET programmed since reset (the document does not say whether a disabled regulator
   fills its bucket).
-* Started cores: after every register write the model takes cluster control's FETCH_EN; a
-  core whose fetch enable input after the fan-out (the FETCH_EN bit of its group's main core,
-  or its own when independent) is 1 has started, until reset or the clearing split of its
-  group, after which its own FETCH_EN bit counts again. A mode request that changes EN while a
-  member has started is rejected (REJECTED, ``FaultModeReject``), except the split of a held
-  group. An accepted request clears REJECTED and OUTVOTED and keeps HELD, which only that split
-  or ``release()`` (no caller yet: ``group_release_i`` is tied off) leaves; GROUP_STATUS's
-  held-core field covers held pairs and held triples.
+* Mode requests (*Redundancy unit*, Mode requests): the host is never the target's main core,
+  so no split-lock entry starts from it. After every register write the model takes cluster
+  control's FETCH_EN; a core whose fetch enable input after the fan-out (the FETCH_EN bit of
+  its group's main core, or its own when independent) is 1 has started, until reset or a
+  clear of the core (the split of a held group clears every member, the split-lock exit the
+  helpers), after which its own FETCH_EN bit counts again. An enable of an inactive group is
+  rejected (REJECTED, ``FaultModeReject``) when it overlaps an active group of the other kind
+  (case 1) or a member has started (case 5) and forms the group otherwise (case 3); an enable
+  of an active group changes nothing (case 2). A disable of an active group is always
+  accepted: before startup it splits without a clear (case 8; case 9 if held); once started
+  it is the split-lock exit (case 10: independent at once, helpers cleared, the main core goes
+  on), the split of a held group (case 9) or an exit applied at the end of a running recovery
+  sequence (case 7), which the model takes as applied by the next host access. A disable of an
+  inactive group changes nothing (case 11). An accepted request clears REJECTED and OUTVOTED
+  and keeps HELD, which only a split or ``release()`` (no caller yet) leaves; GROUP_STATUS's
+  held-core field covers held pairs and held triples. Entries, aborts and pending exits that
+  the cores' own mode writes start are not seen by the model (it sees host bursts only).
 * Lockstep faults are outside the host's view: the model expects none, so HELD reads 0 and
   the clearing split never arises while faults are known. Once the test bench sees a fault
   output set (``set_faults_unknown()``), the fault log, FAULT_OUT, FAULT_CODE, the HELD,
   OUTVOTED and held-core fields and IRQ_STATUS bit 0 are no longer compared, and neither is
-  ``irq_host_o``, until the next reset. From then on, a split of a group with a started member
-  has an outcome the model cannot know (it depends on HELD): after such a request no mode
-  register and no GROUP_STATUS is compared until the next reset.
+  ``irq_host_o``, until the next reset. From then on, the split of a started group whose main
+  core's FETCH_EN bit is 0 has a started state the model cannot know (the split of a held
+  group clears the main core, the exit does not): after such a request no mode register and
+  no GROUP_STATUS is compared until the next reset.
 * A reset returns every page to its reset state and keeps the scratchpad image; the bytes of a
   write burst cut by the reset are forgotten.
 
@@ -300,12 +330,15 @@ bench.
 After the started-core and held-state rules: ``make test_top_hmr_modes``,
 ``test_top_hmr_modes_bm``, ``test_top_regs``, ``test_top_regs_bm``, ``test_top_upset_triple``,
 ``test_top_upset_pair``, ``test_top_group_triples`` and ``test_sw_build`` pass, one at a time.
-``top_hmr_modes`` rejects a split of a running pair, an enable of a group with started cores
-and an overlapping triple after FETCH_EN, compared with the model before any fault output is
-set; with the started-core rejection removed from ``HmrGroups`` on purpose it failed on the
-PAIR_MODE and GROUP_STATUS reads, as it should. Not exercised by any test: a clearing split or
-a rewrite of a held group while the model still knows HELD (the model never sets HELD), the
-unknown-outcome case after a fault, ``release()``.
+With the mode-request cases of the split-lock document (the host's split of a running group
+is an exit): ``make test_top_hmr_modes`` and ``test_top_hmr_modes_bm`` pass; they accept a
+rewrite of the running pair, reject an enable of another group with started cores and an
+overlapping triple after FETCH_EN, accept the split of the running pair as an exit (helper's
+L0 invalidated, reservation clears, no fault) and then reject its enable, compared with the
+model before any fault output is set. Not exercised by any test: a clearing split or a
+rewrite of a held group while the model still knows HELD (the model never sets HELD), the
+unknown-outcome case after a fault, ``release()``, a host split during a running sequence
+(case 7).
 
 Not done: lockstep faults, cycle stamps and the host interrupt during the few cycles a
 register write settles are not predicted (above); the counters are exact only while the host

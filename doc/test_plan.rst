@@ -150,9 +150,12 @@ runs on and is re-synchronized by rollback
 One upset in a pair: nothing of that cycle leaves,     top_upset_pair (and _bm)
 the pair is held, fault log, fault output and host
 interrupt, then recovered by rollback
-Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm); groups
-GROUP_STATUS; a group formed with a differing helper   formed with a differing boot
-recovers                                               address are re-synchronized
+Mode registers: overlaps rejected, CONFIG and          top_hmr_modes (and _bm): every
+GROUP_STATUS; the mode-request cases of a requester    request against the cluster model and
+that is not a core (a group with started cores: an     the test's own expectation; groups
+enable rejected, a rewrite accepted, the split a       formed with a differing boot address
+split-lock exit); a group formed with a differing      are re-synchronized
+helper recovers
 Split-lock state machines of dl_hmr alone: mode        hmr_splitlock, hmr_splitlock_bm
 requests before and after start, entry by the main     (directed, ``dv/hmr``: cores as bundle
 core with helper interrupts and SAVED, no lock before  drivers, a stub of the recovery unit's
@@ -309,7 +312,8 @@ The debugger's scratchpad accesses against host bursts on   top_debug_contend (a
 slave lane 0 (the merge ahead of lane 0): every command
 ends, reads return the debugger's data, the host's bursts
 match the cluster model
-A hart whose pair the redundancy unit holds (an upset):     top_debug_held (and _bm)
+A hart whose pair stays held (an output upset, then an      top_debug_held (and _bm)
+uncorrectable backup word found by the recovery's check):
 neither halted nor running, a halt request halts nothing,
 a command gives cmderr 4; another pair halts and resumes
 Memory access at the edges of every region (scratchpad,     top_debug_map (and _bm)
@@ -349,7 +353,11 @@ file (one bit of the loop's state) or its EX/MEM       rec_triple_rf, rec_triple
 register (result, data address or store data), six     rec_pair_mix_bm, rec_triple_mix_bm:
 to eight upsets per run on fixed seeds                 hold from the cycle after the mismatch
                                                        (a triple with one outvoted member:
-                                                       after its check), drain and check (6
+                                                       that member held alone at once with
+                                                       no response reaching it, the majority
+                                                       quiesced, no access granted, until its
+                                                       check ends, then hold and clear
+                                                       together), drain and check (6
                                                        cycles), one clear
                                                        of every member, 16 restore beats
                                                        (beat k: x(2k+1), x(2k+2); beat 0 the
@@ -365,12 +373,12 @@ to eight upsets per run on fixed seeds                 hold from the cycle after
                                                        outputs, recovery page
 Backup words upset (single bit corrected in place and  rec_pair_backup(_s2),
 counted; double bit: pair held, triple released for    rec_triple_backup(_s2) (single, two
-software re-synchronization)                           seeds each), rec_pair_backup2_bm,
-                                                       rec_triple_backup2_bm (double):
+software re-synchronization with its outvoted member   seeds each), rec_pair_backup2_bm,
+held alone)                                            rec_triple_backup2_bm (double):
                                                        CORR_COUNT, UNCORR_COUNT, STATUS,
                                                        GROUP_STATE against the model, the
                                                        fault log's FaultBackupCorr/Uncorr
-One pair recovering beside independent cores          rec_pair_indep: the independent cores'
+One pair recovering beside independent cores           rec_pair_indep: the independent cores'
                                                        commits and memory against Spike
 Second mismatch in a restore beat 3 .. 15: the         rec_second_fault (pair),
 sequence restarts from the frozen set                  rec_second_fault_triple_bm; a register

@@ -28,7 +28,6 @@ void RecoveryCtrl::start_sequence(uint32_t cause, bool lock, bool hold) {
   state_ = State::kDrain;
   beat_ = 0;
   check_done_ = false;
-  drain_done_ = false;
   lock_seq_ = lock;
   cause_ = cause;
   lock_cause_ = lock;
@@ -57,6 +56,9 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
   out.state = state_;
   mode_ = in.mode;
   out.hold = hold_now();
+  out.member_hold = member_hold_;
+  // the majority of a triple whose first trigger left it running: quiesced until the check ends
+  out.quiesce = state_ == State::kDrain && !hold_;
   // the trigger of this cycle, by priority: a replay fault, a mismatch of the mode, RESYNC, a lock
   uint32_t cause = kFaultNone;
   bool trigger = false;
@@ -113,8 +115,6 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
         hold_ = true;
         was_held_ = true;
       }
-      // the drain counts once the members are held
-      if (out.hold && in.outstanding == 0) drain_done_ = true;
       if (!check_done_ && ++beat_ >= kCheckBeats) {
         check_done_ = true;
         if (pend_uncorr_ > 0) {
@@ -145,7 +145,10 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
         } else {
           state_ = State::kHeld;
         }
-      } else if (check_done_ && drain_done_) {
+      } else if (check_done_ && in.outstanding == 0) {
+        // the drain condition of every sequence, held or quiesced: the check done without an
+        // uncorrectable word and nothing outstanding in this cycle; a quiesced triple is held
+        // from the Clear cycle on (hold and clear rise together)
         state_ = State::kClear;
       }
       break;
@@ -214,6 +217,14 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
     case State::kHeld:
       out.busy = true;
       break;
+  }
+  // the member-hold flops: cleared by the clear of every member or out of triple mode; set for
+  // a member that differs from the vote while no sequence holds the group and no lock runs
+  if (in.mode != Mode::kTriple) {
+    member_hold_ = 0;
+  } else {
+    if (out.clear) member_hold_ = 0;
+    if (!out.hold && !in.lock) member_hold_ |= in.member_mismatch & 0x7u;
   }
   return out;
 }

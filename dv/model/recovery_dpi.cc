@@ -38,9 +38,10 @@ void dl_recovery_model_reset(void* handle) {
 
 // One cycle of group slot g. flags: [0] mismatch, [1] nomajority, [2] replay fault, [3]
 // replaying, [4] resync, [5] lock, [6] defer triple, [7] SP written non-zero, [8] SP written
-// zero, [9] asleep and idle. Returns the outputs: [2:0] state, [3] hold, [4] clear, [5]
-// release, [6] busy, [7] software-recovery interrupt, [8] lock aborted, [13:9] restore beat + 1
-// (0: none).
+// zero, [9] asleep and idle, [12:10] members that differ from the vote (triple). Returns the
+// outputs: [2:0] state, [3] hold, [4] clear, [5] release, [6] busy, [7] software-recovery
+// interrupt, [8] lock aborted, [13:9] restore beat + 1 (0: none), [14] majority quiesced,
+// [17:15] members held alone.
 int dl_recovery_model_step(void* handle, int g, int mode, int flags, int outstanding) {
   RecoveryCtrl::Inputs in;
   in.mode = static_cast<RecoveryCtrl::Mode>(mode);
@@ -54,6 +55,7 @@ int dl_recovery_model_step(void* handle, int g, int mode, int flags, int outstan
   in.sp_write_nonzero = (flags >> 7) & 1;
   in.sp_write_zero = (flags >> 8) & 1;
   in.asleep_idle = (flags >> 9) & 1;
+  in.member_mismatch = (static_cast<uint32_t>(flags) >> 10) & 7u;
   in.outstanding = outstanding;
   RecoveryModel* m = model_of(handle);
   const RecoveryCtrl::Outputs o = m->ctrl[g].step(in);
@@ -62,7 +64,8 @@ int dl_recovery_model_step(void* handle, int g, int mode, int flags, int outstan
                           (o.clear ? 1u << 4 : 0u) | (o.release ? 1u << 5 : 0u) |
                           (o.busy ? 1u << 6 : 0u) | (o.sw_irq ? 1u << 7 : 0u) |
                           (o.sync_fail ? 1u << 8 : 0u) |
-                          (static_cast<uint32_t>(o.restore_beat + 1) << 9));
+                          (static_cast<uint32_t>(o.restore_beat + 1) << 9) |
+                          (o.quiesce ? 1u << 14 : 0u) | ((o.member_hold & 7u) << 15));
 }
 
 // The fault codes the controller of g logged in its last step: count, then each.
@@ -83,6 +86,11 @@ void dl_recovery_model_split(void* handle, int g) { model_of(handle)->ctrl[g].sp
 // The members' hold of group slot g in the cycle about to be stepped.
 svBit dl_recovery_model_hold_now(void* handle, int g) {
   return model_of(handle)->ctrl[g].hold_now() ? 1 : 0;
+}
+
+// The members of group slot g held alone in the cycle about to be stepped (bit m = member m).
+int dl_recovery_model_member_hold_now(void* handle, int g) {
+  return static_cast<int>(model_of(handle)->ctrl[g].member_hold_now());
 }
 
 // GROUP_STATE[g] and GROUP_CAUSE[g] as the recovery page shows them (REPLAYING and the log

@@ -174,6 +174,8 @@ module tb_top #(
       assign inj.fab_rsp_valid[c] = u_dut.fab_rsp_valid[c];
       assign inj.restore_valid[c] = u_dut.gen_slot[c].u_core.restore_valid_i;
       assign inj.restore[c]       = u_dut.gen_slot[c].u_core.restore_i;
+      assign inj.core_rsp_valid[c] = {u_dut.gen_slot[c].u_core.fetch_rsp_valid_i,
+                                      u_dut.gen_slot[c].u_core.data_rsp_valid_i};
     end else begin : gen_absent
       assign inj.core_out[c]      = '0;
       assign inj.core_in[c]       = '0;
@@ -196,6 +198,7 @@ module tb_top #(
       assign inj.fab_rsp_valid[c] = 1'b0;
       assign inj.restore_valid[c] = 1'b0;
       assign inj.restore[c]       = '0;
+      assign inj.core_rsp_valid[c] = '0;
     end
   end
 

@@ -16,6 +16,9 @@
 // cycle and its cores commit nothing; the fault outputs and the host interrupt follow the
 // events with the top-level document's latencies. Helpers run their main core's program: their
 // monitors compare with its Spike trace, and their commits equal the main core's in every cycle.
+// The rapid recovery unit's sequences are followed by one tracker per group slot (its
+// controller model over DPI); an outvoted triple member that the recovery unit holds alone
+// receives its main slot's bundle except the fetch and data response valids.
 // A test sets the modes (set_modes, before FETCH_EN, while every BOOT_ADDR holds its reset value
 // so helpers have the main core's), runs, and ends through end_run and finish: exit values,
 // Spike, memory of every program that ran, the shared AMO word, the unit's registers and log
@@ -107,6 +110,7 @@ class top_group_base extends top_test_base;
   // this cycle's compare of each group: members differ, two members differ (triple)
   bit                            cyc_mismatch  [MaxSlots];
   bit                            cyc_nomaj     [MaxSlots];
+  logic                  [ 2:0]  cyc_flags     [MaxSlots];  // triple members that differ
   // per slot: data accesses that left the slot (scratchpad granted and not cancelled,
   // register-bus and fabric requests accepted) and those still waiting for their response
   longint                        acc_left      [MaxCores];
@@ -143,6 +147,7 @@ class top_group_base extends top_test_base;
       rtrack[g]      = new(g, grpt, rmodel);
       cyc_mismatch[g] = 1'b0;
       cyc_nomaj[g]    = 1'b0;
+      cyc_flags[g]    = 3'b000;
       resync_defer[g] = 1'b0;
     end
     for (int unsigned c = 0; c < MaxCores; c++) begin
@@ -373,11 +378,23 @@ class top_group_base extends top_test_base;
 
   function void check_cycle(longint cyc);
     cycles_checked++;
-    // fan-out and clocks
+    // fan-out and clocks; an outvoted member held alone by the recovery unit gets no fetch or
+    // data response valid at its ports (the tracker checks those), whether the cluster drops it
+    // before or after the core_in name
     for (int unsigned c = 0; c < n; c++) begin
-      int unsigned src;
-      src = grouped[c] ? main_of[c] : c;
-      if (inj.core_in[c] !== inj.slot_in[src]) begin
+      int unsigned          src;
+      dl_hmr_pkg::core_in_t got_in;
+      dl_hmr_pkg::core_in_t want_in;
+      src     = grouped[c] ? main_of[c] : c;
+      got_in  = inj.core_in[c];
+      want_in = inj.slot_in[src];
+      if (held_alone(c)) begin
+        got_in.fetch_rsp_valid  = 1'b0;
+        got_in.data_rsp_valid   = 1'b0;
+        want_in.fetch_rsp_valid = 1'b0;
+        want_in.data_rsp_valid  = 1'b0;
+      end
+      if (got_in !== want_in) begin
         grpt.error($sformatf("cycle %0d: core %0d input bundle differs from slot %0d's", cyc, c,
                              src));
       end
@@ -406,6 +423,7 @@ class top_group_base extends top_test_base;
     for (int unsigned k = 0; k < MaxSlots; k++) begin
       cyc_mismatch[k] = 1'b0;
       cyc_nomaj[k]    = 1'b0;
+      cyc_flags[k]    = 3'b000;
       if (!group_active(k)) continue;
       case (rtrack[k].poll_release(cyc, inj))
         1: on_release(k);
@@ -472,6 +490,15 @@ class top_group_base extends top_test_base;
     return (k < num_pairs && pair_on[k]) || (k < num_triples && triple_on[k]);
   endfunction
 
+  // Core c is an outvoted triple member that the recovery unit holds alone in this cycle (its
+  // model, rapid recovery document, Outvoted member).
+  function bit held_alone(int unsigned c);
+    logic [2:0] alone;
+    if (!in_triple(c)) return 1'b0;
+    alone = rmodel.member_hold_now(main_of[c]);
+    return alone[c / (n / 3)];
+  endfunction
+
   // One cycle of the recovery controller model of group slot k (top_recovery_track), from
   // this cycle's compare of its members; its fault events join the boundary model's (their
   // log stamps within a few cycles: the document does not fix the cycle of each).
@@ -484,7 +511,8 @@ class top_group_base extends top_test_base;
     m0        = is_triple ? triple_member(k, 0) : pair_member(k, 0);
     void'(rtrack[k].step(cyc, inj, n, is_triple ? 2 : 1, m0,
                          is_triple ? triple_mask(k) : pair_mask(k), cyc_mismatch[k],
-                         cyc_nomaj[k], resync_defer[k], env.mon[m0], acc_pending[m0] != 0));
+                         cyc_nomaj[k], cyc_flags[k], resync_defer[k], env.mon[m0],
+                         acc_pending[m0] != 0));
     while (rtrack[k].model_events.size() > 0) begin
       logic [3:0] code;
       code = 4'(rtrack[k].model_events.pop_front());
@@ -601,6 +629,7 @@ class top_group_base extends top_test_base;
     // the members' hold is compared with the recovery controller model (step_recovery)
     cyc_mismatch[k] = flags != 3'b000;
     cyc_nomaj[k]    = two_differ;
+    cyc_flags[k]    = flags;
     if (held_t[k] || rec_hold) begin
       if (inj.spm_req_valid[s]) begin
         grpt.error($sformatf("cycle %0d: held triple %0d requests the scratchpad", cyc, k));

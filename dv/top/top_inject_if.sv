@@ -10,7 +10,8 @@
 // force_need_fetch for one where it presents a fetch request.
 // rf_req[c] inverts bit rf_bit of register rf_reg of core c's register file once. force_cycle
 // and rf_cycle give the cycle (ctrl.cycle) in which each took effect.
-// Recovery view: per core its clear input and its restore port (valid and payload). Pipeline
+// Recovery view: per core its clear input, its restore port (valid and payload) and the valids
+// of the fetch and data responses at its own ports ([1] fetch, [0] data). Pipeline
 // upset: pipe_req[c] inverts bit pipe_bit of one field of core c's EX/MEM register (pipe_field
 // 0: the result of a register-writing, non-load instruction; 1: the address of a data access;
 // 2: the store data of a store) in the first cycle where such an instruction is there.
@@ -43,6 +44,7 @@ interface top_inject_if (
   logic                  [MaxCores-1:0] fab_rsp_valid;
   logic                  [MaxCores-1:0] restore_valid;
   dl_pkg::dl_restore_t   [MaxCores-1:0] restore;
+  logic                  [MaxCores-1:0][1:0] core_rsp_valid;
 
   // bundle upset request (set by the test, served and cleared by tb_top)
   logic                  [MaxCores-1:0] force_req;

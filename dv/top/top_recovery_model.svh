@@ -1,7 +1,8 @@
 // top_recovery_model: the DPI imports of the recovery controller model (dv/model/recovery_ctrl,
 // recovery_dpi.cc) and a class that holds its handle: one controller per group slot, stepped
 // once per cycle with what the test bench observed, returning what the rapid recovery unit does
-// in that cycle (state, hold, clear, restore beat, release) and the fault codes it logs.
+// in that cycle (state, hold of the group and of an outvoted member alone, quiesce of a
+// triple's majority, clear, restore beat, release) and the fault codes it logs.
 import "DPI-C" function chandle dl_recovery_model_create(int group_slots);
 import "DPI-C" function void dl_recovery_model_reset(chandle h);
 import "DPI-C" function int dl_recovery_model_step(
@@ -65,6 +66,11 @@ import "DPI-C" function bit dl_recovery_model_hold_now(
   int g
 );
 
+import "DPI-C" function int dl_recovery_model_member_hold_now(
+  chandle h,
+  int g
+);
+
 class top_recovery_model;
   // inputs of one step (flags of dl_recovery_model_step)
   typedef struct {
@@ -79,6 +85,7 @@ class top_recovery_model;
     bit          sp_nonzero;
     bit          sp_zero;
     bit          asleep_idle;
+    logic [2:0]  member_mismatch;  // bit m: member m differs from the vote (triple)
     int          outstanding;
   } in_t;
 
@@ -86,6 +93,8 @@ class top_recovery_model;
   typedef struct {
     int unsigned state;
     bit          hold;
+    logic [2:0]  member_hold;  // bit m: member m held alone (outvoted member of a triple)
+    bit          quiesce;      // the triple's majority quiesced: no new access forwarded
     bit          clear;
     bit          released;
     bit          busy;
@@ -111,7 +120,7 @@ class top_recovery_model;
     flags = int'(in.mismatch) | (int'(in.nomajority) << 1) | (int'(in.replay_fault) << 2)
           | (int'(in.replaying) << 3) | (int'(in.resync) << 4) | (int'(in.lock) << 5)
           | (int'(in.defer_triple) << 6) | (int'(in.sp_nonzero) << 7) | (int'(in.sp_zero) << 8)
-          | (int'(in.asleep_idle) << 9);
+          | (int'(in.asleep_idle) << 9) | (int'(in.member_mismatch) << 10);
     r = dl_recovery_model_step(handle, int'(g), int'(in.mode), flags, in.outstanding);
     out.state = r & 7;
     out.hold = r[3];
@@ -121,6 +130,8 @@ class top_recovery_model;
     out.sw_irq = r[7];
     out.sync_fail = r[8];
     out.restore_beat = ((r >> 9) & 31) - 1;
+    out.quiesce = r[14];
+    out.member_hold = 3'(r >> 15);
     out.events.delete();
     for (int i = 0; i < dl_recovery_model_events(handle, int'(g)); i++) begin
       out.events.push_back(int'(dl_recovery_model_event(handle, int'(g), i)));
@@ -134,6 +145,11 @@ class top_recovery_model;
   // The members' hold of group slot g in the cycle about to be stepped.
   function bit hold_now(int unsigned g);
     return dl_recovery_model_hold_now(handle, int'(g));
+  endfunction
+
+  // The members of group slot g held alone in the cycle about to be stepped.
+  function logic [2:0] member_hold_now(int unsigned g);
+    return 3'(dl_recovery_model_member_hold_now(handle, int'(g)));
   endfunction
 
   function void split(int unsigned g);

@@ -6,8 +6,11 @@
 // (mismatch, from the boundary model's own compare), two members differ (no majority), the
 // accesses the main slot has forwarded without their response (counted at the slot), the log
 // replaying after a release (counted here), RESYNC writes and backup-word upsets the test made.
-// The model's hold, clear, restore beats and release are compared with the cores' hold, clear
-// and restore ports in the same cycle, and its fault events are handed to the boundary model.
+// The model's hold (of the group, or of an outvoted triple member alone), clear, restore beats
+// and release are compared with the cores' hold, clear and restore ports in the same cycle; a
+// member held alone commits nothing and receives no fetch or data response, and while the
+// model quiesces a triple's majority no new access of the main slot is granted. The model's
+// fault events are handed to the boundary model.
 // A sequence freezes the backup set before the report of its trigger cycle t, so the state the
 // rollback restores is the state after the commits of cycle t - 2 with the core's registered
 // backup report (cycle t - 1 while the report is combinational; the test bench takes the
@@ -64,6 +67,9 @@ class top_recovery_track;
   // results
   int unsigned recoveries;
   int unsigned restarts;
+  // cycles in which the model held a member alone / quiesced the majority (the checks ran)
+  int unsigned alone_cycles;
+  int unsigned quiesce_cycles;
   int unsigned model_events[$];
   longint latency[$];
   bit outstanding_at[$];
@@ -80,6 +86,8 @@ class top_recovery_track;
     sw_wait         = 1'b0;
     recoveries      = 0;
     restarts        = 0;
+    alone_cycles    = 0;
+    quiesce_cycles  = 0;
     want_fetch      = 1'b0;
     outstanding     = 0;
     log_entries     = 0;
@@ -160,9 +168,10 @@ class top_recovery_track;
   // mismatch / nomajority: the boundary model's compare of this cycle; acc_pending: the main
   // slot's register-bus or fabric accesses without their response (for the figure's condition).
   // Returns 1 in the cycle in which the model starts a sequence (a trigger).
+  // member_flags: bit m = member m differs from the vote (triple).
   function bit step(longint cyc, virtual top_inject_if inj, int unsigned n, int unsigned mode,
-                    int unsigned m0, logic [7:0] mmask, bit mismatch, bit nomajority, bit defer,
-                    top_core_monitor mon, bit acc_pending);
+                    int unsigned m0, logic [7:0] mmask, bit mismatch, bit nomajority,
+                    logic [2:0] member_flags, bit defer, top_core_monitor mon, bit acc_pending);
     top_recovery_model::in_t  in;
     top_recovery_model::out_t out;
     int unsigned              st_after;
@@ -177,6 +186,7 @@ class top_recovery_track;
     in.mode         = mode;
     in.mismatch     = mismatch;
     in.nomajority   = nomajority;
+    in.member_mismatch = (mode == 2) ? member_flags : 3'b000;
     in.replay_fault = 1'b0;
     in.replaying    = replaying;
     in.resync       = resync_req;
@@ -215,6 +225,13 @@ class top_recovery_track;
                 )
                 ));
     end
+    if (out.quiesce) quiesce_cycles++;
+    if (out.member_hold != 3'b000) alone_cycles++;
+    // a quiesced majority: nothing new is forwarded, so the router grants nothing
+    if (out.quiesce && !replaying && inj.slot_in[m0].data_gnt === 1'b1) begin
+      rpt.error($sformatf("cycle %0d: group %0d: a data access granted while quiesced", cyc,
+                          group));
+    end
     if (grant && replaying && !out.hold) begin
       // a cancelled replay grant consumes no entry
       replay_rsp_next = 1'b1;
@@ -238,18 +255,36 @@ class top_recovery_track;
   // The cores' recovery ports in this cycle against the model's outputs.
   function void compare(longint cyc, virtual top_inject_if inj, int unsigned n,
                         top_recovery_model::out_t out);
+    int unsigned m;
+    m = 0;
     for (int unsigned c = 0; c < n; c++) begin
+      bit alone;
       if (!members[c]) continue;
-      if (inj.core_hold[c] !== out.hold) begin
+      // members in ascending core order: member m of the group
+      alone = out.member_hold[m];
+      m++;
+      if (inj.core_hold[c] !== (out.hold || alone)) begin
         rpt.error($sformatf(
-                  "cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d)",
+                  "cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d%s)",
                   cyc,
                   group,
                   c,
                   inj.core_hold[c],
-                  out.hold,
-                  out.state
+                  out.hold || alone,
+                  out.state,
+                  alone ? ", member held alone" : ""
                   ));
+      end
+      if (alone && !out.hold) begin
+        if (top_vifs::trace[c].trace[0].valid === 1'b1 ||
+            top_vifs::trace[c].trace[1].valid === 1'b1) begin
+          rpt.error($sformatf("cycle %0d: group %0d: core %0d held alone commits", cyc, group, c));
+        end
+        if (inj.core_rsp_valid[c] !== 2'b00) begin
+          rpt.error($sformatf(
+                    "cycle %0d: group %0d: core %0d held alone receives a response (fetch, data %b)",
+                    cyc, group, c, inj.core_rsp_valid[c]));
+        end
       end
       if (inj.core_clear[c] !== out.clear) begin
         rpt.error($sformatf(

@@ -9,8 +9,9 @@
 //   pipe (one bit of the EX/MEM register: a register-writing result, a data address or store
 //   data), bk1 / bk2 (an output upset that starts a recovery, then in its drain, with the set
 //   frozen, one or two bits of a PC or machine-state word of the group's backup set: corrected
-//   in place and counted, or uncorrectable: a pair stays held, a triple is released without a
-//   rollback and waits for software re-synchronization);
+//   in place and counted, or uncorrectable: a pair stays held, a triple's majority runs on
+//   without a rollback and waits for software re-synchronization while the outvoted member,
+//   a helper for bk2, stays held alone);
 // * latency: output upsets of a helper in cycles where the main slot has no access
 //   outstanding; prints the figure of each recovery (mismatch to the first fetch request of the
 //   main slot after the release) and fails if one with nothing outstanding exceeds 30 cycles
@@ -146,6 +147,13 @@ class top_test_recovery extends top_group_base;
     // the latency figure's upsets and the first mismatch of a second-fault run: output upsets,
     // which change no state, start no access and mismatch at once
     if (mode == "latency" || mode == "second") kind = "out";
+    // an uncorrectable word in a triple leaves its outvoted member held alone until a software
+    // reload that the program does not run: that member is a helper, so that the main core's
+    // monitor follows the majority's program to its end
+    if (kind == "bk2" && triples && m == 0) begin
+      m = $urandom_range(2, 1);
+      c = member(k, m);
+    end
     waited     = 0;
     expect_rec = 1'b1;
     if (group_held[k]) return;
@@ -222,6 +230,16 @@ class top_test_recovery extends top_group_base;
         // it waits for software, which the program does not run: no more upsets there
         group_held[k] = 1'b1;
         end_upset(k, triples);
+        // the outvoted member stays held alone (rapid recovery document, Outvoted member): it
+        // commits nothing more, its program does not end, its trace and clock are not
+        // compared with the main core's
+        grpt.check(held_alone(c), $sformatf(
+                   "core %0d of triple %0d not held alone in the software wait (model)", c, k));
+        ends[c]              = 1'b0;
+        free_from[c]         = env.ctrl.cycle;
+        env.mon[c].tentative = 1'b0;
+        env.mon[c].first_bad = -1;
+        env.mon[c].done      = 1'b1;
       end
       return;
     end
@@ -494,6 +512,22 @@ class top_test_recovery extends top_group_base;
     end
     $display("recovery: %0d upsets applied, %0d recoveries, %0d restarts, %0d latent at the end",
              done_upsets, recovered, rtrack[0].restarts, masked_upsets);
+    begin
+      int unsigned alone;
+      int unsigned quiesced;
+      alone    = 0;
+      quiesced = 0;
+      for (int unsigned k = 0; k < num_groups(); k++) begin
+        alone += rtrack[k].alone_cycles;
+        quiesced += rtrack[k].quiesce_cycles;
+      end
+      $display("recovery: %0d cycles with a member held alone, %0d with the majority quiesced",
+               alone, quiesced);
+      // every first outvote of a triple holds its member alone and quiesces the majority
+      if (triples && recovered > 0) begin
+        grpt.check(alone > 0 && quiesced > 0, "no triple member held alone, no quiesce");
+      end
+    end
     grpt.check(done_upsets >= (upsets + 1) / 2, $sformatf(
                "only %0d of %0d upsets applied", done_upsets, upsets));
     // most upsets reach an output and are recovered (a held group ends the run's recoveries)
