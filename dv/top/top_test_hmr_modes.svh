@@ -16,10 +16,11 @@
 // running pair is a split-lock exit (accepted, the helper cleared, no fault), an enable of the
 // split pair is rejected; then a cluster reset. Last, groups formed with a helper whose boot
 // address differs from the main core's (redundancy unit document, Mode requests): in the first
-// cycle of the new mode the bundles differ, so triple 0 logs FaultTripleOutvote for that
-// helper, then pair 0 logs FaultDualMismatch; each is re-synchronized by the rapid recovery
-// unit (one sequence, GROUP_CAUSE of the recovery page, reservation clears at the release),
-// after which OUTVOTED and HELD are clear; group slot 0's fault output keeps the first code.
+// cycle of the new mode the bundles differ, so pair 0 logs FaultDualMismatch, then triple 0
+// logs FaultTripleOutvote for its member 2 (never a member of pair 0); each is re-synchronized
+// by the rapid recovery unit (one sequence, GROUP_CAUSE of the recovery page, reservation
+// clears at the release), after which OUTVOTED and HELD are clear; group slot 0's fault output
+// keeps the first code.
 class top_test_hmr_modes extends top_group_base;
   function new(top_cfg cfg);
     super.new(cfg);
@@ -195,8 +196,9 @@ class top_test_hmr_modes extends top_group_base;
     grpt.check(rejected_p[0] && !pair_on[0],
                "the enable of pair 0 with started cores was not rejected");
     request(0, 0, 0);
-    grpt.check(events.size() >= 3,
-               $sformatf("only %0d rejections after FETCH_EN", events.size()));
+    // pair 1 (absent at board-mgmt), the overlapping triple, pair 0 after its exit
+    grpt.check(events.size() == ((num_pairs > 1) ? 3 : 2),
+               $sformatf("%0d rejections after FETCH_EN", events.size()));
     grpt.check(env.ctrl.fault_valid === '0, "a rejected request after FETCH_EN set a fault output");
     check_reject_log(events.size());
     hmr_expect("FAULT_STATUS after the started-rule pops", HmrFaultStatus, 32'h0);
@@ -257,27 +259,18 @@ class top_test_hmr_modes extends top_group_base;
     check_pulses("mode change and recovery of a mismatching group");
   endtask
 
+  // The pair first, then the triple: a recovery restores every member from the main core's
+  // backup set, so a core that was a member of the first group no longer holds its own boot
+  // state; the triple's differing member (member 2) is in no pair 0 at either preset.
   task boot_mismatch();
     fault_rec_t  want[$];
     int unsigned h;
     env.fault_allowed = 1;
-    // triple 0 with its member 2's boot address changed: outvoted, re-synchronized at once
-    // (policy DEFER_TRIPLE = 0), OUTVOTED cleared by the release
-    h = triple_member(0, 2);
-    set_boot(h, dl_pkg::BootAddrDefault + 32'h2000);
-    form_mismatching(1'b1, h, 32'h0);
-    check_fault_regs();
-    request(1, 0, 0);
-    hmr_expect("TRIPLE_MODE[0] after the split", HmrTripleMode0, 32'h0);
-    set_boot(h, dl_pkg::BootAddrDefault);
     // pair 0 with its helper's boot address changed: held, recovered, released
     h = pair_member(0, 1);
     set_boot(h, dl_pkg::BootAddrDefault + 32'h1000);
-    form_mismatching(1'b0, h, 32'h1);
-    grpt.check(env.ctrl.fault_valid[0] === 1'b1
-               && env.ctrl.fault_code[0] == dl_pkg::FaultTripleOutvote,
-               $sformatf("fault_valid_o[0] %b code %0d after the pair mismatch",
-                         env.ctrl.fault_valid[0], env.ctrl.fault_code[0]));
+    form_mismatching(1'b0, h, 32'h0);
+    check_fault_regs();
     // a rewrite with EN = 1 is accepted without a change; the split of the pair (not started)
     request(0, 0, 1);
     hmr_expect("PAIR_MODE[0] after a rewrite of the recovered pair", HmrPairMode0, 32'h3);
@@ -285,9 +278,22 @@ class top_test_hmr_modes extends top_group_base;
     hmr_expect("PAIR_MODE[0] after the split", HmrPairMode0, 32'h0);
     hmr_expect("GROUP_STATUS after the split", HmrGroupStatus, 32'h0);
     set_boot(h, dl_pkg::BootAddrDefault);
+    // triple 0 with its member 2's boot address changed: outvoted, re-synchronized at once
+    // (policy DEFER_TRIPLE = 0), OUTVOTED cleared by the release
+    h = triple_member(0, 2);
+    set_boot(h, dl_pkg::BootAddrDefault + 32'h2000);
+    form_mismatching(1'b1, h, 32'h1);
+    grpt.check(env.ctrl.fault_valid[0] === 1'b1
+               && env.ctrl.fault_code[0] == dl_pkg::FaultDualMismatch,
+               $sformatf("fault_valid_o[0] %b code %0d after the triple's outvote",
+                         env.ctrl.fault_valid[0], env.ctrl.fault_code[0]));
+    request(1, 0, 0);
+    hmr_expect("TRIPLE_MODE[0] after the split", HmrTripleMode0, 32'h0);
+    hmr_expect("GROUP_STATUS after the triple's split", HmrGroupStatus, 32'h0);
+    set_boot(h, dl_pkg::BootAddrDefault);
     // group slot 0 keeps the first code; the log holds both, oldest first
     hmr_expect("FAULT_OUT after the boot-address mismatches", HmrFaultOut, 32'h1);
-    hmr_expect("FAULT_CODE keeps the first code", HmrFaultCode, 32'(CodeTriple));
+    hmr_expect("FAULT_CODE keeps the first code", HmrFaultCode, 32'(CodeDual));
     want = events;
     for (int unsigned i = 0; i < want.size(); i++) begin
       logic [31:0] head;
