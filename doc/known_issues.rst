@@ -102,23 +102,19 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-top_rec_triple_pipe             RTL (core, with the recovery unit's hold after the check): the
-                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
-                                outvoted member of a triple. An EX/MEM upset of a result makes
-                                the member's control flow differ; a triple with one outvoted
-                                member keeps running on its voted outputs while its check runs
-                                (rapid recovery document, When the hold starts), and the
-                                fan-out gives the outvoted member the response of an access
-                                only the majority made. Either the core's response assertions
-                                must allow a core that is outvoted, or the outvoted member must
-                                be held at once (the majority alone running on).
-top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch to the resumed
-                                fetch over 8 triple recoveries with nothing outstanding at the
-                                mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
-                                The triple runs on during its check and issued an access then,
-                                which the drain waits for (entries in the replay log at the
-                                release). With the hold from the cycle after the trigger it
-                                would be the pair's 24.
+top_rec_latency_triple          Target missed: 38 cycles worst from the mismatch to the resumed
+                                fetch over 8 triple recoveries with nothing outstanding before
+                                the mismatch (24 in 7 of them, mean 25.8), ``make
+                                perf_top_recovery``. In the 38-cycle case the majority's
+                                uncached fabric load (core 0's fabric result window) is granted
+                                in the mismatch cycle itself: the majority stands, so the access
+                                is not cancelled, and the drain waits for its fabric response
+                                (the rapid recovery document's triple budget assumes an access
+                                granted in that cycle answers in the next, as a scratchpad
+                                access does; in dual mode the same access is cancelled by the
+                                failing full check). The test counts such a recovery as one
+                                with nothing outstanding (its condition is the main slot quiet
+                                in the cycle before the upset).
 top_sl_barrier_dma,             The scenario hangs: the helper parks at barrier 0, the DMA into
 top_sl_barrier_dma_bm           its stack buffer starts and core 0 requests the entry, and no
                                 core reaches its end before the 200,000-cycle watchdog (the host
@@ -135,20 +131,6 @@ top_dma_perf_unaligned          The 64 KiB 2D copy (64 rows of 1 KiB, 120 fabric
                                 longer cover the memory round trip (*DMA*, Performance). The unit
                                 bench measures 2.26 words per cycle for 256-byte rows from an
                                 unaligned source (``make perf_dma_unit``).
-top_debug_held,                 The test makes a pair held by upsetting its helper's output for a
-top_debug_held_bm               cycle, written when a mismatching pair stayed held for good; the
-                                recovery unit now rolls the pair back and releases it 24 cycles
-                                later, so the test's checks of a held hart (neither halted nor
-                                running, cmderr 4, no commit under a halt request) fail. A held
-                                pair now needs an uncorrectable backup word in dual mode or the
-                                restart limit; the test needs that route.
-top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
-top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
-                                (``dv/model``) does too; the redundancy unit now accepts it as a
-                                split-lock exit (mode requests, case 10). The test and the
-                                model need the new cases. Its last step (groups formed with a
-                                helper whose boot address differs, now re-synchronized by the
-                                recovery unit) has not run past that point.
 ==============================  ===============================================================
 
 Targets missed or not yet measured
@@ -159,9 +141,10 @@ target (the specification's)                    state
 ==============================================  ================================================
 Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and mean over 8
                                                 recoveries (``make perf_top_recovery``,
-                                                rec_latency_pair). Triple missed: 36 cycles
-                                                worst, mean 26.4 over 8 (rec_latency_triple,
-                                                Failing tests).
+                                                rec_latency_pair). Triple missed: 38 cycles
+                                                worst, mean 25.8 over 8, 24 in 7 of them
+                                                (rec_latency_triple, Failing tests: an uncached
+                                                access granted in the mismatch cycle).
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
                                                 per core cycle for 64 rows of 1 KiB. Missed for
                                                 source rows 3 bytes past a beat boundary: 3.341
@@ -350,7 +333,13 @@ Weaknesses
   program has its handler), backup upsets of register words and
   upsets of backup words outside a sequence (the tests upset PC and machine-state words of the
   frozen set during the drain), lock sequences, the split of a held group after an
-  uncorrectable word, an abort of a split-lock entry. The work-queue and barrier tests
+  uncorrectable word, an abort of a split-lock entry. The hold of an outvoted triple member
+  alone is checked at the core's hold input and its fetch and data response valids (the
+  fan-out check leaves those two valids out for that core), not at its clock gate; the
+  quiesce of the majority by the absence of grants to the main slot, not by the withdraw; a
+  member held past a release (DEFER_TRIPLE = 1) is not exercised. In
+  ``rec_triple_backup2_bm`` the upset member is always a helper, so that the main core's
+  monitor follows the majority's program while the member stays held. The work-queue and barrier tests
   (rec_wq_pop, sl_barrier_dma) were written from the specifications and have not run to their
   end (their units are not on this branch). The split-lock test compares no commit trace with
   Spike (its checks are the programs' own and the measurement points).

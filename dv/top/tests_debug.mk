@@ -22,7 +22,8 @@
 #   debug_run      run control across harts: every hart halted at once, hartsel moving the
 #                  halt request, haltreq with resumereq, resume of a running hart
 #   debug_contend  debug scratchpad accesses against host bursts on slave lane 0
-#   debug_held     a hart whose pair the redundancy unit holds: neither halted nor running
+#   debug_held     a hart whose pair stays held (an uncorrectable backup word found by its
+#                  recovery): neither halted nor running, no halt, cmderr 4
 #   debug_map      region edges of memory access, register holes and byte enables of a register
 #   debug_ebreak   ebreak with dcsr.ebreakm entering debug mode, resumed past it
 #   debug_watch    triggers on a store and a load address halting before the access
@@ -57,9 +58,6 @@ $(eval $(call top_test,debug_contend,0,+test=debug_contend +seed=103,debug))
 $(eval $(call top_test,debug_contend_bm,1,+test=debug_contend +seed=104,debug))
 $(eval $(call top_test,debug_held,0,+test=debug_held +seed=105,debug))
 $(eval $(call top_test,debug_held_bm,1,+test=debug_held +seed=106,debug))
-# Expects an upset pair to stay held, which the recovery unit now rolls back
-# (doc/known_issues.rst, Failing tests).
-XFAIL += top_debug_held top_debug_held_bm
 $(eval $(call top_test,debug_map,0,+test=debug_map +seed=107,debug))
 $(eval $(call top_test,debug_map_bm,1,+test=debug_map +seed=108,debug))
 $(eval $(call top_test,debug_watch,0,+test=debug_watch +seed=111,debug))

@@ -158,7 +158,6 @@ perf_top_mode_switch: FORCE
 $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
   +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
 
-# Expected failures (doc/known_issues.rst, Failing tests): an outvoted triple member that runs on
-# during its triple's check receives a response it did not request (the core's own assertion);
-# the triple's recovery misses its target (36 > 30 cycles).
-XFAIL += top_rec_triple_pipe top_rec_latency_triple
+# Expected failure (doc/known_issues.rst, Failing tests): a triple's recovery misses its target
+# when its majority's uncached access granted in the mismatch cycle is still drained.
+XFAIL += top_rec_latency_triple

@@ -242,6 +242,10 @@ class top_recovery_track;
     end
     if (started) begin
       replaying = 1'b0;
+      if (grant && !active) begin
+        $display("[cycle %0d] group %0d: an access to %h (write %0b) granted in the trigger cycle",
+                 cyc, group, inj.slot_out[m0].data_req.addr, inj.slot_out[m0].data_req.we);
+      end
       start(cyc, m0, mmask, mon, acc_pending, mode == 2);
     end
     if (out.state == 6 && !held_forever) begin

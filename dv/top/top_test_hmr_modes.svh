@@ -16,11 +16,11 @@
 // running pair is a split-lock exit (accepted, the helper cleared, no fault), an enable of the
 // split pair is rejected; then a cluster reset. Last, groups formed with a helper whose boot
 // address differs from the main core's (redundancy unit document, Mode requests): in the first
-// cycle of the new mode the bundles differ, so pair 0 logs FaultDualMismatch, then triple 0
-// logs FaultTripleOutvote for its member 2 (never a member of pair 0); each is re-synchronized
-// by the rapid recovery unit (one sequence, GROUP_CAUSE of the recovery page, reservation
-// clears at the release), after which OUTVOTED and HELD are clear; group slot 0's fault output
-// keeps the first code.
+// cycle of the new mode the bundles differ, so pair 0 logs FaultDualMismatch and triple 0
+// logs FaultTripleOutvote for its member 2 (the first group formed shares no helper with the
+// second); each is re-synchronized by the rapid recovery unit (one sequence, GROUP_CAUSE of
+// the recovery page, reservation clears at the release), after which OUTVOTED and HELD are
+// clear; group slot 0's fault output keeps the first code.
 class top_test_hmr_modes extends top_group_base;
   function new(top_cfg cfg);
     super.new(cfg);
@@ -259,41 +259,60 @@ class top_test_hmr_modes extends top_group_base;
     check_pulses("mode change and recovery of a mismatching group");
   endtask
 
-  // The pair first, then the triple: a recovery restores every member from the main core's
-  // backup set, so a core that was a member of the first group no longer holds its own boot
-  // state; the triple's differing member (member 2) is in no pair 0 at either preset.
-  task boot_mismatch();
-    fault_rec_t  want[$];
+  // Pair 0 formed with its helper's boot address changed: held, recovered, released; then a
+  // rewrite with EN = 1 (accepted without a change) and the split (not started).
+  task pair_mismatch(logic [31:0] completed_before);
     int unsigned h;
-    env.fault_allowed = 1;
-    // pair 0 with its helper's boot address changed: held, recovered, released
     h = pair_member(0, 1);
     set_boot(h, dl_pkg::BootAddrDefault + 32'h1000);
-    form_mismatching(1'b0, h, 32'h0);
-    check_fault_regs();
-    // a rewrite with EN = 1 is accepted without a change; the split of the pair (not started)
+    form_mismatching(1'b0, h, completed_before);
     request(0, 0, 1);
     hmr_expect("PAIR_MODE[0] after a rewrite of the recovered pair", HmrPairMode0, 32'h3);
     request(0, 0, 0);
     hmr_expect("PAIR_MODE[0] after the split", HmrPairMode0, 32'h0);
     hmr_expect("GROUP_STATUS after the split", HmrGroupStatus, 32'h0);
     set_boot(h, dl_pkg::BootAddrDefault);
-    // triple 0 with its member 2's boot address changed: outvoted, re-synchronized at once
-    // (policy DEFER_TRIPLE = 0), OUTVOTED cleared by the release
+  endtask
+
+  // Triple 0 formed with its member 2's boot address changed: outvoted, re-synchronized at once
+  // (policy DEFER_TRIPLE = 0), OUTVOTED cleared by the release; then the split.
+  task triple_mismatch(logic [31:0] completed_before);
+    int unsigned h;
     h = triple_member(0, 2);
     set_boot(h, dl_pkg::BootAddrDefault + 32'h2000);
-    form_mismatching(1'b1, h, 32'h1);
-    grpt.check(env.ctrl.fault_valid[0] === 1'b1
-               && env.ctrl.fault_code[0] == dl_pkg::FaultDualMismatch,
-               $sformatf("fault_valid_o[0] %b code %0d after the triple's outvote",
-                         env.ctrl.fault_valid[0], env.ctrl.fault_code[0]));
+    form_mismatching(1'b1, h, completed_before);
     request(1, 0, 0);
     hmr_expect("TRIPLE_MODE[0] after the split", HmrTripleMode0, 32'h0);
     hmr_expect("GROUP_STATUS after the triple's split", HmrGroupStatus, 32'h0);
     set_boot(h, dl_pkg::BootAddrDefault);
+  endtask
+
+  // A recovery restores every member from the main core's backup set, so a member of the first
+  // group no longer holds its own boot state; the second group must differ only in its helper
+  // with the changed boot address. The first group is therefore the one that shares no helper
+  // with the second: the triple first where the pair's helper is in no triple 0
+  // (flow-offload: pair (0, 3), triple (0, 2, 4)), the pair first otherwise (board-mgmt: pair
+  // (0, 1), triple (0, 1, 2), whose member 2 is in no pair).
+  task boot_mismatch();
+    fault_rec_t  want[$];
+    bit          pair_first;
+    logic [ 3:0] first_code;
+    logic [ 7:0] tmask;
+    env.fault_allowed = 1;
+    tmask      = triple_mask(0);
+    pair_first = tmask[pair_member(0, 1)];
+    first_code = pair_first ? CodeDual : CodeTriple;
+    if (pair_first) pair_mismatch(32'h0);
+    else triple_mismatch(32'h0);
+    check_fault_regs();
+    if (pair_first) triple_mismatch(32'h1);
+    else pair_mismatch(32'h1);
+    grpt.check(env.ctrl.fault_valid[0] === 1'b1 && env.ctrl.fault_code[0] == first_code,
+               $sformatf("fault_valid_o[0] %b code %0d after the second group's mismatch",
+                         env.ctrl.fault_valid[0], env.ctrl.fault_code[0]));
     // group slot 0 keeps the first code; the log holds both, oldest first
     hmr_expect("FAULT_OUT after the boot-address mismatches", HmrFaultOut, 32'h1);
-    hmr_expect("FAULT_CODE keeps the first code", HmrFaultCode, 32'(CodeDual));
+    hmr_expect("FAULT_CODE keeps the first code", HmrFaultCode, 32'(first_code));
     want = events;
     for (int unsigned i = 0; i < want.size(); i++) begin
       logic [31:0] head;

@@ -199,9 +199,6 @@ $(eval $(call top_test,upset_pair,0,+test=upset_pair +seed=57 +upset_field=full)
 $(eval $(call top_test,upset_pair_bm,1,+test=upset_pair +seed=58 +upset_field=req))
 $(eval $(call top_test,hmr_modes,0,+test=hmr_modes +seed=59))
 $(eval $(call top_test,hmr_modes_bm,1,+test=hmr_modes +seed=60))
-# hmr_modes: the started-rule step predates the split-lock exit of a running group
-# (doc/known_issues.rst).
-XFAIL += top_hmr_modes top_hmr_modes_bm
 
 # Register walk (cluster model): every register of every present page from the host, cores
 # idle, then a run of the programs and a read-only pass.
