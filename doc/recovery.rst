@@ -223,25 +223,35 @@ it is answered from the log.
 Data-port interposition timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The only logic on the main slot's paths is a 2:1 select on each, selected by a flop (the
-request valid's select is the OR of four flops, ``quiesce_q`` from the controller):
+The only logic on the main slot's paths is a 2:1 select on each, selected by flops
+(``no_forward`` is the OR of ``replaying_q``, ``block_q``, ``stop_q`` and the controller's
+``quiesce_q``; ``deferred_q`` holds a deferred access, *When the hold starts*), except the
+cancel, which also takes the controller's late trigger:
 
 ==========================  ====================================================================
 path                        logic
 ==========================  ====================================================================
-request valid to router     ``(replaying_q || block_q || stop_q || quiesce_q) ? 0 : valid``
-grant to the group          ``replaying_q ? valid : router grant``
-response valid and data     ``replay_rsp_q ? entry response (flop) : router response``
+request valid to router     ``deferred_q ? (reissue && !block_q) : (no_forward ? 0 : valid)``
+request to router           ``deferred_q ? deferred request (flop) : request``
+cancel to router            ``deferred_q ? 0 : (cancel || defer)`` (``defer``: late, the
+                            trigger of a triple whose majority stands)
+grant to the group          ``replaying_q ? valid : (router grant && !deferred_q)``
+response valid and data     ``replay_rsp_q ? entry response (flop) : deferred answer ? 0 :
+                            router response``, the router's valid masked by the response
+                            FIFO's head bit that marks the deferred access's cancelled
+                            forwarding
 ==========================  ====================================================================
 
-The cancel passes unchanged to the router (during replay the router sees no valid). Entry writes,
+``reissue`` is 1 in ``RecSwWait``; the *deferred answer* is ``deferred_q`` while the group is
+held and the response FIFO is empty (no router response can come in that cycle). Entry writes,
 the compare and the pointers are registered off these paths.
 
 Outstanding count and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``outstanding`` = depth of the response FIFO: forwarded grants (cancelled ones included) whose
-response has not come. The drain ends in the first cycle with ``outstanding = 0``; while the
+response has not come, plus a deferred access (*When the hold starts*) not yet answered to the
+group. The drain ends in the first cycle with ``outstanding = 0``; while the
 controller is in ``RecDrain`` (held or quiesced) or ``RecHeld``, ``rec_withdraw[g]`` is 1
 (``dl_cluster``: ``reg_withdraw[g] = rec_withdraw[g] || slot_out[g].wake``), so a parked
 blocking read of the group is answered within two cycles (unit interfaces, Blocking reads, park
@@ -311,6 +321,20 @@ trigger, in cycle ``t``:
   withdraw of the main slot is 1, so that a parked blocking read is answered (with its data or
   the retry value, both logged). Fetches go on (the clear kills them). The majority runs, may
   commit, and is never held, so it keeps its state for the software path;
+* the access the main slot is granted in the trigger cycle ``t`` itself (by the router, and not
+  cancelled by the group) is *deferred*: the log forces its cancel toward the router in cycle
+  ``t`` (late, beside the group's own cancel; the trigger is late too), so that it takes no
+  effect anywhere; it creates no log entry, the router's answer to the cancelled access is not
+  passed to the group, and the request is kept in the log's deferred register. For the group
+  the access stays outstanding. If the group is held before the software path is chosen (a
+  clean check, or a second differing member), the log answers the group once it is held and
+  the router side has nothing outstanding (a response with data 0, which the held members may
+  drop; they are cleared and re-execute the instruction from the backup, whose access is then
+  forwarded as usual). If the check finds an uncorrectable word (``RecSwWait``), the deferred
+  request is forwarded to the router first (the group's own requests wait ungranted until it
+  is granted; it waits while the log is full), logged like any forwarded access, and its
+  response is passed to the group: the majority has seen only a long latency, and the access
+  is performed once;
 * in the cycle the check ends (its last beat) without an uncorrectable word, the group is held
   from the next cycle (``rec_hold_o``); if nothing is outstanding in that cycle (the drain
   condition, below), the next cycle is also ``RecClear``: hold and clear rise together. Otherwise
@@ -410,10 +434,15 @@ interfaces, Core), cycles 24 and 25 disappear: the first fetch leaves in cycle 2
 
 A triple with one outvoted member (or RESYNC) is held only after its check (above), and reaches
 the same cycles: the outvoted member is held from cycle 1; the majority is quiesced in cycles
-1 .. 6, so the only access it can wait for is one granted in cycle 0, which answers in cycle 1;
-the check ends in cycle 6 with nothing outstanding, so cycle 7 is ``RecClear`` with the hold of
-every member rising in the same cycle; the restore beats are in cycles 8 .. 23 and the first
-fetch leaves in cycle 26, or 24 with the core that redirects while held. Measured by ``make
+1 .. 6; the check ends in cycle 6 with nothing outstanding, so cycle 7 is ``RecClear`` with the
+hold of every member rising in the same cycle; the restore beats are in cycles 8 .. 23 and the
+first fetch leaves in cycle 26, or 24 with the core that redirects while held. When the main
+slot was granted an access in cycle 0 (deferred, above: the router answers the cancelled access
+in cycle 1, locally), the group is held from cycle 7, the log answers the deferred access in
+cycle 7, nothing is outstanding from cycle 8, the clear is in cycle 9 and every later event two
+cycles later: the first fetch in cycle 26 with the core that redirects while held. Without the
+deferral such an access (an uncached fabric read, say) would keep the drain waiting for its
+whole response time. Measured by ``make
 perf_top_recovery`` (top-level tests ``top_rec_latency_pair`` and ``top_rec_latency_triple``,
 *Known issues* and the README carry the figures).
 
@@ -539,8 +568,10 @@ response comes exactly one cycle after the replay grant; the controller state is
 encoded states; the drain ends with no outstanding access; ``rec_hold_o`` is high from the cycle
 after a trigger until the release (sequence states ``RecDrain`` .. ``RecRestore``), except while
 the majority is quiesced; nothing is forwarded while quiesced; quiesce only in ``RecDrain``
-without the hold; a member hold only for a core of an active triple, and never for every member
-of a triple at once unless the group is held too.
+without the hold; a member hold only for a core of an active triple, and never for two members
+of a triple at once unless the group is held too; an access is deferred only in a trigger cycle
+(the controller then quiesces), the deferred answer only while held, the re-issue only in
+``RecSwWait``.
 
 Integration in the cluster
 --------------------------
@@ -580,32 +611,34 @@ What was run
 elab-dl_recovery_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1`` and
 ``elab-dl_cluster_lint.0 elab-dl_cluster_lint.1`` are clean.
 
-``make test_recovery_directed test_recovery_directed_bm`` (``dv/recovery/tb_recovery.sv``, the
-unit alone, group slot 0, written from this document) pass: a pair mismatch with one corrected
-register word and one corrected CSR word (hold, clear and restore beats in the cycles of the
-budget above, every restored word equal to the bench's copy of the accepted reports and not to
-the frozen cycles' reports, release, CORR_COUNT, GROUP_CAUSE, STATUS, FaultBackupCorr); a pair
-with an uncorrectable word (held, FaultBackupUncorr, UNCORR_COUNT and STATUS, left by the
-split); a triple outvote (running until its check ends, hold from cycle 7, clear in cycle 8,
-three members restored); a triple with an uncorrectable word (never held, the interrupt from
-cycle 7 until SP[0] is written, one clear cycle with the hold once the group sleeps, one
-release when SP[0] is written 0); a rollback over a logged store (answered from the log with
-its first response, not forwarded, interrupts masked while replaying, the next access
-forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed access
-(FaultReplay, restart, then answered from the log); a lock sequence (cause LOCK, the request
-ended by the release) and a lock whose check finds an uncorrectable word (one ``sync_fail_o``
-in cycle 7, no clear); second mismatches in restore beat 5 (restart from the drain with the
-restart count, the fourth one held, FaultRecoveryAgain each time); an access outstanding for 12
-cycles at the mismatch (withdraw high in every drain cycle, clear two cycles after the
-response, the response replayed after the rollback); a cancelled replay grant (answered, no
-entry consumed). The bench was checked against two deliberate RTL faults (in-place correction
-disabled, replay answer taken from the router), which it reported. Also covered: with
-DEFER_TRIPLE an outvoted member starts nothing and its reports are taken, two members without a
-majority start a sequence held from the next cycle; RESYNC re-synchronizes an idle triple like
-an outvote (cause 0); a full log holds the fifth access ungranted until a retire has been
-written; a group that sleeps while it replays gets its interrupts back until the replay ends.
-Not covered by it: the watchdog, two members differing during a sequence, helper
-cores' invalid words, group slots other than 0.
+``make test_recovery_directed test_recovery_directed_bm`` (``dv/recovery/tb_recovery.sv``, the unit
+alone, group slot 0, written from this document) pass: a pair mismatch with one corrected register
+word and one corrected CSR word (hold, clear and restore beats in the cycles of the budget above,
+every restored word equal to the bench's copy of the accepted reports and not to the frozen cycles'
+reports, release, CORR_COUNT, GROUP_CAUSE, STATUS, FaultBackupCorr); a pair with an uncorrectable
+word (held, FaultBackupUncorr, UNCORR_COUNT and STATUS, left by the split); a triple outvote (the
+outvoted member held alone from cycle 1 to the clear, the majority quiesced in cycles 1 .. 6: an
+access presented then is neither forwarded nor granted, withdraw high; hold and clear together in
+cycle 7, three members restored); a triple with an uncorrectable word (majority never held, quiesced
+until cycle 6 and forwarding again in cycle 7, the outvoted member held until the clear of the
+software reload, the interrupt from cycle 7 until SP[0] is written, one clear cycle with the hold
+once the group sleeps, one release when SP[0] is written 0); a rollback over a logged store
+(answered from the log with its first response, not forwarded, interrupts masked while replaying,
+the next access forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed
+access (FaultReplay, restart, then answered from the log); a lock sequence (cause LOCK, the request
+ended by the release) and a lock whose check finds an uncorrectable word (one ``sync_fail_o`` in
+cycle 7, no clear); second mismatches in restore beat 5 (restart from the drain with the restart
+count, the fourth one held, FaultRecoveryAgain each time); an access outstanding for 12 cycles at
+the mismatch (withdraw high in every drain cycle, clear two cycles after the response, the response
+replayed after the rollback); a cancelled replay grant (answered, no entry consumed). The bench was
+checked against two deliberate RTL faults (in-place correction disabled, replay answer taken from
+the router), which it reported, and against a controller that never quiesces (reported by the bench
+and by the controller's assertion). Also covered: with DEFER_TRIPLE an outvoted member starts
+nothing, is held alone and its reports are taken, two members without a majority start a sequence
+held from the next cycle; RESYNC re-synchronizes an idle triple like an outvote (quiesced, cause 0);
+a full log holds the fifth access ungranted until a retire has been written; a group that sleeps
+while it replays gets its interrupts back until the replay ends. Not covered by it: the watchdog,
+two members differing during a sequence, helper cores' invalid words, group slots other than 0.
 
 No repository test checks a recovery at the top level yet.
 
