@@ -173,8 +173,11 @@ and release in the budget's cycles; replay from the
 log, not forwarded, mismatch and restart, cancelled
 replay grant, full log, retire; restarts in the
 restore beats up to the held group; drain of an
-outstanding access with the withdraw; DEFER_TRIPLE,
-RESYNC; interrupts back to a group asleep in replay
+outstanding access with the withdraw; a triple's
+outvoted member held alone and its majority quiesced
+(no access forwarded) until the check ends, hold and
+clear together; DEFER_TRIPLE, RESYNC; interrupts
+back to a group asleep in replay
 Event unit and interrupt controller: every access to   every ``top_event*`` and ``top_wq*``
 pages 0x3, 0x4 and the alias windows, every core's     run: the unit monitor
 interrupt inputs, park flags and the host interrupt    (``top_unit_monitor``) against the

@@ -327,10 +327,13 @@ module tb_recovery #(
   // in the first frozen cycle. outvoted: the core flagged in the trigger cycle (-1: none); it
   // stays flagged until the release and must be held alone from T+1 to the clear. quiesce: the
   // group presents an access in every cycle before the hold, which must be neither forwarded
-  // nor granted, and the withdraw must be high from T+1 to the clear.
+  // nor granted, and the withdraw must be high from T+1 to the clear. deferred_at: the cycle in
+  // which the deferred access of the trigger cycle is answered (data 0), the only group
+  // response before the clear (0: none expected).
   task automatic run_sequence(string what, bit triple, int unsigned hold_from,
                               int unsigned clear_at, int unsigned csr_word = 0,
-                              int outvoted = -1, bit quiesce = 1'b0);
+                              int outvoted = -1, bit quiesce = 1'b0,
+                              int unsigned deferred_at = 0);
     logic [N-1:0] mem;
     logic [N-1:0] want_member;
     mem = members(triple);
@@ -358,6 +361,12 @@ module tb_recovery #(
       end
       if (quiesce && t < clear_at) begin
         rpt.check(rec_withdraw[0], $sformatf("%s: cycle T+%0d no withdraw", what, t));
+      end
+      if (quiesce && t <= clear_at) begin
+        rpt.check(grp_rsp_valid[0] == (t == deferred_at)
+                  && (t != deferred_at || grp_rsp[0].rdata == '0),
+                  $sformatf("%s: cycle T+%0d group response %b (data %h)", what, t,
+                            grp_rsp_valid[0], grp_rsp[0].rdata));
       end
       rpt.check(member_hold == want_member,
                 $sformatf("%s: cycle T+%0d member hold %b, expected %b", what, t, member_hold,
@@ -544,11 +553,20 @@ module tb_recovery #(
     // clear after the check
     group_mode[0] = dl_hmr_pkg::HmrTriple;
     idle_cycles(10);
+    // The access of the trigger cycle is deferred: granted, cancelled toward the router, answered
+    // to the group (data 0) once it is held in T+7; nothing is outstanding from T+8, clear T+9.
     mismatch[0] = 1'b1;
     core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 1)] = 1'b1;
+    grp_req_valid[0] = 1'b1;
+    grp_req[0]       = '0;
+    grp_req[0].addr  = 32'h1000_0280;
+    grp_req[0].we    = 1'b1;
+    #1;
+    rpt.check(grp_gnt[0] && rtr_req_valid[0] && rtr_cancel[0],
+              "triple: trigger cycle's access not granted or not cancelled toward the router");
     step(1'b1);
     mismatch[0] = 1'b0;
-    run_sequence("triple", 1'b1, 7, 7, 0, dl_pkg::dl_triple_member(Cfg, 0, 1), 1'b1);
+    run_sequence("triple", 1'b1, 7, 9, 0, dl_pkg::dl_triple_member(Cfg, 0, 1), 1'b1, 7);
     want.delete();
     expect_events("triple", want);
     reg_expect(OffGroupCause0, 32'h0002_001F, 32'h0002_0000 | 32'(dl_pkg::FaultTripleOutvote),
@@ -562,19 +580,38 @@ module tb_recovery #(
     flip_word(9, 0, 1);
     mismatch[0] = 1'b1;
     core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 2)] = 1'b1;
+    // the access of the trigger cycle is deferred, and forwarded again after the check
+    grp_req_valid[0] = 1'b1;
+    grp_req[0]       = '0;
+    grp_req[0].addr  = 32'h1000_0310;
+    #1;
+    rpt.check(grp_gnt[0] && rtr_req_valid[0] && rtr_cancel[0],
+              "software recovery: trigger cycle's access not granted or not cancelled");
     step(1'b1);
     mismatch[0] = 1'b0;
     for (int t = 1; t <= 20; t++) begin
-      // an access in T+2 .. T+7 waits while the majority is quiesced and leaves after the check
-      grp_req_valid[0] = t >= 2 && t <= 7;
+      // an access in T+2 .. T+8 waits while the majority is quiesced and while the deferred
+      // access is forwarded again (T+7), and leaves in T+8
+      grp_req_valid[0] = t >= 2 && t <= 8;
       grp_req[0]       = '0;
       grp_req[0].addr  = 32'h1000_0300;
       #1;
-      if (t >= 2 && t <= 7) begin
-        rpt.check((rtr_req_valid[0] && grp_gnt[0]) == (t == 7),
+      if (t >= 2 && t <= 8) begin
+        rpt.check((rtr_req_valid[0] && grp_gnt[0]) == (t == 8),
                   $sformatf("software recovery: cycle T+%0d access forwarded %b", t,
                             rtr_req_valid[0]));
       end
+      if (t == 7) begin
+        rpt.check(rtr_req_valid[0] && !rtr_cancel[0] && rtr_req[0].addr == 32'h1000_0310,
+                  "software recovery: deferred access not forwarded again in T+7");
+      end
+      // the router's answer to the cancelled access (T+1) is not passed on; the deferred
+      // access's own answer comes in T+8, that of the access forwarded in T+8 in T+9
+      rpt.check(grp_rsp_valid[0] == (t == 8 || t == 9)
+                && (t != 8 || grp_rsp[0].rdata == 32'h1000_0311 + rsp_salt)
+                && (t != 9 || grp_rsp[0].rdata == 32'h1000_0301 + rsp_salt),
+                $sformatf("software recovery: cycle T+%0d group response %b (data %h)", t,
+                          grp_rsp_valid[0], grp_rsp[0].rdata));
       rpt.check(rec_withdraw[0] == (t <= 6),
                 $sformatf("software recovery: cycle T+%0d withdraw %b", t, rec_withdraw[0]));
       rpt.check(member_hold == (N'(1) << dl_pkg::dl_triple_member(Cfg, 0, 2)),

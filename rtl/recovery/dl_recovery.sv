@@ -146,6 +146,8 @@ module dl_recovery #(
     logic                                      replay_start;
     logic                                      replay_run;
     logic                                      log_flush;
+    logic                                      defer;
+    logic                                      reissue;
 
     // The retire of this cycle's report: the core's own field, or, while the core does not
     // drive it, a response of a logged (or replayed) access in this cycle.
@@ -206,6 +208,9 @@ module dl_recovery #(
       .replay_start_i (replay_start),
       .run_i          (replay_run),
       .quiesce_i      (quiesce[g]),
+      .defer_i        (defer),
+      .reissue_i      (reissue),
+      .held_i         (rec_hold_o[g]),
       .rsp_commit_o   (rsp_commit),
       .drained_o      (drained),
       .replaying_o    (replaying[g]),
@@ -253,6 +258,8 @@ module dl_recovery #(
       .sync_fail_o      (sync_fail_o[g]),
       .withdraw_o       (withdraw[g]),
       .quiesce_o        (quiesce[g]),
+      .defer_o          (defer),
+      .reissue_o        (reissue),
       .sw_recovery_irq_o(sw_irq[g]),
       .rec_event_valid_o(rec_event_valid_o[g]),
       .rec_event_o      (rec_event_o[g]),

@@ -69,6 +69,8 @@ module dl_recovery_ctrl #(
   output logic sync_fail_o,
   output logic withdraw_o,
   output logic quiesce_o,  // flop: forward no new data request of the main slot
+  output logic defer_o,  // late: defer the main slot's access granted in this cycle
+  output logic reissue_o,  // forward the deferred access (software path)
   output logic sw_recovery_irq_o,
   output logic rec_event_valid_o,
   output dl_hmr_pkg::fault_event_t rec_event_o,
@@ -476,6 +478,8 @@ module dl_recovery_ctrl #(
   assign sync_fail_o = sync_fail_q;
   assign withdraw_o = (state_q == RecDrain) || (state_q == RecHeld);
   assign quiesce_o = quiesce_q;
+  assign defer_o = hold_later;
+  assign reissue_o = state_q == RecSwWait;
   assign sw_recovery_irq_o = (state_q == RecSwWait) && !saved_q;
   assign state_o = state_q;
   assign restarts_o = restarts_q;

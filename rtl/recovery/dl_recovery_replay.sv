@@ -6,6 +6,10 @@
 // belongs to an entry; its depth is the outstanding count (drain). retire_i removes the head;
 // flush_i (nothing outstanding) empties the log. While the log is full no request reaches the
 // router (the group's request waits ungranted); nor while quiesce_i (a quiesced majority).
+// Deferral (defer_i, late: the trigger of a triple whose majority stands): an access granted in
+// that cycle is cancelled toward the router and kept; the router's answer is not passed on. It
+// is answered to the group with data 0 once held_i and nothing is outstanding at the router, or
+// forwarded again while reissue_i (software path), logged and answered as usual.
 // Replay: replay_start_i points the replay pointer at the head; while entries are left to
 // replay, nothing is forwarded, the group's request is granted in its cycle and answered in the
 // next cycle from its entry, and compared with it: a difference of an uncancelled access, or
@@ -47,6 +51,9 @@ module dl_recovery_replay #(
   input  logic                      replay_start_i,   // rollback done: replay from the head
   input  logic                      run_i,            // the group runs: the watchdog counts
   input  logic                      quiesce_i,        // flop: forward no new request
+  input  logic                      defer_i,          // late: defer this cycle's grant
+  input  logic                      reissue_i,        // flop: forward the deferred access
+  input  logic                      held_i,           // flop: the group is held
   output logic                      rsp_commit_o,     // logged or replayed response of a commit
   output logic                      drained_o,        // no forwarded access without its response
   output logic                      replaying_o,      // flop
@@ -79,36 +86,55 @@ module dl_recovery_replay #(
   logic      replay_grant;
   logic      replay_take;  // a replay grant that consumes its entry (not cancelled, late)
   logic      no_forward;  // from flops: replaying, full, stopped or quiesced
+  logic      deferred_q;  // a deferred access is kept (deferred_req_q)
+  data_req_t deferred_req_q;
+  logic      deferred_answer;  // answer the deferred access to the held group now
+  logic      order_valid;
+  logic      order_suppress;  // the oldest forwarded grant is a deferred access's cancel
 
-  assign no_forward      = replaying_q || block_q || stop_q || quiesce_i;
-  assign rtr_req_valid_o = no_forward ? 1'b0 : grp_req_valid_i;
-  assign rtr_req_o       = grp_req_i;
-  assign rtr_cancel_o    = grp_cancel_i;
-  assign grp_gnt_o       = replaying_q ? grp_req_valid_i : rtr_gnt_i;
-  assign grp_rsp_valid_o = replay_rsp_q ? 1'b1 : rtr_rsp_valid_i;
-  assign grp_rsp_o       = replay_rsp_q ? replay_rsp_data_q : rtr_rsp_i;
+  assign no_forward = replaying_q || block_q || stop_q || quiesce_i;
+  assign rtr_req_valid_o = deferred_q ? (reissue_i && !block_q)
+                                      : (no_forward ? 1'b0 : grp_req_valid_i);
+  assign rtr_req_o = deferred_q ? deferred_req_q : grp_req_i;
+  assign rtr_cancel_o = deferred_q ? 1'b0 : (grp_cancel_i || defer_i);
+  assign grp_gnt_o = replaying_q ? grp_req_valid_i : (rtr_gnt_i && !deferred_q);
+  // With the response FIFO empty no router response can come in this cycle.
+  assign deferred_answer = deferred_q && held_i && !order_valid;
+  always_comb begin : proc_group_response
+    grp_rsp_valid_o = rtr_rsp_valid_i && !order_suppress;
+    grp_rsp_o       = rtr_rsp_i;
+    if (replay_rsp_q) begin
+      grp_rsp_valid_o = 1'b1;
+      grp_rsp_o       = replay_rsp_data_q;
+    end else if (deferred_answer) begin
+      grp_rsp_valid_o = 1'b1;
+      grp_rsp_o       = '0;
+    end
+  end
 
-  assign fwd_grant       = rtr_req_valid_o && rtr_gnt_i;
-  assign replay_grant    = replaying_q && grp_req_valid_i;
+  assign fwd_grant    = rtr_req_valid_o && rtr_gnt_i;
+  assign replay_grant = replaying_q && grp_req_valid_i;
   // A cancelled access of the re-executed stream (an older instruction traps) was not logged the
   // first time either: it is answered, as the data port requires, but takes no entry.
-  assign replay_take     = replay_grant && !grp_cancel_i;
+  assign replay_take  = replay_grant && !grp_cancel_i;
 
   // ---------------------------------------------------------------------------------------------
   // Response order: one bit per forwarded grant, set when it created an entry
   // ---------------------------------------------------------------------------------------------
 
   logic                         order_push_ready;
-  logic                         order_valid;
   logic                         order_logged;
   logic [$clog2(Entries+1)-1:0] order_usage;
   logic                         create;
+  logic                         defer_take;  // this cycle's grant is deferred
 
-  // The cancel is late in the grant cycle; it decides only the FIFO bit and the tail.
-  assign create = fwd_grant && !grp_cancel_i;
+  // The cancel is late in the grant cycle; it decides only the FIFO bits, the tail and the
+  // deferral.
+  assign create     = fwd_grant && !rtr_cancel_o;
+  assign defer_take = fwd_grant && !deferred_q && defer_i && !grp_cancel_i;
 
   dl_fifo_sync #(
-    .data_t     (logic),
+    .data_t     (logic [1:0]),
     .Depth      (Entries),
     .FallThrough(1'b0)
   ) u_order (
@@ -117,16 +143,34 @@ module dl_recovery_replay #(
     .flush_i     (1'b0),
     .push_valid_i(fwd_grant),
     .push_ready_o(order_push_ready),
-    .push_data_i (!grp_cancel_i),
+    .push_data_i ({defer_take, create}),
     .pop_valid_o (order_valid),
     .pop_ready_i (rtr_rsp_valid_i),
-    .pop_data_o  (order_logged),
+    .pop_data_o  ({order_suppress, order_logged}),
     .usage_o     (order_usage)
   );
 
   logic rsp_logged;
   assign rsp_logged = rtr_rsp_valid_i && order_valid && order_logged;
-  assign drained_o  = !order_valid;
+  assign drained_o  = !order_valid && !deferred_q;
+
+  // The deferred access: kept from its grant until it is answered to the held group, forwarded
+  // again (its entry is then created like any other), or the log is flushed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_deferred
+    if (!rst_ni) begin
+      deferred_q <= 1'b0;
+    end else if (flush_i || deferred_answer || (deferred_q && fwd_grant)) begin
+      deferred_q <= 1'b0;
+    end else if (defer_take) begin
+      deferred_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_deferred_req
+    if (defer_take) begin
+      deferred_req_q <= grp_req_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Entries and pointers
@@ -212,7 +256,7 @@ module dl_recovery_replay #(
   for (genvar e = 0; e < Entries; e++) begin : gen_entry
     always_ff @(posedge clk_i) begin : proc_entry_data
       if (fwd_grant && (tail_q == PtrBits'(e))) begin
-        entry_req_q[e] <= grp_req_i;
+        entry_req_q[e] <= rtr_req_o;
       end
       if (rsp_logged && (rsp_ptr_q == PtrBits'(e))) begin
         entry_rsp_q[e] <= rtr_rsp_i;
@@ -309,6 +353,17 @@ module dl_recovery_replay #(
   // A replay response comes exactly one cycle after its replay grant.
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_grant |=> replay_rsp_q)
   else $error("dl_recovery_replay: replay response not in the cycle after its grant");
+  // An access is deferred only while nothing else is, in a cycle of forwarding (not replaying).
+  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_take |-> !replaying_q)
+  else $error("dl_recovery_replay: access deferred while replaying");
+  // The deferred access is forwarded again only on request and answered only to a held group.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   deferred_q && rtr_req_valid_o |-> reissue_i && !held_i)
+  else $error("dl_recovery_replay: deferred access forwarded without a re-issue");
+  // A router response never meets the deferred answer.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   deferred_answer |-> !rtr_rsp_valid_i && !replay_rsp_q)
+  else $error("dl_recovery_replay: deferred answer beside another response");
   // A replay starts only when every response is in.
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_start_i |-> drained_o)
   else $error("dl_recovery_replay: replay started with an access outstanding");
