@@ -72,7 +72,8 @@ class RecoveryCtrl {
     bool replaying = false;    // the log still replays after a release
     bool resync = false;       // RESYNC bit written (takes effect this cycle)
     bool lock = false;         // sync_req of the split-lock state machine
-    int outstanding = 0;       // forwarded accesses of the main slot without their response
+    int outstanding = 0;       // accesses granted to the group without their response (a
+                               // deferred access of a quiesced triple included)
     bool defer_triple = false; // POLICY.DEFER_TRIPLE
     bool sp_write_nonzero = false;  // the group wrote a non-zero value to SP[g]
     bool sp_write_zero = false;

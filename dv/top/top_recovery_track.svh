@@ -9,8 +9,11 @@
 // The model's hold (of the group, or of an outvoted triple member alone), clear, restore beats
 // and release are compared with the cores' hold, clear and restore ports in the same cycle; a
 // member held alone commits nothing and receives no fetch or data response, and while the
-// model quiesces a triple's majority no new access of the main slot is granted. The model's
-// fault events are handed to the boundary model.
+// model quiesces a triple's majority no new access of the main slot is granted. An access
+// granted to the group in the trigger cycle of a triple whose majority stands is deferred
+// (rapid recovery document, When the hold starts): it stays outstanding for the group, leaves
+// the slot only on the software path, and its answer reaches the group only once the group is
+// held or in the software wait. The model's fault events are handed to the boundary model.
 // A sequence freezes the backup set before the report of its trigger cycle t, so the state the
 // rollback restores is the state after the commits of cycle t - 2 with the core's registered
 // backup report (cycle t - 1 while the report is combinational; the test bench takes the
@@ -70,6 +73,9 @@ class top_recovery_track;
   // cycles in which the model held a member alone / quiesced the majority (the checks ran)
   int unsigned alone_cycles;
   int unsigned quiesce_cycles;
+  // a deferred access not yet answered to the group, and the deferred accesses seen
+  bit deferred;
+  int unsigned deferred_count;
   int unsigned model_events[$];
   longint latency[$];
   bit outstanding_at[$];
@@ -88,6 +94,8 @@ class top_recovery_track;
     restarts        = 0;
     alone_cycles    = 0;
     quiesce_cycles  = 0;
+    deferred        = 1'b0;
+    deferred_count  = 0;
     want_fetch      = 1'b0;
     outstanding     = 0;
     log_entries     = 0;
@@ -210,7 +218,18 @@ class top_recovery_track;
     // the main slot's data port, as the group sees it (slot side of the redundancy unit)
     grant = inj.slot_out[m0].data_req_valid === 1'b1 && inj.slot_in[m0].data_gnt === 1'b1;
     rsp   = inj.slot_in[m0].data_rsp_valid === 1'b1;
-    if (rsp && !replay_rsp_next) outstanding--;
+    if (rsp && !replay_rsp_next) begin
+      // responses come in order: the deferred access, the youngest, is the last one answered
+      if (deferred && outstanding == 1) begin
+        deferred = 1'b0;
+        if (!out.hold && out.state != 4) begin
+          rpt.error($sformatf(
+                    "cycle %0d: group %0d: the deferred access answered while not held (state %0d)",
+                    cyc, group, out.state));
+        end
+      end
+      outstanding--;
+    end
     if (rsp && replay_rsp_next) replay_rsp_next = 1'b0;
     // while the log replays nothing is forwarded (rapid recovery document, Replay)
     if (replaying && ((inj.spm_req_valid[m0] === 1'b1 && inj.spm_gnt[m0] === 1'b1) ||
@@ -245,6 +264,11 @@ class top_recovery_track;
       if (grant && !active) begin
         $display("[cycle %0d] group %0d: an access to %h (write %0b) granted in the trigger cycle",
                  cyc, group, inj.slot_out[m0].data_req.addr, inj.slot_out[m0].data_req.we);
+        // a triple whose majority stands (not held from the next cycle): the access is deferred
+        if (mode == 2 && !model.hold_now(group) && inj.slot_out[m0].data_cancel !== 1'b1) begin
+          deferred = 1'b1;
+          deferred_count++;
+        end
       end
       start(cyc, m0, mmask, mon, acc_pending, mode == 2);
     end

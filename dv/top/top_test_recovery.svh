@@ -515,14 +515,17 @@ class top_test_recovery extends top_group_base;
     begin
       int unsigned alone;
       int unsigned quiesced;
+      int unsigned deferred;
       alone    = 0;
       quiesced = 0;
+      deferred = 0;
       for (int unsigned k = 0; k < num_groups(); k++) begin
         alone += rtrack[k].alone_cycles;
         quiesced += rtrack[k].quiesce_cycles;
+        deferred += rtrack[k].deferred_count;
       end
-      $display("recovery: %0d cycles with a member held alone, %0d with the majority quiesced",
-               alone, quiesced);
+      $display({"recovery: %0d cycles with a member held alone, %0d with the majority quiesced, ",
+                "%0d accesses deferred"}, alone, quiesced, deferred);
       // every first outvote of a triple holds its member alone and quiesces the majority
       if (triples && recovered > 0) begin
         grpt.check(alone > 0 && quiesced > 0, "no triple member held alone, no quiesce");
