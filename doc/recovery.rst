@@ -233,8 +233,9 @@ path                        logic
 ==========================  ====================================================================
 request valid to router     ``deferred_q ? (reissue && !block_q) : (no_forward ? 0 : valid)``
 request to router           ``deferred_q ? deferred request (flop) : request``
-cancel to router            ``deferred_q ? 0 : (cancel || defer)`` (``defer``: late, the
-                            trigger of a triple whose majority stands)
+cancel to router            ``deferred_q ? 0 : (cancel || (defer && !scratchpad))``
+                            (``defer``: late, the trigger of a triple whose majority stands;
+                            ``scratchpad``: the request's address decodes to the scratchpad)
 grant to the group          ``replaying_q ? valid : (router grant && !deferred_q)``
 response valid and data     ``replay_rsp_q ? entry response (flop) : deferred answer ? 0 :
                             router response``, the router's valid masked by the response
@@ -321,8 +322,11 @@ trigger, in cycle ``t``:
   withdraw of the main slot is 1, so that a parked blocking read is answered (with its data or
   the retry value, both logged). Fetches go on (the clear kills them). The majority runs, may
   commit, and is never held, so it keeps its state for the software path;
-* the access the main slot is granted in the trigger cycle ``t`` itself (by the router, and not
-  cancelled by the group) is *deferred*: the log forces its cancel toward the router in cycle
+* a register-bus, fabric or hole access (any access outside the scratchpad: the core waits for
+  its response however late it comes) that the main slot is granted in the trigger cycle ``t``
+  itself (by the router, and not cancelled by the group) is *deferred*; a scratchpad access of
+  that cycle answers in cycle ``t + 1``, as the core requires of it, and is forwarded and logged
+  as usual. The log forces the deferred access's cancel toward the router in cycle
   ``t`` (late, beside the group's own cancel; the trigger is late too), so that it takes no
   effect anywhere; it creates no log entry, the router's answer to the cancelled access is not
   passed to the group, and the request is kept in the log's deferred register. For the group
@@ -437,8 +441,8 @@ the same cycles: the outvoted member is held from cycle 1; the majority is quies
 1 .. 6; the check ends in cycle 6 with nothing outstanding, so cycle 7 is ``RecClear`` with the
 hold of every member rising in the same cycle; the restore beats are in cycles 8 .. 23 and the
 first fetch leaves in cycle 26, or 24 with the core that redirects while held. When the main
-slot was granted an access in cycle 0 (deferred, above: the router answers the cancelled access
-in cycle 1, locally), the group is held from cycle 7, the log answers the deferred access in
+slot was granted an access outside the scratchpad in cycle 0 (deferred, above: the router
+answers the cancelled access in cycle 1, locally), the group is held from cycle 7, the log answers the deferred access in
 cycle 7, nothing is outstanding from cycle 8, the clear is in cycle 9 and every later event two
 cycles later: the first fetch in cycle 26 with the core that redirects while held. Without the
 deferral such an access (an uncached fabric read, say) would keep the drain waiting for its
