@@ -436,19 +436,18 @@ release, plus one cycle from the lock to the request (*Redundancy unit*, Split-l
 With the core that redirects its front end to the restored PC while still held (unit
 interfaces, Core), cycles 24 and 25 disappear: the first fetch leaves in cycle 24.
 
-A triple with one outvoted member (or RESYNC) is held only after its check (above), and reaches
-the same cycles: the outvoted member is held from cycle 1; the majority is quiesced in cycles
-1 .. 6; the check ends in cycle 6 with nothing outstanding, so cycle 7 is ``RecClear`` with the
-hold of every member rising in the same cycle; the restore beats are in cycles 8 .. 23 and the
-first fetch leaves in cycle 26, or 24 with the core that redirects while held. When the main
-slot was granted an access outside the scratchpad in cycle 0 (deferred, above: the router
-answers the cancelled access in cycle 1, locally), the group is held from cycle 7, the log answers the deferred access in
-cycle 7, nothing is outstanding from cycle 8, the clear is in cycle 9 and every later event two
-cycles later: the first fetch in cycle 26 with the core that redirects while held. Without the
-deferral such an access (an uncached fabric read, say) would keep the drain waiting for its
-whole response time. Measured by ``make
-perf_top_recovery`` (top-level tests ``top_rec_latency_pair`` and ``top_rec_latency_triple``,
-*Known issues* and the README carry the figures).
+A triple with one outvoted member (or RESYNC) is held only after its check (above), and reaches the
+same cycles: the outvoted member is held from cycle 1; the majority is quiesced in cycles 1 .. 6;
+the check ends in cycle 6 with nothing outstanding, so cycle 7 is ``RecClear`` with the hold of
+every member rising in the same cycle; the restore beats are in cycles 8 .. 23 and the first fetch
+leaves in cycle 26, or 24 with the core that redirects while held. When the main slot was granted an
+access outside the scratchpad in cycle 0 (deferred, above: the router answers the cancelled access
+in cycle 1, locally), the group is held from cycle 7, the log answers the deferred access in cycle
+7, nothing is outstanding from cycle 8, the clear is in cycle 9 and every later event two cycles
+later: the first fetch in cycle 26 with the core that redirects while held. Without the deferral
+such an access (an uncached fabric read, say) would keep the drain waiting for its whole response
+time. Measured by ``make perf_top_recovery`` (top-level tests ``top_rec_latency_pair`` and
+``top_rec_latency_triple``, *Known issues* and the README carry the figures).
 
 Outputs to the cores and to ``dl_hmr``
 --------------------------------------
