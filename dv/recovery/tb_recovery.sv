@@ -559,7 +559,7 @@ module tb_recovery #(
     core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 1)] = 1'b1;
     grp_req_valid[0] = 1'b1;
     grp_req[0]       = '0;
-    grp_req[0].addr  = 32'h1000_0280;
+    grp_req[0].addr  = 32'h8000_0280;  // an uncached fabric store: deferred
     grp_req[0].we    = 1'b1;
     #1;
     rpt.check(grp_gnt[0] && rtr_req_valid[0] && rtr_cancel[0],
@@ -583,7 +583,7 @@ module tb_recovery #(
     // the access of the trigger cycle is deferred, and forwarded again after the check
     grp_req_valid[0] = 1'b1;
     grp_req[0]       = '0;
-    grp_req[0].addr  = 32'h1000_0310;
+    grp_req[0].addr  = 32'h8000_0310;  // an uncached fabric read: deferred
     #1;
     rpt.check(grp_gnt[0] && rtr_req_valid[0] && rtr_cancel[0],
               "software recovery: trigger cycle's access not granted or not cancelled");
@@ -602,13 +602,13 @@ module tb_recovery #(
                             rtr_req_valid[0]));
       end
       if (t == 7) begin
-        rpt.check(rtr_req_valid[0] && !rtr_cancel[0] && rtr_req[0].addr == 32'h1000_0310,
+        rpt.check(rtr_req_valid[0] && !rtr_cancel[0] && rtr_req[0].addr == 32'h8000_0310,
                   "software recovery: deferred access not forwarded again in T+7");
       end
       // the router's answer to the cancelled access (T+1) is not passed on; the deferred
       // access's own answer comes in T+8, that of the access forwarded in T+8 in T+9
       rpt.check(grp_rsp_valid[0] == (t == 8 || t == 9)
-                && (t != 8 || grp_rsp[0].rdata == 32'h1000_0311 + rsp_salt)
+                && (t != 8 || grp_rsp[0].rdata == 32'h8000_0311 + rsp_salt)
                 && (t != 9 || grp_rsp[0].rdata == 32'h1000_0301 + rsp_salt),
                 $sformatf("software recovery: cycle T+%0d group response %b (data %h)", t,
                           grp_rsp_valid[0], grp_rsp[0].rdata));

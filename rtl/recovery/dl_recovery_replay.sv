@@ -6,8 +6,8 @@
 // belongs to an entry; its depth is the outstanding count (drain). retire_i removes the head;
 // flush_i (nothing outstanding) empties the log. While the log is full no request reaches the
 // router (the group's request waits ungranted); nor while quiesce_i (a quiesced majority).
-// Deferral (defer_i, late: the trigger of a triple whose majority stands): an access granted in
-// that cycle is cancelled toward the router and kept; the router's answer is not passed on. It
+// Deferral (defer_i, late: the trigger of a triple whose majority stands): an access outside the
+// scratchpad granted then is cancelled toward the router and kept, its answer not passed on. It
 // is answered to the group with data 0 once held_i and nothing is outstanding at the router, or
 // forwarded again while reissue_i (software path), logged and answered as usual.
 // Replay: replay_start_i points the replay pointer at the head; while entries are left to
@@ -91,13 +91,24 @@ module dl_recovery_replay #(
   logic      deferred_answer;  // answer the deferred access to the held group now
   logic      order_valid;
   logic      order_suppress;  // the oldest forwarded grant is a deferred access's cancel
+  logic      may_defer;  // the group's request may answer late: outside the scratchpad
 
   assign no_forward = replaying_q || block_q || stop_q || quiesce_i;
-  assign rtr_req_valid_o = deferred_q ? (reissue_i && !block_q)
-                                      : (no_forward ? 1'b0 : grp_req_valid_i);
-  assign rtr_req_o = deferred_q ? deferred_req_q : grp_req_i;
-  assign rtr_cancel_o = deferred_q ? 1'b0 : (grp_cancel_i || defer_i);
-  assign grp_gnt_o = replaying_q ? grp_req_valid_i : (rtr_gnt_i && !deferred_q);
+  // From the request's address (EX/MEM register), early in the cycle.
+  assign may_defer  = dl_pkg::dl_decode_region(Cfg, grp_req_i.addr) != dl_pkg::RegionSpm;
+
+  always_comb begin : proc_router_request
+    rtr_req_valid_o = no_forward ? 1'b0 : grp_req_valid_i;
+    rtr_req_o       = grp_req_i;
+    rtr_cancel_o    = grp_cancel_i || (defer_i && may_defer);
+    if (deferred_q) begin
+      rtr_req_valid_o = reissue_i && !block_q;
+      rtr_req_o       = deferred_req_q;
+      rtr_cancel_o    = 1'b0;
+    end
+  end
+
+  assign grp_gnt_o       = replaying_q ? grp_req_valid_i : (rtr_gnt_i && !deferred_q);
   // With the response FIFO empty no router response can come in this cycle.
   assign deferred_answer = deferred_q && held_i && !order_valid;
   always_comb begin : proc_group_response
@@ -131,7 +142,7 @@ module dl_recovery_replay #(
   // The cancel is late in the grant cycle; it decides only the FIFO bits, the tail and the
   // deferral.
   assign create     = fwd_grant && !rtr_cancel_o;
-  assign defer_take = fwd_grant && !deferred_q && defer_i && !grp_cancel_i;
+  assign defer_take = fwd_grant && !deferred_q && defer_i && may_defer && !grp_cancel_i;
 
   dl_fifo_sync #(
     .data_t     (logic [1:0]),
