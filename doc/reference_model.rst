@@ -76,7 +76,8 @@ host interrupt                                              descriptor and every
 *state machines stepped by the top-level bench*
 rapid recovery sequence controller, one per       done      *Rapid recovery unit*, "Sequence
 group slot: hold, quiesce of a triple's                     controller" ("When the hold
-majority, hold of an outvoted member alone,                 starts", "Outvoted member",
+majority (a deferred access counts as                       starts", "Outvoted member",
+outstanding), hold of an outvoted member alone,
 drain and check, clear, restore beats,                      second mismatch, uncorrectable
 release, restarts, held group, software                     word), "Cycle budget",
 re-synchronization handshake, the recovery                  "Registers": ``RecoveryCtrl``,

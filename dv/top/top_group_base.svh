@@ -133,6 +133,7 @@ class top_group_base extends top_test_base;
     prev_reg_valid  = '0;
     prev_fab_valid  = '0;
     rmodel          = new(MaxSlots);
+    top_recovery_track::spm_bytes = cfg.spm_bytes;
     for (int unsigned g = 0; g < MaxSlots; g++) begin
       pair_on[g]     = 1'b0;
       triple_on[g]   = 1'b0;

@@ -10,10 +10,11 @@
 // and release are compared with the cores' hold, clear and restore ports in the same cycle; a
 // member held alone commits nothing and receives no fetch or data response, and while the
 // model quiesces a triple's majority no new access of the main slot is granted. An access
-// granted to the group in the trigger cycle of a triple whose majority stands is deferred
-// (rapid recovery document, When the hold starts): it stays outstanding for the group, leaves
-// the slot only on the software path, and its answer reaches the group only once the group is
-// held or in the software wait. The model's fault events are handed to the boundary model.
+// outside the scratchpad granted to the group in the trigger cycle of a triple whose majority
+// stands is deferred (rapid recovery document, When the hold starts): it stays outstanding for
+// the group, leaves the slot only on the software path, and its answer reaches the group only
+// once the group is held or in the software wait. The model's fault events are handed to the
+// boundary model.
 // A sequence freezes the backup set before the report of its trigger cycle t, so the state the
 // rollback restores is the state after the commits of cycle t - 2 with the core's registered
 // backup report (cycle t - 1 while the report is combinational; the test bench takes the
@@ -82,6 +83,8 @@ class top_recovery_track;
   bit triple_at[$];
   // the core's backup report is registered (it carries mem_retire)
   static bit registered_report = 1'b0;
+  // the scratchpad's size (architecture, Address map: the scratchpad from SpmBase)
+  static int unsigned spm_bytes = 0;
 
   function new(int unsigned group, dl_common_tb_pkg::dl_tb_report rpt, top_recovery_model model);
     this.group      = group;
@@ -131,6 +134,10 @@ class top_recovery_track;
       if (top_core_monitor::is_mem_insn(sb.expected[i].insn)) cnt++;
     end
     return cnt;
+  endfunction
+
+  static function bit in_spm(logic [31:0] addr);
+    return addr >= dl_pkg::SpmBase && addr < dl_pkg::SpmBase + spm_bytes;
   endfunction
 
   // A sequence started by the trigger of cycle cyc in the group whose main core's monitor is
@@ -264,8 +271,10 @@ class top_recovery_track;
       if (grant && !active) begin
         $display("[cycle %0d] group %0d: an access to %h (write %0b) granted in the trigger cycle",
                  cyc, group, inj.slot_out[m0].data_req.addr, inj.slot_out[m0].data_req.we);
-        // a triple whose majority stands (not held from the next cycle): the access is deferred
-        if (mode == 2 && !model.hold_now(group) && inj.slot_out[m0].data_cancel !== 1'b1) begin
+        // a triple whose majority stands (not held from the next cycle): an access outside the
+        // scratchpad is deferred; a scratchpad access answers in the next cycle as usual
+        if (mode == 2 && !model.hold_now(group) && inj.slot_out[m0].data_cancel !== 1'b1 &&
+            !in_spm(inj.slot_out[m0].data_req.addr)) begin
           deferred = 1'b1;
           deferred_count++;
         end
