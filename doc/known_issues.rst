@@ -50,7 +50,12 @@ unit                what is not done or is limited
                     check finds an uncorrectable word after it was held (two members
                     differed, or a restart) ends held, without the software path; the
                     drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
-                    level.
+                    level. With DEFER_TRIPLE = 1 an outvoted member stays held alone until a
+                    sequence clears it; a split-lock exit in that time continues the main
+                    core without a clear, so an outvoted main core would run on from its
+                    held state (as it ran on diverged before); no test splits such a
+                    triple. Not exercised at the top level: the re-issue of a deferred
+                    access on the software path (the unit bench runs it), DEFER_TRIPLE.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
                     ``dl_wq``, the DMA events, the helper interrupts and group events of
@@ -102,23 +107,6 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-top_rec_triple_pipe             RTL (core, with the recovery unit's hold after the check): the
-                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
-                                outvoted member of a triple. An EX/MEM upset of a result makes
-                                the member's control flow differ; a triple with one outvoted
-                                member keeps running on its voted outputs while its check runs
-                                (rapid recovery document, When the hold starts), and the
-                                fan-out gives the outvoted member the response of an access
-                                only the majority made. Either the core's response assertions
-                                must allow a core that is outvoted, or the outvoted member must
-                                be held at once (the majority alone running on).
-top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch to the resumed
-                                fetch over 8 triple recoveries with nothing outstanding at the
-                                mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
-                                The triple runs on during its check and issued an access then,
-                                which the drain waits for (entries in the replay log at the
-                                release). With the hold from the cycle after the trigger it
-                                would be the pair's 24.
 top_sl_barrier_dma,             The scenario hangs: the helper parks at barrier 0, the DMA into
 top_sl_barrier_dma_bm           its stack buffer starts and core 0 requests the entry, and no
                                 core reaches its end before the 200,000-cycle watchdog (the host
@@ -157,11 +145,10 @@ Targets missed or not yet measured
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and mean over 8
-                                                recoveries (``make perf_top_recovery``,
-                                                rec_latency_pair). Triple missed: 36 cycles
-                                                worst, mean 26.4 over 8 (rec_latency_triple,
-                                                Failing tests).
+Rapid recovery <= 30 cycles                     Met: dual 24 cycles worst and mean over 8
+                                                recoveries (rec_latency_pair), triple 26 worst,
+                                                mean 24.2 over 8 (rec_latency_triple), both
+                                                ``make perf_top_recovery``.
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
                                                 per core cycle for 64 rows of 1 KiB. Missed for
                                                 source rows 3 bytes past a beat boundary: 3.341
@@ -314,8 +301,9 @@ Weaknesses
   unit's release clears OUTVOTED). In a triple with two differing members only the first
   core's index is logged (MULTI and MEMBERS set). Out of reset the host interrupt of a lockstep
   mismatch is off until the host enables it (IRQ_ENABLE of cluster control and of the
-  redundancy unit). An outvoted core receives responses it did not request, which the core's
-  own response assertions would report. Split-lock: a helper that is still returning (saved
+  redundancy unit). An outvoted core is held alone by the recovery unit from the cycle after it
+  differs and receives no response (rapid recovery document, Outvoted member). Split-lock: a
+  helper that is still returning (saved
   after an aborted entry, not yet asleep) may be drawn into a new entry, which then waits for
   it; during the recovery unit's software-recovery wait (triple running on, ``rec_busy_i``)
   no mismatch event is logged and no held state is set, the recovery unit alone decides;

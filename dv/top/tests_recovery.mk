@@ -157,8 +157,3 @@ perf_top_mode_switch: FORCE
 # One pair recovering beside independent cores, which must still match Spike.
 $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
   +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
-
-# Expected failures (doc/known_issues.rst, Failing tests): an outvoted triple member that runs on
-# during its triple's check receives a response it did not request (the core's own assertion);
-# the triple's recovery misses its target (36 > 30 cycles).
-XFAIL += top_rec_triple_pipe top_rec_latency_triple

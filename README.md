@@ -128,7 +128,7 @@ targets are the specification's.
 | same run: bank-conflict stall cycles (core counters checked against the scratchpad ports' waits) | < 8 % of cycles | 1.71 % (1.58 to 1.78 % per core) | `make perf_top_matmul` |
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
-| rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 36 (worst of 8, mean 26.4): missed | `make perf_top_recovery` |
+| rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 26 (worst of 8, mean 24.2) | `make perf_top_recovery` |
 | 64 KiB 2D DMA copy fabric to scratchpad, 64 rows of 1 KiB, 120 fabric-cycle memory latency (first AR to last word written): beat-aligned source rows / source rows 3 bytes past a beat boundary | >= 3.5 words per core cycle | 3.828 / 3.341 (missed) | `make perf_top_dma` |
 | same bytes scratchpad to fabric (first scratchpad read to last W beat) | (no target) | 3.978 words per core cycle | `make perf_top_dma` |
 | independent to triple with software save / back | <= 450 / <= 200 cycles | 221 / 154 (dual beside it: 220 / 179) | `make perf_top_mode_switch` |
