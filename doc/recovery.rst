@@ -621,9 +621,12 @@ every restored word equal to the bench's copy of the accepted reports and not to
 reports, release, CORR_COUNT, GROUP_CAUSE, STATUS, FaultBackupCorr); a pair with an uncorrectable
 word (held, FaultBackupUncorr, UNCORR_COUNT and STATUS, left by the split); a triple outvote (the
 outvoted member held alone from cycle 1 to the clear, the majority quiesced in cycles 1 .. 6: an
-access presented then is neither forwarded nor granted, withdraw high; hold and clear together in
-cycle 7, three members restored); a triple with an uncorrectable word (majority never held, quiesced
-until cycle 6 and forwarding again in cycle 7, the outvoted member held until the clear of the
+access presented then is neither forwarded nor granted, withdraw high; an uncached store granted in
+cycle 0 deferred: cancelled toward the router, the router's answer not passed on, answered with
+data 0 once the group is held in cycle 7, clear in cycle 9, three members restored); a triple with
+an uncorrectable word (majority never held, quiesced until cycle 6; an uncached read of cycle 0
+deferred, forwarded again uncancelled in cycle 7 and answered with its own data in cycle 8, the
+group's next access waiting until cycle 8; the outvoted member held until the clear of the
 software reload, the interrupt from cycle 7 until SP[0] is written, one clear cycle with the hold
 once the group sleeps, one release when SP[0] is written 0); a rollback over a logged store
 (answered from the log with its first response, not forwarded, interrupts masked while replaying,
@@ -636,14 +639,24 @@ the mismatch (withdraw high in every drain cycle, clear two cycles after the res
 replayed after the rollback); a cancelled replay grant (answered, no entry consumed). The bench was
 checked against two deliberate RTL faults (in-place correction disabled, replay answer taken from
 the router), which it reported, and against a controller that never quiesces (reported by the bench
-and by the controller's assertion). Also covered: with DEFER_TRIPLE an outvoted member starts
+and by the controller's assertion), and against a log that defers nothing (reported).
+Also covered: with DEFER_TRIPLE an outvoted member starts
 nothing, is held alone and its reports are taken, two members without a majority start a sequence
 held from the next cycle; RESYNC re-synchronizes an idle triple like an outvote (quiesced, cause 0);
 a full log holds the fifth access ungranted until a retire has been written; a group that sleeps
 while it replays gets its interrupts back until the replay ends. Not covered by it: the watchdog,
 two members differing during a sequence, helper cores' invalid words, group slots other than 0.
 
-No repository test checks a recovery at the top level yet.
+At the top level (test plan, *Rapid recovery and split-lock*; ``dv/top/tests_recovery.mk``,
+against the recovery model), on this unit's branch with the verification branch merged, at
+flow-offload: rec_pair_out, rec_pair_rf, rec_pair_pipe, rec_triple_out, rec_triple_rf,
+rec_triple_pipe, rec_pair_backup(_s2), rec_triple_backup(_s2), rec_second_fault, rec_lrsc,
+rec_fetch_diverge, rec_wq_pop, rec_pair_indep, rec_latency_pair, rec_latency_triple,
+sl_mode_switch_triple, sl_mode_switch_pair, upset_triple, upset_pair; at board-mgmt the ``_bm``
+tests of the same file and upset_triple_bm, upset_pair_bm (results in *Known issues*).
+``make perf_top_recovery``: dual 24 cycles worst and mean over 8 recoveries, triple 26 worst, mean
+24.2 over 8 (one recovery whose main slot was granted an uncached access in the mismatch cycle
+takes the deferral's two cycles).
 
 ``make BUILD=build-recovery synth-dl_recovery`` (flow-offload, slow corner, before placement):
 151,425 cells, 19,643 um2, 16,551 flip-flops, worst setup slack +469.5 ps at 2.5 ns (input
