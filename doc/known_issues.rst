@@ -50,7 +50,12 @@ unit                what is not done or is limited
                     check finds an uncorrectable word after it was held (two members
                     differed, or a restart) ends held, without the software path; the
                     drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
-                    level.
+                    level. With DEFER_TRIPLE = 1 an outvoted member stays held alone until a
+                    sequence clears it; a split-lock exit in that time continues the main
+                    core without a clear, so an outvoted main core would run on from its
+                    held state (as it ran on diverged before); no test splits such a
+                    triple. Not exercised at the top level: the re-issue of a deferred
+                    access on the software path (the unit bench runs it), DEFER_TRIPLE.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
                     ``dl_wq``, the DMA events, the helper interrupts and group events of
@@ -102,19 +107,6 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-top_rec_latency_triple          Target missed: 38 cycles worst from the mismatch to the resumed
-                                fetch over 8 triple recoveries with nothing outstanding before
-                                the mismatch (24 in 7 of them, mean 25.8), ``make
-                                perf_top_recovery``. In the 38-cycle case the majority's
-                                uncached fabric load (core 0's fabric result window) is granted
-                                in the mismatch cycle itself: the majority stands, so the access
-                                is not cancelled, and the drain waits for its fabric response
-                                (the rapid recovery document's triple budget assumes an access
-                                granted in that cycle answers in the next, as a scratchpad
-                                access does; in dual mode the same access is cancelled by the
-                                failing full check). The test counts such a recovery as one
-                                with nothing outstanding (its condition is the main slot quiet
-                                in the cycle before the upset).
 top_sl_barrier_dma,             The scenario hangs: the helper parks at barrier 0, the DMA into
 top_sl_barrier_dma_bm           its stack buffer starts and core 0 requests the entry, and no
                                 core reaches its end before the 200,000-cycle watchdog (the host
@@ -139,12 +131,10 @@ Targets missed or not yet measured
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and mean over 8
-                                                recoveries (``make perf_top_recovery``,
-                                                rec_latency_pair). Triple missed: 38 cycles
-                                                worst, mean 25.8 over 8, 24 in 7 of them
-                                                (rec_latency_triple, Failing tests: an uncached
-                                                access granted in the mismatch cycle).
+Rapid recovery <= 30 cycles                     Met: dual 24 cycles worst and mean over 8
+                                                recoveries (rec_latency_pair), triple 26 worst,
+                                                mean 24.2 over 8 (rec_latency_triple), both
+                                                ``make perf_top_recovery``.
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Met for beat-aligned source rows: 3.828 words
                                                 per core cycle for 64 rows of 1 KiB. Missed for
                                                 source rows 3 bytes past a beat boundary: 3.341
@@ -297,8 +287,9 @@ Weaknesses
   unit's release clears OUTVOTED). In a triple with two differing members only the first
   core's index is logged (MULTI and MEMBERS set). Out of reset the host interrupt of a lockstep
   mismatch is off until the host enables it (IRQ_ENABLE of cluster control and of the
-  redundancy unit). An outvoted core receives responses it did not request, which the core's
-  own response assertions would report. Split-lock: a helper that is still returning (saved
+  redundancy unit). An outvoted core is held alone by the recovery unit from the cycle after it
+  differs and receives no response (rapid recovery document, Outvoted member). Split-lock: a
+  helper that is still returning (saved
   after an aborted entry, not yet asleep) may be drawn into a new entry, which then waits for
   it; during the recovery unit's software-recovery wait (triple running on, ``rec_busy_i``)
   no mismatch event is logged and no held state is set, the recovery unit alone decides;
@@ -337,7 +328,9 @@ Weaknesses
   alone is checked at the core's hold input and its fetch and data response valids (the
   fan-out check leaves those two valids out for that core), not at its clock gate; the
   quiesce of the majority by the absence of grants to the main slot, not by the withdraw; a
-  member held past a release (DEFER_TRIPLE = 1) is not exercised. In
+  deferred access (outside the scratchpad, granted in a quiesced triple's trigger cycle) by
+  its answer reaching the group only while held or in the software wait (one such access in
+  rec_latency_triple); a member held past a release (DEFER_TRIPLE = 1) is not exercised. In
   ``rec_triple_backup2_bm`` the upset member is always a helper, so that the main core's
   monitor follows the majority's program while the member stays held. The work-queue and barrier tests
   (rec_wq_pop, sl_barrier_dma) were written from the specifications and have not run to their

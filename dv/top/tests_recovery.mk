@@ -157,7 +157,3 @@ perf_top_mode_switch: FORCE
 # One pair recovering beside independent cores, which must still match Spike.
 $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
   +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
-
-# Expected failure (doc/known_issues.rst, Failing tests): a triple's recovery misses its target
-# when its majority's uncached access granted in the mismatch cycle is still drained.
-XFAIL += top_rec_latency_triple

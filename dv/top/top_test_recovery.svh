@@ -524,8 +524,9 @@ class top_test_recovery extends top_group_base;
         quiesced += rtrack[k].quiesce_cycles;
         deferred += rtrack[k].deferred_count;
       end
-      $display({"recovery: %0d cycles with a member held alone, %0d with the majority quiesced, ",
-                "%0d accesses deferred"}, alone, quiesced, deferred);
+      $display("%s", $sformatf(
+               {"recovery: %0d cycles with a member held alone, %0d with the majority quiesced, ",
+                "%0d accesses deferred"}, alone, quiesced, deferred));
       // every first outvote of a triple holds its member alone and quiesces the majority
       if (triples && recovered > 0) begin
         grpt.check(alone > 0 && quiesced > 0, "no triple member held alone, no quiesce");
