@@ -50,7 +50,12 @@ unit                what is not done or is limited
                     check finds an uncorrectable word after it was held (two members
                     differed, or a restart) ends held, without the software path; the
                     drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
-                    level.
+                    level. With DEFER_TRIPLE = 1 an outvoted member stays held alone until a
+                    sequence clears it; a split-lock exit in that time continues the main
+                    core without a clear, so an outvoted main core would run on from its
+                    held state (as it ran on diverged before); no test splits such a
+                    triple. Not exercised at the top level: the re-issue of a deferred
+                    access on the software path (the unit bench runs it), DEFER_TRIPLE.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
                     ``dl_wq``, the DMA events, the helper interrupts and group events of
@@ -102,23 +107,6 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-top_rec_triple_pipe             RTL (core, with the recovery unit's hold after the check): the
-                                assertion ``a_no_rsp_when_idle`` of ``dl_core_lsu`` fires in an
-                                outvoted member of a triple. An EX/MEM upset of a result makes
-                                the member's control flow differ; a triple with one outvoted
-                                member keeps running on its voted outputs while its check runs
-                                (rapid recovery document, When the hold starts), and the
-                                fan-out gives the outvoted member the response of an access
-                                only the majority made. Either the core's response assertions
-                                must allow a core that is outvoted, or the outvoted member must
-                                be held at once (the majority alone running on).
-top_rec_latency_triple          Target missed: 36 cycles worst from the mismatch to the resumed
-                                fetch over 8 triple recoveries with nothing outstanding at the
-                                mismatch (mean 26.4; 25 in most), ``make perf_top_recovery``.
-                                The triple runs on during its check and issued an access then,
-                                which the drain waits for (entries in the replay log at the
-                                release). With the hold from the cycle after the trigger it
-                                would be the pair's 24.
 top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the test applies
                                 there too (the requirements measure them at flow-offload):
                                 independent to triple 453 cycles (target 450), back 225
@@ -145,20 +133,6 @@ top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the tes
                                 routines at other line offsets) measures 298 and 185. The fix
                                 of the way back belongs to the L1 (parked demands served
                                 before a stalled lookup when an MSHR frees).
-top_debug_held,                 The test makes a pair held by upsetting its helper's output for a
-top_debug_held_bm               cycle, written when a mismatching pair stayed held for good; the
-                                recovery unit now rolls the pair back and releases it 24 cycles
-                                later, so the test's checks of a held hart (neither halted nor
-                                running, cmderr 4, no commit under a halt request) fail. A held
-                                pair now needs an uncorrectable backup word in dual mode or the
-                                restart limit; the test needs that route.
-top_hmr_modes,                  Its started-rule step expects the host's split (EN = 0) of a
-top_hmr_modes_bm                running, unheld pair to be rejected, and the cluster model
-                                (``dv/model``) does too; the redundancy unit now accepts it as a
-                                split-lock exit (mode requests, case 10). The test and the
-                                model need the new cases. Its last step (groups formed with a
-                                helper whose boot address differs, now re-synchronized by the
-                                recovery unit) has not run past that point.
 ==============================  ===============================================================
 
 Targets missed or not yet measured
@@ -167,11 +141,10 @@ Targets missed or not yet measured
 ==============================================  ================================================
 target (the specification's)                    state
 ==============================================  ================================================
-Rapid recovery <= 30 cycles                     Dual met: 24 cycles worst and mean over 8
-                                                recoveries (``make perf_top_recovery``,
-                                                rec_latency_pair). Triple missed: 36 cycles
-                                                worst, mean 26.4 over 8 (rec_latency_triple,
-                                                Failing tests).
+Rapid recovery <= 30 cycles                     Met: dual 24 cycles worst and mean over 8
+                                                recoveries (rec_latency_pair), triple 26 worst,
+                                                mean 24.2 over 8 (rec_latency_triple), both
+                                                ``make perf_top_recovery``.
 64 KiB 2D DMA copy >= 3.5 words per core cycle  Met: 3.901 words per core cycle for 64 rows of
                                                 1 KiB from beat-aligned source rows, 3.842 for
                                                 source rows 3 bytes past a beat boundary (both
@@ -320,8 +293,9 @@ Weaknesses
   unit's release clears OUTVOTED). In a triple with two differing members only the first
   core's index is logged (MULTI and MEMBERS set). Out of reset the host interrupt of a lockstep
   mismatch is off until the host enables it (IRQ_ENABLE of cluster control and of the
-  redundancy unit). An outvoted core receives responses it did not request, which the core's
-  own response assertions would report. Split-lock: a helper that is still returning (saved
+  redundancy unit). An outvoted core is held alone by the recovery unit from the cycle after it
+  differs and receives no response (rapid recovery document, Outvoted member). Split-lock: a
+  helper that is still returning (saved
   after an aborted entry, not yet asleep) may be drawn into a new entry, which then waits for
   it; during the recovery unit's software-recovery wait (triple running on, ``rec_busy_i``)
   no mismatch event is logged and no held state is set, the recovery unit alone decides;
@@ -387,10 +361,18 @@ Weaknesses
   program has its handler), backup upsets of register words and
   upsets of backup words outside a sequence (the tests upset PC and machine-state words of the
   frozen set during the drain), lock sequences, the split of a held group after an
-  uncorrectable word, an abort of a split-lock entry. The split-lock test compares no commit
-  trace with Spike (its checks are the programs' own and the measurement points); in its
-  barrier case the cores' flag words are unknown to the host scoreboard's model once the cores
-  start (forgotten after the host zeroes them).
+  uncorrectable word, an abort of a split-lock entry. The hold of an outvoted triple member
+  alone is checked at the core's hold input and its fetch and data response valids (the
+  fan-out check leaves those two valids out for that core), not at its clock gate; the
+  quiesce of the majority by the absence of grants to the main slot, not by the withdraw; a
+  deferred access (outside the scratchpad, granted in a quiesced triple's trigger cycle) by
+  its answer reaching the group only while held or in the software wait (one such access in
+  rec_latency_triple); a member held past a release (DEFER_TRIPLE = 1) is not exercised. In
+  ``rec_triple_backup2_bm`` the upset member is always a helper, so that the main core's
+  monitor follows the majority's program while the member stays held. The split-lock test
+  compares no commit trace with Spike (its checks are the programs' own and the measurement
+  points); in its barrier case the cores' flag words are unknown to the host scoreboard's model
+  once the cores start (forgotten after the host zeroes them).
 * Recovery model decisions where the rapid recovery document leaves room (to be confirmed in the
   document): GROUP_CAUSE after a restart holds the second mismatch's code
   (``FaultRecoveryAgain``); GROUP_STATE's restart count stays at 3 when the fourth second

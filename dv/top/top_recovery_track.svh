@@ -6,8 +6,15 @@
 // (mismatch, from the boundary model's own compare), two members differ (no majority), the
 // accesses the main slot has forwarded without their response (counted at the slot), the log
 // replaying after a release (counted here), RESYNC writes and backup-word upsets the test made.
-// The model's hold, clear, restore beats and release are compared with the cores' hold, clear
-// and restore ports in the same cycle, and its fault events are handed to the boundary model.
+// The model's hold (of the group, or of an outvoted triple member alone), clear, restore beats
+// and release are compared with the cores' hold, clear and restore ports in the same cycle; a
+// member held alone commits nothing and receives no fetch or data response, and while the
+// model quiesces a triple's majority no new access of the main slot is granted. An access
+// outside the scratchpad granted to the group in the trigger cycle of a triple whose majority
+// stands is deferred (rapid recovery document, When the hold starts): it stays outstanding for
+// the group, leaves the slot only on the software path, and its answer reaches the group only
+// once the group is held or in the software wait. The model's fault events are handed to the
+// boundary model.
 // A sequence freezes the backup set before the report of its trigger cycle t, so the state the
 // rollback restores is the state after the commits of cycle t - 2 with the core's registered
 // backup report (cycle t - 1 while the report is combinational; the test bench takes the
@@ -64,12 +71,20 @@ class top_recovery_track;
   // results
   int unsigned recoveries;
   int unsigned restarts;
+  // cycles in which the model held a member alone / quiesced the majority (the checks ran)
+  int unsigned alone_cycles;
+  int unsigned quiesce_cycles;
+  // a deferred access not yet answered to the group, and the deferred accesses seen
+  bit deferred;
+  int unsigned deferred_count;
   int unsigned model_events[$];
   longint latency[$];
   bit outstanding_at[$];
   bit triple_at[$];
   // the core's backup report is registered (it carries mem_retire)
   static bit registered_report = 1'b0;
+  // the scratchpad's size (architecture, Address map: the scratchpad from SpmBase)
+  static int unsigned spm_bytes = 0;
 
   function new(int unsigned group, dl_common_tb_pkg::dl_tb_report rpt, top_recovery_model model);
     this.group      = group;
@@ -80,6 +95,10 @@ class top_recovery_track;
     sw_wait         = 1'b0;
     recoveries      = 0;
     restarts        = 0;
+    alone_cycles    = 0;
+    quiesce_cycles  = 0;
+    deferred        = 1'b0;
+    deferred_count  = 0;
     want_fetch      = 1'b0;
     outstanding     = 0;
     log_entries     = 0;
@@ -115,6 +134,10 @@ class top_recovery_track;
       if (top_core_monitor::is_mem_insn(sb.expected[i].insn)) cnt++;
     end
     return cnt;
+  endfunction
+
+  static function bit in_spm(logic [31:0] addr);
+    return addr >= dl_pkg::SpmBase && addr < dl_pkg::SpmBase + spm_bytes;
   endfunction
 
   // A sequence started by the trigger of cycle cyc in the group whose main core's monitor is
@@ -160,9 +183,10 @@ class top_recovery_track;
   // mismatch / nomajority: the boundary model's compare of this cycle; acc_pending: the main
   // slot's register-bus or fabric accesses without their response (for the figure's condition).
   // Returns 1 in the cycle in which the model starts a sequence (a trigger).
+  // member_flags: bit m = member m differs from the vote (triple).
   function bit step(longint cyc, virtual top_inject_if inj, int unsigned n, int unsigned mode,
-                    int unsigned m0, logic [7:0] mmask, bit mismatch, bit nomajority, bit defer,
-                    top_core_monitor mon, bit acc_pending);
+                    int unsigned m0, logic [7:0] mmask, bit mismatch, bit nomajority,
+                    logic [2:0] member_flags, bit defer, top_core_monitor mon, bit acc_pending);
     top_recovery_model::in_t  in;
     top_recovery_model::out_t out;
     int unsigned              st_after;
@@ -177,6 +201,7 @@ class top_recovery_track;
     in.mode         = mode;
     in.mismatch     = mismatch;
     in.nomajority   = nomajority;
+    in.member_mismatch = (mode == 2) ? member_flags : 3'b000;
     in.replay_fault = 1'b0;
     in.replaying    = replaying;
     in.resync       = resync_req;
@@ -200,7 +225,18 @@ class top_recovery_track;
     // the main slot's data port, as the group sees it (slot side of the redundancy unit)
     grant = inj.slot_out[m0].data_req_valid === 1'b1 && inj.slot_in[m0].data_gnt === 1'b1;
     rsp   = inj.slot_in[m0].data_rsp_valid === 1'b1;
-    if (rsp && !replay_rsp_next) outstanding--;
+    if (rsp && !replay_rsp_next) begin
+      // responses come in order: the deferred access, the youngest, is the last one answered
+      if (deferred && outstanding == 1) begin
+        deferred = 1'b0;
+        if (!out.hold && out.state != 4) begin
+          rpt.error($sformatf(
+                    "cycle %0d: group %0d: the deferred access answered while not held (state %0d)",
+                    cyc, group, out.state));
+        end
+      end
+      outstanding--;
+    end
     if (rsp && replay_rsp_next) replay_rsp_next = 1'b0;
     // while the log replays nothing is forwarded (rapid recovery document, Replay)
     if (replaying && ((inj.spm_req_valid[m0] === 1'b1 && inj.spm_gnt[m0] === 1'b1) ||
@@ -215,6 +251,13 @@ class top_recovery_track;
                 )
                 ));
     end
+    if (out.quiesce) quiesce_cycles++;
+    if (out.member_hold != 3'b000) alone_cycles++;
+    // a quiesced majority: nothing new is forwarded, so the router grants nothing
+    if (out.quiesce && !replaying && inj.slot_in[m0].data_gnt === 1'b1) begin
+      rpt.error($sformatf("cycle %0d: group %0d: a data access granted while quiesced", cyc,
+                          group));
+    end
     if (grant && replaying && !out.hold) begin
       // a cancelled replay grant consumes no entry
       replay_rsp_next = 1'b1;
@@ -225,6 +268,17 @@ class top_recovery_track;
     end
     if (started) begin
       replaying = 1'b0;
+      if (grant && !active) begin
+        $display("[cycle %0d] group %0d: an access to %h (write %0b) granted in the trigger cycle",
+                 cyc, group, inj.slot_out[m0].data_req.addr, inj.slot_out[m0].data_req.we);
+        // a triple whose majority stands (not held from the next cycle): an access outside the
+        // scratchpad is deferred; a scratchpad access answers in the next cycle as usual
+        if (mode == 2 && !model.hold_now(group) && inj.slot_out[m0].data_cancel !== 1'b1 &&
+            !in_spm(inj.slot_out[m0].data_req.addr)) begin
+          deferred = 1'b1;
+          deferred_count++;
+        end
+      end
       start(cyc, m0, mmask, mon, acc_pending, mode == 2);
     end
     if (out.state == 6 && !held_forever) begin
@@ -238,18 +292,36 @@ class top_recovery_track;
   // The cores' recovery ports in this cycle against the model's outputs.
   function void compare(longint cyc, virtual top_inject_if inj, int unsigned n,
                         top_recovery_model::out_t out);
+    int unsigned m;
+    m = 0;
     for (int unsigned c = 0; c < n; c++) begin
+      bit alone;
       if (!members[c]) continue;
-      if (inj.core_hold[c] !== out.hold) begin
+      // members in ascending core order: member m of the group
+      alone = out.member_hold[m];
+      m++;
+      if (inj.core_hold[c] !== (out.hold || alone)) begin
         rpt.error($sformatf(
-                  "cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d)",
+                  "cycle %0d: group %0d: hold of core %0d is %b, the model's %b (state %0d%s)",
                   cyc,
                   group,
                   c,
                   inj.core_hold[c],
-                  out.hold,
-                  out.state
+                  out.hold || alone,
+                  out.state,
+                  alone ? ", member held alone" : ""
                   ));
+      end
+      if (alone && !out.hold) begin
+        if (top_vifs::trace[c].trace[0].valid === 1'b1 ||
+            top_vifs::trace[c].trace[1].valid === 1'b1) begin
+          rpt.error($sformatf("cycle %0d: group %0d: core %0d held alone commits", cyc, group, c));
+        end
+        if (inj.core_rsp_valid[c] !== 2'b00) begin
+          rpt.error($sformatf(
+                    "cycle %0d: group %0d: core %0d held alone receives a response (fetch, data %b)",
+                    cyc, group, c, inj.core_rsp_valid[c]));
+        end
       end
       if (inj.core_clear[c] !== out.clear) begin
         rpt.error($sformatf(
