@@ -145,7 +145,7 @@ module dl_recovery_replay #(
   assign defer_take = fwd_grant && !deferred_q && defer_i && may_defer && !grp_cancel_i;
 
   dl_fifo_sync #(
-    .data_t     (logic [1:0]),
+    .data_t     (logic),
     .Depth      (Entries),
     .FallThrough(1'b0)
   ) u_order (
@@ -154,12 +154,33 @@ module dl_recovery_replay #(
     .flush_i     (1'b0),
     .push_valid_i(fwd_grant),
     .push_ready_o(order_push_ready),
-    .push_data_i ({defer_take, create}),
+    .push_data_i (create),
     .pop_valid_o (order_valid),
     .pop_ready_i (rtr_rsp_valid_i),
-    .pop_data_o  ({order_suppress, order_logged}),
+    .pop_data_o  (order_logged),
     .usage_o     (order_usage)
   );
+
+  // The router's answer to the deferred access's cancelled forwarding is not passed on: it is
+  // the response after the suppress_left_q older ones (flops, so that the late deferral has no
+  // path to the response valid).
+  logic                         suppress_pending_q;
+  logic [$clog2(Entries+1)-1:0] suppress_left_q;
+
+  assign order_suppress = suppress_pending_q && (suppress_left_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_suppress
+    if (!rst_ni) begin
+      suppress_pending_q <= 1'b0;
+      suppress_left_q    <= '0;
+    end else if (defer_take) begin
+      suppress_pending_q <= 1'b1;
+      suppress_left_q    <= order_usage - $bits(order_usage)'(rtr_rsp_valid_i);
+    end else if (suppress_pending_q && rtr_rsp_valid_i) begin
+      suppress_pending_q <= suppress_left_q != '0;
+      suppress_left_q    <= suppress_left_q - 1'b1;
+    end
+  end
 
   logic rsp_logged;
   assign rsp_logged = rtr_rsp_valid_i && order_valid && order_logged;
@@ -331,7 +352,7 @@ module dl_recovery_replay #(
   assign rsp_commit_o   = rsp_logged || replay_commit_q;
 
   logic unused_order;
-  assign unused_order = ^{order_push_ready, order_usage};
+  assign unused_order = order_push_ready;
 
 `ifndef SYNTHESIS
   // The order FIFO never overflows: one access per cycle, one response per grant.
@@ -371,6 +392,10 @@ module dl_recovery_replay #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    deferred_q && rtr_req_valid_o |-> reissue_i && !held_i)
   else $error("dl_recovery_replay: deferred access forwarded without a re-issue");
+  // A suppressed router response is the cancelled forwarding of the deferred access: unlogged.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rtr_rsp_valid_i && order_suppress |-> !order_logged)
+  else $error("dl_recovery_replay: logged response suppressed");
   // A router response never meets the deferred answer.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    deferred_answer |-> !rtr_rsp_valid_i && !replay_rsp_q)
