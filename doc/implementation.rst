@@ -221,7 +221,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
-``dl_recovery``       151,425  19,643    16,551  none                  +469.5    0       0/27576
+``dl_recovery``       154,752  20,076    16,794  none                  +488.4    0       0/27849
 ``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
 ``dl_dma``            180,665  26,907    32,121  8 fakeregfile_128x64  +846.0    0       0/36369
 ====================  =======  ========  ======  ====================  ========  ======  ========
@@ -247,11 +247,11 @@ measured by ``make BUILD=build-wq synth-dl_wq`` and ``synth-dl_fabric_slv`` on 2
 (about 3 minutes and 1 minute on the shared machine); ``dl_wq`` has two ``fakeregfile_128x64``. ``dl_wq``'s worst path is a push from
 its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-register path,
 the dispatch decision into the weighted round-robin state, has 1,349.3 ps. ``dl_recovery`` was
-measured by ``make BUILD=build-recovery synth-dl_recovery`` on 2026-12-19 (10 minutes on the
-shared machine): worst path from the ``group_mode_i``
-port through the restore fan-out's membership select to ``group_release_o``, +469.5 ps; worst
+measured by ``make BUILD=build-rectriple synth-dl_recovery`` on 2026-12-19 (about 12 minutes on
+the shared machine): worst path from the ``group_mode_i``
+port through the restore fan-out's membership select to ``group_release_o``, +488.4 ps; worst
 register-to-register path, a check beat through the beat select, a decoder and the count of
-uncorrectable words into UNCORR_COUNT's saturating adder, +641.7 ps (35 levels). Most of its cells
+uncorrectable words into UNCORR_COUNT's saturating adder, +699.0 ps (35 levels). Most of its cells
 are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and
 16 check decoders each).
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the

@@ -653,29 +653,14 @@ flow-offload: rec_pair_out, rec_pair_rf, rec_pair_pipe, rec_triple_out, rec_trip
 rec_triple_pipe, rec_pair_backup(_s2), rec_triple_backup(_s2), rec_second_fault, rec_lrsc,
 rec_fetch_diverge, rec_wq_pop, rec_pair_indep, rec_latency_pair, rec_latency_triple,
 sl_mode_switch_triple, sl_mode_switch_pair, upset_triple, upset_pair; at board-mgmt the ``_bm``
-tests of the same file and upset_triple_bm, upset_pair_bm (results in *Known issues*).
+tests of the same file and upset_triple_bm, upset_pair_bm: all pass except rec_wq_pop_triple_bm
+(*Known issues*, Failing tests).
 ``make perf_top_recovery``: dual 24 cycles worst and mean over 8 recoveries, triple 26 worst, mean
 24.2 over 8 (one recovery whose main slot was granted an uncached access in the mismatch cycle
 takes the deferral's two cycles).
 
-``make BUILD=build-recovery synth-dl_recovery`` (flow-offload, slow corner, before placement):
-151,425 cells, 19,643 um2, 16,551 flip-flops, worst setup slack +469.5 ps at 2.5 ns (input
-``group_mode_i`` to ``group_release_o``), worst register-to-register slack +641.7 ps (a check
-beat through a decoder and the uncorrectable-word count into UNCORR_COUNT), no failing
-endpoint (*Implementation*, Results). The existing top-level tests were run; those
-that expected a mismatching group to stay held, or a triple to run on with an outvoted member,
-now see it recovered (*Known issues*).
-
-Outside the repository, the upset tests were run with a change that rewinds the Spike
-comparison of the recovered group to the restored PC when the restore starts: at both presets,
-after a pair mismatch (upset of the helper's backup next PC) and after a triple's outvote
-(upset of the main core's request; at flow-offload also a register-file upset of a triple
-member, re-synchronized the same way), every member re-executed from the restored PC and
-matched Spike's trace to the end of its program, and the memory images matched (the only
-errors left in those runs are the tests' redundancy-unit model, which expects no recovery hold
-and no rollback; last run on the merged tree with the event unit, DMA and split-lock state
-machines). In the same
-runs with ``+trace_fetch`` (board-mgmt, core report registered, no access outstanding at the
-mismatch), the first fetch at the restored PC left the main slot 24 cycles after a pair
-mismatch and 25 cycles after a triple's outvote; these are observations, not a measurement by a
-make target.
+``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
+with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794
+flip-flops, worst setup slack +488.4 ps at 2.5 ns (input ``group_mode_i`` to ``group_release_o``,
+12 levels), worst register-to-register slack +699.0 ps (a check beat through a decoder into
+UNCORR_COUNT), no failing endpoint (*Implementation*, Results).
