@@ -149,14 +149,15 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns) | >= 0 ps | dl_core -156.7, dl_spm -203.5 and dl_data_router -28.8 (both against the grant-loop budgets); twelve others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
-| setup slack at the slow corner before placement, the cluster as one design (the RTL before the work queues, event unit, DMA, debug and recovery were wired) | >= 0 ps | -870.3 (clk_core; 6,024 failing endpoints, all on the scratchpad grant into the cores' stall logic); clk_fabric +981.5 | `make synth-dl_cluster` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop against its arrival budgets) | >= 0 ps | dl_spm -203.5, dl_data_router -28.8; dl_core +21.5 and fourteen others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, the cluster as one design (every unit wired; RTL before the grant-loop changes) | >= 0 ps | -1,300.5 on the grant loop (clk_core; 13,900 failing endpoints; -241,139.6 through the unbuffered reset net into two clock-gate enables, since taken from a flop); clk_fabric +745.7 | `make synth-dl_cluster` |
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
 (`make synth-<unit>`, `make synth-dl_cluster`); the clock targets (clk_core 400 MHz, clk_fabric
-500 MHz) are not yet met and no layout has been run (`doc/known_issues.rst`). The unit figures
-of `dl_core` and `dl_spm` predate their last timing changes (registered backup report,
-registered class weights), which have not been re-synthesized alone.
+500 MHz) are not yet met and no layout has been run (`doc/known_issues.rst`). The cluster has
+not been re-timed since the grant-loop changes; their unit figures against the loop's budgets
+add up to about zero slack, an estimate (`doc/implementation.rst`, The grant loop after the
+second run).
 
 ## Documents
 
