@@ -319,7 +319,7 @@ class top_recovery_track;
         end
         if (inj.core_rsp_valid[c] !== 2'b00) begin
           rpt.error($sformatf(
-                    "cycle %0d: group %0d: core %0d held alone receives a response (fetch, data %b)",
+                    "cycle %0d: group %0d: core %0d held alone gets a response (fetch, data %b)",
                     cyc, group, c, inj.core_rsp_valid[c]));
         end
       end
