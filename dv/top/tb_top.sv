@@ -239,6 +239,8 @@ module tb_top #(
               1: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].addr ^= 32'(1) << inj.pipe_bit;
               default: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].wdata ^= 32'(1) << inj.pipe_bit;
             endcase
+            // the core's data request register keeps its copy of the access
+            u_dut.gen_slot[c].u_core.u_lsu.shadow_upset = 1'b1;
             inj.pipe_cycle  = ctrl.cycle;
             inj.pipe_req[c] = 1'b0;
             inj.pipe_done   = 1'b1;

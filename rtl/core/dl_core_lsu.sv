@@ -277,6 +277,11 @@ module dl_core_lsu
   a_loaded_access_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mem_stall_o && need_send |-> granted);
   // The request register holds the request of the current state, or nothing after a hold.
+  // It duplicates fields of EX/MEM: a fault-injection bench that upsets one copy (as a
+  // single-event upset would) sets shadow_upset, and the equality check stands down for the
+  // rest of the run.
+  bit shadow_upset;
+  initial shadow_upset = 1'b0;
   req_reg_t       req_now;
   logic           held_q;
   logic     [1:0] wb_sent_now;
@@ -296,7 +301,8 @@ module dl_core_lsu
     end
   end
   a_req_register :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_q |-> (req_q == req_now));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || shadow_upset)
+      !held_q |-> (req_q == req_now));
   a_req_after_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> (req_q == '0));
   a_no_rsp_when_idle :
