@@ -673,7 +673,6 @@ class top_group_base extends top_test_base;
     dl_hmr_pkg::core_out_t want;
     dl_hmr_pkg::core_out_t got;
     bit                    full;
-    bit                    req;
     bit                    block_all;
     bit                    block_req;
     bit                    rec_kill;
@@ -683,11 +682,14 @@ class top_group_base extends top_test_base;
     b    = inj.core_out[pair_member(k, 1)];
     got  = inj.slot_out[s];
     full = a !== b;
-    req  = {a.data_req_valid, a.data_req} !== {b.data_req_valid, b.data_req};
     if (full) mismatch_cycles++;
+    // A request whose copies differ leaves and is cancelled by the full check in its grant
+    // cycle; the slot's valid is the AND of the copies' valids (redundancy unit document, Mode
+    // decode); a held pair presents none.
     block_all = full || held[k] || rmodel.hold_now(k);
-    block_req = req || held[k] || rmodel.hold_now(k);
+    block_req = held[k] || rmodel.hold_now(k);
     want = a;
+    want.data_req_valid = a.data_req_valid && b.data_req_valid;
     if (block_all) begin
       want.fetch_req_valid   = 1'b0;
       want.fetch_kill        = 1'b0;
@@ -721,8 +723,7 @@ class top_group_base extends top_test_base;
       end
     end
     if (block_req && got.data_req_valid) begin
-      grpt.error($sformatf("cycle %0d: pair %0d data request left with differing copies", cyc,
-                           k));
+      grpt.error($sformatf("cycle %0d: held pair %0d presents a data request", cyc, k));
     end
     // the members' hold is compared with the recovery controller model (step_recovery)
     cyc_mismatch[k] = full;

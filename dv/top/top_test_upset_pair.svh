@@ -67,14 +67,11 @@ class top_test_upset_pair extends top_group_base;
                            events[0].code, events[0].core, events[0].group, events[0].cycle,
                            CodeDual, main, k, t_up));
     end
-    // in the mismatch cycle the presented request was cancelled (full) or withheld (req)
-    if (field == "req") begin
-      grpt.check(!ev_slot_valid[k], "mismatch cycle: the data request left the main slot");
-    end else begin
-      grpt.check(ev_slot_valid[k] && ev_slot_cancel[k],
-                 $sformatf("mismatch cycle: data request valid %b cancel %b, expected 1 1",
-                           ev_slot_valid[k], ev_slot_cancel[k]));
-    end
+    // in the mismatch cycle the presented request left and was cancelled, whichever field
+    // differed (the request too: the full check cancels it)
+    grpt.check(ev_slot_valid[k] && ev_slot_cancel[k],
+               $sformatf("mismatch cycle: data request valid %b cancel %b, expected 1 1",
+                         ev_slot_valid[k], ev_slot_cancel[k]));
     grpt.check(!held[k], $sformatf("pair %0d still held in the model", k));
     check_log(events);
     clear_faults();
