@@ -107,20 +107,6 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-top_rec_wq_pop_triple_bm        Fails since the recovery unit holds an outvoted triple member
-                                alone and quiesces the majority during its check (it passed
-                                before): at each of the three recoveries with the group's pop
-                                parked, the test bench finds one access fewer left the slot
-                                than Spike's memory instructions before the rollback point (-1
-                                and -2 in the inferred replay log; 340 accesses against Spike's
-                                343 at the end); commits and memory otherwise match. Not
-                                analysed to the end. The likely place: the drain now withdraws
-                                the parked pop while the majority still runs quiesced, so the
-                                majority takes the retry value and runs on before the
-                                rollback, where the held group used to drop it; withdrawing
-                                only once the group is held (as before) would restore the old
-                                order at the cost of the drain's length in this case (an access
-                                outstanding at the mismatch). Not tried.
 top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the test applies
                                 there too (the requirements measure them at flow-offload):
                                 independent to triple 453 cycles (target 450), back 225

@@ -214,7 +214,10 @@ again.
 
 Once the replay pointer reaches the tail, requests are forwarded and logged again. A withdrawn
 blocking read's retry value (``RegRetryValue``) is an ordinary logged response; the re-executed
-load receives it and software re-issues the read.
+load receives it and software re-issues the read. A quiesced majority receives the retry value
+before the rollback and may commit the load and run on to its re-issue (which waits
+ungranted); the rollback takes those commits back, and the re-executed load is answered from
+the log with the same value, so the read still leaves the group once.
 
 So no store, AMO, SC, work-queue pop, claim or clear-on-read is performed twice: every access
 performed before the rollback point has its instruction in the restored state, every one after
@@ -653,8 +656,11 @@ flow-offload: rec_pair_out, rec_pair_rf, rec_pair_pipe, rec_triple_out, rec_trip
 rec_triple_pipe, rec_pair_backup(_s2), rec_triple_backup(_s2), rec_second_fault, rec_lrsc,
 rec_fetch_diverge, rec_wq_pop, rec_pair_indep, rec_latency_pair, rec_latency_triple,
 sl_mode_switch_triple, sl_mode_switch_pair, upset_triple, upset_pair; at board-mgmt the ``_bm``
-tests of the same file and upset_triple_bm, upset_pair_bm: all pass except rec_wq_pop_triple_bm
-(*Known issues*, Failing tests).
+tests of the same file and upset_triple_bm, upset_pair_bm: all pass. In rec_wq_pop_triple_bm the
+quiesced majority commits its load of the retry value before each of the three rollbacks
+(above); the test bench's count of the accesses that left the slot takes back, at a rollback,
+the memory commits outside Spike's trace made after the rollback point, and finds one log entry
+(the pop) at each release.
 ``make perf_top_recovery``: dual 24 cycles worst and mean over 8 recoveries, triple 26 worst, mean
 24.2 over 8 (one recovery whose main slot was granted an uncached access in the mismatch cycle
 takes the deferral's two cycles).

@@ -80,7 +80,6 @@ Corner cases
 corner case (requirements, Verification)                    test
 ==========================================================  ==================================
 A fault arrives while a queue pop is outstanding            rec_wq_pop, rec_wq_pop_triple_bm
-                                                            (expected failures: Known issues)
 A second fault hits the same group during recovery          rec_second_fault,
                                                             rec_second_fault_triple_bm,
                                                             rec_restart_limit_bm
@@ -409,7 +408,10 @@ Fault while a queue pop is parked                      rec_wq_pop, rec_wq_pop_tr
                                                        drain withdraws the pop (retry value),
                                                        the replay answers it, software pops
                                                        again; QPOPPED equals the pushes,
-                                                       every descriptor stored once, in order
+                                                       every descriptor stored once, in order;
+                                                       in the triple the quiesced majority
+                                                       commits the retry before the rollback,
+                                                       which the accesses' count takes back
 Split-lock entry and exit at run time with sw/boot.S   sl_mode_switch_triple,
 and sw/split_lock.S: helper interrupt, save, SP        sl_mode_switch_pair,
 registers, lock, restore from the backup set, exit,    sl_mode_switch_triple_bm:

@@ -95,9 +95,6 @@ $(eval $(call top_test,rec_wq_pop,0,+test=rec_wq_pop +seed=171 +rec_kind=pair \
   +rec_upsets=4,rec_wqpop))
 $(eval $(call top_test,rec_wq_pop_triple_bm,1,+test=rec_wq_pop +seed=172 +rec_kind=triple \
   +rec_upsets=3,rec_wqpop))
-# The triple with a parked pop (doc/known_issues.rst): the test bench's count of the accesses
-# that left the slot falls one short of Spike's per recovery since the quiesce.
-XFAIL += top_rec_wq_pop_triple_bm
 
 # ---------------------------------------------------------------------------------------------
 # Split-lock at run time (the split-lock state machines of dl_hmr with sw/boot.S and

@@ -36,8 +36,11 @@ class top_core_monitor;
   logic                  [31:0]  sc_pc;
   bit                            sc_fail_expected;
   int unsigned                   sc_failed;
-  // memory instructions among the commits outside Spike's trace (the scoreboard's skip range)
+  // memory instructions among the commits outside Spike's trace (the scoreboard's skip range),
+  // and the cycle of each: a rollback takes back those committed after its rollback point (a
+  // quiesced triple's majority runs on until its clear, rapid recovery document)
   int unsigned                   skipped_mem;
+  longint                        skipped_mem_cycle[$];
   int                            first_bad;
   string                         first_bad_what;
 
@@ -67,6 +70,7 @@ class top_core_monitor;
     sc_fail_expected = 1'b0;
     sc_failed = 0;
     skipped_mem = 0;
+    skipped_mem_cycle.delete();
     done    = 1'b0;
     retired = 0;
     masked  = 0;
@@ -103,8 +107,11 @@ class top_core_monitor;
       if (log_fd != 0) $fdisplay(log_fd, "%s", rec.to_spike());
       if (done) continue;
       if (!rec.trap) retired++;
-      if (!rec.trap && (rec.pc >= sb.skip_lo) && (rec.pc < sb.skip_hi) && is_mem_insn(rec.insn))
+      if (!rec.trap && (rec.pc >= sb.skip_lo) && (rec.pc < sb.skip_hi) &&
+          is_mem_insn(rec.insn)) begin
         skipped_mem++;
+        skipped_mem_cycle.push_back(ctrl.cycle);
+      end
       if (rec.mem_we && !rec.trap && (rec.mem_addr == shared) && is_shared_amoadd(rec) &&
           (sb.index < sb.expected.size()) && sb.expected[sb.index].mem_we &&
           (sb.expected[sb.index].mem_addr == shared)) begin
@@ -153,8 +160,9 @@ class top_core_monitor;
   endfunction
 
   // Re-execution from Spike's record to_index on (a rollback to the state after the commits
-  // before it): the comparison, the retired count and the exit detection go back with it.
-  function void rollback(int unsigned to_index);
+  // before it, those of cycles up to point_cycle): the comparison, the retired count, the exit
+  // detection and the memory commits outside Spike's trace after point_cycle go back with it.
+  function void rollback(int unsigned to_index, longint point_cycle);
     int unsigned undone;
     if (first_bad >= 0 && first_bad < to_index) begin
       rpt.error($sformatf("core%0d: commit %0d differs from Spike and was not rolled back: %s",
@@ -169,6 +177,10 @@ class top_core_monitor;
     retired = (retired > undone) ? retired - undone : 0;
     sb.rewind(to_index);
     while (idx_cycle.size() > to_index) void'(idx_cycle.pop_back());
+    while (skipped_mem_cycle.size() > 0 && skipped_mem_cycle[$] > point_cycle) begin
+      void'(skipped_mem_cycle.pop_back());
+      skipped_mem--;
+    end
     done = 1'b0;
     rollbacks++;
     if (log_fd != 0) begin

@@ -556,13 +556,15 @@ class top_group_base extends top_test_base;
     end else begin
       held[k] = 1'b0;
     end
-    rtrack[k].set_log(acc_left[rtrack[k].main_core], env.mon[rtrack[k].main_core]);
+    // the monitors first: the log's count takes their memory commits outside Spike's trace up
+    // to the rollback point only
     for (int unsigned c = 0; c < n; c++) begin
       if (!rtrack[k].members[c]) continue;
-      env.mon[c].rollback(rtrack[k].rollback_idx);
+      env.mon[c].rollback(rtrack[k].rollback_idx, rtrack[k].rollback_cycle);
       free_from[c] = -1;
       ends[c]      = 1'b1;
     end
+    rtrack[k].set_log(acc_left[rtrack[k].main_core], env.mon[rtrack[k].main_core]);
     after_release(k);
   endfunction
 

@@ -43,6 +43,7 @@ class top_recovery_track;
   logic [31:0] skip_hi;
   longint t_mismatch;
   int unsigned rollback_idx;
+  longint rollback_cycle;  // the last cycle whose commits the rollback point holds
   logic [31:0] want_regs[32];
   logic [31:0] want_pc;
   // restore seen since the last clear
@@ -154,7 +155,8 @@ class top_recovery_track;
     this.members   = members;
     active         = 1'b1;
     t_mismatch     = cyc;
-    rollback_idx   = mon.index_at(cyc - (registered_report ? 2 : 1));
+    rollback_cycle = cyc - (registered_report ? 2 : 1);
+    rollback_idx   = mon.index_at(rollback_cycle);
     skip_lo        = mon.sb.skip_lo;
     skip_hi        = mon.sb.skip_hi;
     spike_regs(mon.sb, rollback_idx, want_regs);
