@@ -650,19 +650,18 @@ a full log holds the fifth access ungranted until a retire has been written; a g
 while it replays gets its interrupts back until the replay ends. Not covered by it: the watchdog,
 two members differing during a sequence, helper cores' invalid words, group slots other than 0.
 
-At the top level (test plan, *Rapid recovery and split-lock*; ``dv/top/tests_recovery.mk``,
-against the recovery model), on this unit's branch with the verification branch merged, at
-flow-offload: rec_pair_out, rec_pair_rf, rec_pair_pipe, rec_triple_out, rec_triple_rf,
-rec_triple_pipe, rec_pair_backup(_s2), rec_triple_backup(_s2), rec_second_fault, rec_lrsc,
-rec_fetch_diverge, rec_wq_pop, rec_pair_indep, rec_latency_pair, rec_latency_triple,
-sl_mode_switch_triple, sl_mode_switch_pair, upset_triple, upset_pair; at board-mgmt the ``_bm``
-tests of the same file and upset_triple_bm, upset_pair_bm: all passed; on the latest base rec_triple_pipe and
-rec_lrsc_triple_bm stop on a core assertion at a pipeline upset (*Known issues*, Failing
-tests). In rec_wq_pop_triple_bm the
-quiesced majority commits its load of the retry value before each of the three rollbacks
-(above); the test bench's count of the accesses that left the slot takes back, at a rollback,
-the memory commits outside Spike's trace made after the rollback point, and finds one log entry
-(the pop) at each release.
+At the top level (test plan, *Rapid recovery and split-lock*; ``dv/top/tests_recovery.mk``, against
+the recovery model), on this unit's branch with the verification branch merged, at flow-offload:
+rec_pair_out, rec_pair_rf, rec_pair_pipe, rec_triple_out, rec_triple_rf, rec_triple_pipe,
+rec_pair_backup(_s2), rec_triple_backup(_s2), rec_second_fault, rec_lrsc, rec_fetch_diverge,
+rec_wq_pop, rec_pair_indep, rec_latency_pair, rec_latency_triple, sl_mode_switch_triple,
+sl_mode_switch_pair, upset_triple, upset_pair; at board-mgmt the ``_bm`` tests of the same file and
+upset_triple_bm, upset_pair_bm: all passed; on the latest base rec_triple_pipe and
+rec_lrsc_triple_bm stop on a core assertion at a pipeline upset (*Known issues*, Failing tests). In
+rec_wq_pop_triple_bm the quiesced majority commits its load of the retry value before each of the
+three rollbacks (above); the test bench's count of the accesses that left the slot takes back, at a
+rollback, the memory commits outside Spike's trace made after the rollback point, and finds one log
+entry (the pop) at each release.
 ``make perf_top_recovery``: dual 24 cycles worst and mean over 8 recoveries, triple 26 worst, mean
 24.2 over 8 (one recovery whose main slot was granted an uncached access in the mismatch cycle
 takes the deferral's two cycles).
