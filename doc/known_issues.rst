@@ -107,15 +107,6 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-top_rec_triple_pipe             Fails at this branch's base as well, with no change to the
-                                recovery unit: at the test's pipeline upset of triple member
-                                core 4 (field 2, cycle 611, seed 106) the core's own assertion
-                                ``a_req_register`` of ``dl_core_lsu`` (the registered data
-                                request equals the request computed the cycle before) fails
-                                in that member and stops the run. Either the upset reaches the
-                                LSU's request register, which the assertion does not allow
-                                for, or the injection is wrong; not analysed.
-top_rec_lrsc_triple_bm          As top_rec_triple_pipe: core 2, cycle 698, seed 142.
 top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the test applies
                                 there too (the requirements measure them at flow-offload):
                                 independent to triple 453 cycles (target 450), back 225

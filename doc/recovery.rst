@@ -656,8 +656,9 @@ rec_pair_out, rec_pair_rf, rec_pair_pipe, rec_triple_out, rec_triple_rf, rec_tri
 rec_pair_backup(_s2), rec_triple_backup(_s2), rec_second_fault, rec_lrsc, rec_fetch_diverge,
 rec_wq_pop, rec_pair_indep, rec_latency_pair, rec_latency_triple, sl_mode_switch_triple,
 sl_mode_switch_pair, upset_triple, upset_pair; at board-mgmt the ``_bm`` tests of the same file and
-upset_triple_bm, upset_pair_bm: all passed; on the latest base rec_triple_pipe and
-rec_lrsc_triple_bm stop on a core assertion at a pipeline upset (*Known issues*, Failing tests). In
+upset_triple_bm, upset_pair_bm: all passed (rec_triple_pipe and rec_lrsc_triple_bm again after
+the top-level bench's pipeline upset also hits the core's data request register, which holds a
+copy of the access in MEM). In
 rec_wq_pop_triple_bm the quiesced majority commits its load of the retry value before each of the
 three rollbacks (above); the test bench's count of the accesses that left the slot takes back, at a
 rollback, the memory commits outside Spike's trace made after the rollback point, and finds one log
