@@ -353,8 +353,10 @@ feature                                                test and what it checks
 Recovery of a pair or a triple after an upset of a     rec_pair_out, rec_pair_rf,
 member's output bundle (one cycle), its register       rec_pair_pipe, rec_triple_out,
 file (one bit of the loop's state) or its EX/MEM       rec_triple_rf, rec_triple_pipe,
-register (result, data address or store data), six     rec_pair_mix_bm, rec_triple_mix_bm:
-to eight upsets per run on fixed seeds                 hold from the cycle after the mismatch
+register (result, data address or store data; the     rec_pair_mix_bm, rec_triple_mix_bm:
+address and store data also in the core's request      hold from the cycle after the mismatch
+register where it holds that access), six to eight
+upsets per run on fixed seeds
                                                        (a triple with one outvoted member:
                                                        that member held alone at once with
                                                        no response reaching it, the majority
