@@ -76,7 +76,7 @@ number      register        implemented fields
 0x16        ``abstractcs``  ``progbufsize`` [28:24] = 0, ``busy`` [12], ``cmderr`` [10:8]
                             (write 1 to clear), ``datacount`` [3:0] = 2
 0x17        ``command``     write only (reads 0); a write starts a command (below)
-0x18        ``abstractauto``  0 (no automatic re-execution)
+0x18        (below)         ``abstractauto``: 0 (no automatic re-execution)
 0x38        ``sbcs``        0 (no system bus access; memory goes through abstract commands)
 0x40        ``haltsum0``    bit *h* = hart *h* halted, for the existing harts
 ==========  ==============  ===================================================================

@@ -450,7 +450,7 @@ case   condition                                            effect
 5      EN = 1, target inactive, started, other requester    rejected
 6      EN = 0, target in ENTRY                              entry aborted (*Split-lock*)
 7      EN = 0, target in SYNC, or active with a recovery    exit pending (SL_STATE = EXIT): applied
-       sequence running (``rec_busy_i``, not               in the cycle after the sequence's
+       sequence running (``rec_busy_i``, not                in the cycle after the sequence's
        ``rec_held_i``)                                      release, as in case 10
 8      EN = 0, target active, not started, not held         independent from the next cycle, no
                                                             clear
@@ -520,6 +520,7 @@ unit locks once every member sleeps with nothing outstanding.* In detail:
    access) it executes WFI in a loop, reading its mode register after each wake until ACTIVE = 1
    (grouped) or SL_STATE = IDLE with ACTIVE = 0 (aborted). It may take interrupts meanwhile.
 4. Lock: in the first cycle ``t`` in which
+
    * every member ``c`` of the target has ``core_out[c].sleep = 1`` and ``core_out[c].wake = 0``,
    * every helper is SAVED,
    * every member's slot is idle: no data request valid on ``slot_out[c]`` and no data access of

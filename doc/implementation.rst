@@ -450,20 +450,21 @@ run (before the last units were wired) and second run:
 path                                                     first    second   worst start -> end
                                                          ps       ps       (second run)
 =======================================================  =======  =======  ======================
-request -> scratchpad arbiter -> grant -> core stall       -420.0   -692.3  slave-lane request
-                                                                            (crossing FIFO) ->
-                                                                            core 2 fetch buffer
-                                                                            count, 80 levels
-same, through the triple voters                            -870.3  -1292.0  split-lock
-                                                                            ``pair_active`` ->
-                                                                            core 2 fetch buffer,
-                                                                            95 levels
-data cancel (pair full check, PMP, trap) -> bank write     +124.5   +144.5  core 3 debug mode ->
-                                                                            bank write event
-L0 fetch kill through ``dl_hmr``                          +1134.2   +989.4
-bank response -> ``dl_hmr`` -> load data into the core     +681.6   +615.7  bank request register
-                                                                            -> core 3 multiplier
-backup report into ``dl_hmr``'s checks                     +765.0   +646.9
+request -> scratchpad arbiter -> grant -> core stall      -420.0   -692.3  slave-lane request
+                                                                           (crossing FIFO) ->
+                                                                           core 2 fetch buffer
+                                                                           count, 80 levels
+same, through the triple voters                           -870.3  -1292.0  split-lock
+                                                                           ``pair_active`` ->
+                                                                           core 2 fetch
+                                                                           buffer, 95 levels
+data cancel (pair full check, PMP, trap) -> bank write    +124.5   +144.5  core 3 debug mode
+                                                                           -> bank write event
+L0 fetch kill through ``dl_hmr``                         +1134.2   +989.4
+bank response -> ``dl_hmr`` -> load data into the core    +681.6   +615.7  bank request
+                                                                           register -> core 3
+                                                                           multiplier
+backup report into ``dl_hmr``'s checks                    +765.0   +646.9
 =======================================================  =======  =======  ======================
 
 In the second run the failing endpoints are, besides the grant loop (the cores' fetch buffer,

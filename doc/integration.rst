@@ -32,7 +32,7 @@ Configurations
 ==============================  =====================  =====================
 parameter                       flow-offload (main)    board-mgmt (smallest)
 ==============================  =====================  =====================
-cores                           6 (3 pairs, 2 triples)  3 (1 pair, 1 triple)
+cores                           6: 3 pairs, 2 triples  3: 1 pair, 1 triple
 scratchpad                      16 banks x 8 KiB       4 banks x 1 KiB
 L0 per core                     1 KiB                  256 B
 L1                              16 KiB, 4-way, 4 MSHR  2 KiB, 2-way, 2 MSHR

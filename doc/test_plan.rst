@@ -353,7 +353,7 @@ feature                                                test and what it checks
 Recovery of a pair or a triple after an upset of a     rec_pair_out, rec_pair_rf,
 member's output bundle (one cycle), its register       rec_pair_pipe, rec_triple_out,
 file (one bit of the loop's state) or its EX/MEM       rec_triple_rf, rec_triple_pipe,
-register (result, data address or store data; the     rec_pair_mix_bm, rec_triple_mix_bm:
+register (result, data address or store data, the      rec_pair_mix_bm, rec_triple_mix_bm:
 address and store data also in the core's request      hold from the cycle after the mismatch
 register where it holds that access), six to eight
 upsets per run on fixed seeds
@@ -453,10 +453,11 @@ Asynchronous FIFO at unrelated clock ratios both ways  common_fifo_async
 SECDED: every single-bit error corrected, sampled      common_secded
 double-bit errors detected
 Round-robin arbiter fairness and one-hot grant         common_rr_arb
-Register-target response register: ready with a       common_reg_rsp
-response waiting only when it is taken, response one
-cycle later and held until taken, write data 0, error
-flag and source, random rates, reset under traffic
+Register-target response register: ready with a        common_reg_rsp
+response waiting only when it is taken, response
+one cycle later and held until taken, write data 0,
+error flag and source, random rates, reset under
+traffic
 Spill register, zero counter, CDC handshake, RAM       common_* (see dv/common/unit.mk)
 wrappers, reset synchronizer, clock gate, credit
 counter, one-hot to binary
