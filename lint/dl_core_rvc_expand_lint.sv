@@ -1,4 +1,5 @@
-// dl_core_rvc_expand_lint: lint and elaboration top for dl_core_rvc_expand at one shipped configuration.
+// dl_core_rvc_expand_lint: lint and elaboration top for dl_core_rvc_expand at one shipped
+// configuration.
 // The unit has no configuration parameter; Preset only selects the checked configuration.
 // Every port of the unit is a port of the wrapper. No logic, no latency.
 module dl_core_rvc_expand_lint #(

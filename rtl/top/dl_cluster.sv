@@ -521,10 +521,10 @@ module dl_cluster #(
     // (sleep flop at 1) would otherwise give the core no clock edge in reset, and the reset
     // only reaches its flops through their asynchronous input (in simulation: only on a falling
     // reset edge). The term is a flop on the ungated clock, set by the reset and cleared one
-    // edge after its release, so it meets the latch's timing. A parked blocking read gates the clock like WFI (slot_clock_en). The
-    // event unit's interrupts and the debug module's halt request are masked while the main
-    // slot's replay log replays (rec_irq_mask), so that the replayed stream takes the path of
-    // the logged one.
+    // edge after its release, so it meets the latch's timing. A parked blocking read gates the
+    // clock like WFI (slot_clock_en). The event unit's interrupts and the debug module's halt
+    // request are masked while the main slot's replay log replays (rec_irq_mask), so that the
+    // replayed stream takes the path of the logged one.
     assign slot_in[c].clock_en          = slot_clock_en[c];
     assign slot_in[c].hart_id           = 32'(c);
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
