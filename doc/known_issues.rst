@@ -252,6 +252,12 @@ Weaknesses
   code's reload does not read yet. The driver has run only against the register model of
   ``dv/sw/driver_check.c``; its group functions still refuse groups whose members fetch
   (FETCH_EN), which the split-lock entry now allows for the main core's own request.
+* The slave port's read and write engines each have a lane stage of the same shape (load,
+  valid cleared by the grant, two lane requests built from the beat's address); one module
+  could serve both. The core's data request register is checked against the request of the
+  present EX/MEM state by an assertion that a verification-only flag (``shadow_upset``, set
+  by the top-level bench's pipeline upsets) turns off, since an upset of one copy breaks the
+  equality without being a design error.
 * Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine
   are left out of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad
   region holds 512 bytes).
@@ -306,14 +312,19 @@ Weaknesses
   request leaves and is cancelled by the full check in its grant cycle (no side effect, one
   ignored response, a bank cycle and a grant count), where an earlier version blocked it with a
   compare of the request fields: that compare does not fit the 200 ps the grant loop leaves the
-  unit (*Redundancy unit*, Dual mode). The fan-out's data grant and the outstanding count rely
+  unit (*Redundancy unit*, Dual mode). This reads the architecture's emission rule (no output
+  of a pair leaves in a cycle where any output differs) through its timing rule (the redundancy
+  check arrives late in MEM as a cancel of the bank write and of registered targets' commit),
+  as the data cancel of every other mismatch does. The fan-out's data grant and the outstanding count rely
   on the data port rule that a slot grants only a presented request (asserted in ``dl_hmr`` and
   ``dl_data_router``).
-* Unit-level timing budgets (30 % of the cycle at each port) do not add up along a path that
-  crosses several units in one cycle (the core's data request through the redundancy unit, the
-  data router and the scratchpad arbiter and back as a grant); no such path is timed as a whole.
-  The class weights and aging threshold, which come from cluster-control registers, are timed
-  as late inputs.
+* Unit-level timing budgets: the scratchpad grant loop has arrival budgets that add up along
+  it (``syn/constraints.sdc``); every other port keeps 30 % of the cycle, which does not add up
+  along a path that crosses several units in one cycle (a core's debug mode through the
+  redundancy unit into the recovery unit's counters, for example, -228.1 ps in the second
+  cluster run). The class weights and aging threshold, which come from cluster-control
+  registers, are timed as late inputs. ``dl_hmr``'s hold and clear outputs have no budget of
+  their own; the core's budget assumes them at 200 ps, the unit run gives 330.9 ps.
 * Run time: ``.ci/run`` on a clean clone took 2,050 s before the changes below (``make lint`` 46
   s, ``make test`` 1,899 s for 308 tests, ``make elab`` 103 s, each with ``-j8``), over the
   specification's ten-minute aim. Where it went: every test ran make two or three times and each
