@@ -234,12 +234,28 @@ module tb_top #(
         for (int s = 0; s < 2; s++) begin
           if (inj.pipe_req[c] && u_dut.gen_slot[c].u_core.u_ex.mem_valid_q[s] &&
               pipe_fits(u_dut.gen_slot[c].u_core.u_ex.mem_q[s])) begin
+            // The core's data request register holds a copy of the access in MEM (its address
+            // and store data): an upset of the access's field hits the copy that goes out too,
+            // where the register holds this access; the copies' equality check stands down.
             case (inj.pipe_field)
               0: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].result ^= 32'(1) << inj.pipe_bit;
-              1: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].addr ^= 32'(1) << inj.pipe_bit;
-              default: u_dut.gen_slot[c].u_core.u_ex.mem_q[s].wdata ^= 32'(1) << inj.pipe_bit;
+              1: begin
+                if (u_dut.gen_slot[c].u_core.u_lsu.req_q.valid &&
+                    u_dut.gen_slot[c].u_core.u_lsu.req_q.fields.addr ==
+                    u_dut.gen_slot[c].u_core.u_ex.mem_q[s].addr) begin
+                  u_dut.gen_slot[c].u_core.u_lsu.req_q.fields.addr ^= 32'(1) << inj.pipe_bit;
+                end
+                u_dut.gen_slot[c].u_core.u_ex.mem_q[s].addr ^= 32'(1) << inj.pipe_bit;
+              end
+              default: begin
+                if (u_dut.gen_slot[c].u_core.u_lsu.req_q.valid &&
+                    u_dut.gen_slot[c].u_core.u_lsu.req_q.fields.wdata ==
+                    u_dut.gen_slot[c].u_core.u_ex.mem_q[s].wdata) begin
+                  u_dut.gen_slot[c].u_core.u_lsu.req_q.fields.wdata ^= 32'(1) << inj.pipe_bit;
+                end
+                u_dut.gen_slot[c].u_core.u_ex.mem_q[s].wdata ^= 32'(1) << inj.pipe_bit;
+              end
             endcase
-            // the core's data request register keeps its copy of the access
             u_dut.gen_slot[c].u_core.u_lsu.shadow_upset = 1'b1;
             inj.pipe_cycle  = ctrl.cycle;
             inj.pipe_req[c] = 1'b0;
