@@ -325,36 +325,24 @@ Weaknesses
   cluster run). The class weights and aging threshold, which come from cluster-control
   registers, are timed as late inputs. ``dl_hmr``'s hold and clear outputs have no budget of
   their own; the core's budget assumes them at 200 ps, the unit run gives 330.9 ps.
-* Run time: ``.ci/run`` on a clean clone took 2,050 s before the changes below (``make lint`` 46
-  s, ``make test`` 1,899 s for 308 tests, ``make elab`` 103 s, each with ``-j8``), over the
-  specification's ten-minute aim. Where it went: every test ran make two or three times and each
-  reading of the make files took 3.0 s (1,755 shells computing the top-level program addresses),
-  also inside the build locks, so that the core tests and each Preset's top-level tests built
-  their programs and Spike traces one at a time; each of the scratchpad's six tests built its
-  bench again; the unit benches were compiled optimized, for minutes, while all the unit runs
-  together simulate for 94 s; the top-level bench started building only when its first test ran,
-  and compiled in two parts; ``make elab`` started its longest job (the cluster, 87 s) last. In a
-  top-level run the design's evaluation takes 78 % of the time, the test bench classes 5 %, the
-  C++ models over DPI 1 %; no trace is written. Changed: one reading of the make files takes 0.06
-  s; programs build under a lock per program (or program set), the benches under their own, each
+* Run time: ``.ci/run`` on a clean clone of the landing took 342 s on this 8-core machine with
+  nothing else running (``make test`` 340 s for 311 tests, 310 passing and one listed failure;
+  ``make lint`` 238 s and ``make elab`` 264 s beside it, at the lowest priority), within the
+  specification's ten-minute aim; before this change 2,050 s (lint 46 s, test 1,899 s for 308
+  tests, elab 103 s, one after the other). Where the time had gone: every test ran make two or
+  three times and each reading of the make files took 3.0 s (1,755 shells computing the
+  top-level program addresses), also inside the build locks, so that the core tests and each
+  Preset's top-level tests built their programs and Spike traces one at a time; each of the
+  scratchpad's six tests built its bench again; the unit benches were compiled optimized, for
+  minutes, while all the unit runs together simulate for 94 s; the top-level bench started
+  building only when its first test ran. Changed: one reading of the make files takes 0.06 s;
+  programs build under a lock per program (or program set), the benches under their own, each
   shared bench as a job of its own at the start of ``make test``; the unit benches compile at
-  ``-O0`` (dl_recovery's: 47 s of processor time against 191 s at ``-Os``), the top-level and DMA
-  benches at ``-O2`` with their run-once code at ``-O0``, the top-level one in four parts; the
-  top-level tests run after the unit tests, the longest first; ``.ci/run`` runs ``make lint`` and
-  ``make elab`` beside ``make test`` at the lowest priority, the cluster's jobs first. Measured
-  after the changes: ``nice -n 10 make -j4 test`` from an empty build folder, on this 8-core
-  machine while other work kept its load at about 23 (wall times several times an idle machine's):
-  4,460 s, 4,500 s of processor time (19 shared bench builds 1,581 s, of which the top-level
-  benches 489 s and 348 s; 184 unit tests 1,264 s; 124 top-level tests 1,653 s), 299 passing and
-  the same 9 listed failures; the longest runs are two listed failures that end at the
-  200,000-cycle watchdog (``top_debug_held`` 164 s, ``top_sl_barrier_dma`` 138 s of processor
-  time) and ``top_matmul`` (97 s). Not measured: ``.ci/run`` itself, and ``make test`` with
-  ``-j8`` on an idle machine, estimated at 6 to 8 minutes (the processor time above over eight
-  jobs is 560 s, and less without the load; the critical path is the flow-offload bench's build,
-  about 2.5 minutes, then ``top_matmul``), with ``make lint`` and ``make elab`` mostly hidden
-  beside it. What remains: the top-level runs themselves (design evaluation), the two
-  watchdog-bound failing tests, and the unit benches' runs at ``-O0`` (``core_matmul`` 39 s of
-  processor time).
+  ``-O0``, the top-level and DMA benches at ``-O2`` with their run-once code at ``-O0``, the
+  top-level one in four parts; the top-level tests run after the unit tests, the longest first.
+  The flow-offload top-level bench's build (179 s) and then ``top_matmul`` (54 s) are the
+  critical path. The tests and their builds took 2,406 s of processor time in that run, so a
+  machine with two cores would not run ``make test`` in ten minutes.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing

@@ -111,9 +111,9 @@ make lint test elab
 - `make test`: self-checking unit and top-level tests on fixed seeds with random initial state
   and assertions on (core programs compared with Spike's commit traces, host accesses with the
   C++ cluster model over DPI); prints one line per test and `N passed, N failed`.
-  Run time: 4,500 s of processor time for the 308 tests and their builds, estimated at 6 to
-  8 minutes with `-j8` on an idle 8-core machine (measured and estimated in
-  `doc/known_issues.rst`, Weaknesses, run time); `make -jN test` runs N jobs.
+  Run time: `.ci/run` took 342 s on an idle 8-core machine (`make test` 340 s for 311 tests,
+  2,406 s of processor time; lint and elab beside it; `doc/known_issues.rst`, Weaknesses, run
+  time); `make -jN test` runs N jobs.
 - `make elab`: Yosys elaboration of every unit at both configurations; fails on a latch (other
   than the clock gate's), a combinational loop, an undriven or a multiply driven net.
 - `make synth`: synthesis and timing of the main configuration's units on ASAP7 (outside CI,
