@@ -881,8 +881,8 @@ inputs tied to 0 in the cluster), on this branch after its last merge of main:
 * Top-level, both presets: ``test_top_smoke``, ``test_top_group_pairs``,
   ``test_top_group_triples``, ``test_top_upset_pair``, ``test_top_upset_triple`` pass with the
   mode-register expectations extended by ACTIVE (and the fault-log MEMBERS field).
-  ``test_top_hmr_modes`` (and ``_bm``) fails only in its started-rule step, which expects the
-  host's split of a running pair to be rejected; it is now a split-lock exit (*Known issues*).
+  ``test_top_hmr_modes`` (and ``_bm``) passes with the model's mode-request cases 1 to 11
+  (the host's split of a running pair is a split-lock exit).
 * On a local merge with the recovery unit's and the verification branches (not in this
   branch): ``test_top_sl_mode_switch_triple``, ``_pair`` and ``_triple_bm`` ran the entry, the
   lock sequence, the section and the exit end to end with every core's exit value and the
