@@ -675,7 +675,7 @@ voter flags, fault events           compare and OR trees ending in the fault log
 Measured on the scratchpad grant loop (``make synth-dl_hmr``, flow-offload, slow corner, no
 wires; the through delays by ``syn/paths_dl_hmr.tcl``, which the timing step sources: the worst
 path from the named input bits to the named output bits, its arrival less the input delay;
-report ``build-hmrpath/syn/dl_hmr/report.txt`` of the branch's run on 2026-12-19):
+report ``build-hmrpath/syn/dl_hmr/report.txt`` of that run on 2026-12-19):
 
 =========================================  ===========  =============  ======================
 path                                       budget       before         now
@@ -868,7 +868,7 @@ member's commits equal to Spike's trace of the main core's program, and one upse
 (``FaultDualMismatch``).
 
 With the split-lock state machines, the SP registers and the recovery-unit inputs (recovery
-inputs tied to 0 in the cluster), on this branch after its last merge of main:
+inputs tied to 0 in the cluster at the time):
 
 * ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1
   elab-dl_hmr_lint.0 elab-dl_hmr_lint.1 elab-dl_cluster_lint.0 elab-dl_cluster_lint.1

@@ -243,9 +243,8 @@ Weaknesses
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
-* Software: ``sw/boot.S`` and ``sw/split_lock.S`` have run on the RTL only on a local merge
-  with the recovery unit's and the verification branches (*Software*); in this branch test
-  ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
+* Software: ``sw/boot.S`` and ``sw/split_lock.S`` run on the RTL in the split-lock tests
+  (``top_sl_*``); test ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
   event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper
   whose PMP configuration differs from its main core's comes back with the main core's. The
   software re-synchronization of a triple (recovery unit) saves a larger frame that the boot

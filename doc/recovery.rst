@@ -651,7 +651,7 @@ while it replays gets its interrupts back until the replay ends. Not covered by 
 two members differing during a sequence, helper cores' invalid words, group slots other than 0.
 
 At the top level (test plan, *Rapid recovery and split-lock*; ``dv/top/tests_recovery.mk``, against
-the recovery model), on this unit's branch with the verification branch merged, at flow-offload:
+the recovery model), at flow-offload:
 rec_pair_out, rec_pair_rf, rec_pair_pipe, rec_triple_out, rec_triple_rf, rec_triple_pipe,
 rec_pair_backup(_s2), rec_triple_backup(_s2), rec_second_fault, rec_lrsc, rec_fetch_diverge,
 rec_wq_pop, rec_pair_indep, rec_latency_pair, rec_latency_triple, sl_mode_switch_triple,
