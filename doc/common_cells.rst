@@ -847,7 +847,8 @@ Function
   every request from its own registers one cycle after taking it: cluster control, the
   redundancy unit's and the recovery unit's register pages. The target decodes the request and
   gives the read data and whether the offset exists in the accepting cycle; the cell holds the
-  response until it is taken.
+  response until it is taken. The scratchpad's counter page uses it with ``ReadyWhileTaken =
+  0``.
 
 Parameters
 
@@ -857,6 +858,10 @@ Parameters
   ``rsp_t``     type  ``dl_pkg::dl_reg_rsp_t``  response type, with fields ``rdata`` (32
                                                 bits), ``err`` and ``src``
   ``SrcBits``   int   ``dl_pkg::RegSrcBits``    width of ``src``, >= 1, equal to ``rsp_t``'s
+  ``ReadyWh``   bit   1                         ``ReadyWhileTaken``: 1, a request is taken in
+  ``ileTaken``                                  the cycle in which the waiting response is
+                                                taken; 0, only while no response waits
+                                                (``req_ready_o`` registered)
   ============  ====  ========================  ==============================================
 
 Ports
@@ -869,7 +874,8 @@ Ports
   ``req_valid_i``   in   1         request valid
   ``req_we_i``      in   1         the request is a write
   ``req_src_i``     in   SrcBits   the request's source, returned in the response
-  ``req_ready_o``   out  1         no response waits, or the waiting one is taken now
+  ``req_ready_o``   out  1         no response waits, or (``ReadyWhileTaken``) the waiting
+                                   one is taken now
   ``accept_o``      out  1         ``req_valid_i && req_ready_o``: the target's writes take
                                    effect in this cycle
   ``read_data_i``   in   32        the accepted request's read data
@@ -883,9 +889,10 @@ Ports
 Behaviour and latency
   A request taken at edge *t* has its response valid in cycle *t + 1*; it holds, unchanged, until
   ``rsp_ready_i``. One response is in flight; with ``rsp_ready_i`` high the target takes a
-  request in every cycle. Exception to the general rules: ``req_ready_o`` depends on
-  ``rsp_ready_i`` in the same cycle (one gate), so a waiting response taken in a cycle frees
-  the stage for a request in the same cycle. A write to a read-only register is not an error:
+  request in every cycle (``ReadyWhileTaken = 1``) or every second cycle (0). Exception to the
+  general rules with ``ReadyWhileTaken = 1``: ``req_ready_o`` depends on ``rsp_ready_i`` in the
+  same cycle (one gate), so a waiting response taken in a cycle frees the stage for a request
+  in the same cycle. A write to a read-only register is not an error:
   ``read_ok_i`` says only whether the offset exists.
 
 Assertions

@@ -453,11 +453,11 @@ Asynchronous FIFO at unrelated clock ratios both ways  common_fifo_async
 SECDED: every single-bit error corrected, sampled      common_secded
 double-bit errors detected
 Round-robin arbiter fairness and one-hot grant         common_rr_arb
-Register-target response register: ready with a        common_reg_rsp
-response waiting only when it is taken, response
-one cycle later and held until taken, write data 0,
-error flag and source, random rates, reset under
-traffic
+Register-target response register (both settings of    common_reg_rsp
+ReadyWhileTaken): ready with a response waiting only
+when it is taken (or never), response one cycle
+later and held until taken, write data 0, error flag
+and source, random rates, reset under traffic
 Spill register, zero counter, CDC handshake, RAM       common_* (see dv/common/unit.mk)
 wrappers, reset synchronizer, clock gate, credit
 counter, one-hot to binary

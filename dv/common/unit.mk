@@ -16,6 +16,7 @@ COMMON_BENCH_rr_arb         := dv/common/dl_rr_arb_bench.sv
 COMMON_BENCH_spill_reg      := dv/common/dl_spill_reg_bench.sv
 COMMON_BENCH_lzc            := dv/common/dl_lzc_bench.sv
 COMMON_BENCH_credit_counter := dv/common/dl_credit_counter_bench.sv
+COMMON_BENCH_reg_rsp        := dv/common/dl_reg_rsp_bench.sv
 COMMON_BENCH_ram_1p         := dv/common/dl_ram_1p_bench.sv
 COMMON_BENCH_ram_1r1w       := dv/common/dl_ram_1r1w_bench.sv
 

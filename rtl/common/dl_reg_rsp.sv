@@ -4,12 +4,16 @@
 // write), the error flag !read_ok_i and the request's source. The target decodes the request
 // itself and gives read_data_i and read_ok_i in the accepting cycle (accept_o), in which its
 // writes take effect.
-// Latency: the response one cycle after acceptance; one response in flight.
+// Latency: the response one cycle after acceptance; one response in flight. With
+// ReadyWhileTaken = 0 a request is taken only while no response waits (req_ready_o from the
+// register alone), so back-to-back requests take two cycles each.
 // Handshakes: req_valid_i/req_ready_o and rsp_valid_o/rsp_ready_i (valid/ready; a response
 // holds, unchanged, until it is taken). rsp_t needs the fields rdata, err and src.
 module dl_reg_rsp #(
-  parameter type         rsp_t   = dl_pkg::dl_reg_rsp_t,
-  parameter int unsigned SrcBits = dl_pkg::RegSrcBits
+  parameter type         rsp_t           = dl_pkg::dl_reg_rsp_t,
+  parameter int unsigned SrcBits         = dl_pkg::RegSrcBits,
+  // 1: a request is taken in the cycle in which the waiting response is taken
+  parameter bit          ReadyWhileTaken = 1'b1
 ) (
   input  logic               clk_i,
   // disable iff in the assertions counts as a synchronous use of this reset
@@ -41,7 +45,7 @@ module dl_reg_rsp #(
   logic rsp_pending_q;
   rsp_t rsp_q;
 
-  assign req_ready_o = !rsp_pending_q || rsp_ready_i;
+  assign req_ready_o = !rsp_pending_q || (ReadyWhileTaken && rsp_ready_i);
   assign accept_o    = req_valid_i && req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid

@@ -5,9 +5,9 @@
 // population counts are added at edge t + 1. CTRL.CLEAR (write 1) zeroes the counters and drops
 // the events already registered, so after a clear written in cycle c the counters hold the
 // events of cycles c and later; CTRL.FREEZE stops counting.
-// Register port: request valid/ready, response valid/ready; one access at a time (ready while no
-// response waits), response in the cycle after acceptance, src echoed. Register map in the
-// interconnect document, section Registers.
+// Register port (dl_reg_rsp): request valid/ready, response valid/ready; one access at a time
+// (ready while no response waits), response in the cycle after acceptance, src echoed. Register
+// map in the interconnect document, section Registers.
 module dl_spm_counters #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
   parameter  type             reg_req_t = dl_pkg::dl_reg_req_t,
@@ -55,18 +55,14 @@ module dl_spm_counters #(
   // Register access decode
   // ---------------------------------------------------------------------------------------------
 
-  logic            rsp_valid_q;
-  reg_rsp_t        rsp_q;
-  logic            accept;
-  logic     [11:0] word_offset;
-  logic            hit_ctrl;
-  logic            hit_info;
-  logic            hit_cnt;
-  logic            clear;
-  logic            freeze_q;
+  logic        accept;
+  logic [11:0] word_offset;
+  logic        hit_ctrl;
+  logic        hit_info;
+  logic        hit_cnt;
+  logic        clear;
+  logic        freeze_q;
 
-  assign req_ready_o = !rsp_valid_q;
-  assign accept      = req_valid_i && req_ready_o;
   assign word_offset = {req_i.offset[11:2], 2'b00};
   assign hit_ctrl    = (word_offset == OffCtrl);
   assign hit_info    = (word_offset == OffInfo);
@@ -180,35 +176,26 @@ module dl_spm_counters #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else if (accept) begin
-      rsp_valid_q <= 1'b1;
-    end else if (rsp_ready_i) begin
-      rsp_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : proc_rsp_data
-    if (accept) begin
-      rsp_q.rdata <= req_i.we ? '0 : read_data;
-      rsp_q.err   <= !(hit_ctrl || hit_info || hit_cnt);
-      rsp_q.src   <= req_i.src;
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o       = rsp_q;
+  dl_reg_rsp #(
+    .rsp_t          (reg_rsp_t),
+    .ReadyWhileTaken(1'b0)
+  ) u_rsp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(req_valid_i),
+    .req_we_i   (req_i.we),
+    .req_src_i  (req_i.src),
+    .req_ready_o(req_ready_o),
+    .accept_o   (accept),
+    .read_data_i(read_data),
+    .read_ok_i  (hit_ctrl || hit_info || hit_cnt),
+    .rsp_valid_o(rsp_valid_o),
+    .rsp_ready_i(rsp_ready_i),
+    .rsp_o      (rsp_o)
+  );
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
-    rsp_o
-  ))
-  else $error("dl_spm_counters: response changed before it was taken");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_q |-> !accept)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> !accept)
   else $error("dl_spm_counters: second request accepted while a response waits");
 `endif
 
