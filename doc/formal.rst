@@ -40,7 +40,7 @@ Running
 -------
 
 ``make BUILD=<dir> formal`` (``dv/formal/formal.mk``, included from ``dv/formal/unit.mk``; not in
-``TESTS``, so not part of ``make test``) runs every task of every proof file one at a time in
+``TESTS``, so not part of ``make test``; ``.ci/run`` runs it beside ``make test``) runs every task of every proof file one at a time in
 ``<dir>/formal/<unit>_<task>/`` and prints one line per task. A task passes only when sby reports
 PASS and its model holds at least one assertion (prove) or cover (cover) statement; a failed,
 unknown, timed-out or errored task, a missing result or a missing ``sby`` fails the target.
@@ -245,4 +245,3 @@ Limits and weaknesses
 * The proofs model one clock and synchronous resets; a reset pulse between clock edges is not
   covered.
 * The sby task lines are longer than 100 columns (one ``read_slang`` call per task).
-* ``formal`` is not yet run by CI.

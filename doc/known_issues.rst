@@ -208,7 +208,7 @@ Sign-off steps not run
   budgets) and the cluster have negative setup slack (above); the cluster was timed twice, the
   second time with every unit wired but before the grant-loop changes; hold at the fast corner
   and the reset recovery and removal checks belong to ``make pnr``, which has not been run.
-* ``make formal`` (*Formal proofs*) passes its 42 tasks but is not run by CI. The urgent-wait
+* ``make formal`` (*Formal proofs*) passes its 42 tasks and runs in CI. The urgent-wait
   bound of the bank arbiter is proved with one urgent requester only; the weighted shares are
   not proved.
 

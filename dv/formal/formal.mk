@@ -2,7 +2,7 @@
 # at a time, in $(BUILD)/formal/<unit>_<task>/, and prints one line per task. A task passes only
 # when sby reports PASS (prove: every assertion proved; cover: every cover reached) and its model
 # holds at least one assertion (prove) or cover (cover) statement; failed, unknown, timed-out,
-# errored or missing results fail. Not part of `make test`: formal joins CI later.
+# errored or missing results fail. Not part of `make test`; CI runs it beside the tests (.ci/run).
 # `make formal FORMAL_UNITS=<unit>` runs one proof file. sby's own log: $(BUILD)/formal/<unit>.log.
 
 SBY          ?= sby
