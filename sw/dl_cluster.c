@@ -46,6 +46,7 @@ int dl_cluster_init(dl_cluster_t *dl, dl_read32_fn read32, dl_write32_fn write32
   dl->periph_base = periph_base;
   dl->cores = 0;
   dl->classes = 0;
+  dl->queues = 0;
   dl->pairs = 0;
   dl->triples = 0;
 
@@ -56,8 +57,9 @@ int dl_cluster_init(dl_cluster_t *dl, dl_read32_fn read32, dl_write32_fn write32
   dl->cores = DL_FIELD_GET(config0, DL_CTRL_CONFIG0_CORES_MASK, DL_CTRL_CONFIG0_CORES_SHIFT);
   dl->classes =
       DL_FIELD_GET(config0, DL_CTRL_CONFIG0_CLASSES_MASK, DL_CTRL_CONFIG0_CLASSES_SHIFT);
+  dl->queues = DL_FIELD_GET(config0, DL_CTRL_CONFIG0_QUEUES_MASK, DL_CTRL_CONFIG0_QUEUES_SHIFT);
   if (dl->cores < 3u || dl->cores > DL_MAX_CORES || dl->classes < 2u ||
-      dl->classes > DL_MAX_CLASSES) {
+      dl->classes > DL_MAX_CLASSES || dl->queues < 2u || dl->queues > DL_WQ_MAX_QUEUES) {
     return DL_ERR_ID;
   }
 
@@ -133,23 +135,26 @@ int dl_cluster_set_arbiter(const dl_cluster_t *dl, unsigned urgent_limit,
 }
 
 /* Writes the mode register at offset with EN = enable for the group of main core main_core
- * whose member cores are in members, after checking that none of them fetches (or that a
- * started group is held and being split), and reads back the outcome. Before a
- * group forms, every helper gets its main core's boot address: a core's fetch address follows
- * its boot address while it does not fetch, and the redundancy unit compares it. */
+ * whose member cores are in members, and reads back the outcome (Redundancy unit, Mode
+ * requests). A group of cores that do not fetch forms at once; before it does, every helper
+ * gets its main core's boot address (a core's fetch address follows its boot address while it
+ * does not fetch, and the redundancy unit compares it). A group of started cores forms only
+ * through the split-lock entry, which the unit accepts from the main core alone: from the
+ * slave-port view the request is refused without a write; from the core view it is written,
+ * the helpers keep their boot addresses (they boot from them at the exit), and an entry under
+ * way returns DL_PENDING. A disable is accepted from any requester (an exit, a pending exit,
+ * the split of a held group, or the abort of an entry). */
 static int set_mode(const dl_cluster_t *dl, uint32_t offset, unsigned main_core,
-                    uint32_t members, int enable, uint32_t held_mask)
+                    uint32_t members, int enable)
 {
   uint32_t mode;
   uint32_t want = enable ? DL_HMR_MODE_EN_MASK : 0u;
+  int started = (ctrl_read(dl, DL_CTRL_FETCH_EN) & members) != 0u;
 
-  /* A group whose members have started may only be split while it is held (the split clears
-   * its members); HELD reads 1 only while EN is 1. */
-  if ((ctrl_read(dl, DL_CTRL_FETCH_EN) & members) != 0u &&
-      (enable || (hmr_read(dl, offset) & held_mask) == 0u)) {
+  if (enable && started && dl->periph_base != DL_CORE_PERIPH_BASE) {
     return DL_ERR_STATE;
   }
-  if (enable) {
+  if (enable && !started) {
     uint32_t boot_addr = ctrl_read(dl, DL_CTRL_BOOT_ADDR(main_core));
     for (unsigned core = main_core + 1u; core < dl->cores; core++) {
       if ((members & (UINT32_C(1) << core)) != 0u) {
@@ -163,6 +168,14 @@ static int set_mode(const dl_cluster_t *dl, uint32_t offset, unsigned main_core,
   mode = hmr_read(dl, offset);
   if ((mode & DL_HMR_MODE_REJECTED_MASK) != 0u) {
     return DL_ERR_REJECTED;
+  }
+  if (enable && started) {
+    if ((mode & DL_HMR_MODE_ACTIVE_MASK) != 0u) {
+      return DL_OK;
+    }
+    /* ENTRY or SYNC: the helpers save their state; the caller sleeps until ACTIVE. IDLE
+     * without ACTIVE: the entry was aborted. */
+    return (mode & DL_HMR_MODE_SL_STATE_MASK) != 0u ? DL_PENDING : DL_ERR_STATE;
   }
   if ((mode & DL_HMR_MODE_EN_MASK) != want) {
     return DL_ERR_STATE;
@@ -178,7 +191,7 @@ static int pair_mode(const dl_cluster_t *dl, unsigned pair, int enable)
     return DL_ERR_ARG;
   }
   members = (UINT32_C(1) << pair) | (UINT32_C(1) << (pair + dl->pairs));
-  return set_mode(dl, DL_HMR_PAIR_MODE(pair), pair, members, enable, DL_HMR_PAIR_MODE_HELD_MASK);
+  return set_mode(dl, DL_HMR_PAIR_MODE(pair), pair, members, enable);
 }
 
 static int triple_mode(const dl_cluster_t *dl, unsigned triple, int enable)
@@ -190,8 +203,7 @@ static int triple_mode(const dl_cluster_t *dl, unsigned triple, int enable)
   }
   members = (UINT32_C(1) << triple) | (UINT32_C(1) << (triple + dl->triples)) |
             (UINT32_C(1) << (triple + 2u * dl->triples));
-  return set_mode(dl, DL_HMR_TRIPLE_MODE(triple), triple, members, enable,
-                  DL_HMR_TRIPLE_MODE_HELD_MASK);
+  return set_mode(dl, DL_HMR_TRIPLE_MODE(triple), triple, members, enable);
 }
 
 int dl_cluster_form_pair(const dl_cluster_t *dl, unsigned pair)
@@ -254,4 +266,152 @@ uint32_t dl_cluster_fault_outputs(const dl_cluster_t *dl)
 void dl_cluster_fault_clear_outputs(const dl_cluster_t *dl, uint32_t mask)
 {
   hmr_write(dl, DL_HMR_FAULT_OUT, mask);
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Work queues (Work-queue dispatcher; Registers, Work queues)                                 */
+/* ------------------------------------------------------------------------------------------ */
+
+static uint32_t wq_read(const dl_cluster_t *dl, uint32_t offset)
+{
+  return dl->read32(dl->ctx, DL_PAGE_ADDR(dl->periph_base, DL_PAGE_WQ) + offset);
+}
+
+static void wq_write(const dl_cluster_t *dl, uint32_t offset, uint32_t value)
+{
+  dl->write32(dl->ctx, DL_PAGE_ADDR(dl->periph_base, DL_PAGE_WQ) + offset, value);
+}
+
+int dl_wq_config(const dl_cluster_t *dl, unsigned queue, int enable, unsigned qos_class,
+                 unsigned weight, uint32_t affinity)
+{
+  uint32_t qcfg;
+
+  if (queue >= dl->queues || qos_class >= dl->classes || weight > 0xFFu ||
+      (affinity >> dl->cores) != 0u) {
+    return DL_ERR_ARG;
+  }
+  qcfg = wq_read(dl, DL_WQ_QCFG(queue));
+  qcfg &= ~(DL_WQ_QCFG_EN_MASK | DL_WQ_QCFG_CLASS_MASK | DL_WQ_QCFG_WEIGHT_MASK |
+            DL_WQ_QCFG_AFFINITY_MASK);
+  qcfg |= (enable ? DL_WQ_QCFG_EN_MASK : 0u) |
+          DL_FIELD_PUT((uint32_t)qos_class, DL_WQ_QCFG_CLASS_MASK, DL_WQ_QCFG_CLASS_SHIFT) |
+          DL_FIELD_PUT((uint32_t)weight, DL_WQ_QCFG_WEIGHT_MASK, DL_WQ_QCFG_WEIGHT_SHIFT) |
+          DL_FIELD_PUT(affinity, DL_WQ_QCFG_AFFINITY_MASK, DL_WQ_QCFG_AFFINITY_SHIFT);
+  wq_write(dl, DL_WQ_QCFG(queue), qcfg);
+  return DL_OK;
+}
+
+int dl_wq_set_marks(const dl_cluster_t *dl, unsigned queue, unsigned low, unsigned high,
+                    int low_irq, int high_irq)
+{
+  uint32_t qcfg;
+
+  if (queue >= dl->queues || low > 0xFFFFu || high > 0xFFFFu) {
+    return DL_ERR_ARG;
+  }
+  wq_write(dl, DL_WQ_QMARK(queue),
+           DL_FIELD_PUT((uint32_t)high, DL_WQ_QMARK_HIGH_MASK, DL_WQ_QMARK_HIGH_SHIFT) |
+               DL_FIELD_PUT((uint32_t)low, DL_WQ_QMARK_LOW_MASK, DL_WQ_QMARK_LOW_SHIFT));
+  qcfg = wq_read(dl, DL_WQ_QCFG(queue));
+  qcfg &= ~(DL_WQ_QCFG_HIGH_IE_MASK | DL_WQ_QCFG_LOW_IE_MASK);
+  qcfg |= (high_irq ? DL_WQ_QCFG_HIGH_IE_MASK : 0u) | (low_irq ? DL_WQ_QCFG_LOW_IE_MASK : 0u);
+  wq_write(dl, DL_WQ_QCFG(queue), qcfg);
+  return DL_OK;
+}
+
+int dl_wq_push(const dl_cluster_t *dl, dl_write64_fn write64, unsigned queue, uint64_t desc)
+{
+  if (dl->periph_base != DL_SLV_PERIPH_BASE || queue >= dl->queues) {
+    return DL_ERR_ARG;
+  }
+  /* One 64-bit beat with all strobes per descriptor; an error response means dropped. */
+  return write64(dl->ctx, DL_WQ_PUSH(queue), desc) == 0 ? DL_OK : DL_ERR_FULL;
+}
+
+int dl_wq_overflow(const dl_cluster_t *dl, unsigned queue)
+{
+  uint32_t bit;
+
+  if (queue >= dl->queues) {
+    return DL_ERR_ARG;
+  }
+  bit = UINT32_C(1) << queue;
+  if ((wq_read(dl, DL_WQ_OVERFLOW) & bit) == 0u) {
+    return 0;
+  }
+  wq_write(dl, DL_WQ_OVERFLOW, bit);
+  return 1;
+}
+
+unsigned dl_wq_occupancy(const dl_cluster_t *dl, unsigned queue)
+{
+  if (queue >= dl->queues) {
+    return 0;
+  }
+  return DL_FIELD_GET(wq_read(dl, DL_WQ_QSTATUS(queue)), DL_WQ_QSTATUS_OCC_MASK,
+                      DL_WQ_QSTATUS_OCC_SHIFT);
+}
+
+/* One pop read at offset of the own pop block (alias page). A low word other than the empty
+ * value is a descriptor; the empty value is a descriptor only when POP_STATUS says DESC.
+ * Returns the queue (>= 0), DL_WQ_RETRY_READ for a withdrawn blocking pop, DL_ERR_EMPTY for an
+ * empty try-pop. */
+#define DL_WQ_RETRY_READ (-100)
+
+static int pop_once(const dl_cluster_t *dl, uint32_t offset, uint64_t *desc)
+{
+  uint32_t base = DL_CORE_WQ_ALIAS;
+  uint32_t low = dl->read32(dl->ctx, base + offset);
+  uint32_t status = dl->read32(dl->ctx, base + DL_WQ_POP_STATUS);
+  uint32_t result =
+      DL_FIELD_GET(status, DL_WQ_POP_STATUS_RESULT_MASK, DL_WQ_POP_STATUS_RESULT_SHIFT);
+
+  if (low != DL_WQ_EMPTY_VALUE || result == DL_WQ_POP_RESULT_DESC) {
+    *desc = ((uint64_t)dl->read32(dl->ctx, base + DL_WQ_POP_HI) << 32) | low;
+    return (int)DL_FIELD_GET(status, DL_WQ_POP_STATUS_QUEUE_MASK, DL_WQ_POP_STATUS_QUEUE_SHIFT);
+  }
+  if (result == DL_WQ_POP_RESULT_RETRY) {
+    return DL_WQ_RETRY_READ;
+  }
+  return result == DL_WQ_POP_RESULT_EMPTY ? DL_ERR_EMPTY : DL_ERR_STATE;
+}
+
+static int pop(const dl_cluster_t *dl, uint32_t offset, uint64_t *desc)
+{
+  int r;
+
+  if (dl->periph_base != DL_CORE_PERIPH_BASE) {
+    return DL_ERR_ARG;
+  }
+  do {
+    r = pop_once(dl, offset, desc);
+  } while (r == DL_WQ_RETRY_READ);
+  return r;
+}
+
+int dl_wq_pop(const dl_cluster_t *dl, uint64_t *desc)
+{
+  return pop(dl, DL_WQ_POP, desc);
+}
+
+int dl_wq_try_pop(const dl_cluster_t *dl, uint64_t *desc)
+{
+  return pop(dl, DL_WQ_TRYPOP, desc);
+}
+
+int dl_wq_pop_queue(const dl_cluster_t *dl, unsigned queue, uint64_t *desc)
+{
+  if (queue >= dl->queues) {
+    return DL_ERR_ARG;
+  }
+  return pop(dl, DL_WQ_QPOP(queue), desc);
+}
+
+int dl_wq_try_pop_queue(const dl_cluster_t *dl, unsigned queue, uint64_t *desc)
+{
+  if (queue >= dl->queues) {
+    return DL_ERR_ARG;
+  }
+  return pop(dl, DL_WQ_QTRYPOP(queue), desc);
 }

@@ -26,13 +26,19 @@ extern "C" {
 
 typedef uint32_t (*dl_read32_fn)(void *ctx, uint32_t addr);
 typedef void (*dl_write32_fn)(void *ctx, uint32_t addr, uint32_t value);
+/* One 64-bit write with all byte strobes (the slave port's work-queue push page); returns 0 for
+ * an OK response, non-zero for an error response. */
+typedef int (*dl_write64_fn)(void *ctx, uint32_t addr, uint64_t value);
 
 enum dl_status {
   DL_OK = 0,
   DL_ERR_ID = -1,       /* a target's ID or configuration is not the expected one */
   DL_ERR_ARG = -2,      /* argument out of range for this configuration */
   DL_ERR_STATE = -3,    /* the cluster is not in a state that allows the request */
-  DL_ERR_REJECTED = -4  /* the redundancy unit rejected an overlapping group */
+  DL_ERR_REJECTED = -4, /* the redundancy unit rejected an overlapping group */
+  DL_ERR_FULL = -5,     /* a work-queue push was dropped (queue full or disabled) */
+  DL_ERR_EMPTY = -6,    /* a try-pop found no eligible descriptor */
+  DL_PENDING = 1        /* a split-lock entry is under way (the caller sleeps until ACTIVE) */
 };
 
 typedef struct {
@@ -42,6 +48,7 @@ typedef struct {
   uint32_t periph_base; /* DL_CORE_PERIPH_BASE or DL_SLV_PERIPH_BASE */
   unsigned cores;       /* from cluster control CONFIG0 */
   unsigned classes;     /* QoS classes, from CONFIG0 */
+  unsigned queues;      /* work queues, from CONFIG0 */
   unsigned pairs;       /* from the redundancy unit's CONFIG */
   unsigned triples;
 } dl_cluster_t;
@@ -77,14 +84,26 @@ int dl_cluster_set_arbiter(const dl_cluster_t *dl, unsigned urgent_limit,
                            unsigned aging_threshold);
 
 /* Form or split pair k (cores k, k + cores/2) or triple k (k, k + cores/3, k + 2 cores/3)
- * through the mode registers. Until the split-lock state machines exist, a group is formed and
- * split only while none of its cores fetches, for example after reset before FETCH_EN: the
- * functions return DL_ERR_STATE, without writing the mode register, when a member's FETCH_EN bit
- * is set. A core keeps running once started, even if its FETCH_EN bit is cleared later (only a
- * reset or a clear stops it), so the check cannot see such a core: the caller must know that
- * the members have not been started since reset. After the write the mode register is read
- * back: REJECTED gives DL_ERR_REJECTED (the group overlaps an active group of the other kind and
- * was not formed); an EN bit that does not follow the request gives DL_ERR_STATE. */
+ * through the mode registers (Redundancy unit, Mode requests), then read the register back.
+ * Forming:
+ *   - no member fetches (FETCH_EN; for example after reset, before the cores start): every
+ *     helper gets the main core's boot address, the group forms at once; DL_OK;
+ *   - a member fetches, driver in the slave-port view: DL_ERR_STATE without a write (the unit
+ *     accepts the entry of started cores from their main core only);
+ *   - a member fetches, driver in the core view: the write is a split-lock entry request; the
+ *     unit accepts it only from the main core (another requester: DL_ERR_REJECTED). Returns
+ *     DL_OK once ACTIVE, DL_PENDING while the entry runs (the caller, the main core, must then
+ *     sleep in WFI until the mode register shows ACTIVE, as dl_split_enter does, with its other
+ *     interrupts quiet, and its helpers must run split_lock.S's helper save), DL_ERR_STATE when
+ *     the entry was aborted.
+ * Splitting is accepted from any requester: independent at once for cores not started, an exit
+ * for a running group (helpers cleared: they boot from their own boot addresses and reload
+ * what split_lock.S saved, the main core goes on), the split of a held group (every member
+ * cleared), the abort of an entry. DL_OK when EN reads back 0.
+ * REJECTED in the read-back gives DL_ERR_REJECTED (for example a group that overlaps an active
+ * group of the other kind); an EN bit that does not follow the request gives DL_ERR_STATE. A
+ * core keeps running once started, even if its FETCH_EN bit is cleared later, so the check
+ * cannot see such a core: the unit then rejects the enable. */
 int dl_cluster_form_pair(const dl_cluster_t *dl, unsigned pair);
 int dl_cluster_split_pair(const dl_cluster_t *dl, unsigned pair);
 int dl_cluster_form_triple(const dl_cluster_t *dl, unsigned triple);
@@ -103,11 +122,44 @@ int dl_cluster_fault_overflow(const dl_cluster_t *dl);
 uint32_t dl_cluster_fault_outputs(const dl_cluster_t *dl);
 void dl_cluster_fault_clear_outputs(const dl_cluster_t *dl, uint32_t mask);
 
-/* Core side, split_lock.S (the hardware it serves is not built yet): the helper's state save
- * before it joins a group, called from the helper interrupt's handler. Returns 1 when the
- * helper resumes after the group split and boot.S reloaded the state, 0 when arrive() returned
- * because no group was formed. */
-int dl_split_helper_save(volatile uint32_t *sp_reg, void (*arrive)(void));
+/* Work queues (Work-queue dispatcher). Configuration from either view: dl_wq_config writes
+ * QCFG[queue]'s enable, class, weight and affinity mask (bit c: core c may pop), keeping the
+ * interrupt enables; dl_wq_set_marks writes QMARK[queue] and the two interrupt enables;
+ * dl_wq_overflow returns 1 and clears the queue's sticky OVERFLOW flag when a push was dropped
+ * on a full queue, else 0; dl_wq_occupancy reads the queue's occupancy (0 for an absent
+ * queue). */
+int dl_wq_config(const dl_cluster_t *dl, unsigned queue, int enable, unsigned qos_class,
+                 unsigned weight, uint32_t affinity);
+int dl_wq_set_marks(const dl_cluster_t *dl, unsigned queue, unsigned low, unsigned high,
+                    int low_irq, int high_irq);
+int dl_wq_overflow(const dl_cluster_t *dl, unsigned queue);
+unsigned dl_wq_occupancy(const dl_cluster_t *dl, unsigned queue);
+
+/* Host side, slave-port view only: pushes one 64-bit descriptor as one beat with all strobes
+ * into the queue's push window (DL_WQ_PUSH(queue)) through write64. DL_OK, or DL_ERR_FULL when
+ * the push was answered with an error (dropped: full, disabled), DL_ERR_ARG from the core view
+ * (the push page is reachable from the slave port only) or for an absent queue. */
+int dl_wq_push(const dl_cluster_t *dl, dl_write64_fn write64, unsigned queue, uint64_t desc);
+
+/* Core side, core view only (DL_ERR_ARG otherwise): pops through the own pop block of the alias
+ * page, so a group pops as its main logical core. Each stores the 64-bit descriptor (POP_HI
+ * and the low word) and returns its queue (>= 0). dl_wq_pop blocks (the core sleeps until a
+ * descriptor is there) and re-issues a withdrawn pop (RETRY: an enabled interrupt was pending;
+ * with mstatus.MIE = 0 and such an interrupt pending it spins until the source clears);
+ * dl_wq_try_pop returns DL_ERR_EMPTY when nothing is eligible. The _queue forms pop one queue
+ * only (directed); a directed pop of a disabled queue, or one whose affinity lacks the core,
+ * is answered with an access fault (a trap of the core). */
+int dl_wq_pop(const dl_cluster_t *dl, uint64_t *desc);
+int dl_wq_try_pop(const dl_cluster_t *dl, uint64_t *desc);
+int dl_wq_pop_queue(const dl_cluster_t *dl, unsigned queue, uint64_t *desc);
+int dl_wq_try_pop_queue(const dl_cluster_t *dl, unsigned queue, uint64_t *desc);
+
+/* Core side, split_lock.S (Software, Split-lock routines): the main core's entry into its group
+ * (mode_reg: the address of PAIR_MODE[k] or TRIPLE_MODE[k]; returns 0 as the group, 1 when
+ * the request was rejected or the entry aborted) and the group's exit. The helper's save and
+ * reload and the software re-synchronization (resync.S) are entered from boot.S, not called. */
+int dl_split_enter(volatile uint32_t *mode_reg);
+void dl_split_exit(volatile uint32_t *mode_reg);
 
 #ifdef __cplusplus
 }

@@ -95,6 +95,7 @@
 /* Architectural limits that size register fields. */
 #define DL_MAX_CORES            8 /* width of core masks */
 #define DL_MAX_CLASSES          4 /* QoS classes; class 0 is urgent */
+#define DL_WQ_MAX_QUEUES        8 /* work queues (register map) */
 #define DL_URGENT_CLASS         0
 
 /* ------------------------------------------------------------------------------------------ */

@@ -57,6 +57,27 @@ typedef struct {
   uint32_t pair_mode[4];
   uint32_t triple_mode[2];
   int force_reject; /* the next enable request is rejected regardless of overlap */
+  /* split-lock entry of started cores: the requester of the core view (-1: the slave port)
+   * and what the read-back of an accepted entry shows (0 ENTRY, 1 ACTIVE, 2 aborted) */
+  int requester;
+  int entry_outcome;
+  /* work queues: per queue QCFG, QMARK, flags (OVERFLOW, HIGH, LOW), the stored descriptors,
+   * counters; per core the pop block's POP_HI and POP_STATUS; blocking pops of the core view
+   * answered RETRY before the next one is served */
+  unsigned queues;
+  unsigned depth;
+  uint32_t qcfg[8];
+  uint32_t qmark[8];
+  uint32_t qflags[8];
+  uint64_t qdesc[8][4];
+  unsigned qocc[8];
+  uint32_t qpushed[8];
+  uint32_t qpopped[8];
+  uint32_t qdropped[8];
+  uint32_t wq_overflow;
+  uint32_t pop_hi[8];
+  uint32_t pop_status[8];
+  unsigned retry_next;
   log_entry_t log[LOG_DEPTH];
   unsigned log_count;
   int overflow;
@@ -96,6 +117,13 @@ static void model_reset(model_t *m, int board_mgmt, uint32_t periph_base)
   m->class_weight = 0x01010101u;
   m->core_class = board_mgmt ? 0x15u : 0x555u;
   m->axqos_map = 0x55555555u;
+  m->requester = periph_base == 0x10200000u ? 0 : -1;
+  m->queues = board_mgmt ? 2u : 8u;
+  m->depth = board_mgmt ? 4u : 32u;
+  for (i = 0; i < m->queues; i++) {
+    m->qcfg[i] = board_mgmt ? 0x00070110u : 0x003F0110u;
+    m->qmark[i] = m->depth;
+  }
 }
 
 static unsigned pair_member(const model_t *m, unsigned k, unsigned j)
@@ -130,6 +158,11 @@ static void log_event(model_t *m, unsigned code, unsigned core, unsigned group)
   m->log_count++;
 }
 
+static void bus_error(model_t *m)
+{
+  m->bus_errors++;
+}
+
 /* Mode request of the document: disabling is always accepted; enabling is rejected when a core
  * of the group is in an active group of the other kind. */
 static void mode_request(model_t *m, int triple, unsigned k, uint32_t wdata)
@@ -157,13 +190,144 @@ static void mode_request(model_t *m, int triple, unsigned k, uint32_t wdata)
     log_event(m, 7u, k, k);
     return;
   }
+  /* An inactive group of started cores: an entry, accepted from its main core only. */
+  if (en && (m->fetch_en & members) != 0u && (*reg & 2u) == 0u) {
+    if (m->requester != (int)k) {
+      *reg |= 0x100u;
+      log_event(m, 7u, k, k);
+      return;
+    }
+    *reg = m->entry_outcome == 0 ? 0x11u : (m->entry_outcome == 1 ? 0x3u : 0x200u);
+    return;
+  }
   /* Accepted: EN follows, REJECTED and the status field clear. */
   *reg = en ? 1u : 0u;
 }
 
-static void bus_error(model_t *m)
+/* ------------------------------------------------------------------------------------------ */
+/* Work-queue model (Work-queue dispatcher; Registers, Work queues). The dispatch choice is   */
+/* simplified to the eligible queue of the lowest class, then the lowest index: the driver    */
+/* does not depend on the choice, and the tests fill one eligible queue at a time.            */
+/* ------------------------------------------------------------------------------------------ */
+
+static int wq_eligible(const model_t *m, unsigned q, unsigned core)
 {
-  m->bus_errors++;
+  return q < m->queues && (m->qcfg[q] & 1u) && m->qocc[q] > 0u &&
+         ((m->qcfg[q] >> 16) & (1u << core));
+}
+
+/* A pop by core: queue -1 dispatch, else directed; try: a try-pop. */
+static uint32_t wq_pop(model_t *m, unsigned core, int queue, int try_pop)
+{
+  unsigned q;
+  int chosen = -1;
+  uint64_t d;
+
+  if (queue >= 0) {
+    if ((unsigned)queue >= m->queues || !(m->qcfg[queue] & 1u) ||
+        !((m->qcfg[queue] >> 16) & (1u << core))) {
+      m->pop_status[core] = 4u | ((uint32_t)queue << 8);
+      m->bus_errors++; /* an access fault: the driver must not provoke one */
+      return 0;
+    }
+    chosen = wq_eligible(m, (unsigned)queue, core) ? queue : -1;
+  } else {
+    unsigned cls;
+    for (cls = 0; cls < 4 && chosen < 0; cls++) {
+      for (q = 0; q < m->queues && chosen < 0; q++) {
+        if (wq_eligible(m, q, core) && ((m->qcfg[q] >> 4) & 3u) == cls) {
+          chosen = (int)q;
+        }
+      }
+    }
+  }
+  if (!try_pop && m->retry_next > 0u) {
+    m->retry_next--;
+    m->pop_status[core] = 3u;
+    return 0xFFFFFFFFu;
+  }
+  if (chosen < 0) {
+    /* a blocking pop would park; the tests leave a descriptor or a retry for every one */
+    if (!try_pop) {
+      m->bus_errors++;
+    }
+    m->pop_status[core] = 2u;
+    return 0xFFFFFFFFu;
+  }
+  d = m->qdesc[chosen][0];
+  memmove(&m->qdesc[chosen][0], &m->qdesc[chosen][1], 3 * sizeof(d));
+  m->qocc[chosen]--;
+  m->qpopped[chosen]++;
+  m->pop_hi[core] = (uint32_t)(d >> 32);
+  m->pop_status[core] = 1u | ((uint32_t)chosen << 8);
+  return (uint32_t)d;
+}
+
+static uint32_t pop_block_access(model_t *m, unsigned core, uint32_t off, int write)
+{
+  if (write) {
+    return 0; /* read-only: ignored */
+  }
+  if (off == 0x00u || off == 0x04u) {
+    return wq_pop(m, core, -1, off == 0x04u);
+  }
+  if (off == 0x08u) {
+    return m->pop_hi[core];
+  }
+  if (off == 0x0Cu) {
+    return m->pop_status[core];
+  }
+  if (off >= 0x20u && off < 0x60u && (off & 3u) == 0u) {
+    return wq_pop(m, core, (int)((off & 0x1Fu) >> 2), off >= 0x40u);
+  }
+  bus_error(m);
+  return 0;
+}
+
+static uint32_t wq_access(model_t *m, uint32_t off, int write, uint32_t v)
+{
+  if (off >= 0x100u && off < 0x100u + 0x20u * m->queues) {
+    unsigned q = (off - 0x100u) / 0x20u;
+    switch (off & 0x1Fu) {
+    case 0x00:
+      if (write) {
+        m->qcfg[q] = v & (0x0300FF31u | ((((1u << m->cores) - 1u)) << 16));
+      }
+      return m->qcfg[q];
+    case 0x04:
+      if (write) {
+        m->qmark[q] = v;
+      }
+      return m->qmark[q];
+    case 0x08:
+      if (write) {
+        m->qflags[q] &= ~(v & 0x70000u);
+      }
+      return m->qocc[q] | m->qflags[q] | (m->qocc[q] == m->depth ? 0x80000u : 0u);
+    case 0x0C: return m->qpushed[q];
+    case 0x10: return m->qpopped[q];
+    case 0x14: return m->qdropped[q];
+    case 0x18: return 0;
+    default: break;
+    }
+  }
+  if (off >= 0x400u && off < 0x400u + 0x80u * m->cores) {
+    return pop_block_access(m, (off - 0x400u) / 0x80u, off & 0x7Fu, write);
+  }
+  switch (off) {
+  case 0x000: return 0x444C5751u;
+  case 0x004: return m->queues | ((m->depth == 32u ? 5u : 2u) << 8) | (m->classes << 12) |
+                     (m->cores << 16);
+  case 0x008:
+    if (write) {
+      m->wq_overflow &= ~v;
+    }
+    return m->wq_overflow;
+  case 0x00C:
+  case 0x010:
+  case 0x014: return 0;
+  default: bus_error(m); return 0;
+  }
 }
 
 static uint32_t ctrl_access(model_t *m, uint32_t off, int write, uint32_t v)
@@ -320,7 +484,48 @@ static uint32_t model_access(model_t *m, uint32_t addr, int write, uint32_t v)
   if (page == 1) {
     return hmr_access(m, off, write, v);
   }
+  if (page == 5) {
+    return wq_access(m, off, write, v);
+  }
+  /* the per-core alias page's work-queue sub-window: the requester's own pop block, from a
+   * core only */
+  if (page == 0xF && off >= 0x400u && off < 0x480u && m->requester >= 0) {
+    return pop_block_access(m, (unsigned)m->requester, off - 0x400u, write);
+  }
   bus_error(m);
+  return 0;
+}
+
+/* The slave port's push page (0x21_0000 + 0x200 q), one 64-bit beat: 0 OK, 1 SLVERR. */
+static int model_write64(void *ctx, uint32_t addr, uint64_t value)
+{
+  model_t *m = ctx;
+  unsigned q;
+
+  m->cycle += 3;
+  if (m->n_acc < MAX_ACCESSES) {
+    m->acc[m->n_acc].write = 2;
+    m->acc[m->n_acc].addr = addr;
+    m->acc[m->n_acc].value = (uint32_t)value;
+  }
+  m->n_acc++;
+  if (m->periph_base != 0x00200000u || addr < 0x00210000u || (addr & 0x1FFu) != 0u) {
+    bus_error(m);
+    return 1;
+  }
+  q = (addr - 0x00210000u) / 0x200u;
+  if (q >= m->queues || !(m->qcfg[q] & 1u) || m->qocc[q] >= m->depth || m->qocc[q] >= 4u) {
+    if (q < m->queues) {
+      m->qdropped[q]++;
+      if ((m->qcfg[q] & 1u) && m->qocc[q] >= m->depth) {
+        m->qflags[q] |= 0x10000u;
+        m->wq_overflow |= 1u << q;
+      }
+    }
+    return 1;
+  }
+  m->qdesc[q][m->qocc[q]++] = value;
+  m->qpushed[q]++;
   return 0;
 }
 
@@ -460,6 +665,37 @@ static void test_header_constants(void)
   HDR(DL_FAULT_BACKUP_UNCORR, 4);
   HDR(DL_FAULT_RECOVERY_AGAIN, 6);
   HDR(DL_FAULT_MODE_REJECT, 7);
+  /* work queues (Registers, Work queues; Work-queue dispatcher, Pop registers) */
+  HDR(DL_CTRL_CONFIG0_QUEUES_MASK, 0x0F000000);
+  HDR(DL_WQ_MAX_QUEUES, 8);
+  HDR(DL_WQ_QCFG(3), 0x160);
+  HDR(DL_WQ_QSTATUS(1), 0x128);
+  HDR(DL_WQ_QCFG_AFFINITY_MASK, 0x00FF0000);
+  HDR(DL_WQ_QCFG_LOW_IE_MASK, 0x02000000);
+  HDR(DL_WQ_QMARK_LOW_SHIFT, 16);
+  HDR(DL_WQ_OVERFLOW, 0x008);
+  HDR(DL_WQ_PUSH(3), 0x210600);
+  HDR(DL_CORE_WQ_ALIAS, 0x1020F400);
+  HDR(DL_WQ_POP_BLOCK(2), 0x500);
+  HDR(DL_WQ_TRYPOP, 0x04);
+  HDR(DL_WQ_POP_HI, 0x08);
+  HDR(DL_WQ_POP_STATUS, 0x0C);
+  HDR(DL_WQ_QPOP(2), 0x28);
+  HDR(DL_WQ_QTRYPOP(1), 0x44);
+  HDR(DL_WQ_POP_STATUS_QUEUE_MASK, 0x700);
+  HDR(DL_WQ_POP_RESULT_RETRY, 3);
+  HDR(DL_WQ_EMPTY_VALUE, 0xFFFFFFFF);
+  /* split-lock and software re-synchronization (Redundancy unit, Registers; Rapid recovery
+   * unit, Registers; Unit interfaces, platform interrupts) */
+  HDR(DL_HMR_SP(2), 0x088);
+  HDR(DL_HMR_MODE_SL_STATE_MASK, 0x30);
+  HDR(DL_HMR_MODE_ABORTED_MASK, 0x200);
+  HDR(DL_IRQ_PLAT_HELPER_BIT, 16);
+  HDR(DL_IRQ_PLAT_RECOVERY_BIT, 17);
+  HDR(DL_REC_STATE_SW_WAIT, 4);
+  HDR(DL_REC_STATE_SW_RELOAD, 5);
+  HDR(DL_REC_GROUP_STATE(1), 0x014);
+  HDR(DL_REC_GROUP_STATE_SW_RECOVERY_MASK, 0x10000);
   /* fabric regulators and counters (Fabric master, Registers and Sources) */
   HDR(DL_FAB_CTRL, 0x004);
   HDR(DL_FAB_AGE_LIMIT, 0x008);
@@ -544,10 +780,13 @@ static void test_flow_offload_core_view(void)
   check(dl_cluster_set_arbiter(&dl, 256, 0) == DL_ERR_ARG, "urgent limit above 255");
   CHECK_NO_ACCESS(&m, "rejected arbiter arguments: no access");
 
-  /* Groups: cores 2 and 5 fetch. Triple 1 = (1, 3, 5) is refused before any mode write. */
-  check(dl_cluster_form_triple(&dl, 1) == DL_ERR_STATE, "triple 1 with core 5 fetching");
-  CHECK_SEQ(&m, "refused triple: fetch-enable read only", R(c + 0x010, 0x24u));
-  check(m.triple_mode[1] == 0, "refused triple: mode unchanged");
+  /* Groups: cores 2 and 5 fetch. From the core view (core 0 runs the driver) forming triple
+   * 1 = (1, 3, 5) is a split-lock entry request, which the unit accepts from core 1 only: the
+   * request is written, rejected and logged; no boot address is copied. */
+  check(dl_cluster_form_triple(&dl, 1) == DL_ERR_REJECTED, "triple 1 entry from core 0");
+  CHECK_SEQ(&m, "entry from another core: one write, read back", R(c + 0x010, 0x24u),
+            W(h + 0x024, 1), R(h + 0x024, 0x100u));
+  check(m.triple_mode[1] == 0x100u && m.log_count == 1, "entry from another core: rejected");
   /* A core runs until reset once started, so the groups are formed in a cluster fresh from
    * reset, before any FETCH_EN bit is set (Redundancy unit, Mode registers and overlap
    * rejection). */
@@ -623,6 +862,182 @@ static void test_flow_offload_core_view(void)
   check(m.bus_errors == 0, "no access to a missing register, no write to a read-only one");
 }
 
+static int never_write64(void *ctx, uint32_t addr, uint64_t value)
+{
+  (void)ctx;
+  (void)addr;
+  (void)value;
+  return 1;
+}
+
+/* A push from the core view is refused before any access. */
+static int push_from_core_view(const dl_cluster_t *dc)
+{
+  return dl_wq_push(dc, never_write64, 0, 1) == DL_ERR_ARG;
+}
+
+/* Groups of started cores (Redundancy unit, Mode requests, cases 4, 5 and 10): the split-lock
+ * entry from the main core's own driver in the core view, the exit from any requester, and the
+ * refusal from the slave-port view. */
+static void test_started_groups(void)
+{
+  static model_t m;
+  dl_cluster_t dl;
+  const uint32_t c = 0x10200000u;
+  const uint32_t h = 0x10201000u;
+  unsigned i;
+
+  model_reset(&m, 0, 0x10200000u);
+  check(dl_cluster_init(&dl, model_read32, model_write32, &m, 0x10200000u) == DL_OK,
+        "started: init");
+  m.fetch_en = 0x3Fu;
+  for (i = 0; i < 6; i++) {
+    m.boot_addr[i] = 0x80000000u + 0x10000u * i;
+  }
+  m.requester = 1;
+  m.n_acc = 0;
+  /* Triple 1 = (1, 3, 5) from core 1: the entry starts (SL_STATE ENTRY). */
+  m.entry_outcome = 0;
+  check(dl_cluster_form_triple(&dl, 1) == DL_PENDING, "entry of triple 1 under way");
+  CHECK_SEQ(&m, "entry sequence: no boot address copied", R(c + 0x010, 0x3Fu), W(h + 0x024, 1),
+            R(h + 0x024, 0x11u));
+  check(m.boot_addr[3] == 0x80030000u && m.boot_addr[5] == 0x80050000u,
+        "entry: helpers keep their boot addresses");
+  /* The read-back after the lock: ACTIVE. */
+  m.triple_mode[1] = 0;
+  m.entry_outcome = 1;
+  check(dl_cluster_form_triple(&dl, 1) == DL_OK, "entry of triple 1 active");
+  CHECK_SEQ(&m, "active entry sequence", R(c + 0x010, 0x3Fu), W(h + 0x024, 1),
+            R(h + 0x024, 0x3u));
+  /* An aborted entry reads IDLE with ABORTED. */
+  m.triple_mode[1] = 0;
+  m.entry_outcome = 2;
+  check(dl_cluster_form_triple(&dl, 1) == DL_ERR_STATE, "aborted entry");
+  m.n_acc = 0;
+  /* Pair 0 = (0, 3) from core 1: not its main core, rejected. */
+  check(dl_cluster_form_pair(&dl, 0) == DL_ERR_REJECTED, "pair 0 entry from core 1");
+  check(m.pair_mode[0] == 0x100u, "pair 0 not entered");
+  m.n_acc = 0;
+  /* The exit of the running triple, accepted from any requester. */
+  m.triple_mode[1] = 0x3u;
+  check(dl_cluster_split_triple(&dl, 1) == DL_OK, "exit of running triple 1");
+  CHECK_SEQ(&m, "exit sequence", R(c + 0x010, 0x3Fu), W(h + 0x024, 0), R(h + 0x024, 0));
+  check(m.bus_errors == 0, "started: no bus error");
+
+  /* The slave-port view: the host cannot enter a group of started cores (refused without a
+   * write) but may split one. */
+  model_reset(&m, 1, 0x00200000u);
+  check(dl_cluster_init(&dl, model_read32, model_write32, &m, 0x00200000u) == DL_OK,
+        "started, slave view: init");
+  m.fetch_en = 0x7u;
+  m.n_acc = 0;
+  check(dl_cluster_form_triple(&dl, 0) == DL_ERR_STATE, "host entry of started triple 0");
+  CHECK_SEQ(&m, "host entry: fetch-enable read only", R(0x00200010u, 0x7u));
+  check(m.triple_mode[0] == 0u && m.log_count == 0, "host entry: nothing written");
+  m.triple_mode[0] = 0x3u;
+  check(dl_cluster_split_triple(&dl, 0) == DL_OK, "host exit of running triple 0");
+  CHECK_SEQ(&m, "host exit sequence", R(0x00200010u, 0x7u), W(0x00201020u, 0),
+            R(0x00201020u, 0));
+  check(m.bus_errors == 0, "started, slave view: no bus error");
+}
+
+/* Work queues: configuration and pushes from the host (board-mgmt, slave-port view), pops from
+ * a core (flow-offload, core view, through the alias page). */
+static void test_work_queues(void)
+{
+  static model_t m;
+  static model_t mc;
+  dl_cluster_t dl;
+  dl_cluster_t dc;
+  uint64_t d;
+  const uint32_t w = 0x00205000u;
+  const uint32_t a = 0x1020F400u;
+  const uint32_t wc = 0x10205000u;
+
+  model_reset(&m, 1, 0x00200000u);
+  check(dl_cluster_init(&dl, model_read32, model_write32, &m, 0x00200000u) == DL_OK &&
+            dl.queues == 2,
+        "wq: board-mgmt init, two queues");
+  m.n_acc = 0;
+  /* QCFG[1]: enable, class 0, weight 3, affinity core 2; the interrupt enables kept. */
+  m.qcfg[1] |= 0x01000000u;
+  check(dl_wq_config(&dl, 1, 1, 0, 3, 0x4u) == DL_OK, "wq: configure queue 1");
+  CHECK_SEQ(&m, "wq: configure sequence", R(w + 0x120, 0x01070110u), W(w + 0x120, 0x01040301u));
+  check(dl_wq_config(&dl, 2, 1, 0, 1, 1) == DL_ERR_ARG, "wq: queue 2 of 2");
+  check(dl_wq_config(&dl, 0, 1, 2, 1, 1) == DL_ERR_ARG, "wq: class 2 of 2");
+  check(dl_wq_config(&dl, 0, 1, 1, 256, 1) == DL_ERR_ARG, "wq: weight 256");
+  check(dl_wq_config(&dl, 0, 1, 1, 1, 0x8u) == DL_ERR_ARG, "wq: affinity of core 3 of 3");
+  CHECK_NO_ACCESS(&m, "wq: rejected configurations: no access");
+  check(dl_wq_set_marks(&dl, 1, 1, 3, 1, 0) == DL_OK, "wq: watermarks of queue 1");
+  CHECK_SEQ(&m, "wq: watermark sequence", W(w + 0x124, 0x00010003u), R(w + 0x120, 0x01040301u),
+            W(w + 0x120, 0x02040301u));
+  check(dl_wq_set_marks(&dl, 1, 0x10000u, 0, 0, 0) == DL_ERR_ARG, "wq: low mark above 16 bits");
+  CHECK_NO_ACCESS(&m, "wq: rejected marks: no access");
+  /* Pushes: one 64-bit beat into 0x21_0000 + 0x200 q; the fifth into a queue of four is
+   * dropped (SLVERR) and sets OVERFLOW. */
+  check(dl_wq_push(&dl, model_write64, 1, 0x1111222233334444ull) == DL_OK, "wq: push 1");
+  CHECK_SEQ(&m, "wq: push sequence", {2, 0x00210200u, 0x33334444u});
+  check(m.qocc[1] == 1 && m.qdesc[1][0] == 0x1111222233334444ull, "wq: pushed descriptor");
+  check(dl_wq_push(&dl, model_write64, 1, 2) == DL_OK && dl_wq_push(&dl, model_write64, 1, 3) ==
+            DL_OK && dl_wq_push(&dl, model_write64, 1, 4) == DL_OK,
+        "wq: pushes 2 .. 4");
+  check(dl_wq_push(&dl, model_write64, 1, 5) == DL_ERR_FULL, "wq: push into a full queue");
+  check(dl_wq_push(&dl, model_write64, 0, 6) == DL_ERR_FULL, "wq: push into a disabled queue");
+  check(dl_wq_push(&dl, model_write64, 2, 7) == DL_ERR_ARG, "wq: push into queue 2 of 2");
+  m.n_acc = 0;
+  check(dl_wq_occupancy(&dl, 1) == 4u, "wq: occupancy 4");
+  CHECK_SEQ(&m, "wq: occupancy sequence", R(w + 0x128, 0x00090004u));
+  check(dl_wq_overflow(&dl, 1) == 1 && m.wq_overflow == 0u, "wq: overflow reported, cleared");
+  CHECK_SEQ(&m, "wq: overflow sequence", R(w + 0x008, 0x2u), W(w + 0x008, 0x2u));
+  check(dl_wq_overflow(&dl, 0) == 0, "wq: no overflow on queue 0");
+  m.n_acc = 0;
+  check(dl_wq_pop(&dl, &d) == DL_ERR_ARG && dl_wq_try_pop(&dl, &d) == DL_ERR_ARG,
+        "wq: no pop from the slave-port view");
+  CHECK_NO_ACCESS(&m, "wq: slave-view pop: no access");
+  check(m.bus_errors == 0, "wq: board-mgmt, no bus error");
+
+  /* Pops from core 2 of flow-offload: queue 5 enabled for core 2 only. */
+  model_reset(&mc, 0, 0x10200000u);
+  check(dl_cluster_init(&dc, model_read32, model_write32, &mc, 0x10200000u) == DL_OK &&
+            dc.queues == 8,
+        "wq: flow-offload init, eight queues");
+  mc.requester = 2;
+  mc.qcfg[5] = 0x00040111u;
+  mc.qdesc[5][0] = 0x00000001FFFFFFFFull; /* a descriptor whose low word is the empty value */
+  mc.qdesc[5][1] = 0xCAFEF00D12345678ull;
+  mc.qocc[5] = 2;
+  mc.n_acc = 0;
+  check(push_from_core_view(&dc), "wq: no push from the core view");
+  check(dl_wq_pop(&dc, &d) == 5 && d == 0x00000001FFFFFFFFull,
+        "wq: blocking pop of an all-ones low word");
+  CHECK_SEQ(&mc, "wq: pop sequence (POP_STATUS tells the descriptor)", R(a + 0x00, 0xFFFFFFFFu),
+            R(a + 0x0C, 0x501u), R(a + 0x08, 0x1u));
+  /* A withdrawn pop (RETRY) is re-issued. */
+  mc.retry_next = 1;
+  check(dl_wq_pop(&dc, &d) == 5 && d == 0xCAFEF00D12345678ull, "wq: pop after a retry");
+  CHECK_SEQ(&mc, "wq: retry sequence", R(a + 0x00, 0xFFFFFFFFu), R(a + 0x0C, 0x3u),
+            R(a + 0x00, 0x12345678u), R(a + 0x0C, 0x501u), R(a + 0x08, 0xCAFEF00Du));
+  check(dl_wq_try_pop(&dc, &d) == DL_ERR_EMPTY, "wq: try-pop of empty queues");
+  CHECK_SEQ(&mc, "wq: empty try-pop sequence", R(a + 0x04, 0xFFFFFFFFu), R(a + 0x0C, 0x2u));
+  mc.qdesc[5][0] = 0x0000000200000003ull;
+  mc.qocc[5] = 1;
+  check(dl_wq_try_pop_queue(&dc, 5, &d) == 5 && d == 0x0000000200000003ull,
+        "wq: directed try-pop");
+  CHECK_SEQ(&mc, "wq: directed try-pop sequence", R(a + 0x54, 0x3u), R(a + 0x0C, 0x501u),
+            R(a + 0x08, 0x2u));
+  mc.qdesc[5][0] = 0x0000000400000005ull;
+  mc.qocc[5] = 1;
+  check(dl_wq_pop_queue(&dc, 5, &d) == 5 && d == 0x0000000400000005ull, "wq: directed pop");
+  CHECK_SEQ(&mc, "wq: directed pop sequence", R(a + 0x34, 0x5u), R(a + 0x0C, 0x501u),
+            R(a + 0x08, 0x4u));
+  check(dl_wq_pop_queue(&dc, 8, &d) == DL_ERR_ARG, "wq: directed pop of queue 8 of 8");
+  CHECK_NO_ACCESS(&mc, "wq: rejected directed pop: no access");
+  check(mc.qpopped[5] == 4u && mc.pop_status[2] == 0x501u, "wq: four pops counted");
+  check(dl_wq_occupancy(&dc, 5) == 0u, "wq: queue 5 empty");
+  CHECK_SEQ(&mc, "wq: core-view occupancy sequence", R(wc + 0x1A8, 0));
+  check(mc.bus_errors == 0, "wq: flow-offload, no bus error");
+}
+
 /* Board-mgmt, slave-port view: page bases 0x20_0000 and 0x20_1000. */
 static void test_board_mgmt_slave_view(void)
 {
@@ -670,6 +1085,8 @@ int main(void)
 {
   test_header_constants();
   test_flow_offload_core_view();
+  test_started_groups();
+  test_work_queues();
   test_board_mgmt_slave_view();
   if (failures != 0 || checks == 0) {
     printf("FAIL sw driver_check: %u of %u checks failed\n", failures, checks);
