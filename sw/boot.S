@@ -4,12 +4,17 @@
  * A core starts at its boot address (cluster control BOOT_ADDR[i]) when the host sets its
  * FETCH_EN bit, and again after the redundancy unit clears it; _start is placed in section
  * .text.boot for the linker script to put there. Sequence:
- *   1. Split-lock reload (split_lock.S): when this hart's SP register (symbol
- *      dl_hmr_sp_reg_base, weak: without split_lock.S the step is skipped) is not zero, the hart
- *      is a helper that left a group, or whose entry was aborted: dl_split_helper_restore
- *      reloads its saved state and returns into dl_trap_entry below, whose mret resumes the
- *      interrupted thread. This comes first: it is on the critical path of a group's exit.
- *   2. gp from __global_pointer$ (weak: 0 when the linker script defines none).
+ *   1. Reload: when this hart's SP register (symbol dl_hmr_sp_reg_base, weak: without
+ *      split_lock.S the step is skipped) is not zero, the hart is a helper that left a group,
+ *      or whose entry was aborted, or (bit 0 of the value set) a triple cleared for its
+ *      software re-synchronization: dl_split_helper_restore (split_lock.S) or
+ *      dl_resync_restore (resync.S, weak) reloads the saved state and returns into
+ *      dl_trap_entry below, whose mret resumes the interrupted thread. This comes first: it is
+ *      on the critical path of a group's exit.
+ *   2. Every register written 0 (the register files are undefined out of reset, and in a group
+ *      formed before startup the voters and checkers compare every access field, a load's
+ *      store-data field included), then gp from __global_pointer$ (weak: 0 when the linker
+ *      script defines none).
  *   3. mtvec to dl_trap_entry (direct mode).
  *   4. Stack: the scratchpad's top (its size read from cluster control CONFIG0 and CONFIG1)
  *      minus DL_BOOT_STACK_BYTES times mhartid. In a group every member has the main core's
@@ -32,12 +37,16 @@
 #define TRAP_FRAME_BYTES 80
 #define TRAP_MEPC 64
 #define TRAP_MSTATUS 68
-/* mcause of the split-lock helper interrupt (platform interrupt IrqPlatHelper). */
+/* mcause of the split-lock helper interrupt (platform interrupt IrqPlatHelper) and of the
+ * software re-synchronization interrupt (IrqPlatRecovery). */
 #define MCAUSE_HELPER (0x80000000 | DL_IRQ_PLAT_HELPER)
+#define MCAUSE_RESYNC (0x80000000 | DL_IRQ_PLAT_RECOVERY_BIT)
 
   .weak __global_pointer$
   .weak dl_hmr_sp_reg_base
   .weak dl_split_helper_save
+  .weak dl_resync_save
+  .weak dl_resync_restore
 
   .section .text.boot, "ax"
   .globl _start
@@ -54,8 +63,24 @@ _start:
   sh2add a0, t1, t0
   lw a1, 0(a0)
   beqz a1, 1f
+  /* bit 0: a frame of resync.S (split-lock frames are word aligned and untagged) */
+  andi t2, a1, 1
+  bnez t2, 3f
   j dl_split_helper_restore
+3:
+  la t2, dl_resync_restore
+  beqz t2, 1f
+  jr t2
 1:
+  /* Every register from a known value: out of reset the register files are undefined, and in
+   * a group formed before startup an access that carries a register value the members do not
+   * share (a load's request carries its rs2 field's register as store data) outvotes one. */
+  .irp r, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23
+  li x\r, 0
+  .endr
+  .irp r, 24, 25, 26, 27, 28, 29, 30, 31
+  li x\r, 0
+  .endr
   la gp, __global_pointer$
   .option pop
   la t0, dl_trap_entry
@@ -93,7 +118,8 @@ _start:
  * is saved and restored so that a handler may enable interrupts. The split-lock helper
  * interrupt goes to dl_split_helper_save (split_lock.S) when it is linked, with a1 = mepc and
  * ra = the epilogue; it returns only through dl_split_helper_restore, after the helper left its
- * group, with a0 = mepc.
+ * group, with a0 = mepc. The software re-synchronization interrupt goes the same way to
+ * dl_resync_save (resync.S) and returns through dl_resync_restore after the group's clear.
  */
   .section .text, "ax"
   .globl dl_trap_entry
@@ -124,6 +150,8 @@ dl_trap_entry:
   csrr a0, mcause
   li t1, MCAUSE_HELPER
   beq a0, t1, .Ltrap_helper
+  li t1, MCAUSE_RESYNC
+  beq a0, t1, .Ltrap_resync
 .Ltrap_call:
   csrr a2, mtval
   call dl_trap_handler
@@ -152,6 +180,12 @@ dl_trap_entry:
   /* The helper interrupt: the save returns only through the reload, straight to the epilogue. */
 .Ltrap_helper:
   la t1, dl_split_helper_save
+  beqz t1, .Ltrap_call
+  la ra, .Ltrap_return
+  jr t1
+  /* The software re-synchronization interrupt: likewise, through dl_resync_restore. */
+.Ltrap_resync:
+  la t1, dl_resync_save
   beqz t1, .Ltrap_call
   la ra, .Ltrap_return
   jr t1

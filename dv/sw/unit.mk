@@ -2,8 +2,9 @@
 # driver against a register model (dv/sw/driver_check.c). Objects in $(BUILD)/sw/.
 #   1. every sw/*.c and sw/*.S compiled for rv32imac_zicsr_zifencei_zba_zbb, freestanding,
 #      warnings as errors;
-#   2. the driver and the split-lock routines reference no outside symbol (no C library, no
-#      libgcc); boot.o references only main and the split-lock reload;
+#   2. the driver, the split-lock and the re-synchronization routines reference no outside
+#      symbol (no C library, no libgcc); boot.o references only main and the split-lock
+#      reload (the re-synchronization routines weakly);
 #   3. the objects link into one image with the toolchain's default script (main, which the
 #      application supplies, is bound to _start for this check only);
 #   4. the driver and driver_check.c built for the host with warnings as errors and run.
@@ -29,7 +30,7 @@ test_sw_build:
 	  echo "rv32: $$f"; \
 	  $(SW_RV_CC) $(SW_RV_FLAGS) -c $$f -o $$o || fail "cross-compiling $$f"; \
 	done; \
-	for o in dl_cluster.c.o split_lock.S.o; do \
+	for o in dl_cluster.c.o split_lock.S.o resync.S.o; do \
 	  undef=$$($(SW_RV_NM) -u $(SW_BUILD)/$$o) || fail "nm $$o"; \
 	  [ -z "$$undef" ] || fail "$$o references outside symbols: $$undef"; \
 	done; \
