@@ -158,3 +158,54 @@ perf_top_mode_switch: FORCE
 # One pair recovering beside independent cores, which must still match Spike.
 $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
   +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
+
+# Corner of the rapid recovery unit's fallback: an uncorrectable backup word in a triple whose
+# majority still runs takes the software path to its end (sw/resync.S with sw/boot.S's reload).
+# top_rec_sw.S links after sw/boot.S, sw/split_lock.S and sw/resync.S instead of the test start
+# code; Spike runs the same image from main (-e main), so that the start code and the software
+# routines, all below main, stay outside its trace.
+TOP_RSW_DEPS := $(TOP_CASES)/top_rec_sw.S $(TOP_CASES)/top_prog.S sw/boot.S sw/split_lock.S \
+                sw/resync.S sw/dl_cluster_regs.h $(TOP_DV)/sw/top_link.ld dv/core/sw/dl_test.h
+
+# top_rsw_cc <preset>, <core>, <flags>, <output>
+top_rsw_cc = $(TOP_CC) $(TOP_ARCH) -mno-relax -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments \
+  -Isw -Idv/core/sw -I$(TOP_CASES) -DCORE_ID=$2 -DSPM_OWN=$(call top_spm_own,$1,$2) \
+  -DSPM_SHARED=$(call top_shared,$1) -DFAB_RES=$(call top_fab_res,$1,$2) -DAMO_N=$(TOP_AMO_N) \
+  $3 -T $(TOP_DV)/sw/top_link.ld -Wl,--defsym=FABRIC_ORIGIN=$(call top_fab,$1,$2) \
+  -Wl,--defsym=SPM_ORIGIN=$(call top_spm_own,$1,$2) \
+  -Wl,--defsym=SPM_LENGTH=$(call top_region,$1) sw/boot.S sw/split_lock.S sw/resync.S \
+  $(TOP_CASES)/top_rec_sw.S -o $4
+
+# top_rsw_rules <preset>, <core>
+define top_rsw_rules
+$(TOP_BUILD)/p$1/rec_sw/core$2.elf: $(TOP_RSW_DEPS)
+	@mkdir -p $$(@D)
+	$(call top_rsw_cc,$1,$2,,$$@)
+
+$(TOP_BUILD)/p$1/rec_sw/core$2.ref.elf: $(TOP_BUILD)/p$1/rec_sw/core$2.elf
+	$(call top_rsw_cc,$1,$2,-e main,$$@)
+	@cmp -s <($(TOP_NM) $$<) <($(TOP_NM) $$@) || { rm -f $$@; \
+	  echo "FAIL: $$@: symbols differ from $$<"; exit 1; }
+
+$(TOP_BUILD)/p$1/rec_sw/core$2.img: $(TOP_BUILD)/p$1/rec_sw/core$2.elf dv/core/scripts/elf2hex.py
+	$(TOP_PYTHON) dv/core/scripts/elf2hex.py $$< $(TOP_BUILD)/p$1/rec_sw/core$2
+	@touch $$@
+
+$(TOP_BUILD)/p$1/rec_sw/core$2.exp: $(TOP_BUILD)/p$1/rec_sw/core$2.ref.elf \
+                                    dv/core/scripts/spike_run.py $(TOP_DTS_$1)
+	$(TOP_PYTHON) dv/core/scripts/spike_run.py $$< $$@ --spike $(TOP_SPIKE) \
+	  --cache $(TOP_BUILD)/spike$1 --dts $(TOP_DTS_$1) --pmpregions $(TOP_PMP_$1)
+endef
+$(foreach p,0 1,$(foreach c,$(TOP_CORES_$p),$(eval $(call top_rsw_rules,$p,$c))))
+
+$(eval $(call top_test,rec_software,0,+test=rec_software +seed=201 +rec_kind=triple \
+  +rec_upsets=2,rec_sw))
+$(eval $(call top_test,rec_software_bm,1,+test=rec_software +seed=202 +rec_kind=triple \
+  +rec_upsets=2,rec_sw))
+$(eval $(call top_test,rec_software_defer,0,+test=rec_software +seed=203 +rec_kind=triple \
+  +rec_upsets=2 +rsw_defer,rec_sw))
+$(eval $(call top_test,rec_software_defer_bm,1,+test=rec_software +seed=204 +rec_kind=triple \
+  +rec_upsets=2 +rsw_defer,rec_sw))
+# The outvoted member is held alone again right after the software reload's clear
+# (doc/known_issues.rst, Failing tests); a rollback after the reload's end brings it back.
+XFAIL += top_rec_software top_rec_software_bm top_rec_software_defer top_rec_software_defer_bm

@@ -604,8 +604,8 @@ class top_group_base extends top_test_base;
       want.dbg_reg_rsp_valid = 1'b0;
     end
     // the recovery's clear cycle forces the main slot's fetch kill (redundancy unit, Hold and
-    // clear)
-    rec_kill = rtrack[k].active && inj.core_clear[s] === 1'b1;
+    // clear), also the clear of a software reload
+    rec_kill = (rtrack[k].active || rtrack[k].sw_wait) && inj.core_clear[s] === 1'b1;
     if (rec_kill) begin
       // the kill reaches the main slot's L0 (dl_hmr's slot side or after it)
       want.fetch_kill = got.fetch_kill;

@@ -82,6 +82,14 @@ class top_recovery_track;
   longint latency[$];
   bit outstanding_at[$];
   bit triple_at[$];
+  // software re-synchronization (sw_inputs, sw_follow): an SP[group] store of the main slot
+  // granted and not yet accepted by the register bus (1 non-zero, 2 zero), the cycles of the
+  // reload's clear and of its end, the reloads completed
+  int unsigned sw_sp_pending;
+  int unsigned sw_sp_accepted;
+  longint sw_clear_cycle;
+  longint sw_release_cycle;
+  int unsigned sw_reloads;
   // the core's backup report is registered (it carries mem_retire)
   static bit registered_report = 1'b0;
   // the scratchpad's size (architecture, Address map: the scratchpad from SpmBase)
@@ -111,6 +119,62 @@ class top_recovery_track;
     upset_corr      = 0;
     upset_uncorr    = 0;
     model_release   = -1;
+    sw_sp_pending   = 0;
+    sw_sp_accepted  = 0;
+    sw_clear_cycle  = -1;
+    sw_release_cycle = -1;
+    sw_reloads      = 0;
+  endfunction
+
+  // The software re-synchronization's inputs of the model (rapid recovery document, Sequence
+  // controller, RecSwWait and RecSwReload), from what the main slot m0 does: its store to
+  // SP[group] (core view PeriphBase + PageHmr page + 0x080 + 4 group), taken when the register
+  // bus accepts it (register accesses are issued alone, so the next acceptance at the slot is
+  // that store's); the main slot sleeping with no wake.
+  function void sw_inputs(virtual top_inject_if inj, int unsigned m0,
+                          ref top_recovery_model::in_t in);
+    logic [31:0] sp_addr;
+    sp_addr = dl_pkg::PeriphBase + (32'(dl_pkg::PageHmr) << 12) + 32'h080 + 32'(4 * group);
+    if (!sw_wait) return;
+    // the register target takes the write one cycle after the slot's register request
+    if (sw_sp_accepted != 0) begin
+      in.sp_nonzero  = sw_sp_accepted == 1;
+      in.sp_zero     = sw_sp_accepted == 2;
+      sw_sp_accepted = 0;
+    end
+    if (inj.reg_req_valid[m0] === 1'b1 && inj.reg_req_ready[m0] === 1'b1 && sw_sp_pending != 0)
+    begin
+      sw_sp_accepted = sw_sp_pending;
+      sw_sp_pending  = 0;
+    end
+    if (inj.slot_out[m0].data_req_valid === 1'b1 && inj.slot_in[m0].data_gnt === 1'b1 &&
+        inj.slot_out[m0].data_cancel !== 1'b1 && inj.slot_out[m0].data_req.we === 1'b1 &&
+        inj.slot_out[m0].data_req.addr === sp_addr) begin
+      sw_sp_pending = (inj.slot_out[m0].data_req.wdata != '0) ? 1 : 2;
+    end
+    in.asleep_idle = inj.slot_out[m0].sleep === 1'b1 && inj.slot_out[m0].wake !== 1'b1;
+  endfunction
+
+  // The software path after the model's step: the reload's clear (every member cleared once,
+  // compared with the model in compare) and its end (SP[group] written 0: the model's release
+  // out of RecSwReload), after which the group runs as one again.
+  function void sw_follow(longint cyc, top_recovery_model::out_t out);
+    if (!sw_wait) return;
+    if (out.clear) begin
+      rpt.check(sw_clear_cycle < 0, $sformatf("group %0d: a second clear in one software reload",
+                                             group));
+      sw_clear_cycle = cyc;
+      $display("[cycle %0d] group %0d cleared for its software reload", cyc, group);
+    end
+    if (out.released && out.state == 5) begin
+      rpt.check(sw_clear_cycle >= 0, $sformatf("group %0d: software reload ended without a clear",
+                                              group));
+      sw_wait          = 1'b0;
+      sw_release_cycle = cyc;
+      sw_reloads++;
+      $display("[cycle %0d] group %0d: software re-synchronization ended (SP written 0)", cyc,
+               group);
+    end
   endfunction
 
   // Spike's architectural registers before record idx of a program's trace (crt0 writes every
@@ -214,6 +278,7 @@ class top_recovery_track;
     in.asleep_idle  = 1'b0;
     in.outstanding  = outstanding;
     resync_req      = 1'b0;
+    sw_inputs(inj, m0, in);
     if (upset_corr != 0 || upset_uncorr != 0) begin
       model.upset_words(group, upset_corr, upset_uncorr);
       upset_corr   = 0;
@@ -287,6 +352,7 @@ class top_recovery_track;
       held_forever = 1'b1;
       $display("[cycle %0d] group %0d held by the recovery unit (model)", cyc, group);
     end
+    sw_follow(cyc, out);
     compare(cyc, inj, n, out);
     return started;
   endfunction
@@ -402,7 +468,9 @@ class top_recovery_track;
       end
     end
     if (!active) begin
-      if (inj.core_clear[main_core] === 1'b1 || inj.restore_valid[main_core] === 1'b1) begin
+      // the software reload's clear is compared with the model (compare); no restore comes
+      if ((inj.core_clear[main_core] === 1'b1 && sw_clear_cycle != cyc) ||
+          inj.restore_valid[main_core] === 1'b1) begin
         rpt.error($sformatf("cycle %0d: group %0d: clear or restore outside a recovery", cyc, group
                   ));
       end
@@ -458,6 +526,9 @@ class top_recovery_track;
     if ((model.group_state(group, 1'b0) & 7) == 4) begin
       active  = 1'b0;
       sw_wait = 1'b1;
+      sw_sp_pending  = 0;
+      sw_sp_accepted = 0;
+      sw_clear_cycle = -1;
       rpt.check(clears == 0, $sformatf("group %0d cleared before its software recovery", group));
       $display("[cycle %0d] group %0d released for software re-synchronization", cyc, group);
       return 2;

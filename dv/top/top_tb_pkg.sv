@@ -75,6 +75,7 @@ package top_tb_pkg;
   `include "top_test_rec_fetch_diverge.svh"
   `include "top_test_rec_wq_pop.svh"
   `include "top_test_split_lock.svh"
+  `include "top_test_rec_software.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -301,6 +302,11 @@ package top_tb_pkg;
       end
       "rec_fetch_diverge": begin
         top_test_rec_fetch_diverge t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_software": begin
+        top_test_rec_software t;
         t = new(tc);
         test = t;
       end
