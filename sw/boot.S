@@ -11,17 +11,19 @@
  *      dl_resync_restore (resync.S, weak) reloads the saved state and returns into
  *      dl_trap_entry below, whose mret resumes the interrupted thread. This comes first: it is
  *      on the critical path of a group's exit.
- *   2. Every register written 0 (the register files are undefined out of reset, and in a group
- *      formed before startup the voters and checkers compare every access field, a load's
- *      store-data field included), then gp from __global_pointer$ (weak: 0 when the linker
- *      script defines none).
+ *   2. gp from __global_pointer$ (weak: 0 when the linker script defines none).
  *   3. mtvec to dl_trap_entry (direct mode).
  *   4. Stack: the scratchpad's top (its size read from cluster control CONFIG0 and CONFIG1)
  *      minus DL_BOOT_STACK_BYTES times mhartid. In a group every member has the main core's
  *      hart ID and therefore the main core's stack.
  *   5. main(0, 0); when it returns, the hart parks in a wfi loop with interrupts off.
  * The image loader provides .data and a zeroed .bss: this code copies and clears nothing, so
- * that no hart depends on another one's start-up.
+ * that no hart depends on another one's start-up. It does not write the registers first: a
+ * group formed before startup needs reset code that does (out of reset the register files are
+ * undefined, and the voters and checkers compare every field of an access, a load's
+ * store-data field included, which carries the register that the load's rs2 field names).
+ * Code added here moves split_lock.S's routines, and the exit's cold fetches with them: the
+ * re-synchronization's dispatch is kept off the split-lock paths but for one test and branch.
  */
 #include "dl_cluster_regs.h"
 
@@ -38,7 +40,8 @@
 #define TRAP_MEPC 64
 #define TRAP_MSTATUS 68
 /* mcause of the split-lock helper interrupt (platform interrupt IrqPlatHelper) and of the
- * software re-synchronization interrupt (IrqPlatRecovery). */
+ * software re-synchronization interrupt (IrqPlatRecovery), both platform interrupts (mcause
+ * 0x8000_0010 and above). */
 #define MCAUSE_HELPER (0x80000000 | DL_IRQ_PLAT_HELPER)
 #define MCAUSE_RESYNC (0x80000000 | DL_IRQ_PLAT_RECOVERY_BIT)
 
@@ -65,22 +68,9 @@ _start:
   beqz a1, 1f
   /* bit 0: a frame of resync.S (split-lock frames are word aligned and untagged) */
   andi t2, a1, 1
-  bnez t2, 3f
+  bnez t2, .Lresync_reload
   j dl_split_helper_restore
-3:
-  la t2, dl_resync_restore
-  beqz t2, 1f
-  jr t2
 1:
-  /* Every register from a known value: out of reset the register files are undefined, and in
-   * a group formed before startup an access that carries a register value the members do not
-   * share (a load's request carries its rs2 field's register as store data) outvotes one. */
-  .irp r, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23
-  li x\r, 0
-  .endr
-  .irp r, 24, 25, 26, 27, 28, 29, 30, 31
-  li x\r, 0
-  .endr
   la gp, __global_pointer$
   .option pop
   la t0, dl_trap_entry
@@ -110,6 +100,11 @@ _start:
 2:
   wfi
   j 2b
+  /* The software re-synchronization's reload; without resync.S a normal boot. */
+.Lresync_reload:
+  la t2, dl_resync_restore
+  beqz t2, 1b
+  jr t2
   .size _start, . - _start
 
 /*
@@ -148,10 +143,9 @@ dl_trap_entry:
   csrr t0, mstatus
   sw t0, TRAP_MSTATUS(sp)
   csrr a0, mcause
+  /* One compare on the common path: every platform interrupt goes to .Ltrap_platform. */
   li t1, MCAUSE_HELPER
-  beq a0, t1, .Ltrap_helper
-  li t1, MCAUSE_RESYNC
-  beq a0, t1, .Ltrap_resync
+  bgeu a0, t1, .Ltrap_platform
 .Ltrap_call:
   csrr a2, mtval
   call dl_trap_handler
@@ -177,14 +171,18 @@ dl_trap_entry:
   lw a7, 60(sp)
   addi sp, sp, TRAP_FRAME_BYTES
   mret
-  /* The helper interrupt: the save returns only through the reload, straight to the epilogue. */
-.Ltrap_helper:
+  /* The helper interrupt: the save returns only through the reload, straight to the epilogue.
+   * The software re-synchronization interrupt likewise, through dl_resync_restore. Other
+   * platform interrupts go to the handler. */
+.Ltrap_platform:
+  bne a0, t1, .Ltrap_resync
   la t1, dl_split_helper_save
   beqz t1, .Ltrap_call
   la ra, .Ltrap_return
   jr t1
-  /* The software re-synchronization interrupt: likewise, through dl_resync_restore. */
 .Ltrap_resync:
+  li t1, MCAUSE_RESYNC
+  bne a0, t1, .Ltrap_call
   la t1, dl_resync_save
   beqz t1, .Ltrap_call
   la ra, .Ltrap_return

@@ -2,7 +2,8 @@
 # linked after the software's start code and routines (sw/boot.S, sw/split_lock.S,
 # sw/resync.S) instead of the test start code, so that a triple cleared for its software
 # reload boots into sw/boot.S's reload. Built once per core with the macros of top_prog.S.
-# The core boots at _rsw_reset (the fabric origin), which jumps to sw/boot.S's _start; boot.S
+# The core boots at _rsw_reset (the fabric origin), which writes 0 to every register and jumps
+# to sw/boot.S's _start; boot.S
 # calls main with its own stack (the top of the scratchpad, where the handler's frames go).
 # main enables the software re-synchronization interrupt, runs REC_ITERS iterations of a loop
 # (tb_rec_loop .. tb_rec_loop_end) of ALU, multiply and divide work with word, halfword and
@@ -25,6 +26,14 @@
   .section .text.init, "ax"
   .globl _rsw_reset
 _rsw_reset:
+  # every register from a known value before boot.S's first access (a group formed before
+  # startup compares every field of an access; boot.S leaves this to the reset code)
+  .irp r, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23
+  li x\r, 0
+  .endr
+  .irp r, 24, 25, 26, 27, 28, 29, 30, 31
+  li x\r, 0
+  .endr
   j _start
 
   .section .text, "ax"
