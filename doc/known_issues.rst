@@ -107,6 +107,32 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
+top_rec_software,               The software re-synchronization of a triple does not bring the
+top_rec_software_bm,            outvoted member back by itself (RTL, ``dl_recovery``): the
+top_rec_software_defer,         synchronous clear that starts ``RecSwReload`` keeps the cores' CSR
+top_rec_software_defer_bm       contents (*Unit interfaces*, Core: register file and CSRs are
+                                architectural and are restored), so in the first cycle after it the
+                                held member's backup report (its machine state) differs from the
+                                majority's, and the member hold is set again at the end of that
+                                cycle, since the rule of *Rapid recovery unit*, Outvoted member,
+                                sets it in any cycle in which the member differs and the group is
+                                not held, ``RecSwReload`` included. The member then does not run
+                                the reload; after the reload's end (SP written 0, OUTVOTED cleared)
+                                it still differs, the idle controller outvotes it again
+                                (``FaultTripleOutvote``) and re-synchronizes the triple by
+                                rollback. That contradicts the same document's ``RecSwWait``
+                                paragraph (the member stays held until the clear that starts
+                                ``RecSwReload``; the reload makes the members agree). Each test
+                                fails on exactly that check, once per re-synchronization ("held
+                                alone again after the software reload's clear", 2 of 19,348 checks
+                                at board-mgmt, 2 of 38,296 at flow-offload), and follows the
+                                rollback; every other check passes (the recovery controller model's
+                                hold, clear and state every cycle, Spike's commits and memory
+                                image, every access once, fault log, fault outputs, recovery page).
+                                A fix in the RTL: no member hold set in ``RecSwReload``
+                                (differences there are expected until the reload has written every
+                                CSR, as in the first restore beats), or a clear for the software
+                                reload that also resets the machine CSRs.
 top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the test applies
                                 there too (the requirements measure them at flow-offload):
                                 independent to triple 453 cycles (target 450), back 225
@@ -244,13 +270,28 @@ Weaknesses
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
 * Software: ``sw/boot.S`` and ``sw/split_lock.S`` run on the RTL in the split-lock tests
-  (``top_sl_*``); test ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
-  event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper
-  whose PMP configuration differs from its main core's comes back with the main core's. The
-  software re-synchronization of a triple (recovery unit) saves a larger frame that the boot
-  code's reload does not read yet. The driver has run only against the register model of
-  ``dv/sw/driver_check.c``; its group functions still refuse groups whose members fetch
-  (FETCH_EN), which the split-lock entry now allows for the main core's own request.
+  (``top_sl_*``), ``sw/resync.S`` with ``boot.S``'s reload in ``top_rec_software*`` (whose
+  failure is listed above); test ``sw_build`` compiles and links them. The helper's saved frame
+  leaves out the counters, their event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``,
+  the PMP registers: a helper whose PMP configuration differs from its main core's comes back
+  with the main core's. ``boot.S`` writes no register before its first access, so a group formed
+  before startup that boots from it without reset code that writes every register (as the test
+  start code and ``top_rec_sw.S`` do) mismatches at its first load whose rs2 field names a
+  register not yet written (a load's data request carries that register as store data, which
+  the voters and checkers compare) and is recovered by rollback (seen in a run of
+  ``top_rec_software_bm`` before the test program wrote them); a ``boot.S`` that wrote them
+  (with a first form of the re-synchronization's dispatch) moved ``split_lock.S``'s routines and
+  took ``top_sl_mode_switch_triple_bm``'s way back to 233 cycles (target 200). The software
+  re-synchronization leaves its two frames (80 and 288 bytes) in the
+  dead stack below the interrupted stack pointer, words that a fault-free run leaves unwritten;
+  the top-level test compares the memory image without them. Not run on the RTL: the
+  re-synchronization of a triple whose outvoted member is the main core (the test upsets
+  helpers), with a PMP configuration or counting event counters, and of a group that keeps
+  ``mstatus.MIE`` = 0 (its majority runs on with one member held until it takes the
+  interrupt). The driver has run only against the register model of ``dv/sw/driver_check.c``,
+  not against the RTL's register targets; ``dl_wq_pop`` re-issues a withdrawn pop at once, so
+  it spins while an enabled interrupt stays pending with ``mstatus.MIE`` = 0 (*Event unit*,
+  withdraw, below).
 * The slave port's read and write engines each have a lane stage of the same shape (load,
   valid cleared by the grant, two lane requests built from the beat's address); one module
   could serve both. The core's data request register is checked against the request of the
