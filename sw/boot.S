@@ -4,11 +4,13 @@
  * A core starts at its boot address (cluster control BOOT_ADDR[i]) when the host sets its
  * FETCH_EN bit, and again after the redundancy unit clears it; _start is placed in section
  * .text.boot for the linker script to put there. Sequence:
- *   1. Split-lock reload (split_lock.S): when this hart's SP register (symbol
- *      dl_hmr_sp_reg_base, weak: without split_lock.S the step is skipped) is not zero, the hart
- *      is a helper that left a group, or whose entry was aborted: dl_split_helper_restore
- *      reloads its saved state and returns into dl_trap_entry below, whose mret resumes the
- *      interrupted thread. This comes first: it is on the critical path of a group's exit.
+ *   1. Reload: when this hart's SP register (symbol dl_hmr_sp_reg_base, weak: without
+ *      split_lock.S the step is skipped) is not zero, the hart is a helper that left a group,
+ *      or whose entry was aborted, or (bit 0 of the value set) a triple cleared for its
+ *      software re-synchronization: dl_split_helper_restore (split_lock.S) or
+ *      dl_resync_restore (resync.S, weak) reloads the saved state and returns into
+ *      dl_trap_entry below, whose mret resumes the interrupted thread. This comes first: it is
+ *      on the critical path of a group's exit.
  *   2. gp from __global_pointer$ (weak: 0 when the linker script defines none).
  *   3. mtvec to dl_trap_entry (direct mode).
  *   4. Stack: the scratchpad's top (its size read from cluster control CONFIG0 and CONFIG1)
@@ -16,7 +18,12 @@
  *      hart ID and therefore the main core's stack.
  *   5. main(0, 0); when it returns, the hart parks in a wfi loop with interrupts off.
  * The image loader provides .data and a zeroed .bss: this code copies and clears nothing, so
- * that no hart depends on another one's start-up.
+ * that no hart depends on another one's start-up. It does not write the registers first: a
+ * group formed before startup needs reset code that does (out of reset the register files are
+ * undefined, and the voters and checkers compare every field of an access, a load's
+ * store-data field included, which carries the register that the load's rs2 field names).
+ * Code added here moves split_lock.S's routines, and the exit's cold fetches with them: the
+ * re-synchronization's dispatch is kept off the split-lock paths but for one test and branch.
  */
 #include "dl_cluster_regs.h"
 
@@ -32,12 +39,17 @@
 #define TRAP_FRAME_BYTES 80
 #define TRAP_MEPC 64
 #define TRAP_MSTATUS 68
-/* mcause of the split-lock helper interrupt (platform interrupt IrqPlatHelper). */
+/* mcause of the split-lock helper interrupt (platform interrupt IrqPlatHelper) and of the
+ * software re-synchronization interrupt (IrqPlatRecovery), both platform interrupts (mcause
+ * 0x8000_0010 and above). */
 #define MCAUSE_HELPER (0x80000000 | DL_IRQ_PLAT_HELPER)
+#define MCAUSE_RESYNC (0x80000000 | DL_IRQ_PLAT_RECOVERY_BIT)
 
   .weak __global_pointer$
   .weak dl_hmr_sp_reg_base
   .weak dl_split_helper_save
+  .weak dl_resync_save
+  .weak dl_resync_restore
 
   .section .text.boot, "ax"
   .globl _start
@@ -54,6 +66,9 @@ _start:
   sh2add a0, t1, t0
   lw a1, 0(a0)
   beqz a1, 1f
+  /* bit 0: a frame of resync.S (split-lock frames are word aligned and untagged) */
+  andi t2, a1, 1
+  bnez t2, .Lresync_reload
   j dl_split_helper_restore
 1:
   la gp, __global_pointer$
@@ -85,6 +100,11 @@ _start:
 2:
   wfi
   j 2b
+  /* The software re-synchronization's reload; without resync.S a normal boot. */
+.Lresync_reload:
+  la t2, dl_resync_restore
+  beqz t2, 1b
+  jr t2
   .size _start, . - _start
 
 /*
@@ -93,7 +113,8 @@ _start:
  * is saved and restored so that a handler may enable interrupts. The split-lock helper
  * interrupt goes to dl_split_helper_save (split_lock.S) when it is linked, with a1 = mepc and
  * ra = the epilogue; it returns only through dl_split_helper_restore, after the helper left its
- * group, with a0 = mepc.
+ * group, with a0 = mepc. The software re-synchronization interrupt goes the same way to
+ * dl_resync_save (resync.S) and returns through dl_resync_restore after the group's clear.
  */
   .section .text, "ax"
   .globl dl_trap_entry
@@ -122,8 +143,9 @@ dl_trap_entry:
   csrr t0, mstatus
   sw t0, TRAP_MSTATUS(sp)
   csrr a0, mcause
+  /* One compare on the common path: every platform interrupt goes to .Ltrap_platform. */
   li t1, MCAUSE_HELPER
-  beq a0, t1, .Ltrap_helper
+  bgeu a0, t1, .Ltrap_platform
 .Ltrap_call:
   csrr a2, mtval
   call dl_trap_handler
@@ -149,9 +171,19 @@ dl_trap_entry:
   lw a7, 60(sp)
   addi sp, sp, TRAP_FRAME_BYTES
   mret
-  /* The helper interrupt: the save returns only through the reload, straight to the epilogue. */
-.Ltrap_helper:
+  /* The helper interrupt: the save returns only through the reload, straight to the epilogue.
+   * The software re-synchronization interrupt likewise, through dl_resync_restore. Other
+   * platform interrupts go to the handler. */
+.Ltrap_platform:
+  bne a0, t1, .Ltrap_resync
   la t1, dl_split_helper_save
+  beqz t1, .Ltrap_call
+  la ra, .Ltrap_return
+  jr t1
+.Ltrap_resync:
+  li t1, MCAUSE_RESYNC
+  bne a0, t1, .Ltrap_call
+  la t1, dl_resync_save
   beqz t1, .Ltrap_call
   la ra, .Ltrap_return
   jr t1
