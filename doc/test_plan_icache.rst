@@ -158,6 +158,12 @@ Per-class counters read through the register port      ``fabric_mst_counters``,
                                                        ``fabric_mst_counters_bm``: grants, stall
                                                        cycles and longest wait per class against
                                                        the test's counts, two rounds and a clear
+Clears of the counters written under traffic: the      ``fabric_mst_counters_clear``,
+events of the clear's cycle dropped, those of the      ``fabric_mst_counters_clear_bm``: rounds
+next cycles counted                                    until four clears fell in a cycle with an
+                                                       AW request; grants, stalls and longest
+                                                       wait against the sources' counts since
+                                                       the clear's cycle
 Register map, reset values, byte enables, read-only    ``fabric_mst_regs``, ``fabric_mst_regs_bm``
 registers, err outside the map, register protocol
 Clock crossing at 400/500 MHz and other ratios         ``fabric_mst_random`` (2.5/2.0 ns),

@@ -61,6 +61,7 @@ class fm_burst_master;
   grant_t            grants[$];
   bit                ar_waiting;                 // valid and not ready at the last edge
   bit                aw_waiting;
+  bit                aw_requested;               // valid at the last edge, granted or not
   int unsigned       ar_wait_beats;
   int unsigned       aw_wait_beats;
 
@@ -187,6 +188,7 @@ class fm_burst_master;
     grants.delete();
     ar_waiting = vif.s_ar_valid && !vif.s_ar_ready;
     aw_waiting = vif.s_aw_valid && !vif.s_aw_ready;
+    aw_requested = vif.s_aw_valid;
     ar_wait_beats = int'(vif.s_ar_len) + 1;
     aw_wait_beats = int'(vif.s_aw_len) + 1;
     if (vif.s_ar_valid && vif.s_ar_ready) begin

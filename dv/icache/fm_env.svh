@@ -27,6 +27,7 @@ class fm_env;
 
   // class counter model (since the last clear)
   bit                                 counting;
+  bit                                 clear_with_aw;  // an AW request in the last clear's cycle
   int unsigned                        class_stalls[4];
   longint                             class_maxwait[4];
   int unsigned                        burst_grants[4];
@@ -214,6 +215,15 @@ class fm_env;
         words[k].observe(t);
       end
       reg_port.observe(t);
+      // A clear written in cycle t: the counters hold the events of cycles t + 1 and later
+      // (fabric-master document, Registers); the grant count at the master port is the test's.
+      if (reg_port.clear_accepted) begin
+        clear_source_counts();
+        clear_with_aw = 1'b0;
+        foreach (bursts[b]) begin
+          clear_with_aw |= bursts[b].aw_requested;
+        end
+      end
       mst.process(counting);
     end
     if (reset_request > 0) begin
@@ -307,6 +317,14 @@ class fm_env;
     age_limit = limit;
   endtask
 
+  function void clear_source_counts();
+    foreach (class_stalls[c]) begin
+      class_stalls[c]  = 0;
+      class_maxwait[c] = 0;
+      burst_grants[c]  = 0;
+    end
+  endfunction
+
   // Clears the class counters and the model at a quiet time.
   task clear_counters();
     reg_write(12'h004, 32'd1);
@@ -360,6 +378,7 @@ class fm_env;
       "regs":     test = fm_test_regs::new();
       "arb":      test = fm_test_arb::new();
       "counters": test = fm_test_counters::new();
+      "counters_clear": test = fm_test_counters_clear::new();
       "stream":   test = fm_test_stream::new();
       default: begin
         rpt.error($sformatf("unknown test %s", cfg.test));

@@ -27,6 +27,7 @@ class fm_reg_master;
   dl_pkg::dl_reg_rsp_t held;
   logic [3:0]       src;
   int unsigned      accesses;
+  bit               clear_accepted;  // a write of CTRL.clear accepted in the observed cycle
 
   function new(virtual fm_reg_if vif, dl_common_tb_pkg::dl_tb_report rpt);
     this.vif = vif;
@@ -44,6 +45,7 @@ class fm_reg_master;
   endfunction
 
   function void observe(longint t);
+    clear_accepted = 1'b0;
     if (vif.s_rsp_valid && !waiting) begin
       rpt.error("register response without a request");
     end
@@ -72,6 +74,7 @@ class fm_reg_master;
       end
     end
     if (vif.s_req_valid && vif.s_req_ready) begin
+      clear_accepted = cur.we && (cur.offset == 12'h004) && cur.be[0] && cur.wdata[0];
       presenting = 1'b0;
       waiting    = 1'b1;
       req_cycle  = t;

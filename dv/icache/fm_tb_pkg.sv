@@ -5,6 +5,7 @@ package fm_tb_pkg;
   typedef class fm_test_regs;
   typedef class fm_test_arb;
   typedef class fm_test_counters;
+  typedef class fm_test_counters_clear;
   typedef class fm_test_stream;
 
   `include "fm_vifs.svh"
@@ -20,5 +21,6 @@ package fm_tb_pkg;
   `include "fm_test_regs.svh"
   `include "fm_test_arb.svh"
   `include "fm_test_counters.svh"
+  `include "fm_test_counters_clear.svh"
   `include "fm_test_stream.svh"
 endpackage

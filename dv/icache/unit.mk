@@ -100,7 +100,8 @@ $(BUILD)/icache_dv/fm_p%/Vtb_fabric_mst: $(FABRIC_MST_DEPS)
 
 # test name: preset, plusargs (clock periods in ps: 400/500 MHz unless given)
 FABRIC_MST_TESTS := random random_slowfab random_fastfab random_ratio random_bm regs regs_bm \
-                    arb arb_bm counters counters_bm stream stream_bm
+                    arb arb_bm counters counters_bm counters_clear counters_clear_bm stream \
+                    stream_bm
 FABRIC_MST_P_random            := 0
 FABRIC_MST_ARGS_random         := +test=random +seed=61
 FABRIC_MST_P_random_slowfab    := 0
@@ -124,6 +125,11 @@ FABRIC_MST_P_counters          := 0
 FABRIC_MST_ARGS_counters       := +test=counters +seed=70
 FABRIC_MST_P_counters_bm       := 1
 FABRIC_MST_ARGS_counters_bm    := +test=counters +seed=71
+# clears written while the sources request
+FABRIC_MST_P_counters_clear    := 0
+FABRIC_MST_ARGS_counters_clear := +test=counters_clear +seed=74
+FABRIC_MST_P_counters_clear_bm    := 1
+FABRIC_MST_ARGS_counters_clear_bm := +test=counters_clear +seed=75
 FABRIC_MST_P_stream            := 0
 FABRIC_MST_ARGS_stream         := +test=stream +seed=72
 FABRIC_MST_P_stream_bm         := 1
