@@ -1,0 +1,520 @@
+#!/usr/bin/env python3
+"""Mutation sign-off: the candidate lines of the draw, and the runner of dv/mutants/mutants.tsv.
+
+  mutants.py candidates          every candidate line of rtl/ as <file>:<line>, sorted
+  mutants.py classify <f:l>...   control or datapath, for lines given as <file>:<line>
+  mutants.py draw SEED K         the candidates shuffled by shuf with a fixed random source;
+                                 the first K control and the first K datapath lines, in draw order
+  mutants.py run TABLE BUILD J   apply each mutant to a copy of the tree, run its test, decide
+  mutants.py check TABLE         every old text found exactly once in the tree
+  mutants.py verilator ARGS...   Verilator, recording its exit status for the runner (the copy's
+                                 VERILATOR), so that a build error is told from a failing run
+
+The rule of the candidates and of the classes is in the header of dv/mutants/mutants.tsv.
+"""
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+# the repeatable random source of the coreutils manual (a constant stream such as `yes` makes a
+# periodic, clustered draw)
+RANDOM_SOURCE = "openssl enc -aes-256-ctr -nosalt -pass pass:{seed} </dev/zero 2>/dev/null"
+COPIED = ["rtl", "dv", "sw", "lint", "Makefile"]
+EXCLUDED_DIRS = ["rtl/common/tech/"]
+OPERATOR = re.compile(r"<=|>=|==|!=|&&|\|\||[=&|^~!+\-*/%?<>]")
+CONDITION = re.compile(r"(^|\W)(if|case|casez|casex|for)\s*\(")
+SKIPPED_STMT = re.compile(r"^\s*(localparam|parameter|typedef|import|export|genvar|function|task)\b")
+MESSAGE = re.compile(r"\$(fatal|error|warning|info|display|finish|stop)\b")
+RESET_TEST = re.compile(r"^\s*(end\s+else\s+)?if\s*\(\s*!\s*rst_n\w*\s*\)\s*begin\s*$")
+ASSIGN = re.compile(r"^\s*(assign\s+)?([A-Za-z_]\w*(\s*\[[^\]]*\])*(\.\w+(\s*\[[^\]]*\])*)*)\s*"
+                    r"(<=|=|\|=|&=|\^=|\+=|-=)(?!=)")
+PORT = re.compile(r"^\s*\.()(\w+)\s*\(")  # a port connection: the port is the target
+CASE_LABEL = re.compile(r"^\s*[\w']+(\s*,\s*[\w']+)*\s*:\s*(?![:=])")
+# the last word of a target's name (before a _q, _d, _i, _o or _n suffix) that makes it control
+CONTROL_WORDS = {"state", "st", "fsm", "valid", "vld", "ready", "rdy", "gnt", "grant", "req",
+                 "ack", "en", "ena", "enable", "we", "sel", "select", "cnt", "count", "counter",
+                 "ptr", "credit", "credits", "stall", "hold", "flush", "busy", "kill", "cancel",
+                 "pend", "pending", "full", "empty", "done", "lock", "mode", "fire", "load",
+                 "push", "pop", "take", "issue", "start", "clear", "clr"}
+SUFFIXES = {"q", "d", "i", "o", "n", "ni", "no"}
+
+
+def strip_code(line, in_comment):
+    """The line without comments and string literals; whether a block comment is still open."""
+    out = ""
+    i = 0
+    while i < len(line):
+        if in_comment:
+            end = line.find("*/", i)
+            if end < 0:
+                return out, True
+            i = end + 2
+            in_comment = False
+        elif line.startswith("//", i):
+            break
+        elif line.startswith("/*", i):
+            in_comment = True
+            i += 2
+        elif line[i] == '"':
+            end = line.find('"', i + 1)
+            i = len(line) if end < 0 else end + 1
+            out += '""'
+        else:
+            out += line[i]
+            i += 1
+    return out, in_comment
+
+
+def outside_brackets(code):
+    out = ""
+    depth = 0
+    for ch in code:
+        if ch == "[":
+            depth += 1
+        elif ch == "]":
+            depth = max(0, depth - 1)
+        elif depth == 0:
+            out += ch
+    return out
+
+
+def file_lines(path):
+    """(line number, code without comments, is candidate) for every line of a file."""
+    with open(path, encoding="utf-8") as f:
+        raw = f.read().split("\n")
+    codes = []
+    in_comment = False
+    for line in raw:
+        code, in_comment = strip_code(line, in_comment)
+        codes.append(code)
+    result = []
+    synth_off = 0       # depth of `ifdef nesting inside an `ifndef SYNTHESIS region
+    header_depth = None  # paren depth inside a module header
+    skip_depth = None    # brace depth inside a skipped statement (parameter, typedef, ...)
+    for n, code in enumerate(codes):
+        s = code.strip()
+        candidate = False
+        if synth_off:
+            if re.match(r"`(ifdef|ifndef)\b", s):
+                synth_off += 1
+            elif s.startswith("`endif"):
+                synth_off -= 1
+        elif re.match(r"`ifndef\s+SYNTHESIS\b", s):
+            synth_off = 1
+        elif header_depth is not None:
+            header_depth += s.count("(") - s.count(")")
+            if header_depth <= 0 and s.endswith(";"):
+                header_depth = None
+        elif re.match(r"(module|package|interface)\b", s):
+            header_depth = s.count("(") - s.count(")")
+            if s.endswith(";") and header_depth <= 0:
+                header_depth = None
+        elif skip_depth is not None or SKIPPED_STMT.match(code):
+            skip_depth = (skip_depth or 0) + s.count("{") - s.count("}")
+            if skip_depth <= 0 and s.endswith(";"):
+                skip_depth = None
+        elif not s or s.startswith("`") or re.match(r"(initial|final)\b", s):
+            pass
+        elif MESSAGE.search(s) or RESET_TEST.match(code) or re.search(r"\bunused\w*", s):
+            pass
+        else:
+            bare = outside_brackets(s)
+            if CONDITION.search(bare) or OPERATOR.search(bare):
+                candidate = True
+        result.append([n + 1, code, candidate])
+    # an elaboration-time check: a generate if, over one or more lines, whose block is a message
+    for n, code, _ in result:
+        if not MESSAGE.search(code):
+            continue
+        k = n - 2
+        while k >= 0 and not result[k][1].strip():
+            k -= 1
+        if k < 0 or not re.search(r"\bbegin\b(\s*:\s*\w+)?\s*$", result[k][1]):
+            continue
+        while k >= 0 and k >= n - 20:
+            result[k][2] = False
+            if CONDITION.search(result[k][1]):
+                break
+            k -= 1
+    return [tuple(r) for r in result]
+
+
+def rtl_files(root="."):
+    files = []
+    for d, _, names in os.walk(os.path.join(root, "rtl")):
+        for name in names:
+            path = os.path.relpath(os.path.join(d, name), root)
+            if name.endswith(".sv") and not any(path.startswith(x) for x in EXCLUDED_DIRS):
+                files.append(path)
+    return sorted(files)
+
+
+def candidates(root="."):
+    out = []
+    for path in rtl_files(root):
+        for n, _, cand in file_lines(os.path.join(root, path)):
+            if cand:
+                out.append(f"{path}:{n}")
+    return out
+
+
+def target_word(lhs):
+    last = re.sub(r"\[[^\]]*\]", "", lhs).split(".")[-1].strip()
+    words = [w for w in last.lower().split("_") if w]
+    while len(words) > 1 and words[-1] in SUFFIXES:
+        words.pop()
+    return words[-1] if words else ""
+
+
+def classify(path, lineno, root="."):
+    lines = file_lines(os.path.join(root, path))
+    idx = lineno - 1
+    # the start of the statement the line belongs to: back over lines that continue it
+    start = idx
+    while start > 0:
+        prev = lines[start - 1][1].strip()
+        if not prev or prev.endswith((";", "begin", "end")) or re.search(r"\bend\b", prev) \
+                or re.match(r"(always\w*|assign)\b.*\bbegin\b", prev) or prev.endswith(":"):
+            break
+        if CONDITION.search(outside_brackets(prev)) and prev.endswith(")"):
+            break
+        start -= 1
+    for i in ([idx] if idx == start else [idx, start]):
+        code = lines[i][1]
+        bare = outside_brackets(code)
+        if CONDITION.search(bare):
+            return "control"
+        m = PORT.match(code) or ASSIGN.match(CASE_LABEL.sub("", code, count=1)) \
+            or ASSIGN.match(code)
+        if m:
+            return "control" if target_word(m.group(2)) in CONTROL_WORDS else "datapath"
+    return "datapath"
+
+
+def draw(seed, k):
+    cand = "\n".join(candidates()) + "\n"
+    shuffled = subprocess.run(["bash", "-c", "shuf --random-source=<(" + RANDOM_SOURCE.format(seed=seed) + ")"],
+                              input=cand, capture_output=True, text=True, check=True).stdout
+    picked = {"control": [], "datapath": []}
+    order = []
+    for item in shuffled.split():
+        path, n = item.rsplit(":", 1)
+        cls = classify(path, int(n))
+        if len(picked[cls]) < k:
+            picked[cls].append(item)
+            order.append((item, cls))
+        if all(len(v) == k for v in picked.values()):
+            break
+    return order
+
+
+# ------------------------------------------------------------------------------------------------
+# Runner
+# ------------------------------------------------------------------------------------------------
+
+CRASH = re.compile(r"Segmentation fault|Bus error|Illegal instruction|Floating point exception|"
+                   r"\bKilled\b|Error 13[2-9]\b|Error 1[45][0-9]\b")
+KILL = re.compile(r"^(\[\d+\] )?(FAIL\b|.*: ERROR: |%Error: |%Fatal: |.*\bwatchdog: )", re.M)
+
+
+def read_table(path):
+    rows = []
+    with open(path, encoding="utf-8") as f:
+        lines = [l.rstrip("\n") for l in f if l.strip() and not l.startswith("#")]
+    head = lines[0].split("\t")
+    for line in lines[1:]:
+        cols = line.split("\t")
+        if len(cols) != len(head):
+            raise SystemExit(f"mutants: table row has {len(cols)} columns, not {len(head)}: {line}")
+        rows.append(dict(zip(head, cols)))
+    return rows
+
+
+def unescape(text):
+    return text.replace("\\t", "\t").replace("\\n", "\n").replace("\\\\", "\\")
+
+
+def apply(root, row):
+    path = os.path.join(root, row["file"])
+    with open(path, encoding="utf-8") as f:
+        text = f.read()
+    old, new = unescape(row["old"]), unescape(row["new"])
+    count = text.count(old)
+    if count != 1:
+        return f"old text found {count} times in {row['file']}"
+    with open(path, "w", encoding="utf-8") as f:
+        f.write(text.replace(old, new))
+    return None
+
+
+def prepare(src, dst):
+    if os.path.exists(dst):
+        shutil.rmtree(dst)
+    os.makedirs(dst)
+    for item in COPIED:
+        s = os.path.join(src, item)
+        if os.path.isdir(s):
+            shutil.copytree(s, os.path.join(dst, item), symlinks=True)
+        else:
+            shutil.copy2(s, os.path.join(dst, item))
+
+
+def reads_file(build, path):
+    """Whether a Verilator build under build read path (its __ver.d dependency lists)."""
+    for d, _, names in os.walk(build):
+        for name in names:
+            if name.endswith("__ver.d"):
+                with open(os.path.join(d, name), encoding="utf-8", errors="replace") as f:
+                    if re.search(rf"(^|[\s/]){re.escape(path)}(\s|$)", f.read()):
+                        return True
+    return False
+
+
+def run_counted(cmd, cwd, env, log, timeout):
+    """Runs cmd in its own process group, output to log: exit code, whether the wall-clock
+    limit killed it, and the processor time of it and of everything it ran (wait4)."""
+    expired = threading.Event()
+    with open(log, "w", encoding="utf-8") as out:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+
+        def expire():
+            expired.set()
+            os.killpg(proc.pid, 9)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime
+
+
+def run_one(row, src, build, timeout, progs, acct):
+    mid = row["id"]
+    work = os.path.abspath(os.path.join(build, mid))
+    tree = os.path.join(work, "tree")
+    log = os.path.join(work, "test.log")
+    start = time.time()
+    prepare(src, tree)
+    err = apply(tree, row)
+    if err:
+        return mid, "ERROR", f"not applied: {err}", 0.0
+    for attempt in range(2):
+        obuild = os.path.join(work, "build")
+        if os.path.exists(obuild):
+            shutil.rmtree(obuild)
+        if progs and row["test"].startswith("top_"):
+            # the unmutated programs (ELF, images, Spike traces) do not depend on the RTL
+            shutil.copytree(os.path.join(progs, "top"), os.path.join(obuild, "top"),
+                            symlinks=True)
+        status = os.path.join(work, "verilator.status")
+        if os.path.exists(status):
+            os.remove(status)
+        env = dict(os.environ, MUTANT_STATUS=status)
+        env.pop("MAKEFLAGS", None)
+        env.pop("MFLAGS", None)
+        env.pop("MAKELEVEL", None)
+        vl = f"{sys.executable} {os.path.abspath(__file__)} verilator"
+        cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
+               f"test_{row['test']}"]
+        rc, timed_out, used = run_counted(cmd, None, env, log, timeout)
+        acct["cpu"] += used
+        with open(log, encoding="utf-8", errors="replace") as f:
+            text = f.read()
+        with open(status, encoding="utf-8") if os.path.exists(status) else open(os.devnull) as f:
+            vl_status = [int(x) for x in f.read().split()]
+        elapsed = time.time() - start
+        if timed_out:
+            return mid, "ERROR", f"wall-clock time-out after {timeout} s", elapsed
+        if not vl_status:
+            return mid, "ERROR", "no build ran (Verilator never called)", elapsed
+        if any(vl_status):
+            if attempt == 0 and re.search(r"\bKilled\b|signal 9", text):
+                continue  # the out-of-memory watchdog: build again
+            return mid, "ERROR", "build error", elapsed
+        if not reads_file(obuild, row["file"]):
+            return mid, "ERROR", f"no build of the test read {row['file']}", elapsed
+        if CRASH.search(text):
+            if attempt == 0 and re.search(r"\bKilled\b|Error 137\b", text):
+                continue
+            return mid, "ERROR", "the run crashed", elapsed
+        passed = re.search(r"^PASS\b", text, re.M) is not None
+        if rc == 0 and passed:
+            if row.get("proof", "-") not in ("", "-"):
+                return (mid,) + prove(row, src, work, timeout, acct) + (time.time() - start,)
+            return mid, "SURVIVED", "test passed", elapsed
+        if rc != 0:
+            m = KILL.search(text)
+            if m:
+                return mid, "KILLED", text[m.start():text.find("\n", m.start())][:100], elapsed
+            return mid, "ERROR", "the run failed without a check's message", elapsed
+        return mid, "ERROR", "the run ended without PASS or a failure", elapsed
+    return mid, "ERROR", "unreachable", 0.0
+
+
+def prove(row, src, work, timeout, acct):
+    """The SymbiYosys miter of a surviving mutant against the unmutated module, from reset."""
+    proof = os.path.join(work, "proof")
+    if os.path.exists(proof):
+        shutil.rmtree(proof)
+    os.makedirs(proof)
+    os.symlink(os.path.join(src, "rtl"), os.path.join(proof, "rtl"))
+    name = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(work, "tree", row["file"]), encoding="utf-8") as f:
+        text = f.read()
+    gate, count = re.subn(rf"^module {name}\b", f"module {name}_gate", text, flags=re.M)
+    if count != 1:
+        return "ERROR", f"proof: module {name} not found once in {row['file']}"
+    with open(os.path.join(proof, "gate.sv"), "w", encoding="utf-8") as f:
+        f.write(gate)
+    base = os.path.join(src, "dv", "mutants", row["proof"])
+    for ext in (".sby", ".sv"):
+        shutil.copy2(base + ext, proof)
+    rc, timed_out, used = run_counted(["sby", "-f", row["proof"] + ".sby"], proof, None,
+                                      os.path.join(work, "proof.log"), timeout)
+    acct["cpu"] += used
+    if timed_out:
+        return "ERROR", "proof: wall-clock time-out"
+    with open(os.path.join(work, "proof.log"), encoding="utf-8") as f:
+        done = re.search(r"DONE \((\w+), rc=(\d+)\)", f.read())
+    if rc == 0 and done and done.group(1) == "PASS":
+        return "PROVED", f"test passed; proved equivalent ({row['proof']}.sby)"
+    return "ERROR", f"test passed; proof {done.group(1) if done else 'did not finish'}"
+
+
+def build_programs(src, build, tests):
+    """Builds the unmutated programs of the top-level tests once, in <build>/programs."""
+    progs = os.path.abspath(os.path.join(build, "programs"))
+    targets = []
+    for test in sorted(set(tests)):
+        dry = subprocess.run(["make", "-n", "--no-print-directory", "-C", src, f"BUILD={progs}",
+                              f"test_{test}"], capture_output=True, text=True, check=False)
+        lines = [l for l in dry.stdout.split("\n") if re.search(r"\.prog\d+_\w+\.lock", l)]
+        if dry.returncode != 0 or len(lines) != 1:
+            raise SystemExit(f"mutants: cannot find the program targets of test_{test}")
+        targets += lines[0].split("--no-print-directory", 1)[1].split()
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = os.path.join(build, "programs.log")
+    rc, timed_out, cpu = run_counted(["make", "--no-print-directory", "-C", src,
+                                      f"BUILD={progs}", "-j2"] + sorted(set(targets)), None, env,
+                                     log, 1800)
+    if rc != 0 or timed_out:
+        raise SystemExit(f"mutants: the unmutated programs of the top-level tests failed to build "
+                         f"(log {log})")
+    return progs, cpu
+
+
+def run(table, build, jobs, timeout):
+    rows = read_table(table)
+    only = os.environ.get("MUTANT_IDS", "").split()
+    if only:
+        rows = [r for r in rows if r["id"] in only]
+    t0 = time.time()
+    # one snapshot of the tree, which every mutant copies: the tree may change during the run
+    src = os.path.abspath(os.path.join(build, "source"))
+    prepare(os.getcwd(), src)
+    top = [r["test"] for r in rows if r["test"].startswith("top_")]
+    progs, progs_cpu = build_programs(src, build, top) if top else (None, 0.0)
+    # the top-level benches take longest to build: they start first
+    order = sorted(rows, key=lambda r: (not r["test"].startswith("top_"), int(r["id"][1:])))
+    results = {}
+
+    def one(row):
+        acct = {"cpu": 0.0}
+        return run_one(row, src, build, timeout, progs, acct) + (acct["cpu"],)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(one, r) for r in order]
+        for fut in concurrent.futures.as_completed(futures):
+            mid, verdict, why, secs, cpu = fut.result()
+            results[mid] = (verdict, why, secs, cpu)
+            print(f"{mid}  {verdict:8s} {secs:5.0f} s wall {cpu:6.0f} s cpu  {why}", flush=True)
+    print()
+    counts = {}
+    failed = []
+    waived = 0
+    for r in rows:
+        verdict, why, secs, cpu = results[r["id"]]
+        row_note = r.get("waiver", "-")
+        final = verdict
+        if verdict == "SURVIVED" and row_note not in ("", "-"):
+            final = "WAIVED"
+            waived += 1
+        if final in ("SURVIVED", "ERROR"):
+            failed.append(r["id"])
+        counts[final] = counts.get(final, 0) + 1
+        print(f"{r['id']}  {final:8s} {r['class']:8s} {r['file']}  test_{r['test']}")
+    summary = ", ".join(f"{v} {k.lower()}" for k, v in sorted(counts.items()))
+    total_cpu = progs_cpu + sum(v[3] for v in results.values())
+    longest = max(v[2] for v in results.values())
+    print(f"\nmutants: {len(rows)} mutants: {summary}; {time.time() - t0:.0f} s wall clock "
+          f"with {jobs} jobs, {total_cpu:.0f} s processor time, longest mutant {longest:.0f} s")
+    if waived > 2:
+        print(f"FAIL: {waived} mutants waived, at most two are allowed")
+        return 1
+    if failed:
+        print(f"FAIL: survived or could not run: {' '.join(failed)}")
+        return 1
+    print("PASS")
+    return 0
+
+
+def check(table):
+    """Every old text found exactly once in the tree, the drawn line among its lines."""
+    bad = 0
+    for r in read_table(table):
+        with open(r["file"], encoding="utf-8") as f:
+            text = f.read()
+        old = unescape(r["old"])
+        count = text.count(old)
+        where = ""
+        if count == 1:
+            where = f"at line {text[:text.find(old)].count(chr(10)) + 1}"
+        else:
+            bad += 1
+        print(f"{r['id']}  {r['file']}:{r['line']}  old text found {count} times {where}")
+    return 1 if bad else 0
+
+
+def verilator(args):
+    real = os.environ.get("MUTANT_VERILATOR", "verilator")
+    rc = subprocess.run([real] + args, check=False).returncode
+    status = os.environ.get("MUTANT_STATUS")
+    if status:
+        with open(status, "a", encoding="utf-8") as f:
+            f.write(f"{rc}\n")
+    return rc
+
+
+def main(argv):
+    if len(argv) < 2:
+        raise SystemExit(__doc__)
+    cmd = argv[1]
+    if cmd == "candidates":
+        print("\n".join(candidates()))
+    elif cmd == "classify":
+        for item in argv[2:]:
+            path, n = item.rsplit(":", 1)
+            print(f"{item}\t{classify(path, int(n))}")
+    elif cmd == "draw":
+        for item, cls in draw(argv[2], int(argv[3])):
+            print(f"{item}\t{cls}")
+    elif cmd == "run":
+        return run(argv[2], argv[3], int(argv[4]), int(os.environ.get("MUTANT_TIMEOUT", "1800")))
+    elif cmd == "check":
+        return check(argv[2])
+    elif cmd == "verilator":
+        return verilator(argv[2:])
+    else:
+        raise SystemExit(__doc__)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
