@@ -201,9 +201,17 @@ Sign-off steps not run
 
 * ``make pnr`` (layout of the board-mgmt configuration) has not been run; no routed netlist
   exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
-* Coverage (90 % of lines and branches, the test plan's cover points), the formal target in CI
-  and the 30 mutants: every unit now runs at the top level, so they are due in CI; none of them
-  is built into CI yet.
+* Coverage (90 % of lines and branches, the test plan's cover points) and the formal target in
+  CI: every unit now runs at the top level, so they are due in CI; neither is built into CI yet.
+* The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) has run them all and passes (28
+  killed, 2 proved equivalent, none waived), but ``.ci/run`` does not run it yet. Its run time at
+  ``-j8`` on an idle machine is an estimate from a ``JOBS=2`` run on the shared machine (2,356 s
+  wall clock, 4,295 s of processor time: about 9 minutes over eight idle cores). The two equivalent
+  mutants are proved by SymbiYosys miters from reset, not by eqy or mcy as the requirements name
+  them: eqy's partitions start from arbitrary register values, where these two mutants differ, and
+  mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
+  top only while the stack is valid; that the branch predictor reads it only then is read from the
+  RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
 * ``make synth`` fails: two unit tops (``dl_spm``, ``dl_data_router``, against the grant-loop
   budgets) and the cluster have negative setup slack (above); the cluster was timed twice, the
   second time with every unit wired but before the grant-loop changes; hold at the fast corner

@@ -577,3 +577,138 @@ words per core cycle; scratchpad to fabric beside it   rows), top_dma_perf_unali
 Not covered yet: the scratchpad arbiter's treatment of the DMA classes at the top level (the
 unit bench checks the class of every word a descriptor owns); the token-bucket regulators of the DMA sources (fabric tests); the corner case of a mode switch while the DMA writes a helper's
 stack (needs the split-lock state machines).
+
+Mutation testing
+----------------
+
+``make mutants`` is the requirements' mutation sign-off (*Verification and sign-off*): 30
+one-line faults of the RTL, each applied to a copy of the tree and run against the test that
+must catch it. The faults are deliberate test bugs, kept in one table,
+``dv/mutants/mutants.tsv``, and applied only to copies in ``$(BUILD)/mutants/<id>/``; none is
+ever a switch in the product.
+
+The draw. The lines were drawn once with ``shuf`` from the candidates of the RTL at one commit;
+the table's header holds the exact command, the seed, the commit and the rules, so that the draw
+can be repeated (``python3 dv/mutants/mutants.py draw 20261219 15``). A candidate is a line of a
+``.sv`` file under ``rtl/`` (not the simulation models of the platform's RAM macros in
+``rtl/common/tech/``) that holds an operator or an assignment, or is an ``if``, ``case`` or
+``for`` header: not comments, blank lines, module and package headers, parameters, types and
+other declarations without logic, ``begin``, ``end`` and labels alone, the assertion sections
+(``ifndef SYNTHESIS``), elaboration checks and their messages, the asynchronous reset test and
+lint sinks. Function bodies count, in packages too. 6,902 lines qualified. A line is control if
+it is (or continues) a condition, or assigns a signal whose name ends in a control word (state,
+valid, ready, grant, request, enable, select, count, pointer, credit, stall, hold, flush and a
+few more, listed in the header); datapath otherwise. The table takes the lines in draw order
+until it has 15 of each class: the first 38 lines of the draw.
+
+The faults. One per line, of the kinds a designer makes: an inverted condition, a wrong operator,
+an off-by-one or wrong constant, a wrong index or signal, a missing term, a wrong next state or
+reset value. The old text is found exactly once in its file (``make mutants-check`` checks it
+after an edit of the RTL). Each names the test that must catch it, in the smallest configuration
+that has the line: the unit's bench at board-mgmt where the bench takes a preset, a board-mgmt
+(``_bm``) top-level test where no unit bench has the line.
+
+The runner (``dv/mutants/mutants.py``, ``dv/mutants/unit.mk``): a snapshot of ``rtl/``,
+``dv/``, ``sw/``, ``lint/`` and the Makefile; for each mutant a copy of it, the change applied
+by exact text (a target failure if the old text is not found exactly once), and the test run by
+its own make in the copy with its own ``BUILD``. Nothing is shared between mutants but the
+unmutated programs of the top-level tests (ELF, images and Spike's traces, which do not depend
+on the RTL), built once. Verilator runs through the script, which records its exit status. The
+verdicts:
+
+* KILLED: the test failed by its own checks, an assertion or its watchdog (a ``FAIL`` or
+  ``ERROR`` line, or a simulator error, after a successful build).
+* SURVIVED: the test passed.
+* PROVED: the test passed, and the table names a proof (below) that shows the mutant equivalent.
+* WAIVED: survived, with a reason in the table (at most two).
+* ERROR, never a kill: the old text not found once, a build error, no build that read the
+  mutated file, a crash (signal), a wall-clock time-out (``MUTANT_TIMEOUT``, 1,800 s), or a
+  failure without a check's message.
+
+It prints a line per mutant and a summary, and fails if a mutant survived unwaived or could not
+run. ``MUTANT_IDS`` runs a subset; ``JOBS`` mutants run in parallel, the top-level ones first
+(their benches take minutes to build).
+
+Equivalent mutants are proved with a SymbiYosys miter of the module against its mutant
+(``dv/mutants/<id>_equiv.sv`` and ``.sby``): the same inputs into both, reset in the first cycle,
+every output compared in every cycle, abc pdr. eqy cannot prove these: its partitions start
+from arbitrary register values, and these mutants differ only in states that reset never
+reaches. Each miter was checked to fail on a mutant of the same module that is not equivalent.
+
+Results (``make mutants``, all 30 mutants, ``JOBS=2`` on the shared 8-core machine under a load
+of about 20): 28 killed, 2 proved equivalent, none waived, none survived; the target passes.
+2,356 s wall clock and 4,295 s of processor time (the six top-level mutants 366 to 481 s each,
+most of it their board-mgmt test bench builds; the others 12 to 246 s, m20 with its proof the
+longest). On an idle machine with
+``make mutants JOBS=8`` the processor time spread over eight cores gives about 9 minutes, the
+top-level builds starting first; that figure is an estimate, not a measurement.
+
+====  ========  ==============================  ====  ============================  ======
+id    class     file (in rtl/)                  line  test                          result
+====  ========  ==============================  ====  ============================  ======
+m01   datapath  pkg/dl_pkg.sv                   280   pkg_cfg_valid                 KILLED
+m02   datapath  fabric/dl_fabric_mst_regs.sv    114   fabric_mst_regs_bm            KILLED
+m03   control   hmr/dl_hmr.sv                   319   hmr_splitlock_bm              KILLED
+m04   control   debug/dl_debug_cmd.sv           170   top_debug_regs_bm             KILLED
+m05   datapath  interconnect/dl_data_router.sv  95    slave_router_bm               KILLED
+m06   datapath  fabric/dl_fabric_slv_wr.sv      188   slave_random_bm               KILLED
+m07   control   icache/dl_l0.sv                 599   icache_random_bm              KILLED
+m08   control   recovery/dl_recovery_ctrl.sv    328   recovery_directed_bm          KILLED
+m09   control   debug/dl_debug_cmd.sv           216   top_debug_regs_bm             KILLED
+m10   datapath  event/dl_event_page.sv          165   top_regs_bm                   KILLED
+m11   datapath  top/dl_cluster_ctrl.sv          255   slave_cctrl_bm                KILLED
+m12   datapath  fabric/dl_fabric_slv_wr.sv      215   slave_random_bm               KILLED
+m13   control   common/dl_cdc_handshake.sv      134   common_cdc_handshake          KILLED
+m14   control   dma/dl_dma_spm.sv               220   dma_random_bm                 KILLED
+m15   datapath  core/dl_core_debug.sv           159   core_debug_step               PROVED
+m16   datapath  icache/dl_l0.sv                 270   icache_random_bm              KILLED
+m17   datapath  interconnect/dl_spm_arb.sv      153   spm_hammer                    KILLED
+m18   datapath  debug/dl_debug_regs.sv          128   top_debug_halt_bm             KILLED
+m19   control   core/dl_core_decoder.sv         222   core_leaf_decoder             KILLED
+m20   datapath  core/dl_core_ras.sv             126   core_clear                    PROVED
+m21   control   dma/dl_dma_rd.sv                133   dma_abort_bm                  KILLED
+m22   datapath  wq/dl_wq_store.sv               291   top_wq_bm                     KILLED
+m23   datapath  debug/dl_debug_cmd.sv           94    top_debug_regs_bm             KILLED
+m24   datapath  recovery/dl_recovery_replay.sv  270   recovery_directed_bm          KILLED
+m25   control   common/dl_rr_arb.sv             108   common_rr_arb                 KILLED
+m26   control   recovery/dl_recovery_ctrl.sv    238   recovery_directed_bm          KILLED
+m27   control   core/dl_core_debug.sv           157   core_debug                    KILLED
+m28   control   core/dl_core_align.sv           146   core_frontend_pred_bm         KILLED
+m29   control   icache/dl_l1.sv                 560   icache_random_bm              KILLED
+m30   control   fabric/dl_fabric_mst_regs.sv    180   fabric_mst_counters_clear_bm  KILLED
+====  ========  ==============================  ====  ============================  ======
+
+
+The core bench's debug and clear tests (m15, m20, m27) run at flow-offload, the only preset of
+that bench; ``spm_hammer`` runs both presets, as registered; every other unit test named is a
+board-mgmt run where its bench takes a preset. Kills are by the tests' own
+checks (scoreboards, models, the register walks), by assertions
+(m03 ``dl_hmr``, m05 ``dl_data_router``, m17 ``dl_spm_arb``, m24 ``dl_recovery_replay``, m25
+``dl_rr_arb``) and by a test's time limit (m27: the core never halted). What earlier runs found,
+and what was done, is in the table's note column:
+
+* m01 (a term dropped from ``dl_cfg_valid``) survived every test, since no test gave the check a
+  configuration outside the specification: the new test ``pkg_cfg_valid`` (``dv/pkg``) calls it
+  at run time for both presets and for each preset with one figure that the specification fixes
+  changed.
+* m30 (the counters' event registers not dropped by a clear) survived ``fabric_mst_counters_bm``,
+  which clears only when the sources are quiet: the new tests ``fabric_mst_counters_clear`` and
+  ``_bm`` write clears under traffic (*Instruction cache test plan*).
+* m05, m12 and m28 survived the test first named, which was not the right one: the data router
+  has a unit bench (``slave_router_bm``), m12's first test does not build the file (the runner
+  now reports that as an error), and ``core_frontend_pred_bm`` ends fetch blocks early where
+  ``core_frontend_seq_bm`` does not. Each is killed by the test now named.
+* m15 (``step_issued_q`` set on debug entry) and m20 (the return-address stack's top pointer set
+  to all ones by a clear) are equivalent: m15 because the same entry clears ``step_q``, without
+  which ``step_issued_q`` reaches no output; m20 because the cleared stack is empty and its top
+  pointer is only the offset of a circular buffer. ``m15_equiv`` proves the whole of
+  ``dl_core_debug`` equal to its mutant from reset in under a second; ``m20_equiv`` proves
+  ``dl_core_ras`` equal to its mutant as the branch predictor sees it (``valid_o`` always,
+  ``top_o`` while ``valid_o`` is high) in three and a half minutes.
+
+Mutants in files that changed while the table was made: m02 and m30
+(``dl_fabric_mst_regs.sv``), m03 (``dl_hmr.sv``), m05 (``dl_data_router.sv``), m06 and m12
+(``dl_fabric_slv_wr.sv``), m08, m24 and m26 (``rtl/recovery/``), m17 (``dl_spm_arb.sv``) and
+m29 (``dl_l1.sv``). ``make mutants-check`` tells whether each old text is still found exactly
+once; a line that moved keeps its mutant, a line that was rewritten needs its fault written
+again (the drawn line stands).
