@@ -10,7 +10,6 @@ mutants: FORCE
 	MUTANT_VERILATOR="$(VERILATOR)" python3 dv/mutants/mutants.py run $(MUTANTS_TABLE) \
 	  $(BUILD)/mutants $(JOBS)
 
-# The old text of every mutant found exactly once (after an edit of the RTL), and the draw's
-# candidates still countable.
+# The old text of every mutant found exactly once in its file (after an edit of the RTL).
 mutants-check: FORCE
 	python3 dv/mutants/mutants.py check $(MUTANTS_TABLE)
