@@ -93,9 +93,9 @@ page (see *Notes on the shared definitions* below).
 
 Behaviour
 
-* Decode: ``region = dl_decode_region(Cfg, core_req_i.addr)``. An access is *illegal* when the
-  region is a hole, or when ``amo != AmoNone`` (AMO, LR, SC) and the region is not the
-  scratchpad.
+* Decode: ``region = dl_decode_region(Cfg, core_req_i.addr)`` (computed in the router as
+  equalities of the address bits, see Timing). An access is *illegal* when the region is a
+  hole, or when ``amo != AmoNone`` (AMO, LR, SC) and the region is not the scratchpad.
 * State: ``Idle``, ``Issue`` (a registered register-bus or fabric access waits for its target),
   ``Wait`` (its response is outstanding). Outside ``Idle`` the router grants nothing.
 * Scratchpad, in ``Idle``: ``spm_req_valid_o = core_req_valid_i`` and ``core_gnt_o =
@@ -123,15 +123,26 @@ Behaviour
   cycle (asserted).
 * Timing (scratchpad grant loop: the request arrives from ``dl_hmr`` by 500 ps and is due at
   the arbiter by 650; the grant arrives by 1350 and is due at the core slot by 1425, *Unit
-  interfaces* and ``syn/constraints.sdc``). The scratchpad range is a power of two aligned to
-  its size (checked at elaboration), so its decode is an equality of the address bits above the
-  range, one AND tree with the request valid and a registered copy of ``Idle``; a scratchpad
-  access is never illegal, so the full region decode (``dl_decode_region``, asserted to agree)
-  stays off ``spm_req_valid_o`` and decides only the other accesses. The scratchpad grants only
-  a presented request (asserted), so ``core_gnt_o = spm_gnt_i OR`` the local grant of an
-  illegal, register or fabric access: one OR after the arbiter. ``core_cancel_i`` reaches only
-  ``spm_cancel_o`` and a flop. Measured by ``make synth-dl_data_router`` (slow corner, no
-  wires): see *Known issues* for the request valid; the grant meets its budget.
+  interfaces* and ``syn/constraints.sdc``). The scratchpad range and the peripheral range are
+  powers of two aligned to their sizes (checked at elaboration), so each decode is an equality
+  of the address bits above its range (15 bits for the scratchpad at flow-offload, 20 at
+  board-mgmt, 12 for the peripherals); the fabric is address bit 31. The decodes are written
+  out in the router and asserted to agree with ``dl_decode_region``. A scratchpad access is
+  never illegal, so ``spm_req_valid_o`` is the AND of the request valid, a registered copy of
+  ``Idle`` and the scratchpad equality alone, and the other decodes decide only the other
+  accesses: ``illegal = NOT ((periph OR fabric) AND amo == AmoNone)`` outside the scratchpad.
+  That AND is the module ``dl_spm_range_gate``, kept apart in synthesis (``keep_hierarchy``):
+  the bit equalities in groups of three, each group's match a kept net, then one AND with the
+  valid and ``Idle``. Mapped with the rest of the router, the mapper (which sees no port
+  budget) builds the equality as a chain of wide OR cells shared with the other decodes
+  (175 to 240 ps in the trials); alone and in groups it is three short levels. The registers
+  of a register or fabric access (request, page bit, cancel) are loaded in every ``Idle``
+  cycle and held outside ``Idle`` (the state leaves ``Idle`` only by that access's grant), so
+  their enable is the ``Idle`` flop and neither the request valid nor a decode drives the
+  enables of the whole request. The scratchpad grants only a presented request (asserted), so
+  ``core_gnt_o = spm_gnt_i OR`` the local grant of an access outside the scratchpad: one OR
+  after the arbiter. ``core_cancel_i`` reaches only ``spm_cancel_o`` and a flop. Measured by
+  ``make synth-dl_data_router`` (slow corner, no wires): see *Implementation*, Results.
 
 Scratchpad (``dl_spm``)
 -----------------------

@@ -1,5 +1,6 @@
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
+rtl/interconnect/dl_spm_range_gate.sv
 rtl/interconnect/dl_data_router.sv
 rtl/interconnect/dl_periph_xbar.sv
 rtl/top/dl_cluster_ctrl.sv

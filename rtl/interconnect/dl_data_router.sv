@@ -62,13 +62,22 @@ module dl_data_router #(
   end
 
   // The scratchpad is a power-of-two range aligned to its size (dl_cfg_valid checks the bank
-  // geometry, SpmBase is aligned to the largest scratchpad), so its decode is an equality of the
-  // address bits above the range: one AND tree, the shallow form the grant loop needs.
+  // geometry, SpmBase is aligned to the largest scratchpad), and so is the peripheral range, so
+  // each decode is an equality of the address bits above its range; the fabric is bit 31.
   localparam int unsigned SpmBytes = dl_pkg::dl_spm_bytes(Cfg);
   localparam int unsigned SpmOffsetBits = $clog2(SpmBytes);
+  localparam logic [31:0] PeriphBytes = dl_pkg::PeriphEnd - dl_pkg::PeriphBase + 1;
+  localparam int unsigned PeriphOffsetBits = $clog2(PeriphBytes);
 
   if (!dl_pkg::dl_is_pow2(SpmBytes) || ((dl_pkg::SpmBase % SpmBytes) != 0)) begin : gen_spm_check
     $fatal(1, "dl_data_router: the scratchpad must be a power-of-two range aligned to its size");
+  end
+  localparam bit PeriphPow2 = dl_pkg::dl_is_pow2(PeriphBytes);
+  localparam bit PeriphAligned = PeriphPow2 && ((dl_pkg::PeriphBase % PeriphBytes) == 0);
+  localparam bit FabricAtBit31 = !dl_pkg::PeriphBase[31] && (dl_pkg::FabricBase == 32'h8000_0000);
+
+  if (!PeriphAligned || !FabricAtBit31) begin : gen_map_check
+    $fatal(1, "dl_data_router: peripheral range not aligned to its size, or fabric not at bit 31");
   end
 
   typedef enum logic [1:0] {
@@ -81,26 +90,27 @@ module dl_data_router #(
   // Decode
   // ---------------------------------------------------------------------------------------------
 
-  dl_pkg::dl_region_e region;
-  logic               in_spm;  // the scratchpad range, decoded shallow for the request valid
-  logic               is_atomic;
-  logic               illegal;
-  logic               to_spm;
-  logic               to_target;  // register bus or fabric
-  state_e             state_q;
-  state_e             state_d;
-  logic               idle;
-  logic               idle_q;
+  logic   in_spm;
+  logic   in_periph;
+  logic   in_fabric;
+  logic   is_atomic;
+  logic   illegal;
+  logic   to_target;  // register bus or fabric
+  state_e state_q;
+  state_e state_d;
+  logic   idle;
+  logic   idle_q;
 
-  assign region    = dl_pkg::dl_decode_region(Cfg, core_req_i.addr);
-  assign in_spm    = (core_req_i.addr[31:SpmOffsetBits] == dl_pkg::SpmBase[31:SpmOffsetBits]);
+  // The decodes are equalities of the address bits above each range (asserted to agree with
+  // dl_pkg::dl_decode_region).
+  assign in_spm = (core_req_i.addr[31:SpmOffsetBits] == dl_pkg::SpmBase[31:SpmOffsetBits]);
+  assign in_periph = (core_req_i.addr[31:PeriphOffsetBits]
+                      == dl_pkg::PeriphBase[31:PeriphOffsetBits]);
+  assign in_fabric = core_req_i.addr[31];
   assign is_atomic = (core_req_i.amo != dl_pkg::AmoNone);
-  // A scratchpad access is never illegal, so the scratchpad request needs in_spm alone.
-  assign illegal   = !in_spm && ((region == dl_pkg::RegionHole) || is_atomic);
-  assign to_spm    = in_spm;
-  assign to_target = !in_spm && !illegal;
+  assign to_target = (in_periph || in_fabric) && !is_atomic;
   // idle_q is the registered decode of StIdle (a single flop on the request valid's path).
-  assign idle      = idle_q;
+  assign idle = idle_q;
 
   // ---------------------------------------------------------------------------------------------
   // Scratchpad pass-through
@@ -112,17 +122,31 @@ module dl_data_router #(
     spm_req_o.qos_class = qos_class_i;
   end
 
-  assign spm_req_valid_o = idle && core_req_valid_i && to_spm;
-  assign spm_cancel_o    = core_cancel_i;
+  // The valid's decode in a module of its own (dl_spm_range_gate, kept apart in synthesis): it
+  // computes in_spm again, and nothing else loads its gates.
+  dl_spm_range_gate #(
+    .Cfg(Cfg)
+  ) u_spm_gate (
+    .valid_i (core_req_valid_i),
+    .enable_i(idle),
+    .addr_i  (core_req_i.addr[31:SpmOffsetBits]),
+    .valid_o (spm_req_valid_o)
+  );
 
+  assign spm_cancel_o = core_cancel_i;
+
+  logic accept_other;  // an access outside the scratchpad, granted here
   logic accept_illegal;
   logic accept_target;
 
-  assign accept_illegal = idle && core_req_valid_i && illegal;
-  assign accept_target  = idle && core_req_valid_i && to_target;
+  // A hole (no region) or an AMO, LR or SC outside the scratchpad is illegal.
+  assign accept_other   = idle && core_req_valid_i && !in_spm;
+  assign illegal        = !to_target;
+  assign accept_illegal = accept_other && illegal;
+  assign accept_target  = accept_other && to_target;
   // The scratchpad grants only a presented request (asserted below and in dl_spm), so its grant
   // passes with one OR: the region decode stays off the grant's path.
-  assign core_gnt_o     = spm_gnt_i || accept_illegal || accept_target;
+  assign core_gnt_o     = spm_gnt_i || accept_other;
 
   // ---------------------------------------------------------------------------------------------
   // Registered register-bus and fabric access
@@ -174,18 +198,22 @@ module dl_data_router #(
     end
   end
 
+  // The held access is loaded in every Idle cycle and kept outside Idle: the state leaves Idle
+  // only by accept_target, so the registers then hold that access. Their enable is the idle
+  // flop alone, so that neither the request valid nor a decode drives the enables of the whole
+  // request (a load that slows the scratchpad request valid).
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_held_ctrl
     if (!rst_ni) begin
       held_periph_q <= 1'b0;
       held_cancel_q <= 1'b0;
-    end else if (accept_target) begin
-      held_periph_q <= (region == dl_pkg::RegionPeriph);
+    end else if (idle_q) begin
+      held_periph_q <= in_periph;
       held_cancel_q <= core_cancel_i;
     end
   end
 
   always_ff @(posedge clk_i) begin : proc_held_req
-    if (accept_target) begin
+    if (idle_q) begin
       held_req_q <= core_req_i;
     end
   end
@@ -246,10 +274,19 @@ module dl_data_router #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) spm_gnt_i |-> spm_req_valid_o)
   else $error("dl_data_router: scratchpad grant without a request");
 
-  // The shallow scratchpad decode agrees with the address map.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   core_req_valid_i |-> in_spm == (region == dl_pkg::RegionSpm))
-  else $error("dl_data_router: scratchpad decode differs from the address map");
+  // The decodes agree with the address map.
+  dl_pkg::dl_region_e region;
+  assign region = dl_pkg::dl_decode_region(Cfg, core_req_i.addr);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_req_valid_i |->
+                   (in_spm == (region == dl_pkg::RegionSpm))
+                   && (in_periph == (region == dl_pkg::RegionPeriph))
+                   && (in_fabric == (region == dl_pkg::RegionFabric)))
+  else $error("dl_data_router: region decode differs from the address map");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_req_valid_i && !in_spm |->
+                   illegal == ((region == dl_pkg::RegionHole) || is_atomic))
+  else $error("dl_data_router: illegal decode differs from the address map");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
     {spm_rsp_valid_i, err_rsp_q, local_rsp, routed_rsp}
