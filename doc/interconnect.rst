@@ -2,9 +2,10 @@ Interconnect
 ============
 
 This document is the microarchitecture of the scratchpad and register interconnect: the data
-router of each core slot (``dl_data_router``), the scratchpad (``dl_spm`` with its crossbar, the
-per-bank arbiter ``dl_spm_arb``, the bank controller ``dl_spm_bank`` and the counters
-``dl_spm_counters``) and the register-bus crossbar (``dl_periph_xbar``). The unit boundaries are
+router of each core slot (``dl_data_router``, with its scratchpad request gate
+``dl_spm_range_gate``), the scratchpad (``dl_spm`` with its crossbar, the per-bank arbiter
+``dl_spm_arb``, the port grant ``dl_spm_port_gnt``, the bank controller ``dl_spm_bank`` and the
+counters ``dl_spm_counters``) and the register-bus crossbar (``dl_periph_xbar``). The unit boundaries are
 those of *Unit interfaces*; this document adds the exact ports, timing, the arbitration algorithm
 and the register map of the scratchpad counter page. It is written so that a cycle-level
 reference model of the arbiter and the bank controllers can be built from it alone.
@@ -210,38 +211,53 @@ Timing
   The request-to-grant path is on the scratchpad grant loop: a core's request enters the
   arbiter 650 ps after the clock edge and ``gnt_o`` must be settled by 1350 ps (the path
   budgets of *Implementation*, ``syn/constraints.sdc``). On it lie only: per port, the decode
-  of the bank into a one-hot select and of the class (with the registered aged flag) into the
-  port's category (urgent, aged, or weighted class *k*); per bank, one AND per category that
-  forms the category's request vector; one masked first-one search per category, all in
-  parallel (the round-robin pointers are thermometer masks in registers); the category gates
-  (the "any request" flag of each category and a precomputed class precedence); the grant in
-  both orders (urgent first; level 2 first); per port, a multiplexer tree by the bank bits of
-  its address that picks its bank's two grants and its bank's level-2-due flag, which selects
-  last. Everything else is computed ahead of the requests, from registers and the quasi-static
-  configuration: the class precedence of the weighted round-robin (from credits, weights and
-  class pointer), the level-2-due flag (the comparison of the bank's run counter with
-  ``urgent_limit_i``), the aged flags (see *Per-bank arbiter*, ``aged[p]``), busy. The next
-  state of each arbiter is taken from its category decisions and searches, not from
-  ``gnt_o``, and the crossbar takes the granted port's index, so that ``gnt_o`` drives little
-  besides the grant paths. No adder, no compare of request fields, no RAM and no cancel lies on
-  the path; the cancel gates only the bank's write enable and flops.
+  of the bank into a one-hot select, ANDed with the request valid and, for each bank, with the
+  class (so that a port's class reaches only the arbiter of the bank it requests); per bank,
+  the decode of the class (with the registered aged flag) into the port's category (urgent,
+  aged, or weighted class *k*), one AND per category that forms the category's request
+  vector, one masked first-one search per category, all in parallel (the round-robin pointers
+  are thermometer masks in registers), the category gates (the "any request" flags of the
+  other categories under the precomputed order, *Per-bank arbiter*) and one AND-OR of each
+  search under its gate; per port, the OR of its grants over the banks. Everything else is
+  computed ahead of the requests, from registers and the quasi-static configuration: the class
+  precedence of the weighted round-robin (from credits, weights and class pointer), the aged
+  flags (see *Per-bank arbiter*, ``aged[p]``), busy. The level-2-due flag compares the bank's
+  run counter with ``urgent_limit_i`` (a configuration input, timed at the 30 % budget, 750
+  ps) and enters the category gates. No adder, no compare of request fields, no RAM and no
+  cancel lies on the path; the cancel gates only the bank's write enable and flops.
+
+  Synthesis: the mapper (abc, speed script) sees neither the port budgets nor the arrival of
+  the requests, so it takes the request-to-grant path for a short one and recovers area on it
+  against the scratchpad's longest paths, building wide ORs as chains of four- and five-input
+  OR cells. Two parts are therefore kept as modules of their own (``keep_hierarchy``) and mapped
+  alone, each against its own longest path: the per-bank arbiter ``dl_spm_arb`` and the port
+  grant ``dl_spm_port_gnt`` (the OR over the banks, written as NOR, NAND and OR of groups of
+  three). Inside the arbiter the next state is read back from ``gnt_o`` (the category of the
+  granted port, the pointer mask past it), so that the grant lies on the arbiter's longest
+  paths and is built for delay. ``gnt_o`` drives the port alone; the scratchpad's own uses of
+  the grant (response valid, wait counters, reservations, counters) take an OR of their own,
+  and the crossbar takes the granted port's index.
 
   Measured with ``make synth-dl_spm`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns,
   unplaced netlist; requests in at 650 ps, ``gnt_o`` required by 1350 ps, the other inputs at
-  the 30 % budget of 750 ps): 74,135 cells, 3,795 flip-flops, 16 bank macros; worst setup
-  slack -203.5 ps, 12 failing endpoints, all ``gnt_o``: ``req_valid_i`` -> ``gnt_o`` -203.5 ps
-  (20 cells: the input buffer tree, the bank decode, the urgent and level-2 flags of the bank,
-  their fan-out to the ports, the choice of the port's bank and order), ``req_i`` -> ``gnt_o``
-  -181.4 ps, ``urgent_limit_i`` -> ``gnt_o`` -122.9 ps. So the request-to-grant path takes
-  about 900 ps against its 700 ps; with the arbiter before the rework (one class table per set
-  of present classes, round-robin instances, the crossbar on the one-hot grant) the same target
-  gave -343.4 ps (``urgent_limit_i`` -> ``gnt_o``; ``req_i`` -> ``gnt_o`` -340.1 ps, about
-  1040 ps). Input to register +625.0 ps, register to output +385.1 ps, register to register
-  +1232.4 ps. The mapping step (abc, speed script) recovers area on every path shorter than
-  its own longest one and does not see the port budgets; on this path it builds the OR over
-  the banks and the bank multiplexer as chains of AND-OR cells (7 to 9 cells deep) and
-  buffers the bank's category flags, which drive every port of the bank, in two levels. The
-  miss is listed in *Known issues*.
+  the 30 % budget of 750 ps; ``make BUILD=build-spmgnt synth-dl_spm`` on 2026-12-19):
+  78,225 cells, 62,148 um2, 3,803 flip-flops, 16 bank macros; worst setup slack -151.3 ps,
+  total -1,228.5 ps, 12 failing endpoints of 7,214, all ``gnt_o``: ``req_i`` (a bank bit of
+  the address) -> ``gnt_o`` -151.3 ps (20 cells: the bank decode with its buffers, 187 ps to
+  the arbiter; the category AND, the "any request" flag, the category gate and its buffers, the
+  AND-OR of the searches, 513 ps; the OR over the banks, 151 ps), ``urgent_limit_i`` ->
+  ``gnt_o`` -119.5 ps, ``req_valid_i`` -> ``gnt_o`` -68.4 ps. So the request-to-grant path
+  takes about 850 ps against its 700 ps. Input to register +524.6 ps, register to output
+  +108.5 ps, register to register +759.0 ps. The same target gave before this work -207.1 ps
+  (``req_i`` -> ``gnt_o``, 18 cells; ``req_valid_i`` -198.1 ps; 74,197 cells), with the
+  category gates and the OR over the banks inside the flattened scratchpad: the flat category
+  gates alone gave -257.3 ps (``urgent_limit_i``; ``req_i`` -238.3 ps), the kept arbiter and
+  port grant with the class at every arbiter -268.9 ps (an unbuffered class input with 144
+  loads), with the class through the bank decode -179.5 ps (``urgent_limit_i``; ``req_i``
+  -166.6 ps), and with the next state read back from the grant the figure above. Before the
+  rework of the arbiter (one class table per set of present classes, round-robin instances,
+  the crossbar on the one-hot grant) the target gave -343.4 ps. The miss is listed in *Known
+  issues*.
 
 Access types (``dl_data_req_t`` fields)
 
@@ -331,11 +347,6 @@ port                   dir   type                       meaning
 ``class_weight_i``     in    [MaxClasses-1:0][7:0]      weights
 ``urgent_limit_i``     in    [7:0]                      L
 ``gnt_o``              out   [P-1:0]                    one-hot or zero grant, combinational
-``gnt_normal_o``       out   [P-1:0]                    the grant if level 2 is not due
-``gnt_forced_o``       out   [P-1:0]                    the grant if level 2 is due
-``force_o``            out   logic                      level 2 is due: ``run >= Leff``;
-                                                        ``gnt_o = force_o ? gnt_forced_o :
-                                                        gnt_normal_o``
 ``busy_o``             out   logic                      this cycle is an RMW write cycle
 =====================  ====  =========================  ==========================================
 
@@ -417,8 +428,18 @@ How the arbiter computes it (the same decisions, arranged for the request-to-gra
   urgent, then aged, then the classes by precedence; with it high aged, the classes, then
   urgent. The grant is the first requester in that order, and the round-robin order inside a
   category.
-* The state moves by the category that granted: its pointer, and for a weighted class the
-  credits and ``kptr``; ``run`` and ``busy`` as in steps 4, 5 and 7.
+* Category gates: a category's search gives the grant when the bank is not busy and no
+  category before it in that order has a requester. Each gate is the complement of an OR of
+  the other categories' "any request" flags, each under a condition from registers and the
+  level-2-due flag: urgent is open unless level 2 is due and a level-2 requester exists; aged
+  unless level 2 is not due and an urgent requester exists; weighted class *k* unless an aged
+  requester exists, or level 2 is not due and an urgent requester exists, or a present class
+  goes before *k*. ``gnt_o`` is the OR over the categories of each search under its gate: one
+  AND and one OR after the searches.
+* The state moves by the category that granted, read back from ``gnt_o`` (the category of the
+  granted port): its pointer moves past the granted port, and for a weighted class the credits
+  and ``kptr``; ``run`` and ``busy`` as in steps 4, 5 and 7. The decisions of the steps above,
+  taken from the category flags alone, are asserted equal to the ones read back.
 
 Guarantees (by construction)
   *Urgent latency.* An urgent request waits (cycles with the request high and no grant) at most
@@ -567,12 +588,14 @@ Assertions
 ----------
 
 Each module ends with concurrent assertions (``ifndef SYNTHESIS``): router: one response per
-cycle, register and fabric requests stable until accepted, no grant outside ``Idle``; scratchpad:
+cycle, register and fabric requests stable until accepted, no grant outside ``Idle``, its
+decodes equal to ``dl_decode_region``; scratchpad:
 grants one-hot per bank and only to requesters of that bank, at most one bank per port, no grant
 to a busy bank, ``rsp_valid_o`` exactly one cycle after ``gnt_o``, a reservation is only set by
-an LR of its core, ``gnt_o`` equal to the OR of the bank grants; arbiter: grant one-hot and
-to a requester, none while busy, work conserving, the grant equal to the one of the category
-decisions that move the state, an urgent grant whenever urgent requests exist and ``force`` is
+an LR of its core, ``gnt_o`` equal to the grant of the port's own bank and to the copy the
+scratchpad uses itself; arbiter: grant one-hot and to a requester, none while busy, work
+conserving, the grant equal to the one of the specification's category decisions, the decisions
+read back from the grant equal to those, an urgent grant whenever urgent requests exist and ``force`` is
 low, a level-2 grant when ``force`` is high, an aged requester first within level 2, busy
 exactly after an RMW grant, at most one winning weighted class, the class precedence
 antisymmetric; crossbar: target requests stable until

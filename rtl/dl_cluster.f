@@ -18,6 +18,7 @@ rtl/icache/dl_l0.sv
 rtl/interconnect/dl_spm_arb.sv
 rtl/interconnect/dl_spm_bank.sv
 rtl/interconnect/dl_spm_counters.sv
+rtl/interconnect/dl_spm_port_gnt.sv
 rtl/interconnect/dl_spm.sv
 rtl/interconnect/dl_spm_range_gate.sv
 rtl/interconnect/dl_data_router.sv

@@ -3,6 +3,7 @@
 rtl/interconnect/dl_spm_arb.sv
 rtl/interconnect/dl_spm_bank.sv
 rtl/interconnect/dl_spm_counters.sv
+rtl/interconnect/dl_spm_port_gnt.sv
 rtl/interconnect/dl_spm.sv
 -Idv/common
 -Idv/agents/axi_master

@@ -9,10 +9,11 @@
 // grant cycle and the RAM samples at its end; read data is routed back in the next cycle by
 // the registered grant. The request-to-grant path holds no adder, no compare of request fields
 // and no cancel: per port a one-hot bank select and the category decode, the banks' parallel
-// searches (their orders precomputed from registers), and per port a multiplexer by its bank
-// bits. The aged flags are registered (so they lag a change of aging_threshold_i by one
-// cycle), the class weights too (a change is seen a cycle later); the crossbar takes the index
-// of the granted port, not the one-hot grant, to keep its load off gnt_o.
+// searches and category gates (their orders precomputed from registers), and per port an OR
+// of its grants over the banks. The aged flags are registered (so they lag a change of
+// aging_threshold_i by one cycle), the class weights too (a change is seen a cycle later); the
+// crossbar takes the index of the granted port, not the one-hot grant, to keep its load off
+// gnt_o. The arbiters and the port grants' OR are kept apart in synthesis (keep_hierarchy).
 // Counter page: register target, request valid/ready, response valid/ready.
 module dl_spm #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
@@ -91,6 +92,7 @@ module dl_spm #(
   port_vec_t                              port_sc_ok;
   port_vec_t                              port_aged;  // registered aged flags
   logic      [NumPorts-1:0][NumBanks-1:0] port_bank_hit;  // one-hot bank of each port
+  port_vec_t                              port_gnt;  // gnt_o, the copy for internal uses
 
   always_comb begin : proc_port_decode
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -157,8 +159,8 @@ module dl_spm #(
 
   always_comb begin : proc_resv_next
     for (int unsigned c = 0; c < NumCores; c++) begin
-      resv_set[c]     = gnt_o[c] && !cancel_i[c] && port_lr[c] && !resv_clear_i[c];
-      resv_sc_done[c] = gnt_o[c] && !cancel_i[c] && port_sc[c];
+      resv_set[c]     = port_gnt[c] && !cancel_i[c] && port_lr[c] && !resv_clear_i[c];
+      resv_sc_done[c] = port_gnt[c] && !cancel_i[c] && port_sc[c];
       resv_valid_d[c] = resv_set[c] || (resv_eff[c] && !resv_sc_done[c]);
     end
   end
@@ -198,7 +200,7 @@ module dl_spm #(
   port_vec_t                     aged_if_wait;  // the aged flag of the next cycle if p waits now
   port_vec_t                     aged_q;
 
-  assign port_wait = req_valid_i & ~gnt_o;
+  assign port_wait = req_valid_i & ~port_gnt;
 
   // wait[p] is kept as the incremented count of the previous cycle and whether the port waited
   // then: the grant reaches one flag per port, not the eight counter bits, which keeps the load
@@ -243,13 +245,11 @@ module dl_spm #(
     end
   end
 
-  port_vec_t [NumBanks-1:0]       bank_req;
-  port_vec_t [NumBanks-1:0]       bank_gnt;
-  port_vec_t [NumBanks-1:0]       bank_gnt_normal;
-  port_vec_t [NumBanks-1:0]       bank_gnt_forced;
-  logic      [NumBanks-1:0]       bank_force;
-  logic      [NumBanks-1:0]       bank_busy;
-  logic      [NumBanks-1:0][31:0] bank_rdata;
+  port_vec_t [NumBanks-1:0]                            bank_req;
+  logic      [NumBanks-1:0][NumPorts-1:0][ClsBits-1:0] bank_class;  // class, for this bank only
+  port_vec_t [NumBanks-1:0]                            bank_gnt;
+  logic      [NumBanks-1:0]                            bank_busy;
+  logic      [NumBanks-1:0][        31:0]              bank_rdata;
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
     logic        acc_valid;
@@ -262,9 +262,13 @@ module dl_spm #(
     logic [ 3:0] acc_amo;
     logic        acc_cancel;
 
+    // The class reaches each arbiter through an AND with the port's bank decode: a port's class
+    // matters only to the bank it requests, and each class input bit then has one gate's load
+    // per bank instead of every arbiter's decode (the mapper buffers that gate's output).
     always_comb begin : proc_bank_req
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        bank_req[b][p] = req_valid_i[p] && port_bank_hit[p][b];
+        bank_req[b][p]   = req_valid_i[p] && port_bank_hit[p][b];
+        bank_class[b][p] = port_bank_hit[p][b] ? port_class[p] : ClsBits'(dl_pkg::UrgentClass);
       end
     end
 
@@ -274,15 +278,12 @@ module dl_spm #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .req_i         (bank_req[b]),
-      .class_i       (port_class),
+      .class_i       (bank_class[b]),
       .rmw_i         (port_rmw),
       .aged_i        (port_aged),
       .class_weight_i(class_weight_q),
       .urgent_limit_i(urgent_limit_i),
       .gnt_o         (bank_gnt[b]),
-      .gnt_normal_o  (bank_gnt_normal[b]),
-      .gnt_forced_o  (bank_gnt_forced[b]),
-      .force_o       (bank_force[b]),
       .busy_o        (bank_busy[b])
     );
 
@@ -335,39 +336,36 @@ module dl_spm #(
   // Grants and response routing by the registered grant
   // ---------------------------------------------------------------------------------------------
 
-  logic      [NumPorts-1:0]               rsp_valid_q;
-  logic      [NumPorts-1:0][BankBits-1:0] rsp_bank_q;
+  logic [NumPorts-1:0]               rsp_valid_q;
+  logic [NumPorts-1:0][BankBits-1:0] rsp_bank_q;
 
-  // gnt_o[p] is bank_gnt[bank of p][p]. Each bank offers its grant in two orders and the flag
-  // that selects between them (level 2 due, from the bank's run counter and urgent_limit_i).
-  // Per port, the two grants and the flag of its own bank are picked by the bank bits of its
-  // address (multiplexer trees with early selects, four levels for 16 banks, rather than an OR
-  // over the banks), and the flag selects last: urgent_limit_i does not pass the bank choice
-  // behind the requests.
-  logic      [NumPorts-1:0][NumBanks-1:0] normal_by_bank;
-  logic      [NumPorts-1:0][NumBanks-1:0] forced_by_bank;
-  port_vec_t                              port_gnt_normal;
-  port_vec_t                              port_gnt_forced;
-  port_vec_t                              port_force;
+  // gnt_o[p] is bank_gnt[bank of p][p]; the other banks do not grant p (they see no request
+  // of it), so the port's grant is the OR over the banks: late signals only, no select by the
+  // address bits behind the arbiters. The port's copy comes from dl_spm_port_gnt, kept apart in
+  // synthesis so that it is built for delay; port_gnt, the same OR, serves the scratchpad's own
+  // uses (response valid, wait counters, reservations, counters), so that they do not load the
+  // port's copy.
 
-  always_comb begin : proc_gnt
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        normal_by_bank[p][b] = bank_gnt_normal[b][p];
-        forced_by_bank[p][b] = bank_gnt_forced[b][p];
-      end
-      port_gnt_normal[p] = normal_by_bank[p][port_bank[p]];
-      port_gnt_forced[p] = forced_by_bank[p][port_bank[p]];
-      port_force[p]      = bank_force[port_bank[p]];
+  dl_spm_port_gnt #(
+    .NumPorts(NumPorts),
+    .NumBanks(NumBanks)
+  ) u_port_gnt (
+    .bank_gnt_i(bank_gnt),
+    .gnt_o     (gnt_o)
+  );
+
+  always_comb begin : proc_port_gnt
+    port_gnt = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      port_gnt |= bank_gnt[b];
     end
-    gnt_o = (port_force & port_gnt_forced) | (~port_force & port_gnt_normal);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_valid
     if (!rst_ni) begin
       rsp_valid_q <= '0;
     end else begin
-      rsp_valid_q <= gnt_o;
+      rsp_valid_q <= port_gnt;
     end
   end
 
@@ -402,7 +400,7 @@ module dl_spm #(
   ) u_counters (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .gnt_i      (gnt_o),
+    .gnt_i      (port_gnt),
     .wait_i     (port_wait),
     .class_i    (port_class),
     .req_valid_i(reg_req_valid_i),
@@ -429,17 +427,18 @@ module dl_spm #(
     else $error("dl_spm: RMW grant without a busy write cycle");
   end
 
-  // The per-port select after the OR equals the OR of the banks' grants.
-  port_vec_t bank_gnt_any;
-  always_comb begin
-    bank_gnt_any = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_gnt_any |= bank_gnt[b];
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o == port_gnt)
+  else $error("dl_spm: the port's grant differs from the scratchpad's own copy");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o == bank_gnt_any)
-  else $error("dl_spm: port grant differs from the bank grants");
+  // The OR over the banks is the grant of the port's own bank.
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_own_bank_assert
+    logic [NumBanks-1:0] gnt_by_bank;
+    for (genvar b = 0; b < NumBanks; b++) begin : gen_bit
+      assign gnt_by_bank[b] = bank_gnt[b][p];
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[p] == gnt_by_bank[port_bank[p]])
+    else $error("dl_spm: port grant differs from the grant of its bank");
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_assert
     // The registered aged flag equals the compare of the current count while T is unchanged.

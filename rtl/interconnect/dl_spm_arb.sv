@@ -11,9 +11,13 @@
 // Timing: the decision is the first requester in one priority order of the port categories
 // (urgent, aged, the weighted classes) and, inside a category, of its round-robin pointer. The
 // order is precomputed from registers and the quasi-static configuration (class precedence from
-// credits, weights and class pointer; the forced level-2 flag from run_q and urgent_limit_i);
-// the request path is the category AND, one masked first-one search per category in parallel
-// and an AND-OR into the grant of each order; the forced flag only selects the order.
+// credits, weights and class pointer; the level-2-due flag from run_q and urgent_limit_i);
+// the request path is the category AND, one masked first-one search per category in parallel,
+// the category gates (any-request flags under the precomputed order) and one AND-OR over the
+// categories into gnt_o. Kept as a module of its own in synthesis (keep_hierarchy), so that the
+// mapper, which sees no port budget, builds the grant for delay against the arbiter's own paths
+// rather than relaxing it against the longest paths of the scratchpad.
+(* keep_hierarchy *)
 module dl_spm_arb #(
   parameter  dl_pkg::dl_cfg_t Cfg     = dl_pkg::DlCfgFlowOffload,
   localparam int unsigned     NumReq  = dl_pkg::dl_spm_ports(Cfg),
@@ -32,10 +36,6 @@ module dl_spm_arb #(
   input logic [7:0] urgent_limit_i,
   // grant
   output logic [NumReq-1:0] gnt_o,
-  // the grant in its two orders and the select between them (gnt_o = force_o ? forced : normal)
-  output logic [NumReq-1:0] gnt_normal_o,  // urgent requesters first
-  output logic [NumReq-1:0] gnt_forced_o,  // level 2 first: level 2 is due
-  output logic force_o,
   output logic busy_o  // second cycle of an RMW
 );
 
@@ -214,36 +214,51 @@ module dl_spm_arb #(
 
   // A weighted class wins when no present class goes before it.
   cls_vec_t class_win;
-  req_vec_t wrr_gnt;
 
   always_comb begin : proc_class_win
-    wrr_gnt = '0;
     for (int unsigned k = 0; k < NumL2; k++) begin
       class_win[k] = (class_present & class_ahead[k]) == '0;
-      wrr_gnt |= class_win[k] ? wrr_first[k] : '0;
     end
   end
 
-  // Grant in the two orders, urgent first (gnt_normal_o) or, when level 2 is due, level 2 first
-  // (gnt_forced_o); force_due, which depends on urgent_limit_i, selects between them. The
-  // scratchpad makes that select per port after picking the port's bank, so that
-  // urgent_limit_i does not pass the bank choice.
-  req_vec_t level2_gnt;
+  // Category gates: a category's search gives the grant when no category before it in the
+  // bank's order has a requester. The order is urgent, aged, the weighted classes by
+  // precedence; with level 2 due it is aged, the weighted classes, urgent. Each gate is an OR
+  // of "any" flags under conditions from registers (busy_q, the class precedence) and
+  // force_due, so that every search reaches the grant through one AND and one OR over the
+  // categories, and the bank's grant through one OR over the banks in the scratchpad.
+  logic     urgent_open;
+  logic     aged_open;
+  cls_vec_t wrr_open;
+  logic     level1_first;  // urgent requesters go before level 2 in this cycle
 
-  assign level2_gnt   = has_aged ? aged_first : wrr_gnt;
-  assign gnt_normal_o = busy_q ? '0 : (urgent_first | (has_urgent ? '0 : level2_gnt));
-  assign gnt_forced_o = busy_q ? '0 : (level2_gnt | (has_level2 ? '0 : urgent_first));
-  assign force_o      = force_due;
-  assign gnt_o        = force_due ? gnt_forced_o : gnt_normal_o;
+  assign level1_first = !force_due;
 
-  assign busy_o       = busy_q;
+  always_comb begin : proc_gates
+    urgent_open = !busy_q && !(force_due && has_level2);
+    aged_open   = !busy_q && !(level1_first && has_urgent);
+    for (int unsigned k = 0; k < NumL2; k++) begin
+      wrr_open[k] = !busy_q && !has_aged && !(level1_first && has_urgent) && class_win[k];
+    end
+  end
+
+  always_comb begin : proc_gnt
+    gnt_o = (urgent_open ? urgent_first : '0) | (aged_open ? aged_first : '0);
+    for (int unsigned k = 0; k < NumL2; k++) begin
+      gnt_o |= wrr_open[k] ? wrr_first[k] : '0;
+    end
+  end
+
+  assign busy_o = busy_q;
 
   // ---------------------------------------------------------------------------------------------
   // Next state (off the request-to-grant path)
   // ---------------------------------------------------------------------------------------------
 
-  // The decisions by category, from the request flags: the next state is taken from them and
-  // from the searches, not from gnt_o, so that gnt_o drives nothing but the grant paths.
+  // The decisions by category, read back from gnt_o: the grant then lies on the arbiter's
+  // longest paths (into the pointers, credits, run counter and busy), so that the mapper builds
+  // it for delay instead of relaxing it against those paths. The decisions of the specification's
+  // steps, from the category flags alone, are checked against these in the assertions below.
   logic     grant_urgent;
   logic     grant_level2;
   logic     grant_aged;
@@ -252,21 +267,20 @@ module dl_spm_arb #(
   logic     reload;
   logic     rmw_granted;
 
+  req_vec_t mask_after_gnt;  // the pointer mask after the granted port
+
   always_comb begin : proc_won
-    grant_urgent = !busy_q && has_urgent && !(force_due && has_level2);
-    grant_level2 = !busy_q && has_level2 && !grant_urgent;
-    grant_aged   = grant_level2 && has_aged;
-    grant_wrr    = grant_level2 && !has_aged;
+    grant_urgent = (gnt_o & urgent_req) != '0;
+    grant_aged   = (gnt_o & aged_req) != '0;
     for (int unsigned j = 0; j < NumL2; j++) begin
-      class_pick[j] = grant_wrr && class_present[j] && class_win[j];
+      class_pick[j] = (gnt_o & wrr_req[j]) != '0;
     end
+    grant_wrr    = class_pick != '0;
+    grant_level2 = grant_aged || grant_wrr;
     // Every requesting class has spent its credit (no aged requester while grant_wrr).
     reload = (class_present & credit_left) == '0;
-    rmw_granted = (grant_urgent && ((urgent_first & rmw_i) != '0))
-               || (grant_aged && ((aged_first & rmw_i) != '0));
-    for (int unsigned j = 0; j < NumL2; j++) begin
-      rmw_granted |= class_pick[j] && ((wrr_first[j] & rmw_i) != '0);
-    end
+    rmw_granted = (gnt_o & rmw_i) != '0;
+    mask_after_gnt = mask_after(gnt_o);
   end
 
   always_comb begin : proc_run
@@ -280,10 +294,10 @@ module dl_spm_arb #(
 
   // A pointer moves past the granted port only when its own search gave the grant.
   always_comb begin : proc_masks
-    umask_d = grant_urgent ? mask_after(urgent_first) : umask_q;
-    amask_d = grant_aged ? mask_after(aged_first) : amask_q;
+    umask_d = grant_urgent ? mask_after_gnt : umask_q;
+    amask_d = grant_aged ? mask_after_gnt : amask_q;
     for (int unsigned j = 0; j < NumL2; j++) begin
-      cmask_d[j] = class_pick[j] ? mask_after(wrr_first[j]) : cmask_q[j];
+      cmask_d[j] = class_pick[j] ? mask_after_gnt : cmask_q[j];
     end
   end
 
@@ -344,16 +358,36 @@ module dl_spm_arb #(
 
 `ifndef SYNTHESIS
   logic     force_level2;
-  req_vec_t decided_gnt;  // the grant of the category decisions that move the state
+  // The specification's decisions (steps 2 to 5), from the category flags and searches alone.
+  logic     step_urgent;
+  logic     step_level2;
+  logic     step_aged;
+  logic     step_wrr;
+  cls_vec_t step_class;
+  req_vec_t decided_gnt;  // the grant of those decisions
 
   assign force_level2 = has_level2 && force_due;
 
   always_comb begin
-    decided_gnt = grant_urgent ? urgent_first : (grant_aged ? aged_first : '0);
+    step_urgent = !busy_q && has_urgent && !force_level2;
+    step_level2 = !busy_q && has_level2 && !step_urgent;
+    step_aged   = step_level2 && has_aged;
+    step_wrr    = step_level2 && !has_aged;
     for (int unsigned j = 0; j < NumL2; j++) begin
-      decided_gnt |= class_pick[j] ? wrr_first[j] : '0;
+      step_class[j] = step_wrr && class_present[j] && class_win[j];
+    end
+    decided_gnt = step_urgent ? urgent_first : (step_aged ? aged_first : '0);
+    for (int unsigned j = 0; j < NumL2; j++) begin
+      decided_gnt |= step_class[j] ? wrr_first[j] : '0;
     end
   end
+
+  // The decisions read back from the grant are the specification's.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (grant_urgent == step_urgent) && (grant_level2 == step_level2)
+                   && (grant_aged == step_aged) && (grant_wrr == step_wrr)
+                   && (class_pick == step_class))
+  else $error("dl_spm_arb: decisions read back from the grant differ from the category flags");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o))
   else $error("dl_spm_arb: grant not one-hot");
