@@ -221,14 +221,14 @@ with other jobs during the runs.
 unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
 ====================  =======  ========  ======  ====================  ========  ======  ========
 ``dl_core``           126,354  15,285    10,704  none                  +21.5     0       0/17518
-``dl_spm``            74,135   61,870    3,795   16 fakeram7_2048x39   -203.5    -1,966  12/7118
+``dl_spm``            78,225   62,148    3,803   16 fakeram7_2048x39   -151.3    -1,229  12/7214
 ``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
 ``dl_hmr``            75,814   7,430     1,083   none                  +230.0    0       0/14077
 ``dl_fabric_slv``     12,738   1,750     2,285   none                  +123.9    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
-``dl_data_router``    545      69        80      none                  -28.8     -29     1/331
+``dl_data_router``    562      72        80      none                  +10.6     0       0/331
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64     +542.3    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
@@ -278,9 +278,13 @@ same recipe in another build folder (report ``build-event/syn/dl_event/report.tx
 2026-12-19 (about 8 minutes beside a cluster run): its worst path is the APB completer's
 same-cycle response (``apb_req_i`` to ``apb_resp_o``, one level, clk_fabric), +745.5 ps; in
 clk_core the scratchpad merge's lane request through its select to ``spm_req_o``, +811.0 ps.
-``dl_data_router``, ``dl_fabric_slv`` and ``dl_hmr`` were rerun on 2026-12-19 after the
-grant-loop budgets (``syn/constraints.sdc``) and their timing changes, by ``make
-BUILD=build-hmrpath SYN_THREADS=1 synth-<unit>`` (reports ``build-hmrpath/syn/<unit>/``).
+``dl_fabric_slv`` and ``dl_hmr`` were rerun on 2026-12-19 after the grant-loop budgets
+(``syn/constraints.sdc``) and their timing changes, by ``make BUILD=build-hmrpath
+SYN_THREADS=1 synth-<unit>`` (reports ``build-hmrpath/syn/<unit>/``). ``dl_spm`` and
+``dl_data_router`` were rerun on 2026-12-19 after their grant-path changes (*Interconnect*,
+Timing), by ``make BUILD=build-spmgnt synth-dl_spm`` (about 15 minutes on the loaded machine)
+and ``make BUILD=build-router synth-dl_data_router`` (under a minute); the same day the
+unchanged RTL gave -207.1 ps (74,197 cells) and -28.8 ps with the same targets.
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -307,15 +311,18 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 
 ``dl_spm`` (misses timing)
   Timed against the grant-loop budgets (requests in at 650 ps, ``gnt_o`` by 1350 ps, so 700 ps
-  from request to grant; ``make BUILD=build-spmarb synth-dl_spm`` on 2026-12-19, about 28 min
-  on the loaded machine). 12 failing endpoints, all ``gnt_o``: ``req_valid_i`` -> ``gnt_o``
-  -203.5 ps, 20 levels (input buffer tree, bank decode, the bank's urgent and level-2 flags and their fan-out to the ports, the
-  choice of the port's bank and order), ``req_i`` -> ``gnt_o`` -181.4 ps, ``urgent_limit_i``
-  (30 % budget) -> ``gnt_o`` -122.9 ps. Before the rework the same target gave -343.4 ps
-  (``urgent_limit_i`` -> ``gnt_o``; ``req_i`` -> ``gnt_o`` -340.1 ps). Input to register
-  +625.0 ps, register to output +385.1 ps, register to register +1232.4 ps. abc recovers area
-  on this path (it does not see the port budgets) and builds the OR over the banks as chains
-  of AND-OR cells; see *Interconnect*, Timing.
+  from request to grant; ``make BUILD=build-spmgnt synth-dl_spm`` on 2026-12-19). 12 failing
+  endpoints, all ``gnt_o``: ``req_i`` (a bank bit of the address) -> ``gnt_o`` -151.3 ps, 20
+  levels (the bank decode and its buffers to 837 ps, the arbiter's category AND, "any request"
+  flag, category gate with its buffers and the AND-OR of the searches to 1350 ps, the OR over
+  the banks in ``dl_spm_port_gnt`` 151 ps), ``urgent_limit_i`` (30 % budget) -> ``gnt_o``
+  -119.5 ps, ``req_valid_i`` -> ``gnt_o`` -68.4 ps. Input to register +524.6 ps, register to
+  output +108.5 ps, register to register +759.0 ps. The arbiter and the port grant are kept as
+  modules of their own in synthesis, since abc does not see the port budgets and, mapping the
+  scratchpad at once, recovers area on this path and builds its wide ORs as chains of four-
+  and five-input OR cells; the trials and the figures before this work (-207.1 ps the same
+  day, -203.5 ps in the earlier run, -343.4 ps before the arbiter's rework) are in
+  *Interconnect*, Timing.
 
 ``dl_fabric_mst``
   +41.9 ps, 18 levels, a through path (1000 ps budget): ``dma_req_i`` (a burst source's request
@@ -359,10 +366,13 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   multiplexer), 14 levels, a through path.
 
 ``dl_data_router``
-  -28.8 ps against the grant-loop budget (request in at 500 ps, ``spm_req_valid_o`` due at
-  650): the scratchpad range decode of the address with the valid, OR4, OR5, NOR2, 3 levels
-  (*Known issues*); ``spm_gnt_i`` -> ``core_gnt_o`` +34.5 ps (one OR2). Before the budgets (30 %
-  ports) +749.9 ps.
+  +10.6 ps against the grant-loop budget (request in at 500 ps, ``spm_req_valid_o`` due at
+  650): the scratchpad range decode of the address with the valid and ``Idle`` in
+  ``dl_spm_range_gate`` (kept apart in synthesis, groups of three bits), NOR3, AND3, AND5, 3
+  levels, 139 ps; ``spm_gnt_i`` -> ``core_gnt_o`` +34.5 ps (one OR2). Before: -28.8 ps, the
+  same decode mapped with the router as OR4, OR5, NOR2 (178.8 ps), the router's other decodes
+  sharing its cells and the held request's enables on it; before the budgets (30 % ports)
+  +749.9 ps.
 
 ``dl_l0``, ``dl_cluster_ctrl``
   +542.3 ps (``l1_rsp_i`` -> ``fetch_rsp_o``, the refill bypass to the core), +925.3 ps
@@ -384,7 +394,7 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 Units that miss timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dl_core`` (-156.7 ps) and ``dl_spm`` (-203.5 ps, against the grant-loop budgets) have
+``dl_core`` (-156.7 ps) and ``dl_spm`` (-151.3 ps, against the grant-loop budgets) have
 negative setup slack at the slow corner before placement, so ``make synth`` fails; the clock
 period stays at the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in
 the RTL. In both the failing paths are through paths (an input straight to an output in the
@@ -494,15 +504,19 @@ synth-<unit>``, 2026-12-19):
   with a registered pass term. Request through-delay 234.4 ps against 200 (was 433.1), grant
   70.1 ps against 75 (was 103.5) (``syn/paths_dl_hmr.tcl``); hold and clear leave it at
   330.9 ps, against the 200 the core's budget assumes.
-- ``dl_data_router``: scratchpad decode as one equality on address bits 31:17. -28.8 ps.
+- ``dl_data_router``: scratchpad decode as one equality on address bits 31:17, in a module
+  of its own (``dl_spm_range_gate``) that synthesis keeps apart, the held request loaded in
+  every idle cycle. +10.6 ps (was -28.8 ps).
 - ``dl_spm``: one precomputed priority order of the arbiter's categories, parallel masked
-  searches, the level-2 flag as the last select. -203.5 ps (was -343.4 ps against these
-  budgets).
+  searches, the category gates and one AND-OR into each bank's grant, the OR over the banks;
+  the arbiter and that OR kept apart in synthesis. -151.3 ps (was -203.5 ps, and -343.4 ps
+  before the arbiter's rework).
 - ``dl_fabric_slv``: its lanes' requests leave from a lane stage per engine. +123.9 ps.
 
-Added along the loop, the misses (131 ps at the hold, 34 in ``dl_hmr``, 29 in the data router,
-204 in the arbiter) are about what the core's spare 424.5 ps absorbs: the sum is within a few
-ps of zero. That is an estimate from unit runs without wires; the cluster has not been
+Added along the loop, the misses (131 ps at the hold, 34 in ``dl_hmr``, 151 in the arbiter;
+the data router now has 10.6 ps to spare) are less than the core's spare 424.5 ps, by about
+120 ps (before these changes: 29 in the data router, 204 in the arbiter, the sum within a few
+ps of zero). That is an estimate from unit runs without wires; the cluster has not been
 re-timed with these changes.
 
 Limits of these figures

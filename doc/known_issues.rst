@@ -179,12 +179,15 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (two attempts; best figur
                                                 ps (met), ``dl_fabric_slv`` +123.9 ps (met),
                                                 ``dl_hmr`` 234.4 ps through the request against 200
                                                 and its hold out at 330.9 ps against 200,
-                                                ``dl_data_router`` -28.8 ps, ``dl_spm`` -203.5 ps;
-                                                their sum is about what the core's +424.5 ps
-                                                absorbs, an estimate: the cluster has not been
-                                                re-timed with the fix. Unit tops: ``dl_spm`` and
-                                                ``dl_data_router`` miss their budgets as above; the
-                                                others pass (``dl_fabric_mst`` +41.9 ps;
+                                                ``dl_data_router`` +10.6 ps (met; was -28.8),
+                                                ``dl_spm`` -151.3 ps (was -203.5; ``make
+                                                synth-dl_spm``, ``req_i`` to ``gnt_o``, best of
+                                                four trials, *Interconnect*, Timing); their sum is
+                                                about 120 ps less than the core's +424.5 ps, an
+                                                estimate: the cluster has not been re-timed with
+                                                the fix. Unit tops: ``dl_spm`` misses its budget
+                                                as above; the others pass (``dl_data_router``
+                                                +10.6 ps, ``dl_fabric_mst`` +41.9 ps;
                                                 *Implementation*, Results). Not signed off: see
                                                 *Sign- off steps not run*.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
@@ -204,8 +207,8 @@ Sign-off steps not run
 * Coverage (90 % of lines and branches, the test plan's cover points), the formal target in CI
   and the 30 mutants: every unit now runs at the top level, so they are due in CI; none of them
   is built into CI yet.
-* ``make synth`` fails: two unit tops (``dl_spm``, ``dl_data_router``, against the grant-loop
-  budgets) and the cluster have negative setup slack (above); the cluster was timed twice, the
+* ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -151.3 ps)
+  and the cluster have negative setup slack (above); the cluster was timed twice, the
   second time with every unit wired but before the grant-loop changes; hold at the fast corner
   and the reset recovery and removal checks belong to ``make pnr``, which has not been run.
 * ``make formal`` (*Formal proofs*) passes its 42 tasks but is not run by CI. The urgent-wait
@@ -231,6 +234,19 @@ Weaknesses
   grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
   reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
   limit must act in the cycle it is written; it is a quasi-static register of cluster control.
+  In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). A registered limit that
+  acts one cycle after it is written would take it off the path; the scratchpad's reference
+  model and scoreboard apply the limit in the cycle it changes, so they would change with it.
+* Synthesis of the grant loop: the mapper (abc) sees no port budget and maps every path against
+  the longest one of the unit, so on the scratchpad and the data router it recovers area on
+  the request-to-grant path and builds wide ORs as chains of four- and five-input OR cells.
+  The arbiter (``dl_spm_arb``), the OR of the port grants (``dl_spm_port_gnt``) and the data
+  router's scratchpad request gate (``dl_spm_range_gate``) are therefore kept as modules of
+  their own in synthesis (``keep_hierarchy``), the last two written in groups of three inputs;
+  the figures depend on that. The data router's request valid meets its budget by 10.6 ps before
+  placement; ``dl_spm`` still misses by 151.3 ps: on its worst path the bank decode of the
+  address with its buffers takes about 190 ps ahead of the arbiters, the OR over the banks
+  about 150 ps.
 * Slave port: the register path takes about five core cycles per word.
 * Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
   urgent queue holds back every other class for as long as it stays non-empty (as specified;
