@@ -205,12 +205,15 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (two attempts; best figur
                                                 ps (met), ``dl_fabric_slv`` +123.9 ps (met),
                                                 ``dl_hmr`` 234.4 ps through the request against 200
                                                 and its hold out at 330.9 ps against 200,
-                                                ``dl_data_router`` -28.8 ps, ``dl_spm`` -203.5 ps;
-                                                their sum is about what the core's +424.5 ps
-                                                absorbs, an estimate: the cluster has not been
-                                                re-timed with the fix. Unit tops: ``dl_spm`` and
-                                                ``dl_data_router`` miss their budgets as above; the
-                                                others pass (``dl_fabric_mst`` +41.9 ps;
+                                                ``dl_data_router`` +10.6 ps (met; was -28.8),
+                                                ``dl_spm`` -151.3 ps (was -203.5; ``make
+                                                synth-dl_spm``, ``req_i`` to ``gnt_o``, best of
+                                                four trials, *Interconnect*, Timing); their sum is
+                                                about 120 ps less than the core's +424.5 ps, an
+                                                estimate: the cluster has not been re-timed with
+                                                the fix. Unit tops: ``dl_spm`` misses its budget
+                                                as above; the others pass (``dl_data_router``
+                                                +10.6 ps, ``dl_fabric_mst`` +41.9 ps;
                                                 *Implementation*, Results). Not signed off: see
                                                 *Sign- off steps not run*.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
@@ -227,8 +230,8 @@ Sign-off steps not run
 
 * ``make pnr`` (layout of the board-mgmt configuration) has not been run; no routed netlist
   exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
-* Coverage (90 % of lines and branches, the test plan's cover points) and the formal target in
-  CI: every unit now runs at the top level, so they are due in CI; neither is built into CI yet.
+* Coverage (90 % of lines and branches, the test plan's cover points): every unit now runs at
+  the top level, so it is due in CI; it is not built into CI yet.
 * The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) has run them all and passes (28
   killed, 2 proved equivalent, none waived), but ``.ci/run`` does not run it yet. Its run time at
   ``-j8`` on an idle machine is an estimate from a ``JOBS=2`` run on the shared machine (2,356 s
@@ -238,8 +241,8 @@ Sign-off steps not run
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
   top only while the stack is valid; that the branch predictor reads it only then is read from the
   RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
-* ``make synth`` fails: two unit tops (``dl_spm``, ``dl_data_router``, against the grant-loop
-  budgets) and the cluster have negative setup slack (above); the cluster was timed twice, the
+* ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -151.3 ps)
+  and the cluster have negative setup slack (above); the cluster was timed twice, the
   second time with every unit wired but before the grant-loop changes; hold at the fast corner
   and the reset recovery and removal checks belong to ``make pnr``, which has not been run.
 * ``make formal`` (*Formal proofs*) passes its 42 tasks and runs in CI. The urgent-wait
@@ -265,6 +268,19 @@ Weaknesses
   grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
   reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
   limit must act in the cycle it is written; it is a quasi-static register of cluster control.
+  In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). A registered limit that
+  acts one cycle after it is written would take it off the path; the scratchpad's reference
+  model and scoreboard apply the limit in the cycle it changes, so they would change with it.
+* Synthesis of the grant loop: the mapper (abc) sees no port budget and maps every path against
+  the longest one of the unit, so on the scratchpad and the data router it recovers area on
+  the request-to-grant path and builds wide ORs as chains of four- and five-input OR cells.
+  The arbiter (``dl_spm_arb``), the OR of the port grants (``dl_spm_port_gnt``) and the data
+  router's scratchpad request gate (``dl_spm_range_gate``) are therefore kept as modules of
+  their own in synthesis (``keep_hierarchy``), the last two written in groups of three inputs;
+  the figures depend on that. The data router's request valid meets its budget by 10.6 ps before
+  placement; ``dl_spm`` still misses by 151.3 ps: on its worst path the bank decode of the
+  address with its buffers takes about 190 ps ahead of the arbiters, the OR over the banks
+  about 150 ps.
 * Slave port: the register path takes about five core cycles per word.
 * Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
   urgent queue holds back every other class for as long as it stays non-empty (as specified;
