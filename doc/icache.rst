@@ -297,7 +297,8 @@ Pipeline
    * miss, no matching live MSHR, an MSHR free: the MSHR is allocated with the line address,
      the requesting waiter and a victim way (below); it is marked dead at once if an invalidate
      comes in the same cycle;
-   * miss that must wait: no MSHR free, or the line matches a live MSHR whose refill has
+   * miss that must wait: no MSHR free, an MSHR free but a miss with a better claim waits
+     (allocation order, below), or the line matches a live MSHR whose refill has
      started (its first R beat is accepted in this cycle or earlier) or on which the slot
      already waits. The lookup moves to the *park buffer* (two entries, ``dl_l1_park``) and
      the lookup stage takes the next request, so hits go on behind it. The last case arises
@@ -305,18 +306,49 @@ Pipeline
      the L1 sees it as live, the L0 as dead, and the L0's new request for the line must not
      replace the waiter's tag. The line becomes valid at the end of the refill and then hits;
    * otherwise the lookup stays in the stage and is retried next cycle: the hit queue is full,
-     every way of the set is reserved (no victim), or it must wait and the park buffer is full.
-     Every such cycle is counted by ``perf_lookup_stall_o``.
+     every way of the set is reserved (no victim), or it must wait and the park buffer is full
+     (unless it changes places with the park buffer's head, below). Every such cycle is counted by ``perf_lookup_stall_o``.
 
-   Park buffer: first in, first out. Its head is retried (it takes the lookup stage ahead of
-   the L0 requests, whose ``l0_req_ready_o`` is low in that cycle) once a refill has ended
-   since it was parked, or once the entry ahead of it was retried; a retried lookup that still
-   cannot go on is parked again at the tail. Misses allocate MSHRs in order: a new lookup that
-   could allocate parks behind older parked misses instead, unless the park buffer is full
-   (the lookup stage never waits for the park buffer, whose head needs the lookup stage to be
-   retried). Every wait is bounded: MSHRs free and refills end within the fabric's response
-   time, the hit queue drains in ``LineBeats`` cycles per entry, and reserved ways are released
-   by the same two events.
+   Park buffer: an ordered list. Each entry holds the lookup, a *waits for an MSHR* flag (set
+   when it parked with no matching live MSHR: no MSHR free, or held back by the allocation
+   order below; clear when it waits for the refill of its own line) and a *claim* flag (it has
+   a demand's claim on an MSHR, below). An entry with the claim is placed behind the parked
+   entries with the claim and ahead of the others, which then take the claim (a miss is passed
+   at most once); an entry without it at the tail. So the list holds the entries with the
+   claim first, then the others, each group in the order it was formed. Its head is retried (it takes the lookup
+   stage ahead of the L0 requests, whose ``l0_req_ready_o`` is low in that cycle) once a refill
+   has ended since it was parked, once the entry ahead of it was retried, or at once when it
+   parked only because of the allocation order (an MSHR was free); a retried lookup that still
+   cannot go on is parked again by the same rule. Every wait is bounded: MSHRs free and refills
+   end within the fabric's response time, the hit queue drains in ``LineBeats`` cycles per
+   entry, and reserved ways are released by the same two events.
+
+   Allocation order. A demand (``prefetch = 0``) has a demand's claim; so has a prefetch that a
+   demand has passed (it took the claim then). A miss with the claim goes before one without;
+   among misses of the same rank the older one (taken by the L1 earlier, or given the claim
+   earlier) goes first. A lookup that could allocate (a miss with no matching live MSHR, an
+   MSHR free and a victim way) takes the MSHR only if no parked miss that waits for an MSHR
+   ranks before it:
+
+   * a new lookup (from an L0) that is a demand waits behind every parked miss with the claim
+     that waits for an MSHR, and goes ahead of the others, which take the claim (whether it
+     allocates or parks); a new prefetch waits behind every parked miss that waits for an
+     MSHR;
+   * a retried lookup (the head of the park buffer) allocates when it can: by the order of the
+     list, it has the best claim of the parked misses;
+   * a lookup that must wait by this order parks. If the park buffer is full and its head may
+     be retried, the two change places in one cycle: the lookup parks while the head enters the
+     lookup stage, where it allocates in the next cycle (so a freed MSHR goes to the parked,
+     older demand, not to a request held in the lookup stage). If the park buffer is full and
+     its head may not be retried yet (it waits for the refill of its own line), the lookup
+     allocates out of order: the lookup stage never waits for the park buffer.
+
+   So, while every MSHR is busy, the misses that wait for one take MSHRs as they free, those with
+   the claim first: a demand passes the prefetches that wait when it arrives, and no miss is
+   passed twice, so every miss is served after at most the misses ahead of it and one demand.
+   A change of places costs one cycle. A demand that arrives while the park buffer is full and
+   every MSHR is busy waits in the lookup stage (head-of-line, *Limitations*) and, once an MSHR
+   frees, ranks as above.
 
 3. Hit read (cycle 2 on): the hit reader works on the oldest hit-queue entry in place and
    reads its ``LineBeats`` beats from the way's data RAM, one per cycle, critical beat first;
@@ -481,7 +513,10 @@ buffer per beat.
 ``dl_l1``: at most one way hits; a hit never matches a live MSHR; at most one live MSHR per
 line; no lookup joins an MSHR twice for the same slot, or after its first beat; R beats only for
 allocated MSHRs whose AR was sent, ``r.last`` on the counted last beat; ``ar_valid`` and the AR
-stable until ready; the AR does not cross 4 KiB; hit queue and park buffer no push when full;
+stable until ready; the AR does not cross 4 KiB; hit queue and park buffer no push when full
+(unless the head leaves in the same cycle); a change of places pops the park buffer's head; a
+lookup that could allocate while no parked miss waits for an MSHR allocates; parked entries
+with the claim form the front of the park buffer;
 the victim is never a reserved way; after a hit or an allocation the pseudo-LRU state does not
 name the way just used as the set's victim; a refill beat and a hit beat never share a cycle; L0
 requests valid until ready, a change only to a demand request.
@@ -493,6 +528,11 @@ Limitations
 * A lookup that cannot complete and finds the park buffer full (three misses waiting for an
   MSHR or a refill) stalls the L1 lookup stage for every slot (head-of-line); so do a full hit
   queue and a set whose ways are all reserved.
+* The allocation order holds among the misses that wait for an MSHR in the park buffer and the
+  lookup stage; a request still in an L0's request register is not yet seen, so a younger
+  request of another slot that the arbiter grants first is older to the L1. A lookup allocates
+  out of order when the park buffer is full and its head waits for the refill of its own line
+  (the lookup stage does not wait for the park buffer).
 * Under a miss-only load the L1 is bound by its MSHRs: at most ``L1Mshrs`` refills in flight,
   so the refill rate is ``L1Mshrs`` lines per fabric round trip.
 * The lookup-stage ready to the arbiter is combinational from the tag compare; at 400 MHz this
