@@ -87,10 +87,11 @@ module dl_l1 #(
     beat_t                crit;
   } hit_entry_t;
 
-  // A parked lookup.
+  // A parked lookup; need_mshr: it waits for a free MSHR (not for the refill of its own line).
   typedef struct packed {
     logic [SlotBits-1:0] slot;
     l1_req_t             req;
+    logic                need_mshr;
   } park_entry_t;
 
   logic inval;
@@ -133,45 +134,55 @@ module dl_l1 #(
 
   assign l0_req_ready_o = arb_gnt & {NumSlots{arb_ready}};
 
-  line_t                                    lk_line;
-  set_t                                     lk_set;
-  tag_t                                     lk_tag;
-  logic        [    Ways-1:0]               way_hit;
-  way_t                                     hit_way;
-  logic                                     hit;
-  logic        [   Mshrs-1:0]               mshr_valid;
-  logic        [   Mshrs-1:0]               mshr_live;
-  logic        [   Mshrs-1:0]               mshr_started;
-  logic        [   Mshrs-1:0]               mshr_starting;
-  line_t       [   Mshrs-1:0]               mshr_line;
-  way_t        [   Mshrs-1:0]               mshr_way;
-  logic        [   Mshrs-1:0][NumSlots-1:0] mshr_waiters;
-  logic                                     mshr_free_ok;
-  logic        [MshrBits-1:0]               mshr_free_idx;
-  logic        [   Mshrs-1:0]               mshr_match;
-  logic        [   Mshrs-1:0]               join_cand;
-  logic        [MshrBits-1:0]               join_idx;
-  logic        [    Ways-1:0]               reserved;
-  way_t                                     victim;
-  logic                                     victim_ok;
-  way_t                                     plru_victim;
-  logic        [    Ways-2:0]               plru_next;
-  logic                                     hq_full;
-  logic                                     do_hit;
-  logic                                     do_join;
-  logic                                     do_alloc;
-  logic                                     lk_done;
-  logic                                     victim_block;
-  logic                                     do_park;
-  logic                                     park_retry;
-  logic                                     lk_from_park_q;  // the lookup is a parked one, retried
-  logic                                     park_space;
-  logic                                     park_any;
-  logic                                     park_head_valid;
-  logic                                     park_head_ready;
-  park_entry_t                              park_head;
-  park_entry_t                              park_push;
-  logic                                     fill_last;
+  line_t                                     lk_line;
+  set_t                                      lk_set;
+  tag_t                                      lk_tag;
+  logic        [     Ways-1:0]               way_hit;
+  way_t                                      hit_way;
+  logic                                      hit;
+  logic        [    Mshrs-1:0]               mshr_valid;
+  logic        [    Mshrs-1:0]               mshr_live;
+  logic        [    Mshrs-1:0]               mshr_started;
+  logic        [    Mshrs-1:0]               mshr_starting;
+  line_t       [    Mshrs-1:0]               mshr_line;
+  way_t        [    Mshrs-1:0]               mshr_way;
+  logic        [    Mshrs-1:0][NumSlots-1:0] mshr_waiters;
+  logic                                      mshr_free_ok;
+  logic        [ MshrBits-1:0]               mshr_free_idx;
+  logic        [    Mshrs-1:0]               mshr_match;
+  logic        [    Mshrs-1:0]               join_cand;
+  logic        [ MshrBits-1:0]               join_idx;
+  logic        [     Ways-1:0]               reserved;
+  way_t                                      victim;
+  logic                                      victim_ok;
+  way_t                                      plru_victim;
+  logic        [     Ways-2:0]               plru_next;
+  logic                                      hq_full;
+  logic                                      do_hit;
+  logic                                      do_join;
+  logic                                      do_alloc;
+  logic                                      lk_done;
+  logic                                      victim_block;
+  logic                                      do_park;
+  logic                                      park_retry;
+  logic                                      lk_from_park_q;  // the lookup is a parked one, retried
+  logic                                      park_space;
+  logic                                      park_any;
+  logic                                      park_head_valid;
+  logic                                      park_head_ready;
+  park_entry_t                               park_head;
+  park_entry_t                               park_push;
+  logic        [ParkDepth-1:0]               park_valid;
+  logic        [ParkDepth-1:0]               park_first;  // parked with a demand's claim
+  logic                                      push_first;
+  logic                                      lk_first_q;  // the retried lookup had the claim
+  park_entry_t [ParkDepth-1:0]               park_entries;
+  logic                                      park_wait;  // a parked miss waits for an MSHR
+  logic                                      park_claim;  // ... with a demand's claim
+  logic                                      can_alloc;
+  logic                                      order_ok;
+  logic                                      do_swap;
+  logic                                      fill_last;
 
   assign lk_line = lk_req_q.addr[31:LineOffBits];
   assign lk_set  = lk_line[SetBits-1:0];
@@ -307,17 +318,41 @@ module dl_l1 #(
     end
   end
 
-  // Misses allocate MSHRs in order: a new lookup does not allocate while older misses are
-  // parked, it parks behind them (unless the park buffer is full: the lookup stage must never
-  // wait for the park buffer, whose head can only be retried through the lookup stage). A
+  // Allocation order: a miss with a demand's claim (a demand, or a prefetch that a demand has
+  // passed) before one without, the older before the younger among misses of one rank. The park
+  // buffer keeps the entries with the claim ahead of the others (first flag; a demand that
+  // passes parked prefetches gives them the claim, so none is passed twice), so its head ranks
+  // first and a retried lookup allocates when it can. A new demand waits behind parked misses
+  // with the claim that wait for an MSHR, a new prefetch behind every parked miss that waits
+  // for one. A lookup held back by the order parks; with the park buffer
+  // full it changes places with the head (do_swap: the lookup parks, the head enters the lookup
+  // stage and allocates next cycle). Only if the head may not be retried yet (it waits for the
+  // refill of its own line) does the lookup allocate out of order, since the lookup stage must
+  // never wait for the park buffer, whose head can only be retried through the lookup stage. A
   // missing victim way (every way of the set reserved) and a full hit queue hold the lookup
-  // stage instead.
+  // stage.
+  always_comb begin : park_claims
+    park_wait  = 1'b0;
+    park_claim = 1'b0;
+    for (int unsigned e = 0; e < ParkDepth; e++) begin
+      if (park_valid[e] && park_entries[e].need_mshr) begin
+        park_wait = 1'b1;
+        if (park_first[e]) begin
+          park_claim = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign can_alloc = lk_valid_q && !hit && !(|mshr_match) && mshr_free_ok && victim_ok;
+  assign order_ok = lk_from_park_q || !(park_claim || (lk_req_q.prefetch && park_wait));
+  assign do_swap = can_alloc && !order_ok && !park_space && park_head_ready;
   assign do_hit = lk_valid_q && hit && !hq_full;
   assign do_join = lk_valid_q && !hit && (|join_cand);
-  assign do_alloc     = lk_valid_q && !hit && !(|mshr_match) && mshr_free_ok && victim_ok &&
-                        (lk_from_park_q || !park_any || !park_space);
+  assign do_alloc = can_alloc && (order_ok || (!park_space && !park_head_ready));
   assign victim_block = lk_valid_q && !hit && !(|mshr_match) && mshr_free_ok && !victim_ok;
-  assign do_park = lk_valid_q && !hit && !do_join && !do_alloc && !victim_block && park_space;
+  assign do_park      = lk_valid_q && !hit && !do_join && !do_alloc && !victim_block &&
+                        (park_space || do_swap);
   assign lk_done = do_hit || do_join || do_alloc || do_park;
   assign lk_ready = !lk_valid_q || lk_done;
   // A parked lookup that may go on takes the lookup stage ahead of the L0 requests.
@@ -332,17 +367,26 @@ module dl_l1 #(
     .rst_ni      (rst_ni),
     .push_i      (do_park),
     .push_entry_i(park_push),
+    .push_ready_i(can_alloc),
+    .push_first_i(push_first),
+    .age_i       (do_alloc && !lk_from_park_q && !lk_req_q.prefetch),
     .space_o     (park_space),
     .wake_i      (fill_last),
     .head_valid_o(park_head_valid),
     .head_ready_o(park_head_ready),
     .head_entry_o(park_head),
     .pop_i       (park_retry),
-    .any_o       (park_any)
+    .any_o       (park_any),
+    .valid_o     (park_valid),
+    .first_o     (park_first),
+    .entries_o   (park_entries)
   );
 
   assign park_push.slot = lk_slot_q;
-  assign park_push.req  = lk_req_q;
+  assign park_push.req = lk_req_q;
+  assign park_push.need_mshr = !(|mshr_match);
+  // A demand, or a retried prefetch that a demand has passed, keeps a demand's claim.
+  assign push_first = park_push.need_mshr && (!lk_req_q.prefetch || (lk_from_park_q && lk_first_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : lookup_regs
     if (!rst_ni) begin
@@ -360,8 +404,9 @@ module dl_l1 #(
 
   always_ff @(posedge clk_i) begin : lookup_payload
     if (park_retry) begin
-      lk_slot_q <= park_head.slot;
-      lk_req_q  <= park_head.req;
+      lk_slot_q  <= park_head.slot;
+      lk_req_q   <= park_head.req;
+      lk_first_q <= park_first[0];
     end else if (arb_valid && arb_ready) begin
       lk_slot_q <= arb_idx;
       lk_req_q  <= l0_req_i[arb_idx];
@@ -576,8 +621,8 @@ module dl_l1 #(
 
   // verilator lint_off UNUSED
   logic unused_lookup;
-  assign unused_lookup = ^{park_head_valid, mshr_free_idx, lk_req_q.addr[2:0],
-                           fill_line[LineBits-1:SetBits]};
+  assign unused_lookup = ^{park_head_valid, park_head.need_mshr, park_any, mshr_free_idx,
+                           lk_req_q.addr[2:0], fill_line[LineBits-1:SetBits]};
   // verilator lint_on UNUSED
 
   // ---------------------------------------------------------------------------------------------
@@ -596,6 +641,12 @@ module dl_l1 #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_hit |-> !hq_valid_q[hq_tail_q]);
   rsp_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_valid && rs_valid_q));
+  // A change of places pops the park buffer's head into the lookup stage in the same cycle.
+  swap_retries_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_swap |-> park_retry && do_park);
+  // A lookup never waits behind a parked miss that waits for its own line's refill.
+  alloc_not_blocked_by_line_waiters :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) can_alloc && !park_wait |-> do_alloc);
   victim_unreserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> !reserved[victim]);
   // The pseudo-LRU state written by a hit or an allocation never names the way just used as the
