@@ -307,6 +307,7 @@ class ic_env;
       "err":       test = ic_test_err::new();
       "perf_loop": test = ic_test_perf_loop::new();
       "perf_miss": test = ic_test_perf_miss::new();
+      "alloc_order": test = ic_test_alloc_order::new();
       default: begin
         rpt.error($sformatf("unknown test %s", cfg.test));
         dl_common_tb_pkg::dl_tb_report::finish_all();

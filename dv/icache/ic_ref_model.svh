@@ -7,8 +7,16 @@
 //   fence.i, the cluster invalidate, reset); a fetch accepted in or after the invalidate cycle
 //   sees only data written before the invalidate;
 // - err only where the memory answered an error for the beat holding the block, and always for
-//   a block in a permanent error region (an error line is never allocated, so it never hits).
+//   a block in a permanent error region (an error line is never allocated, so it never hits);
+// - the order in which L1 misses take MSHRs (the document's allocation order, alloc_order).
 class ic_ref_model;
+  // An L1 request as the L1 took it (for alloc_order): its line, its kind, its handshake cycle.
+  typedef struct {
+    logic [31:0] line;
+    bit          prefetch;
+    longint      accepted;
+  } l1_req_t;
+
   typedef struct {
     logic [63:0] value;
     longint      expire[dl_pkg::MaxCores + 1];
@@ -122,5 +130,60 @@ class ic_ref_model;
                        addr, data, want, stale[{addr[31:3], 3'b000}].size(), t);
     end
     return $sformatf("block %h: data %h, expected %h", addr, data, want);
+  endfunction
+
+  // The lines in the order in which they take MSHRs (instruction-cache document, Pipeline,
+  // allocation order), for requests of distinct lines that all miss in the L1, starting with
+  // every MSHR free. A request is looked up one cycle after its handshake; an MSHR is free
+  // again two cycles after the last R beat of its refill (the beat is registered, then the fill
+  // ends the refill); an MSHR freed in a cycle serves the lookup of that cycle too. Misses that
+  // wait are in two groups, each oldest first: those with a demand's claim (demands, and the
+  // prefetches a demand has passed) and the other prefetches. A waiting demand joins the first
+  // group at its end and passes every prefetch of the second, which then join the first group
+  // behind it (no prefetch is passed twice). Each free MSHR goes to the head of the first
+  // group, else to the head of the second. rlast: the cycles of the refills' last R beats.
+  function void alloc_order(l1_req_t reqs[$], longint rlast[$], output logic [31:0] order[$]);
+    l1_req_t     claim[$];
+    l1_req_t     rest[$];
+    int unsigned free;
+    int unsigned next_req;
+    int unsigned next_free;
+    order.delete();
+    free      = cfg.mshrs;
+    next_req  = 0;
+    next_free = 0;
+    while (next_req < reqs.size() || claim.size() > 0 || rest.size() > 0) begin
+      longint t_req;
+      longint t_free;
+      t_req  = (next_req < reqs.size()) ? reqs[next_req].accepted + 1 : Never;
+      t_free = (next_free < rlast.size()) ? rlast[next_free] + 2 : Never;
+      if ((t_req == Never) && (t_free == Never)) begin
+        break;   // misses still waiting, but no refill left to end: the caller compares sizes
+      end
+      if (t_free <= t_req) begin
+        free++;
+        next_free++;
+      end
+      if (t_req <= t_free) begin
+        if (reqs[next_req].prefetch) begin
+          rest.push_back(reqs[next_req]);
+        end else begin
+          claim.push_back(reqs[next_req]);
+          foreach (rest[i]) begin
+            claim.push_back(rest[i]);
+          end
+          rest.delete();
+        end
+        next_req++;
+      end
+      while ((free > 0) && (claim.size() + rest.size() > 0)) begin
+        if (claim.size() > 0) begin
+          order.push_back(claim.pop_front().line);
+        end else begin
+          order.push_back(rest.pop_front().line);
+        end
+        free--;
+      end
+    end
   endfunction
 endclass

@@ -5,6 +5,7 @@ package ic_tb_pkg;
   typedef class ic_test_err;
   typedef class ic_test_perf_loop;
   typedef class ic_test_perf_miss;
+  typedef class ic_test_alloc_order;
   typedef class ic_test;
 
   `include "ic_vifs.svh"
@@ -20,4 +21,5 @@ package ic_tb_pkg;
   `include "ic_test_err.svh"
   `include "ic_test_perf_loop.svh"
   `include "ic_test_perf_miss.svh"
+  `include "ic_test_alloc_order.svh"
 endpackage

@@ -27,7 +27,7 @@ $(BUILD)/icache_dv/p%/Vtb_icache: $(ICACHE_DV_DEPS)
 
 # test name: preset, plusargs
 ICACHE_TESTS := random random_bp random_inval random_bm random_bm_inval merge merge_bm err err_bm \
-                perf_loop perf_miss perf_loop_bm perf_miss_bm
+                perf_loop perf_miss perf_loop_bm perf_miss_bm alloc_order alloc_order_bm
 ICACHE_P_random          := 0
 ICACHE_ARGS_random       := +test=random +seed=11
 # heavy backpressure and long latency on every AXI channel, beat interleaving across IDs
@@ -59,6 +59,11 @@ ICACHE_P_perf_loop_bm    := 1
 ICACHE_ARGS_perf_loop_bm := +test=perf_loop +seed=43
 ICACHE_P_perf_miss_bm    := 1
 ICACHE_ARGS_perf_miss_bm := +test=perf_miss +seed=44
+# misses waiting for an MSHR take them in the allocation order (demands first, oldest first)
+ICACHE_P_alloc_order     := 0
+ICACHE_ARGS_alloc_order  := +test=alloc_order +seed=45
+ICACHE_P_alloc_order_bm  := 1
+ICACHE_ARGS_alloc_order_bm := +test=alloc_order +seed=46
 
 TESTS += $(addprefix icache_,$(ICACHE_TESTS))
 
