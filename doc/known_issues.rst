@@ -104,36 +104,7 @@ Redundancy unit     Built: mode registers, fan-out, voters, checkers, held pairs
 Failing tests
 -------------
 
-==============================  ===============================================================
-test                            failure and reason
-==============================  ===============================================================
-top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the test applies
-                                there too (the requirements measure them at flow-offload):
-                                independent to triple 453 cycles (target 450), back 225
-                                (target 200), ``test_top_sl_barrier_dma_bm`` after the merge of
-                                the DMA's read credit (before it: 346 and 248); every
-                                functional check passes, and the flow-offload case
-                                (``top_sl_barrier_dma``) passes (entry 246, back 176 cycles).
-                                Entry: the DMA that the test keeps writing the helper's stack
-                                through the entry now has up to four read bursts outstanding
-                                and shares board-mgmt's 64-bit master port with the helpers'
-                                cold fetches of the trap entry and the save (not probed after
-                                the merge). Back, by a waveform of the run before the merge: at
-                                the exit board-mgmt's two L1 refill MSHRs are busy (the main
-                                slot's L0 prefetching the lines after ``dl_split_exit``), so
-                                both helpers' demand misses of ``_start`` park and fill the
-                                two-entry park buffer; the helpers' next-line prefetches and
-                                the main slot's next one then wait in turn in the lookup stage
-                                and take the next three MSHRs that free, ahead of the parked
-                                older demands (the L1 document's in-order allocation does not
-                                hold while the park buffer is full). Each helper's first
-                                instruction comes about 66 cycles after its clear, two to
-                                three refills later than its own miss needs. The plain
-                                board-mgmt switch (``sl_mode_switch_triple_bm``, no DMA, the
-                                routines at other line offsets) measures 298 and 185. The fix
-                                of the way back belongs to the L1 (parked demands served
-                                before a stalled lookup when an MSHR frees).
-==============================  ===============================================================
+None: no test is listed in ``XFAIL``.
 
 Targets missed or not yet measured
 ----------------------------------
@@ -150,12 +121,27 @@ Rapid recovery <= 30 cycles                     Met: dual 24 cycles worst and me
                                                 source rows 3 bytes past a beat boundary (both
                                                 ``make perf_top_dma``, tests ``top_dma_perf``
                                                 and ``top_dma_perf_unaligned``).
-Independent to triple <= 450 cycles, back       Met: 221 and 154 cycles at flow-offload
+Independent to triple <= 450 cycles, back       Met: 235 and 167 cycles at flow-offload
 <= 200                                          (``make perf_top_mode_switch``,
                                                 sl_mode_switch_triple; the dual switch beside
-                                                it: 220 and 179); board-mgmt 305 and 174.
-                                                Builds before the split-lock branch's
-                                                fetch-kill fix gave 257 / 209 and 304 / 202.
+                                                it: 232 and 170); board-mgmt 301 and 194
+                                                (``make test_top_sl_mode_switch_triple_bm``).
+                                                The corner case of a switch while a helper
+                                                sleeps at a barrier and the DMA writes its
+                                                stack (``make test_top_sl_barrier_dma``,
+                                                ``make test_top_sl_barrier_dma_bm``, which
+                                                applies the targets at board-mgmt too):
+                                                243 and 176 at flow-offload, 398 and 194 at
+                                                board-mgmt, met since the L1's allocation
+                                                order (*Instruction cache*, Pipeline), before
+                                                which board-mgmt measured 425 and 221 (453 and
+                                                225 before that: a failing test). Margin at
+                                                board-mgmt: the same program with other seeds
+                                                of the bench (its memory latencies and DMA
+                                                timing), not registered, measures 381 to 425
+                                                and 189 to 222 (seeds 186 to 191; the
+                                                earlier L1 gave 398 to 437 and 207 to 233):
+                                                *Weaknesses*.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (two attempts; best figures below). The
                                                 cluster as one design (``make synth-dl_cluster``,
                                                 slow corner, before placement), second run, every
@@ -243,6 +229,22 @@ Weaknesses
   on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
   board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
   L1 hit reads wait for every refill beat, also one written to another way.
+* Mode switch at board-mgmt (probe of ``top_sl_barrier_dma_bm``: prints from a module bound into
+  the bench, not committed): the way back is bound by the helpers' boot and reload code, which misses in
+  the L1 two or three times in series, on two MSHRs shared with the main slot's demands and
+  next-line prefetches; a next-line prefetch of a line the code jumps over holds an MSHR for a
+  whole refill (about 15 cycles), so the figure moves with the memory latencies: 189 to 222
+  cycles over seeds 186 to 191 of the bench against the target of 200 (the registered seed
+  194). On the way in, the refills share the 64-bit master port's R channel with the DMA's
+  8-beat read bursts: an L1 refill took 22 cycles from AR to its last beat during the entry
+  against 15 after the DMA had ended (means over 27 and 20 refills); the entry figure has 25
+  to 69 cycles of margin over those seeds. Before the L1's allocation order, a helper's demand
+  of the trap entry waited 78 cycles in the park buffer while younger prefetches (its own, the
+  other helper's, the main slot's) took the MSHRs; on the way back the two helpers' first
+  demands waited 24 and 33 cycles the same way. Tried and
+  not kept: a prefetch that may not take the last free MSHR (entry 571, back 307 cycles:
+  the reload code depends on its prefetches), and prefetch requests left in the L0s while
+  every MSHR is busy (back 205 to 234 over seeds 185 to 190, no better than the order alone).
 * Software: ``sw/boot.S`` and ``sw/split_lock.S`` run on the RTL in the split-lock tests
   (``top_sl_*``); test ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
   event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper

@@ -141,9 +141,6 @@ $(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
   +sl_kind=triple +sl_barrier,sl_barrier))
 $(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
   +sl_kind=triple +sl_barrier,sl_barrier))
-# The board-mgmt barrier case misses the mode-switch figures, which it applies at board-mgmt too
-# (doc/known_issues.rst).
-XFAIL += top_sl_barrier_dma_bm
 
 # The mode-switch measurement: independent to triple and back (and dual beside them), with the
 # software state save, at flow-offload; prints the figures and fails above 450 / 200 cycles.
