@@ -222,7 +222,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ====================  =======  ========  ======  ====================  ========  ======  ========
 ``dl_core``           126,354  15,285    10,704  none                  +21.5     0       0/17518
 ``dl_spm``            74,135   61,870    3,795   16 fakeram7_2048x39   -203.5    -1,966  12/7118
-``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
+``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
 ``dl_hmr``            75,814   7,430     1,083   none                  +230.0    0       0/14077
@@ -328,8 +328,12 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   maximum delay (+1152.5 ps or more).
 
 ``dl_l1``
-  +518.7 ps, ``src_resp_i`` (refill response) -> ``l0_req_ready_o`` (ready to an L0), 14 levels,
-  a through path. Mapped with abc's area script, so the margins are, if anything, pessimistic.
+  +442.9 ps, ``src_resp_i`` (refill response) -> ``l0_req_ready_o`` (ready to an L0), 18 levels,
+  a through path: the MSHR state, the allocation order and the change of places with the park
+  buffer's head before the lookup stage's ready (before the allocation order: +518.7 ps, 14
+  levels). Register to register +1386.4 ps. Mapped with abc's area script, so the margins are,
+  if anything, pessimistic. Run on 2026-12-19 after the allocation order
+  (``make synth-dl_l1``, 29 min 15 s on the loaded machine).
 
 ``dl_core_frontend``
   +701.3 ps, the align stage's half-word index register -> ``instr_o`` (the instructions to
