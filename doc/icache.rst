@@ -455,6 +455,31 @@ interleaved ahead of the demand's last beat (AXI allows interleaving across IDs,
 prefetch's AR follows the demand's by two cycles). The figure therefore depends on the
 memory's interleaving.
 
+What was run
+------------
+
+On the RTL with the allocation order (2026-12-19), each ``make test_<name>`` on its own:
+
+* every ``icache_*`` test (15, the two ``icache_alloc_order`` tests new) and every
+  ``fabric_mst_*`` test (13): all pass; the figures of *Measured figures* are unchanged;
+  ``icache_alloc_order`` and ``icache_alloc_order_bm`` fail on the L1 before the allocation
+  order (all eight rounds at both presets);
+* ``make lint-dl_l1_lint.<P>``, ``lint-dl_l0_lint.<P>`` and ``elab-dl_l1_lint.<P>`` at both
+  presets: clean;
+* at the top level, both presets: ``top_sl_barrier_dma`` (entry 243, back 176 cycles),
+  ``top_sl_barrier_dma_bm`` (398, 194; before the allocation order 425, 221: an expected
+  failure until now), ``top_sl_mode_switch_triple`` (235, 167), ``top_sl_mode_switch_pair``
+  (232, 170), ``top_sl_mode_switch_triple_bm`` (301, 194), ``top_shared_miss``,
+  ``top_shared_miss_bm``, ``top_rec_fetch_diverge``, ``top_rec_fetch_diverge_bm``,
+  ``top_fencei``, ``top_fencei_bm``, ``top_matmul_bm``: all pass; ``make perf_top_matmul``
+  passes (IPC 1.107 averaged over six cores, bank-conflict stalls 3.51 %); ``make
+  perf_top_mode_switch`` passes with the figures above;
+* ``make synth-dl_l1`` (flow-offload, slow corner, before placement): worst setup slack +442.9
+  ps, no failing endpoint (*Implementation*, Results).
+
+Not run: ``make test``, ``make lint`` and ``make elab`` as a whole, the extra random seeds and
+mutants of the *Instruction cache test plan* on this RTL.
+
 Timing at 400 MHz (reasoning, not synthesized)
 ----------------------------------------------
 

@@ -24,7 +24,9 @@ Test benches and shared verification code
   only for a fetch accepted before the first invalidate that reached that observer (each slot's
   L0: its fence.i, the cluster invalidate, reset; the L1: every fence.i, the cluster invalidate,
   reset); ``err`` only where the memory answered an error for the block's beat, and always for a
-  block of a permanent error region.
+  block of a permanent error region; and the order in which misses take MSHRs (the
+  document's allocation order: misses with a demand's claim first, a demand passing the waiting
+  prefetches once, the older first within a rank).
 
 ``tb_fabric_mst`` (dv/icache)
   ``dl_fabric_mst`` with every source driven: manager agents on the refill and DMA burst
@@ -87,6 +89,16 @@ Several slots miss one line at once: MSHR merge,       ``icache_merge``, ``icach
 one AXI burst per line (and for the next line, the     AR count per line is 1 for L and for
 prefetch of every slot), hit under the miss            L + 1; the hit on an L1-resident line is
                                                        answered within 12 cycles while L refills
+Allocation order of the MSHRs while every MSHR is      ``icache_alloc_order``,
+busy: a freed MSHR goes to the parked, older demand    ``icache_alloc_order_bm``: eight rounds;
+before a request held in the lookup stage; a miss      the slots of half the MSHRs fill them,
+with a demand's claim before one without, the older    every other slot misses a line of its own
+first among the same rank                              (together or one to three cycles apart);
+                                                       the order of the refill ARs equals the
+                                                       reference model's allocation order, which
+                                                       takes the L1 handshakes and the refills'
+                                                       last R beats; every line in a set of its
+                                                       own, memory latency 120 cycles
 fence.i and cluster invalidate during refill, memory   ``icache_random_inval``,
 changed before the invalidate: no stale data after it  ``icache_random_bm_inval`` (about 80 image
                                                        changes, stale blocks served only before
@@ -184,18 +196,19 @@ Not covered here
   need ``dl_hmr``; here the cluster invalidate stands for the latter.
 * The class counters' stall and longest-wait counts are compared only with word sources idle:
   a word source's internal AR/AW valid is not visible at its data port.
-* Timing: no synthesis or static timing of these units has been run; the instruction-cache and
-  fabric-master documents give estimates by reasoning.
+* Timing is not a test here: ``make synth-<unit>`` times the units (*Implementation*, Results;
+  ``dl_l1`` +442.9 ps after the allocation order).
 
 Runs on the current RTL
 -----------------------
 
-Every ``icache_*`` (13) and ``fabric_mst_*`` (13) test was run on its own, one at a time
-(``make test_<name>``): 26 pass, none fails. Beyond the registered seeds, the five random
-instruction-cache configurations were run with seeds 100-130 (155 runs) and the fabric-master
-random, arbitration and counter configurations with seeds 200-215 (112 runs), all passing;
-those extra seeds are not part of ``make test``. Three mutants were applied to a copy of the
-tree and caught: a pseudo-LRU update that points at the accessed way (assertion
+On the RTL with the L1's allocation order, every ``icache_*`` (15) and ``fabric_mst_*`` (13)
+test was run on its own, one at a time (``make test_<name>``): 28 pass, none fails; the two
+``icache_alloc_order`` tests fail on the L1 before the allocation order. On the RTL before it,
+beyond the registered seeds, the five random instruction-cache configurations were run with
+seeds 100-130 (155 runs) and the fabric-master random, arbitration and counter configurations
+with seeds 200-215 (112 runs), all passing; those extra seeds are not part of ``make test``
+and have not been rerun. Three mutants were applied to a copy of the tree and caught: a pseudo-LRU update that points at the accessed way (assertion
 ``plru_not_last_used`` in ``icache_random``), a withdrawn request whose line buffer is not
 freed (assertion ``lfb_beat_onehot``), and a regulator that adds the cycle's gain before the
 grants take their beats (AxQOS errors in ``fabric_mst_random``). ``make lint-<top>.<P>`` and
