@@ -472,13 +472,16 @@ On the RTL with the allocation order (2026-12-19), each ``make test_<name>`` on 
   (232, 170), ``top_sl_mode_switch_triple_bm`` (301, 194), ``top_shared_miss``,
   ``top_shared_miss_bm``, ``top_rec_fetch_diverge``, ``top_rec_fetch_diverge_bm``,
   ``top_fencei``, ``top_fencei_bm``, ``top_matmul_bm``: all pass; ``make perf_top_matmul``
-  passes (IPC 1.107 averaged over six cores, bank-conflict stalls 3.51 %); ``make
+  passes (IPC 1.107 averaged over six cores, bank-conflict stalls 3.51 %; the tree before the
+  allocation order gave 1.121 and 2.30 % in the same session, *Known issues*); ``make
   perf_top_mode_switch`` passes with the figures above;
+* the five random configurations and both allocation-order tests with seeds 100-105 (42 runs):
+  all pass;
 * ``make synth-dl_l1`` (flow-offload, slow corner, before placement): worst setup slack +442.9
   ps, no failing endpoint (*Implementation*, Results).
 
-Not run: ``make test``, ``make lint`` and ``make elab`` as a whole, the extra random seeds and
-mutants of the *Instruction cache test plan* on this RTL.
+Not run: ``make test``, ``make lint`` and ``make elab`` as a whole, the fabric-master extra
+seeds and the mutants of the *Instruction cache test plan* on this RTL.
 
 Timing at 400 MHz (reasoning, not synthesized)
 ----------------------------------------------

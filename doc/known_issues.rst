@@ -245,6 +245,15 @@ Weaknesses
   not kept: a prefetch that may not take the last free MSHR (entry 571, back 307 cycles:
   the reload code depends on its prefetches), and prefetch requests left in the L0s while
   every MSHR is busy (back 205 to 234 over seeds 185 to 190, no better than the order alone).
+* L1 allocation order, effect on other figures (one run each, against the tree before it run on
+  the same machine on 2026-12-19): ``make perf_top_matmul`` IPC 1.107 against 1.121 (the
+  target 1.1 met; bank-conflict stalls 3.51 % against 2.30 %, within the 8 % target; the cores'
+  relative phase after their cold misses is the likely cause, not probed);
+  ``make perf_top_mode_switch`` triple 235 / 167 against 249 / 170, dual 232 / 170 against
+  237 / 149; ``top_sl_barrier_dma`` 243 / 176 against 250 / 181; at board-mgmt
+  ``top_sl_mode_switch_triple_bm`` 301 / 194 against 306 / 191 and ``top_matmul_bm`` IPC 1.108
+  against 1.107. Single seeds: the figures move by up to about 15 cycles with the memory
+  latencies (above).
 * Software: ``sw/boot.S`` and ``sw/split_lock.S`` run on the RTL in the split-lock tests
   (``top_sl_*``); test ``sw_build`` compiles and links them. The helper's saved frame leaves out the counters, their
   event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``, the PMP registers: a helper

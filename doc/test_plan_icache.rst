@@ -204,7 +204,9 @@ Runs on the current RTL
 
 On the RTL with the L1's allocation order, every ``icache_*`` (15) and ``fabric_mst_*`` (13)
 test was run on its own, one at a time (``make test_<name>``): 28 pass, none fails; the two
-``icache_alloc_order`` tests fail on the L1 before the allocation order. On the RTL before it,
+``icache_alloc_order`` tests fail on the L1 before the allocation order. Beyond the registered
+seeds, the five random configurations and both ``icache_alloc_order`` tests were run with seeds
+100-105 (42 runs), all passing (not part of ``make test``). On the RTL before it,
 beyond the registered seeds, the five random instruction-cache configurations were run with
 seeds 100-130 (155 runs) and the fabric-master random, arbitration and counter configurations
 with seeds 200-215 (112 runs), all passing; those extra seeds are not part of ``make test``
