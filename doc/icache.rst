@@ -483,11 +483,13 @@ On the RTL with the allocation order (2026-12-19), each ``make test_<name>`` on 
 Not run: ``make test``, ``make lint`` and ``make elab`` as a whole, the fabric-master extra
 seeds and the mutants of the *Instruction cache test plan* on this RTL.
 
-Timing at 400 MHz (reasoning, not synthesized)
-----------------------------------------------
+Timing at 400 MHz (reasoning)
+-----------------------------
 
-Neither module has been through synthesis or static timing; the figures below are estimates
-from the ASAP7 slow-corner libraries: a NAND2 at a fanout of about four takes about 40 ps (the
+Both modules have since been synthesized and timed per unit (``make synth-dl_l0``, ``make
+synth-dl_l1``: *Implementation*, Results; ``dl_l1`` +442.9 ps with the allocation order). The
+figures below are the estimates the pipeline was designed with, from the ASAP7 slow-corner
+libraries: a NAND2 at a fanout of about four takes about 40 ps (the
 ``asap7sc7p5t_SIMPLE_RVT_SS`` table at 20 ps input slew and 3 fF), so about 45 ps per logic level
 is used, 60 ps for a flop's clock to output and 30 ps for its setup; the fakeram macros
 (``fakeram7_128x64``, ``fakeram_256x128``) give 218 ps from clock to read data and a 50 ps setup
