@@ -32,6 +32,7 @@ module                     function
 ``dl_fabric_slv_decode``   burst decode: region, error kind, beat byte mask (combinational)
 ``dl_fabric_slv_wr``       write engine: AW + W to lane or register writes, B
 ``dl_fabric_slv_rd``       read engine: AR to lane or register reads, R
+``dl_fabric_slv_lane``     lane stage of an engine: one beat's two lane requests in flops
 ``dl_fabric_slv_mux``      shares the two lanes and the register port between the engines
 =========================  ===================================================================
 
@@ -153,6 +154,20 @@ lane granted before its partner drops its request and waits (lanes may be grante
 cycles under bank conflicts). The stage takes the next beat in the cycle in which its last lane
 is granted, so the next beat's lanes are requested from the next cycle. So, without conflicts,
 one 64-bit beat per core cycle.
+
+Both engines use the same lane stage, ``dl_fabric_slv_lane``. Its inputs in the load cycle: the
+needed lanes (at least one), the beat's window address bits 23..3 (lane 0 requests that word,
+lane 1 the next one), the write flag, the beat's byte mask (lane *l* takes bits 4l+3..4l), the
+write data (lane *l* bits 32l+31..32l; 0 for reads), the class and a record of the engine's
+own (a type parameter) that the stage returns while the beat is staged: the read engine keeps
+the needed lanes, the last-beat flag and the burst ID there for the emission, the write engine
+the last-beat flag and the ID for the B. Outputs: busy (a lane waits, from flops), done (the
+beat's last lanes are granted in this cycle) and free (empty or done: the engine may load). A
+grant clears its lane's valid; a block input withdraws both requests for a cycle without
+clearing them (the write engine's close-room block below; the read engine ties it to 0). The
+stage asserts that a beat loads only into a free stage and with a needed lane, that no lane is
+granted without a presented request, and that a staged request holds, valid and payload, until
+its grant.
 
 Register accesses
 -----------------

@@ -251,12 +251,10 @@ Weaknesses
   code's reload does not read yet. The driver has run only against the register model of
   ``dv/sw/driver_check.c``; its group functions still refuse groups whose members fetch
   (FETCH_EN), which the split-lock entry now allows for the main core's own request.
-* The slave port's read and write engines each have a lane stage of the same shape (load,
-  valid cleared by the grant, two lane requests built from the beat's address); one module
-  could serve both. The core's data request register is checked against the request of the
-  present EX/MEM state by an assertion that a verification-only flag (``shadow_upset``, set
-  by the top-level bench's pipeline upsets) turns off, since an upset of one copy breaks the
-  equality without being a design error.
+* The core's data request register is checked against the request of the present EX/MEM
+  state by an assertion that a verification-only flag (``shadow_upset``, set by the top-level
+  bench's pipeline upsets) turns off, since an upset of one copy breaks the equality without
+  being a design error.
 * Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine
   are left out of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad
   region holds 512 bytes).

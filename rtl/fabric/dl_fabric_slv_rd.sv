@@ -1,8 +1,8 @@
 // dl_fabric_slv_rd: read engine of the AXI slave port (clk_core side of the crossings).
 // Takes one AR burst at a time (the next in the cycle its last beat is staged or issues).
-// Scratchpad beats are loaded into a registered lane stage whose requests leave from flops
-// (valid/gnt; a lane granted before its partner waits); a lane's data arrives the cycle after
-// its grant and is held until the beat is complete. The beat is emitted the cycle after its last
+// Scratchpad beats are loaded into a lane stage (dl_fabric_slv_lane) whose requests leave from
+// flops (valid/gnt; a lane granted before its partner waits); a lane's data arrives the cycle
+// after its grant and is held until the beat is complete. The beat is emitted the cycle after its last
 // lane's grant, from the live response or the held word. Register and error beats wait for an
 // empty lane stage. Register beats read one word at a time, low word first, each waiting for its
 // response, and are emitted the cycle after the last response (SLVERR if any word answered
@@ -116,57 +116,51 @@ module dl_fabric_slv_rd #(
   // Scratchpad beat
   // ---------------------------------------------------------------------------------------------
 
-  logic     [               1:0] stage_valid_q;  // lane l of the staged beat waits for its grant
-  spm_req_t [               1:0] stage_req_q;
-  logic     [               1:0] stage_need_q;  // the staged beat's needed lanes
-  logic                          stage_last_q;
-  logic     [$bits(ar_i.id)-1:0] stage_id_q;
-  logic                          stage_busy;
-  logic                          stage_done;  // the staged beat's last lanes are granted now
-  logic                          stage_free;
-  logic                          stage_room;  // room for one more beat beside the staged one
-  logic                          spm_load;
+  // The staged beat's record: its needed lanes, last beat, ID.
+  typedef struct packed {
+    logic [1:0]                need;
+    logic                      last;
+    logic [$bits(ar_i.id)-1:0] id;
+  } stage_tag_t;
+
+  stage_tag_t load_tag;
+  stage_tag_t stage_tag;
+  logic       stage_busy;
+  logic       stage_done;  // the staged beat's last lanes are granted now
+  logic       stage_free;
+  logic       stage_room;  // room for one more beat beside the staged one
+  logic       spm_load;
 
   // The lane requests leave from the stage's flops (the bank arbiter grants them in the same
   // cycle); the stage takes the next beat in the cycle its last lane is granted.
-  assign stage_busy = |stage_valid_q;
-  assign stage_done = stage_busy && ((stage_valid_q & ~lane_gnt_i) == 2'b00);
-  assign stage_free = !stage_busy || stage_done;
-  assign spm_load   = act_q && (kind_q == KindSpm) && stage_free && stage_room;
+  assign spm_load      = act_q && (kind_q == KindSpm) && stage_free && stage_room;
+  assign load_tag.need = need;
+  assign load_tag.last = is_last;
+  assign load_tag.id   = id_q;
 
-  always_comb begin : proc_lane_req
-    for (int unsigned l = 0; l < 2; l++) begin
-      lane_req_valid_o[l] = stage_valid_q[l];
-      lane_req_o[l]       = stage_req_q[l];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_stage_valid
-    if (!rst_ni) begin
-      stage_valid_q <= 2'b00;
-    end else if (spm_load) begin
-      stage_valid_q <= need;
-    end else begin
-      stage_valid_q <= stage_valid_q & ~lane_gnt_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : proc_stage_data
-    if (spm_load) begin
-      stage_need_q <= need;
-      stage_last_q <= is_last;
-      stage_id_q   <= id_q;
-      for (int unsigned l = 0; l < 2; l++) begin
-        stage_req_q[l] <= '0;
-        stage_req_q[l].req.addr  <= dl_pkg::SpmBase
-                                  | 32'({addr_hi_q, addr_lo_q[11:3], 1'(l), 2'b00});
-        stage_req_q[l].req.we <= 1'b0;
-        stage_req_q[l].req.be <= beat_mask[4*l+:4];
-        stage_req_q[l].req.amo <= dl_pkg::AmoNone;
-        stage_req_q[l].qos_class <= cls_q;
-      end
-    end
-  end
+  dl_fabric_slv_lane #(
+    .spm_req_t(spm_req_t),
+    .tag_t    (stage_tag_t)
+  ) u_lane (
+    .clk_i,
+    .rst_ni,
+    .load_i     (spm_load),
+    .need_i     (need),
+    .beat_addr_i({addr_hi_q, addr_lo_q[11:3]}),
+    .we_i       (1'b0),
+    .be_i       (beat_mask),
+    .wdata_i    ('0),
+    .class_i    (cls_q),
+    .tag_i      (load_tag),
+    .busy_o     (stage_busy),
+    .done_o     (stage_done),
+    .free_o     (stage_free),
+    .tag_o      (stage_tag),
+    .block_i    (1'b0),
+    .lane_req_valid_o,
+    .lane_req_o,
+    .lane_gnt_i
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Error beat
@@ -275,10 +269,10 @@ module dl_fabric_slv_rd #(
   // stage empty) from the burst register.
   always_ff @(posedge clk_i) begin : proc_emit_data
     if (stage_done) begin
-      emit_need_q      <= stage_need_q;
+      emit_need_q      <= stage_tag.need;
       emit_resp_q      <= RespOkay;
-      emit_last_q      <= stage_last_q;
-      emit_id_q        <= stage_id_q;
+      emit_last_q      <= stage_tag.last;
+      emit_id_q        <= stage_tag.id;
       emit_from_lane_q <= 1'b1;
     end else if (err_issue || reg_issue) begin
       emit_need_q      <= (kind_q == KindReg) ? need : 2'b00;
@@ -390,9 +384,6 @@ module dl_fabric_slv_rd #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_i |-> reg_wait_q)
   else $error("dl_fabric_slv_rd: register response without a request");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_gnt_i & ~lane_req_valid_o) == '0)
-  else $error("dl_fabric_slv_rd: lane grant without request");
 
   for (genvar l = 0; l < 2; l++) begin : gen_lane_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_rsp_valid_i[l] |-> $past(

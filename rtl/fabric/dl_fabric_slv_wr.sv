@@ -1,10 +1,10 @@
 // dl_fabric_slv_wr: write engine of the AXI slave port (clk_core side of the crossings).
 // Takes one AW burst at a time (the next in the cycle the last beat issues) and, per W beat,
 // writes the lanes whose byte mask (size, address, WSTRB) is not empty: scratchpad beats issue
-// into a registered lane stage whose requests leave from flops (valid/gnt; a lane granted before
-// its partner waits; the next beat loads as the last lane is granted), register bursts as
-// register writes one word at a time, low word first, each waiting for its response; error
-// bursts consume their W beats without access. The W beat is popped when its beat issues.
+// into a lane stage (dl_fabric_slv_lane) whose requests leave from flops (valid/gnt; a lane
+// granted before its partner waits; the next beat loads as the last lane is granted), register
+// bursts as register writes one word at a time, low word first, each waiting for its response;
+// error bursts consume their W beats without access. The W beat is popped when its beat issues.
 // Push bursts (the work-queue push page): a beat with all eight bytes is one push to dl_wq
 // (valid/ready, queue addr[11:9]), issued at the handshake; a narrow beat issues at once without
 // a push. dl_wq answers each push in the next cycle; an err, or a narrow beat, makes the B SLVERR.
@@ -131,69 +131,61 @@ module dl_fabric_slv_wr #(
   assign is_last = (left_q == 8'd0);
   assign b_free  = !b_valid_o || b_ready_i;
 
-  // Scratchpad beat: loaded into the lane stage, whose lane requests leave from flops (the bank
-  // arbiter grants them in the same cycle); the stage takes the next beat in the cycle its last
-  // lane is granted, so beats follow at one per cycle. A beat without a needed lane (WSTRB 0)
-  // loads nothing and issues at once, with the stage empty.
-  logic [1:0] stage_valid_q;  // lane l of the staged beat waits for its grant
-  spm_req_t [1:0] stage_req_q;
-  logic stage_last_q;  // the staged beat is its burst's last: its grant closes it
-  logic [$bits(aw_i.id)-1:0] stage_id_q;
-  logic stage_busy;
-  logic stage_done;  // the staged beat's last lanes are granted in this cycle
-  logic stage_free;
-  logic stage_close;  // a burst completes at its last beat's grant
-  logic stage_block;  // the last beat waits until the close stage is sure to be free
-  logic spm_beat;
-  logic spm_load;
-  logic spm_issue;
+  // Scratchpad beat: loaded into the lane stage (dl_fabric_slv_lane), whose lane requests leave
+  // from flops (the bank arbiter grants them in the same cycle); the stage takes the next beat in
+  // the cycle its last lane is granted, so beats follow at one per cycle. A beat without a needed
+  // lane (WSTRB 0) loads nothing and issues at once, with the stage empty.
+  typedef struct packed {
+    logic                      last;  // the staged beat is its burst's last: its grant closes it
+    logic [$bits(aw_i.id)-1:0] id;
+  } stage_tag_t;
 
-  assign stage_busy = |stage_valid_q;
-  assign stage_done = stage_busy && ((stage_valid_q & ~lane_gnt_i) == 2'b00);
-  assign stage_free = !stage_busy || stage_done;
-  assign stage_close = stage_done && stage_last_q;
+  stage_tag_t load_tag;
+  stage_tag_t stage_tag;
+  logic       stage_busy;
+  logic       stage_done;  // the staged beat's last lanes are granted in this cycle
+  logic       stage_free;
+  logic       stage_close;  // a burst completes at its last beat's grant
+  logic       stage_block;  // the last beat waits until the close stage is sure to be free
+  logic       spm_beat;
+  logic       spm_load;
+  logic       spm_issue;
+
+  assign stage_close = stage_done && stage_tag.last;
   // From flops only: with the close stage or the B register empty, the close stage can take the
   // completed burst in its grant cycle (the B register drains it, or it is empty).
-  assign stage_block = stage_last_q && close_valid_q && b_valid_q;
+  assign stage_block = stage_tag.last && close_valid_q && b_valid_q;
 
   assign spm_beat = act_q && (kind_q == KindSpm) && w_valid_i;
   assign spm_load = spm_beat && (need != 2'b00) && stage_free;
   assign spm_issue = spm_load
                   || (spm_beat && (need == 2'b00) && !stage_busy && (!is_last || close_free));
+  assign load_tag.last = is_last;
+  assign load_tag.id = id_q;
 
-  always_comb begin : proc_lane_req
-    for (int unsigned l = 0; l < 2; l++) begin
-      lane_req_valid_o[l] = stage_valid_q[l] && !stage_block;
-      lane_req_o[l]       = stage_req_q[l];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_stage_valid
-    if (!rst_ni) begin
-      stage_valid_q <= 2'b00;
-    end else if (spm_load) begin
-      stage_valid_q <= need;
-    end else begin
-      stage_valid_q <= stage_valid_q & ~(lane_gnt_i & lane_req_valid_o);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : proc_stage_data
-    if (spm_load) begin
-      stage_last_q <= is_last;
-      stage_id_q   <= id_q;
-      for (int unsigned l = 0; l < 2; l++) begin
-        stage_req_q[l] <= '0;
-        stage_req_q[l].req.addr  <= dl_pkg::SpmBase
-                                  | 32'({addr_hi_q, addr_lo_q[11:3], 1'(l), 2'b00});
-        stage_req_q[l].req.we <= 1'b1;
-        stage_req_q[l].req.be <= wr_mask[4*l+:4];
-        stage_req_q[l].req.wdata <= w_i.data[32*l+:32];
-        stage_req_q[l].req.amo <= dl_pkg::AmoNone;
-        stage_req_q[l].qos_class <= cls_q;
-      end
-    end
-  end
+  dl_fabric_slv_lane #(
+    .spm_req_t(spm_req_t),
+    .tag_t    (stage_tag_t)
+  ) u_lane (
+    .clk_i,
+    .rst_ni,
+    .load_i     (spm_load),
+    .need_i     (need),
+    .beat_addr_i({addr_hi_q, addr_lo_q[11:3]}),
+    .we_i       (1'b1),
+    .be_i       (wr_mask),
+    .wdata_i    (w_i.data),
+    .class_i    (cls_q),
+    .tag_i      (load_tag),
+    .busy_o     (stage_busy),
+    .done_o     (stage_done),
+    .free_o     (stage_free),
+    .tag_o      (stage_tag),
+    .block_i    (stage_block),
+    .lane_req_valid_o,
+    .lane_req_o,
+    .lane_gnt_i
+  );
 
   // Error beat: no access.
   logic err_issue;
@@ -292,7 +284,7 @@ module dl_fabric_slv_wr #(
 
   assign direct_close = beat_issue && is_last && !spm_load;
   assign burst_close  = direct_close || stage_close;
-  assign burst_id     = stage_close ? stage_id_q : id_q;
+  assign burst_id     = stage_close ? stage_tag.id : id_q;
   assign close_resp   = (close_push_q && wq_push_rsp_err_i) ? RespSlv : close_resp_q;
   assign b_load       = close_valid_q && b_free;
   assign close_free   = !close_valid_q || b_free;
@@ -424,9 +416,6 @@ module dl_fabric_slv_wr #(
   ))
   else $error("dl_fabric_slv_wr: B changed before it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_gnt_i & ~lane_req_valid_o) == '0)
-  else $error("dl_fabric_slv_wr: lane grant without request");
-
   // dl_wq answers every push exactly one cycle after it (the close stage relies on it).
   assert property (@(posedge clk_i) disable iff (!rst_ni) wq_push_rsp_valid_i == $past(
     wq_push_valid_o && wq_push_ready_i
@@ -441,16 +430,6 @@ module dl_fabric_slv_wr #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(direct_close && stage_close))
   else $error("dl_fabric_slv_wr: two bursts closed in one cycle");
-
-  // A staged lane request holds until granted (only the close-room block may withdraw it).
-  for (genvar l = 0; l < 2; l++) begin : gen_stage_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     stage_valid_q[l] && !lane_gnt_i[l] && !spm_load |=>
-                     stage_valid_q[l] && $stable(
-      stage_req_q[l]
-    ))
-    else $error("dl_fabric_slv_wr: staged lane request changed before its grant");
-  end
 
   if (!WqPushPresent) begin : gen_no_push
     assert property (@(posedge clk_i) disable iff (!rst_ni) !wq_push_valid_o)
