@@ -263,6 +263,18 @@ module dl_hmr #(
   logic [NumCores-1:0][3:0] slot_sel_q;
   logic                     mode_change;
 
+  // Per slot, the state of the pair and of the triple whose main core it is, zero-extended from
+  // the group vectors: slot s >= NumPairs is no pair's main slot, s >= NumTriples no triple's.
+  logic [NumCores-1:0]      main_pair_en;
+  logic [NumCores-1:0]      main_triple_en;
+  logic [NumCores-1:0]      main_pair_next;
+  logic [NumCores-1:0]      main_triple_next;
+
+  assign main_pair_en     = NumCores'(pair_en);
+  assign main_triple_en   = NumCores'(triple_en);
+  assign main_pair_next   = NumCores'(pair_en_next);
+  assign main_triple_next = NumCores'(triple_en_next);
+
   // Per core: its pair (if any), its triple and its member index there are constants.
   for (genvar c = 0; c < NumCores; c++) begin : gen_decode
     localparam int unsigned TripleIdx = hmr_triple_of(Cfg, c);
@@ -281,22 +293,10 @@ module dl_hmr #(
     assign fan_sel_d[c][SelOwn] = !sel_pair_d[c] && !sel_triple_d[c];
 
     // Slot c: main of a triple, else main of a pair, else idle for a helper, else its own core.
-    logic triple_main_d;
-    logic pair_main_d;
-    if (c < NumTriples) begin : gen_triple_main
-      assign triple_main_d = triple_en_next[c];
-    end else begin : gen_no_triple_main
-      assign triple_main_d = 1'b0;
-    end
-    if (c < NumPairs) begin : gen_pair_main
-      assign pair_main_d = pair_en_next[c];
-    end else begin : gen_no_pair_main
-      assign pair_main_d = 1'b0;
-    end
-    assign slot_sel_d[c][SelTriple] = triple_main_d;
-    assign slot_sel_d[c][SelPair]   = pair_main_d && !triple_main_d;
-    assign slot_sel_d[c][SelIdle]   = helper_d[c] && !pair_main_d && !triple_main_d;
-    assign slot_sel_d[c][SelOwn]    = !helper_d[c] && !pair_main_d && !triple_main_d;
+    assign slot_sel_d[c][SelTriple] = main_triple_next[c];
+    assign slot_sel_d[c][SelPair] = main_pair_next[c] && !main_triple_next[c];
+    assign slot_sel_d[c][SelIdle] = helper_d[c] && !main_pair_next[c] && !main_triple_next[c];
+    assign slot_sel_d[c][SelOwn] = !helper_d[c] && !main_pair_next[c] && !main_triple_next[c];
   end
 
   assign triple_en_next = slot_triple_next[NumTriples-1:0];
@@ -450,24 +450,20 @@ module dl_hmr #(
   logic [NumCores-1:0][3:0] slot_pass_d;
   logic [NumCores-1:0][3:0] slot_pass_q;
   logic [NumCores-1:0][3:0] slot_sel_next;
+  // Per slot, zero-extended as the mode above: the next held state of its pair and its triple.
+  logic [NumCores-1:0]      main_pair_held_next;
+  logic [NumCores-1:0]      main_triple_held_next;
+
+  assign main_pair_held_next   = NumCores'(pair_held_next);
+  assign main_triple_held_next = NumCores'(triple_held_next);
 
   for (genvar s = 0; s < NumCores; s++) begin : gen_slot_pass
-    logic pair_held_n;
-    logic triple_held_n;
-    if (s < NumPairs) begin : gen_pair_held
-      assign pair_held_n = pair_held_next[s];
-    end else begin : gen_no_pair_held
-      assign pair_held_n = 1'b0;
-    end
-    if (s < NumTriples) begin : gen_triple_held
-      assign triple_held_n = triple_held_next[s];
-    end else begin : gen_no_triple_held
-      assign triple_held_n = 1'b0;
-    end
     assign slot_sel_next[s] = mode_change ? slot_sel_d[s] : slot_sel_q[s];
     assign slot_pass_d[s][SelOwn] = slot_sel_next[s][SelOwn] && !clear_d[s];
-    assign slot_pass_d[s][SelPair] = slot_sel_next[s][SelPair] && !clear_d[s] && !pair_held_n;
-    assign slot_pass_d[s][SelTriple] = slot_sel_next[s][SelTriple] && !clear_d[s] && !triple_held_n;
+    assign slot_pass_d[s][SelPair] = slot_sel_next[s][SelPair] && !clear_d[s]
+                                  && !main_pair_held_next[s];
+    assign slot_pass_d[s][SelTriple] = slot_sel_next[s][SelTriple] && !clear_d[s]
+                                    && !main_triple_held_next[s];
     assign slot_pass_d[s][SelIdle] = 1'b0;
   end
 
@@ -869,16 +865,8 @@ module dl_hmr #(
     end else begin : gen_no_pair
       assign pair_member = 1'b0;
     end
-    if (c < NumTriples) begin : gen_triple_main
-      assign triple_main = triple_en[c];
-    end else begin : gen_no_triple_main
-      assign triple_main = 1'b0;
-    end
-    if (c < NumPairs) begin : gen_pair_main
-      assign pair_main = pair_en[c];
-    end else begin : gen_no_pair_main
-      assign pair_main = 1'b0;
-    end
+    assign triple_main = main_triple_en[c];
+    assign pair_main = main_pair_en[c];
     assign helper_now = (pair_member && (c >= NumPairs)) || (triple_en[hmr_triple_of(
       Cfg, c
     )] && (c >= NumTriples));
