@@ -37,6 +37,10 @@ dl_hmr_fanout          input fan-out: each core takes its own slot's bundle or i
                        slot's bundle
 dl_hmr_voter           bitwise majority of three vectors with a mismatch flag per input
 dl_hmr_checker         bitwise compare of two vectors
+dl_hmr_req_gate        data request valid of a main slot from the members' valids and the pass
+                       terms (kept as a module of its own in synthesis)
+dl_hmr_hold_gate       hold or clear of a core from its own flop and its groups' flops (kept as
+                       a module of its own in synthesis)
 dl_hmr_regs            register target (page ``PageHmr``): mode requests with overlap
                        rejection, split-lock status, per-ID stack-pointer registers, fault-log
                        access, fault-output clear, interrupt enables
@@ -150,11 +154,12 @@ port                        dir   type                    meaning
 ``core_hold_o``             out   logic [N]               ``hold_i`` of core i: member of a held
                                                           group, of a group that the recovery
                                                           unit holds or that is being locked,
-                                                          or in a clear cycle (from flops)
+                                                          or in a clear cycle (flops and one
+                                                          AND-OR; due 200 ps after the edge)
 ``core_clear_o``            out   logic [N]               ``clear_i`` of core i: one-cycle pulse
-                                                          (from flops): recovery clear, helper
-                                                          of an exit, returning helper, split
-                                                          of a held group
+                                                          (flops and one AND-OR): recovery
+                                                          clear, helper of an exit, returning
+                                                          helper, split of a held group
 *slot side*
 ``slot_out_o``              out   core_out_t [N]          to slot i: core i, the group's voted or
                                                           checked stream, or idle
@@ -193,8 +198,10 @@ port                        dir   type                    meaning
 ``sp_write_o``              out   logic [N]               SP[i] written by requester i (pulse)
 ``sp_write_zero_o``         out   logic [N]               ... with the value 0
 *from the recovery unit*
-``rec_hold_i``              in    logic [G]               hold every member of slot g (flop)
-``rec_clear_i``             in    logic [G]               clear every member of slot g (flop)
+``rec_hold_i``              in    logic [G]               hold every member of slot g (flop;
+                                                          arrives 100 ps after the edge)
+``rec_clear_i``             in    logic [G]               clear every member of slot g (flop;
+                                                          only with ``rec_hold_i``, asserted)
 ``rec_busy_i``              in    logic [G]               a sequence of slot g is running
 ``rec_held_i``              in    logic [G]               slot g stays held (uncorrectable word
                                                           of a pair, restart limit)
@@ -235,8 +242,9 @@ machine also gives the next state of its mode (``pair_next_o``, ``triple_next_o`
 registers, so in every cycle every select equals the decode of the present mode (asserted). Three
 sets, by use:
 
-* membership (``sel_pair``, ``sel_triple`` per core): the hold, the clear, the mismatch flags
-  and the started and returning state; plain flops, small fanout;
+* membership (``sel_pair``, ``sel_triple`` per core): the mismatch flags, the held state of the
+  register page and the started and returning state; plain flops (the hold and clear gates
+  have copies of their own, *Hold and clear*);
 * fan-out source select (own, pair main, triple main, per core) and slot output select (own,
   pair, triple, idle, per slot): each bit drives a whole bundle; loaded only in a cycle in which
   a mode changes, which keeps them separate flops from the membership selects in synthesis.
@@ -249,18 +257,37 @@ its cores have started; it is split only with the helpers cleared (held in that 
 group held. The next state comes from flops, the register request, the recovery unit's flops
 and the lock condition, whose latest inputs are a member's ``wake`` and its slot's data request
 valid; these paths end at the select flops (a decode of a few gates and, for the bundle selects,
-the enable) with most of the cycle left, and the grant never reaches them. The selects therefore start every datapath path at a flop: the data request crosses the triple's
-majority gate or the pair's AND of the two valids and one AND-OR into the slot; the grant crosses one
-AND-OR of the fan-out into the members; ``core_hold_o`` and ``core_clear_o`` are an AND-OR of
-membership flops, held-state flops (a pair's or triple's held flop holds the held state including
-the mode of its cycle, so it needs no gate with the mode) and the recovery unit's hold and clear
-flops. None of them starts at a mode register or crosses its fanout tree.
+the enable) with most of the cycle left, and the grant never reaches them. The selects
+therefore start every datapath path at a flop: the data request valid crosses one sum of
+products of the members' valids into the slot (below); the request fields the triple's majority
+gate and one AND-OR; the grant crosses one AND-OR of the fan-out into the members;
+``core_hold_o`` and ``core_clear_o`` are one flop per core and one AND-OR with membership flops
+of their own and the recovery unit's hold and clear flops (*Hold and clear*). None of them
+starts at a mode register or crosses its fanout tree.
+
+The slot logic works on per-slot vectors of the group state (the pair's and the triple's mode,
+next mode, held state and next held state, their gated bundles, the other members' request
+valids, the sequence hold): each group vector zero-extended to one entry per slot, so that an
+entry is 0 where the slot is no main slot of a pair (``s >= N/2``) or of a triple
+(``s >= N/3``), and the constant zeros remove the unused terms in synthesis.
 
 The hold terms of the data request valid (held state, a sequence's hold, this unit's clear, all
-flops) are folded into the select of the slot output, so the request valid of slot ``s`` is
-``own valid AND own pass OR pair valid AND pair pass OR voted valid AND triple pass``, where the
-pair's valid is the AND of its copies' valids and the triple's the bare majority; it equals the
-valid of the selected, gated bundle (asserted).
+flops) are folded into the select of the slot output. With ``v`` the main core's valid, ``h``
+the pair helper's, ``m1`` and ``m2`` the other triple members', ``po`` the own pass term and
+``pp``, ``pt`` the pair and triple pass terms with the sequence hold (a flop of the lock and of
+the recovery unit) ANDed in, the request valid of slot ``s`` is the sum of products::
+
+    v AND po  OR  v AND h AND pp  OR  v AND m1 AND pt  OR  v AND m2 AND pt  OR  m1 AND m2 AND pt
+
+which is ``own valid AND own pass OR (v AND h) AND pair pass OR majority(v, m1, m2) AND triple
+pass`` spread out, with no separate majority or AND stage before the select. This function is a
+module of its own, ``dl_hmr_req_gate``, kept as such in synthesis (``keep_hierarchy``, as the
+core's late gates): the mapper sees neither the late arrival of the valids nor the grant loop's
+budget, and in the flat netlist it shared the valids' gates with the voters' and the checkers'
+logic on the same bits and put the slot's gates behind the buffers of those other loads. Kept
+apart, the valids' seven inputs map alone in two levels of gates, and each valid drives the
+gate's pin directly. It equals the valid of the selected, gated bundle (asserted), and a
+triple's only while its majority presents a request (asserted).
 
 Fan-out (``dl_hmr_fanout``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -343,8 +370,36 @@ Hold and clear
 held state, ``rec_hold_i[g]``, the split-lock SYNC state of slot ``g``, and the member's clear
 cycle. ``core_clear_o[c]`` is the OR of ``rec_clear_i[g]`` (members of the active group), the
 clear of the helpers at an exit or an aborted entry, the clear of a returning helper
-(*Split-lock*) and the clear of a held group's split. Every term is a flop; the ORs are the only
-logic. In a cycle where ``rec_clear_i[g]`` is 1, the main slot's ``fetch_kill`` is forced to 1
+(*Split-lock*) and the clear of a held group's split.
+
+Both gate the core's request valid as its last gate, and the core's timing budget takes them
+200 ps after the clock edge (``syn/constraints.sdc``), so they leave from flops through one
+AND-OR each. The terms known one cycle ahead, the held state and the lock of the core's group
+and this unit's clear, are one flop per core (``hold_q``), loaded with the next cycle's
+membership, held state and lock (the next mode and the groups' next held state, the same next
+states that load the select and held flops) and this unit's next clear; it equals the held
+state, the lock and the clear of its cycle (asserted). The lock of the next cycle is decoded
+from the split-lock state machine's outputs: a slot's group is locked from the edge at which its
+mode becomes active while the slot is in ENTRY (the only way from ENTRY into an active mode)
+until its release (``group_release_i``) or the end of its active mode (a failed lock sequence, a
+split); the decode is asserted equal to the lock one cycle later. The recovery unit's hold and
+clear (flops there, due 100 ps after the edge) are ANDed with membership flops of their own::
+
+    core_hold_o[c]  = hold_q[c]  OR (member of pair p AND rec_hold_i[p])
+                                 OR (member of triple t AND rec_hold_i[t])
+    core_clear_o[c] = clear_q[c] OR (member of pair p AND rec_clear_i[p])
+                                 OR (member of triple t AND rec_clear_i[t])
+
+Each is one gate module per output and core (``dl_hmr_hold_gate``, an AND-OR), kept as a module
+of its own in synthesis for the same reason as the request gate. Its membership flops are its
+own (the same membership as ``sel_pair`` and ``sel_triple``, asserted, written so that synthesis
+does not merge them with those flops, which the members of a group share and which drive the
+mismatch flags, the started and returning state and the register page); ``hold_q`` drives only
+its gate.
+
+The recovery unit clears a group only while it holds it (``rec_clear_i`` only with
+``rec_hold_i``, asserted in both units), so the recovery clear needs no term of the hold. In a
+cycle where ``rec_clear_i[g]`` is 1, the main slot's ``fetch_kill`` is forced to 1
 (the members are held, so no fetch request leaves): it discards every answer the slot's L0 still
 owes to fetches accepted before the hold, because a cleared core expects none. The same forced
 kill comes at the main slot in the first cycle of a lock (*Split-lock*) and at the core's own
@@ -661,8 +716,12 @@ path                                logic added by ``dl_hmr``
 slot inputs to cores (grant, ready  one AND-OR of three sources (own, pair main, triple main),
 fetch and load data, ...)           selects from flops
 triple outputs to the slot          one majority gate (2 levels) per bit
-pair data request valid to the      AND of the two copies' valids, then the slot's AND-OR; the
-scratchpad arbiter                  operands come from the core's EX/MEM register
+data request valid to the           the slot's request gate (``dl_hmr_req_gate``): the pair's
+scratchpad arbiter                  AND, the triple's majority and the pass terms in one sum of
+                                    products, two levels; the operands come from the core's
+                                    EX/MEM register
+hold and clear to the cores         one AND-OR (``dl_hmr_hold_gate``) of a flop per core and the
+                                    recovery unit's flops, due 200 ps after the edge
 pair data cancel                    full check: XOR and an OR tree over the whole bundle (about
                                     1.8 kbit at flow-offload, 11 two-input levels, fewer with wider
                                     gates), then one OR; late in the cycle, like the PMP cancel it
@@ -672,30 +731,48 @@ debug handshakes                    and the debug module's handshake
 voter flags, fault events           compare and OR trees ending in the fault log's capture flops
 ==================================  ================================================================
 
-Measured on the scratchpad grant loop (``make synth-dl_hmr``, flow-offload, slow corner, no
-wires; the through delays by ``syn/paths_dl_hmr.tcl``, which the timing step sources: the worst
-path from the named input bits to the named output bits, its arrival less the input delay;
-report ``build-hmrpath/syn/dl_hmr/report.txt`` of that run on 2026-12-19):
+Budgets (``syn/constraints.sdc``, path budgets of the scratchpad grant loop): 200 ps from the
+cores' data request to the slot's, 75 ps from the slot's grant to the members', and
+``core_hold_o`` and ``core_clear_o`` settled 200 ps after the clock edge, the core's budget for
+its ``hold_i`` and ``clear_i``; the recovery unit's ``rec_hold_i`` and ``rec_clear_i`` (flops
+there) arrive 100 ps after the edge. The hold and clear budgets are output delays of the SDC;
+the request and grant travel inside bundle ports with slower fields, so they are through delays
+of named bits, reported by ``syn/paths_dl_hmr.tcl``, which the timing step sources (the worst
+path from the named input bits to the named output bits, its arrival less the input delay; for
+the hold and clear the arrival after the edge).
 
-=========================================  ===========  =============  ======================
-path                                       budget       before         now
-=========================================  ===========  =============  ======================
-core data request -> slot data request     200 ps       433.1 ps       234.4 ps (6 levels)
-(fields and valid)                                      (pair request  (input buffer, majority
-                                                        check)         and pass terms as
-                                                                       AO21, OA21, AO32 x2,
-                                                                       output buffer)
-slot grant -> members' grant               75 ps        103.5 ps       70.1 ps (AO221)
-mode or select flop -> ``core_hold_o``     a few gates  395.4 ps       330.9 ps from a
-                                                        from the mode  membership flop
-                                                        register       (5 levels)
-recovery hold or clear -> ``core_hold_o``                149.0 ps       152.7 ps (3 levels)
-=========================================  ===========  =============  ======================
+Measured (``make BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr``, flow-offload, slow corner, no
+wires, 2026-12-19, report ``build-hmr3/syn/dl_hmr/report.txt``; ps):
 
-"Before" is the unit before the registered selects (same recipe). The request misses its
-budget by 34.4 ps (*Known issues*): the input's buffer (the core's request valid drives the
-voter, the full check, the flags and the slot multiplexer, fanout 9, 41.8 ps) and the output's
-buffer take 70 ps of it; the logic is the majority and one AND-OR with registered pass terms.
+=========================================  ======  ========  ==================================
+path                                       budget  before    now
+=========================================  ======  ========  ==================================
+core data request -> slot data request     200     242.2     150.5 (a request field: input,
+(fields and valid)                                           INV, AO21, OAI21, AO22, output)
+... the request valid alone                200     242.2     139.2 (MAJ, AO22, output buffer)
+slot grant -> members' grant               75      70.1      69.2 (AO221)
+flop -> ``core_hold_o`` (after the edge)   200     330.7     149.2 (gate's membership flop,
+                                                             INV, AO221)
+``rec_hold_i`` -> ``core_hold_o``          200     --        171.9 (AO221)
+flop -> ``core_clear_o``                   200     288.4     185.3 (``clear_q``, INV, AO221)
+``rec_clear_i`` -> ``core_clear_o``        200     --        173.5 (AO221)
+=========================================  ======  ========  ==================================
+
+"Before" is this unit before the request and hold gates, on the same day's RTL (``make
+BUILD=build-base synth-dl_hmr``, the SDC without the hold and clear budgets, so the recovery
+unit's inputs came at its 30 % input delay): the request through the input's buffer (the valid
+drives the voter, the full check, the flags and three slots' selects, fanout 10), AO21, OA21,
+two AO32 and an output buffer, the mapper having shared the slot's gates with the voter's
+majority of the same valids; the hold and the clear from a membership flop that synthesis had
+merged across a triple's three members, through its buffer tree. (The run on the RTL of the
+registered selects gave 234.4, 70.1 and 330.9; before the registered selects the request took
+433.1 ps, the grant 103.5 and the hold 395.4 from a mode register.) Two attempts came before
+the present one (*Implementation*, Critical paths): the request valid as a sum of products and
+the held state and this unit's clear in ``hold_q``, without kept modules (request 215.5 ps,
+hold 302.1 ps from the lock flop, clear 297.2 ps); then the kept request and hold gates
+(request 150.3 ps, valid 140.0 ps, hold 280.7 ps and clear 272.6 ps from the merged membership
+flops, 201.7 ps from ``rec_hold_i``), which left the lock's decode into ``hold_q`` and the
+gates' own membership flops to the present version.
 
 Full-check timing and the backup ordering. The core drives ``backup_o`` from a register (unit
 interfaces, Redundancy and recovery: the report of cycle ``t`` describes the commits of cycle
@@ -744,7 +821,8 @@ Integration in the cluster
 hierarchical names. In short:
 
 * core side: ``core_out[c]`` and ``core_in[c]`` of ``dl_cluster`` are core *c*'s bundles;
-  ``core_hold_o`` and ``core_clear_o`` drive the cores' ``hold_i`` and ``clear_i``;
+  ``core_hold_o`` and ``core_clear_o`` drive the cores' ``hold_i`` and ``clear_i`` (the hold
+  through one OR with the recovery unit's hold of an outvoted member, a flop there);
 * slot side: ``slot_out[s]`` feeds slot *s*'s L0 and data router and the slot's clock-gate
   enable (``clock_en = !sleep || wake`` of ``slot_out[s]``, open in reset); ``slot_in[s]``
   carries the L0's and data router's answers, that enable, the hart ID ``s``, BOOT_ADDR[s] and

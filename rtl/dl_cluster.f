@@ -40,6 +40,8 @@ rtl/fabric/dl_fabric.sv
 rtl/hmr/dl_hmr_pkg.sv
 rtl/hmr/dl_hmr_voter.sv
 rtl/hmr/dl_hmr_checker.sv
+rtl/hmr/dl_hmr_req_gate.sv
+rtl/hmr/dl_hmr_hold_gate.sv
 rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv

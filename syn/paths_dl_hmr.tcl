@@ -9,7 +9,8 @@
 # The budgets (syn/constraints.sdc, path budgets of the scratchpad grant loop): at most 200 ps
 # from a core's data request to the slot's, at most 75 ps from the slot's grant to the members'.
 # A through delay is the path's arrival at the output less the input's delay. The hold and clear
-# of the cores are reported from their start (a flop, or a recovery-unit input: a flop there).
+# of the cores are reported by their arrival after the clock edge, from this unit's flops and
+# from the recovery unit's inputs (flops there).
 
 set hmr_out_bits 1840
 set hmr_in_bits 239
@@ -67,18 +68,28 @@ hmr_through $out "slot grant -> members' grant" \
   [hmr_port_bits slot_in_i $hmr_in_bits $hmr_gnt_bit $hmr_gnt_bit] \
   [hmr_port_bits core_in_o $hmr_in_bits $hmr_gnt_bit $hmr_gnt_bit] 75
 
+# Arrival after the clock edge at the path's endpoint (the last point of the path).
+proc hmr_arrival {pe} {
+  return [get_property [lindex [get_property $pe points] end] arrival]
+}
+
+# The hold and clear of the cores, due by the core's budget of 200 ps after the clock edge
+# (syn/constraints.sdc): from this unit's flops, and from the recovery unit's hold and clear
+# inputs (flops there, arriving by 100 ps).
 foreach {name pattern} {"core hold" {core_hold_o[*]} "core clear" {core_clear_o[*]}} {
-  set pe [lindex [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
-                    -to [get_ports $pattern] -group_path_count 1] 0]
-  set period [get_property [get_clocks clk_core] period]
-  set arrival [expr {($period - 0.30 * $period) - [get_property $pe slack]}]
-  puts $out [format "%-44s %7s ps after the clock edge, %3d levels" "flop -> $name" \
-    [ps $arrival] [logic_levels $pe]]
-  path_in_short $out [get_property $pe startpoint] [get_property $pe endpoint] \
-    [get_property $pe slack]
-  set pe [lindex [find_timing_paths -path_delay max -from [get_ports {rec_hold_i[*] rec_clear_i[*]}] \
-                    -to [get_ports $pattern] -group_path_count 1] 0]
-  set delay [expr {($period - 0.60 * $period) - [get_property $pe slack]}]
-  puts $out [format "%-44s %7s ps, %3d levels" "recovery hold/clear input -> $name" \
-    [ps $delay] [logic_levels $pe]]
+  foreach {from_name from} [list "flop" [all_registers -clock_pins] \
+                              "recovery hold/clear input" \
+                              [get_ports {rec_hold_i[*] rec_clear_i[*]}]] {
+    set pe [lindex [find_timing_paths -path_delay max -from $from -to [get_ports $pattern] \
+                      -group_path_count 1] 0]
+    if {$pe eq ""} {
+      fail "paths_dl_hmr: no path from $from_name to $name"
+    }
+    set arrival [hmr_arrival $pe]
+    set verdict [expr {$arrival <= 200.0 ? "within" : "OVER"}]
+    puts $out [format "%-44s %7s ps after the clock edge (budget 200 ps, %s), %3d levels" \
+      "$from_name -> $name" [ps $arrival] $verdict [logic_levels $pe]]
+    path_in_short $out [get_property $pe startpoint] [get_property $pe endpoint] \
+      [get_property $pe slack]
+  }
 }

@@ -193,6 +193,17 @@ module dl_hmr #(
 
   assign lock_start = lock & ~lock_q;
 
+  // The lock of the next cycle, for the registered hold of the members: a slot's group is
+  // locked from the edge at which it becomes active out of ENTRY (the only way out of ENTRY into
+  // an active mode) until the release or the end of its active mode (an abort of the lock, a
+  // split). Decoded from the state machine's outputs; asserted equal to the lock one cycle on.
+  logic [GroupSlots-1:0] lock_next;
+
+  for (genvar g = 0; g < GroupSlots; g++) begin : gen_lock_next
+    assign lock_next[g] = (pair_en_next[g] || slot_triple_next[g])
+                       && ((sl_state[g] == SlEntry) || (lock[g] && !group_release_i[g]));
+  end
+
   // Slots without a triple never activate one.
   if (NumTriples < GroupSlots) begin : gen_unused_triple_slots
     logic unused_triple_slots;
@@ -443,19 +454,50 @@ module dl_hmr #(
 
   typedef logic [OutBits-1:0] out_vec_t;
 
+  // Per slot, zero-extended as above: the held state (next cycle) of the pair and the triple
+  // whose main slot it is, their gated bundles, the data request valids of their other members
+  // (pair helper; triple members 1 and 2) and the sequence hold of the group slot.
+  logic      [  NumCores-1:0] main_pair_held;
+  logic      [  NumCores-1:0] main_triple_held;
+  logic      [  NumCores-1:0] main_pair_held_next;
+  logic      [  NumCores-1:0] main_triple_held_next;
+  core_out_t [  NumCores-1:0] main_pair_out;
+  core_out_t [  NumCores-1:0] main_triple_out;
+  logic      [  NumCores-1:0] main_pair_helper_valid;
+  logic      [  NumCores-1:0] main_triple_valid1;
+  logic      [  NumCores-1:0] main_triple_valid2;
+  logic      [  NumCores-1:0] main_seq_hold;
+  logic      [  NumPairs-1:0] pair_helper_valid;
+  logic      [NumTriples-1:0] triple_valid1;
+  logic      [NumTriples-1:0] triple_valid2;
+
+  for (genvar k = 0; k < NumPairs; k++) begin : gen_pair_valid
+    assign pair_helper_valid[k] = core_out_i[dl_pkg::dl_pair_member(Cfg, k, 1)].data_req_valid;
+  end
+
+  for (genvar k = 0; k < NumTriples; k++) begin : gen_triple_valid
+    assign triple_valid1[k] = core_out_i[dl_pkg::dl_triple_member(Cfg, k, 1)].data_req_valid;
+    assign triple_valid2[k] = core_out_i[dl_pkg::dl_triple_member(Cfg, k, 2)].data_req_valid;
+  end
+
+  assign main_pair_held         = NumCores'(pair_held);
+  assign main_triple_held       = NumCores'(triple_held);
+  assign main_pair_held_next    = NumCores'(pair_held_next);
+  assign main_triple_held_next  = NumCores'(triple_held_next);
+  assign main_pair_out          = {{(NumCores - NumPairs) * OutBits{1'b0}}, pair_out};
+  assign main_triple_out        = {{(NumCores - NumTriples) * OutBits{1'b0}}, triple_out};
+  assign main_pair_helper_valid = NumCores'(pair_helper_valid);
+  assign main_triple_valid1     = NumCores'(triple_valid1);
+  assign main_triple_valid2     = NumCores'(triple_valid2);
+  assign main_seq_hold          = NumCores'(seq_hold);
+
   // The slot selects with the flop-held terms of the request valid folded in (this unit's clear
-  // and the group's held state), registered from their next state: the request valid then
-  // crosses one AND-OR after the vote. The sequence hold (the recovery unit's flop and the lock)
-  // stays a separate term.
+  // and the group's held state), registered from their next state: the members' request valids
+  // then meet them in the slot's request gate alone. The sequence hold (the recovery unit's flop
+  // and the lock) stays a separate term.
   logic [NumCores-1:0][3:0] slot_pass_d;
   logic [NumCores-1:0][3:0] slot_pass_q;
   logic [NumCores-1:0][3:0] slot_sel_next;
-  // Per slot, zero-extended as the mode above: the next held state of its pair and its triple.
-  logic [NumCores-1:0]      main_pair_held_next;
-  logic [NumCores-1:0]      main_triple_held_next;
-
-  assign main_pair_held_next   = NumCores'(pair_held_next);
-  assign main_triple_held_next = NumCores'(triple_held_next);
 
   for (genvar s = 0; s < NumCores; s++) begin : gen_slot_pass
     assign slot_sel_next[s] = mode_change ? slot_sel_d[s] : slot_sel_q[s];
@@ -483,30 +525,31 @@ module dl_hmr #(
     out_vec_t own_part;
     out_vec_t pair_part;
     out_vec_t triple_part;
-    logic     own_valid;  // the selected source's data request valid, hold terms folded in
-    logic     pair_valid;
-    logic     triple_valid;
+    logic     req_valid;
+    logic     pass_pair;  // the pair may present a request: selected, not held, no sequence hold
+    logic     pass_triple;
 
-    // The data request valid is the head of the grant loop: the hold terms (held state,
-    // sequence hold, clear, all flops; the recovery unit's hold is a flop there) are folded into
-    // the select, so the request crosses only the voter's majority gate or the pair's AND of the
-    // two valids, and one AND-OR. It equals the selected bundle's gated valid (asserted).
-    assign own_part  = out_vec_t'(core_out_i[s]) & {OutBits{slot_sel_q[s][SelOwn]}};
-    assign own_valid = core_out_i[s].data_req_valid && slot_pass_q[s][SelOwn];
-    if (s < NumTriples) begin : gen_triple_main
-      assign triple_part  = out_vec_t'(triple_out[s]) & {OutBits{slot_sel_q[s][SelTriple]}};
-      assign triple_valid = triple_req_valid[s] && slot_pass_q[s][SelTriple] && !seq_hold[s];
-    end else begin : gen_no_triple_main
-      assign triple_part  = '0;
-      assign triple_valid = 1'b0;
-    end
-    if (s < NumPairs) begin : gen_pair_main
-      assign pair_part  = out_vec_t'(pair_out[s]) & {OutBits{slot_sel_q[s][SelPair]}};
-      assign pair_valid = pair_req_valid[s] && slot_pass_q[s][SelPair] && !seq_hold[s];
-    end else begin : gen_no_pair_main
-      assign pair_part  = '0;
-      assign pair_valid = 1'b0;
-    end
+    assign own_part    = out_vec_t'(core_out_i[s]) & {OutBits{slot_sel_q[s][SelOwn]}};
+    assign pair_part   = out_vec_t'(main_pair_out[s]) & {OutBits{slot_sel_q[s][SelPair]}};
+    assign triple_part = out_vec_t'(main_triple_out[s]) & {OutBits{slot_sel_q[s][SelTriple]}};
+
+    // The data request valid is the head of the grant loop. The hold terms (held state, clear,
+    // sequence hold: all flops; the recovery unit's hold is a flop there) are in the pass terms,
+    // and the pair's AND and the triple's majority of the members' valids meet the pass terms in
+    // one small function of its own (dl_hmr_req_gate), so that a valid crosses two gates. It
+    // equals the selected, gated bundle's valid (asserted).
+    assign pass_pair   = slot_pass_q[s][SelPair] && !main_seq_hold[s];
+    assign pass_triple = slot_pass_q[s][SelTriple] && !main_seq_hold[s];
+
+    dl_hmr_req_gate u_req_gate (
+      .own_valid_i   (core_out_i[s].data_req_valid),
+      .helper_valid_i(main_pair_helper_valid[s]),
+      .member_valid_i({main_triple_valid2[s], main_triple_valid1[s]}),
+      .pass_own_i    (slot_pass_q[s][SelOwn]),
+      .pass_pair_i   (pass_pair),
+      .pass_triple_i (pass_triple),
+      .valid_o       (req_valid)
+    );
 
     // A forced kill discards every answer the slot's L0 still owes, in the first cycle of a
     // lock (the members then take the main slot's answers, which only the main core asked for;
@@ -529,39 +572,28 @@ module dl_hmr #(
         slot_out_o[s].icache_flush    = 1'b0;
         slot_out_o[s].data_cancel     = 1'b0;
       end
-      // Straight into the port: a named copy of the valid would become a buffered alias.
-      slot_out_o[s].data_req_valid = own_valid || pair_valid || triple_valid;
+      slot_out_o[s].data_req_valid = req_valid;
     end
 
 `ifndef SYNTHESIS
     // The folded request valid is the selected bundle's gated valid.
     logic selected_valid;
-    always_comb begin : proc_selected_valid
-      selected_valid = core_out_i[s].data_req_valid && slot_sel_q[s][SelOwn];
-      if (s < NumPairs) begin
-        selected_valid |= pair_out[(s<NumPairs)?s : 0].data_req_valid && slot_sel_q[s][SelPair];
-      end
-      if (s < NumTriples) begin
-        selected_valid |= triple_out[(s<NumTriples)?s : 0].data_req_valid
-                       && slot_sel_q[s][SelTriple];
-      end
-      selected_valid &= !clear_q[s];
-    end
+    assign selected_valid = ((core_out_i[s].data_req_valid && slot_sel_q[s][SelOwn])
+                          || (main_pair_out[s].data_req_valid && slot_sel_q[s][SelPair])
+                          || (main_triple_out[s].data_req_valid && slot_sel_q[s][SelTriple]))
+                         && !clear_q[s];
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_out_o[s].data_req_valid == selected_valid)
     else $error("dl_hmr: slot %0d request valid differs from its selected bundle", s);
 
     // The registered pass terms equal the select with this unit's clear and the held state.
-    logic pair_held_now;
-    logic triple_held_now;
-    assign pair_held_now   = (s < NumPairs) ? pair_held[(s<NumPairs)?s : 0] : 1'b0;
-    assign triple_held_now = (s < NumTriples) ? triple_held[(s<NumTriples)?s : 0] : 1'b0;
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_pass_q[s][SelOwn] == (slot_sel_q[s][SelOwn] && !clear_q[s])
-      && slot_pass_q[s][SelPair] == (slot_sel_q[s][SelPair] && !clear_q[s] && !pair_held_now)
+      && slot_pass_q[s][SelPair]
+         == (slot_sel_q[s][SelPair] && !clear_q[s] && !main_pair_held[s])
       && slot_pass_q[s][SelTriple]
-         == (slot_sel_q[s][SelTriple] && !clear_q[s] && !triple_held_now))
+         == (slot_sel_q[s][SelTriple] && !clear_q[s] && !main_triple_held[s]))
     else $error("dl_hmr: pass term of slot %0d differs from its select and hold", s);
 `endif
   end
@@ -590,8 +622,10 @@ module dl_hmr #(
   end
 
   logic [NumCores-1:0] core_held;  // member of a held group
-  logic [NumCores-1:0] core_seq_hold;  // member of a group held by a sequence
-  logic [NumCores-1:0] core_rec_clear;  // member of a group cleared by the recovery unit
+  logic [NumCores-1:0] hold_d;
+  logic [NumCores-1:0] hold_q;  // member of a held or locked group, or cleared by this unit
+  logic [NumCores-1:0] gate_pair_member_q;  // membership flops of the hold and clear gates
+  logic [NumCores-1:0] gate_triple_member_q;
   logic [NumCores-1:0] returning_q;
   logic [NumCores-1:0] returning_clear;
 
@@ -603,21 +637,80 @@ module dl_hmr #(
 
     assign triple_flag = sel_triple[c] && triple_flags[TripleIdx][Member];
 
+    // The hold and clear of the cores are the head of the core's request valid (its last
+    // gate). The terms known a cycle ahead (held state, lock, this unit's clear) are one flop per
+    // core, loaded from the next membership, held state and lock; the recovery unit's hold and
+    // clear (flops there) meet that flop in one gate (dl_hmr_hold_gate), ANDed with membership
+    // flops of the gates' own.
+    logic pair_member_d;
+    logic triple_member_d;
+    logic pair_member_q;
+    logic triple_member_q;
+    logic pair_hold_term;
+    logic pair_clear_term;
+    logic triple_hold_next;  // the triple is held or locked in the next cycle
+
+    assign triple_hold_next = triple_held_next[TripleIdx] || lock_next[TripleIdx];
+
     if (hmr_in_pair(Cfg, c)) begin : gen_in_pair
       localparam int unsigned PairIdx = hmr_pair_of(Cfg, c);
       assign core_mismatch_o[c] = triple_flag || (sel_pair[c] && pair_mismatch[PairIdx]);
       assign core_held[c]       = (sel_pair[c] && pair_held[PairIdx])
                                || (sel_triple[c] && triple_held[TripleIdx]);
-      assign core_seq_hold[c]   = (sel_pair[c] && seq_hold[PairIdx])
-                               || (sel_triple[c] && seq_hold[TripleIdx]);
-      assign core_rec_clear[c]  = (sel_pair[c] && rec_clear_i[PairIdx])
-                               || (sel_triple[c] && rec_clear_i[TripleIdx]);
+      assign hold_d[c]          = clear_d[c]
+                               || (sel_pair_d[c] && (pair_held_next[PairIdx] || lock_next[PairIdx]))
+                               || (sel_triple_d[c] && triple_hold_next);
+      assign pair_hold_term = rec_hold_i[PairIdx];
+      assign pair_clear_term = rec_clear_i[PairIdx];
     end else begin : gen_no_pair
       assign core_mismatch_o[c] = triple_flag;
       assign core_held[c]       = sel_triple[c] && triple_held[TripleIdx];
-      assign core_seq_hold[c]   = sel_triple[c] && seq_hold[TripleIdx];
-      assign core_rec_clear[c]  = sel_triple[c] && rec_clear_i[TripleIdx];
+      assign hold_d[c]          = clear_d[c] || (sel_triple_d[c] && triple_hold_next);
+      assign pair_hold_term     = 1'b0;
+      assign pair_clear_term    = 1'b0;
     end
+
+    // The gates' membership flops: the same membership as sel_pair and sel_triple (a core is in
+    // at most one active group), written so that synthesis keeps them apart from those flops,
+    // which the members of a group share and which drive many loads.
+    assign pair_member_d   = sel_pair_d[c] && !sel_triple_d[c];
+    assign triple_member_d = sel_triple_d[c] && !sel_pair_d[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_gate_member
+      if (!rst_ni) begin
+        pair_member_q   <= 1'b0;
+        triple_member_q <= 1'b0;
+      end else begin
+        pair_member_q   <= pair_member_d;
+        triple_member_q <= triple_member_d;
+      end
+    end
+
+    assign gate_pair_member_q[c]   = pair_member_q;
+    assign gate_triple_member_q[c] = triple_member_q;
+
+    dl_hmr_hold_gate #(
+      .NumTerms(1)
+    ) u_hold_gate (
+      .base_i         (hold_q[c]),
+      .pair_member_i  (gate_pair_member_q[c]),
+      .triple_member_i(gate_triple_member_q[c]),
+      .pair_term_i    (pair_hold_term),
+      .triple_term_i  (rec_hold_i[TripleIdx]),
+      .y_o            (core_hold_o[c])
+    );
+
+    // The recovery unit clears only while it holds (asserted), so its clear needs no hold term.
+    dl_hmr_hold_gate #(
+      .NumTerms(1)
+    ) u_clear_gate (
+      .base_i         (clear_q[c]),
+      .pair_member_i  (gate_pair_member_q[c]),
+      .triple_member_i(gate_triple_member_q[c]),
+      .pair_term_i    (pair_clear_term),
+      .triple_term_i  (rec_clear_i[TripleIdx]),
+      .y_o            (core_clear_o[c])
+    );
   end
 
   // Data accesses of each slot between grant and response; a slot is idle with none outstanding
@@ -674,13 +767,12 @@ module dl_hmr #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_clear
     if (!rst_ni) begin
       clear_q <= '0;
+      hold_q  <= '0;
     end else begin
       clear_q <= clear_d;
+      hold_q  <= hold_d;
     end
   end
-
-  assign core_clear_o = clear_q | core_rec_clear;
-  assign core_hold_o  = core_held | core_seq_hold | clear_q | core_rec_clear;
 
   // A core has started once its fetch enable input was 1 since reset or its last clear; from
   // then on it may fetch, and a mode change joins or parts it only through the split-lock state
@@ -854,6 +946,20 @@ module dl_hmr #(
   logic [GroupSlots-1:0] kill_forced;
   assign kill_forced = rec_clear_i | lock_start;
 
+  // Members of a locked group.
+  logic [NumCores-1:0] lock_hold;
+  for (genvar c = 0; c < NumCores; c++) begin : gen_lock_hold
+    if (hmr_in_pair(Cfg, c)) begin : gen_in_pair
+      assign lock_hold[c] = (sel_pair[c] && lock[hmr_pair_of(
+        Cfg, c
+      )]) || (sel_triple[c] && lock[hmr_triple_of(
+        Cfg, c
+      )]);
+    end else begin : gen_no_pair
+      assign lock_hold[c] = sel_triple[c] && lock[hmr_triple_of(Cfg, c)];
+    end
+  end
+
   // The registered selects equal the decode of the present mode and are one-hot.
   for (genvar c = 0; c < NumCores; c++) begin : gen_assert_sel
     logic pair_member;
@@ -960,13 +1066,38 @@ module dl_hmr #(
       triple_held[k] |-> !slot_out_o[k].data_req_valid)
     else $error("dl_hmr: held triple %0d emitted a data request", k);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
+      triple_en[k] && !triple_req_valid[k] |-> !slot_out_o[k].data_req_valid)
+    else $error("dl_hmr: triple %0d data request left without a majority presenting one", k);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       triple_held[k] && !group_release_i[k] |=> triple_held[k] || members_cleared)
     else $error("dl_hmr: triple %0d left its held state without a clear or a release", k);
   end
 
-  // Every clear comes with the hold, so that nothing from before the clear leaves.
+  // Every clear comes with the hold, so that nothing from before the clear leaves; the recovery
+  // unit clears a group only while it holds it; the registered hold is the held state and this
+  // unit's clear of the present cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (core_clear_o & ~core_hold_o) == '0)
   else $error("dl_hmr: core cleared without a hold");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rec_clear_i & ~rec_hold_i) == '0)
+  else $error("dl_hmr: recovery clear without its hold");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_q == (core_held | lock_hold | clear_q))
+  else $error("dl_hmr: registered hold differs from the held state, the lock and the clear");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gate_pair_member_q == sel_pair && gate_triple_member_q == sel_triple)
+  else $error("dl_hmr: membership flops of the hold gates differ from the membership");
+
+  // The decoded lock of the next cycle is the lock.
+  logic [GroupSlots-1:0] lock_pred_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_lock_pred
+    if (!rst_ni) begin
+      lock_pred_q <= '0;
+    end else begin
+      lock_pred_q <= lock_next;
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_pred_q == lock)
+  else $error("dl_hmr: decoded next lock differs from the lock");
 
   // A slot answers only what it granted, and the count does not overflow. A slot grants only a
   // presented request; an independent core's slot request is its own valid outside a clear.
