@@ -320,6 +320,14 @@ against a push model (``slave_push``, ``slave_push_bp``, ``slave_push_bm``; thro
 ``make perf_slave_push``: 1.000 pushes per core cycle); its results are in that plan and in
 ``make test``. The push path into the real ``dl_wq`` runs only at the top level.
 
+With the shared lane stage (``dl_fabric_slv_lane``, 2026-12-19): the 26 slave-port tests that
+``make list`` names (``slave_*``, the unit benches of the port, the data router, the crossbar
+and cluster control included) pass, with ``perf_slave_write`` and ``perf_slave_read`` at 1.000
+beat per core cycle at the lanes; ``make lint-dl_fabric_slv_lint.0``, ``.1`` and
+``elab-dl_fabric_slv_lint.0`` pass; ``make synth-dl_fabric_slv`` gives +128.8 ps
+(*Implementation*, Results); at the top level ``test_top_host``, ``test_top_host_bm``,
+``test_top_regs`` and ``test_top_regs_bm`` pass with it.
+
 Assertions
 ----------
 

@@ -990,3 +990,23 @@ helper slots granting nothing, grants only to presented requests); at the top le
 ``test_top_rec_pair_out``, ``test_top_rec_triple_out``, ``test_top_rec_latency_pair`` (24
 cycles), ``test_top_sl_mode_switch_triple`` (253 and 184 cycles) and the debug tests pass; the
 board-mgmt top-level tests were not rerun. ``make synth-dl_hmr``: *Timing budget*.
+
+With the request and hold gates, the decoded lock in the per-core hold flop and the hold and
+clear budgets (this branch, 2026-12-19): ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1
+elab-dl_hmr_lint.0 elab-dl_hmr_lint.1 lint-format lint-verible`` pass; ``test_hmr_splitlock``
+and ``test_hmr_splitlock_bm`` pass with the new assertions (the registered hold equal to the
+held state, the lock and the clear; the gates' membership flops equal to the membership; the
+decoded lock equal to the lock a cycle later; no recovery clear without its hold; no triple
+request without a presenting majority). At the top level, flow-offload, all 31 of
+``test_top_group_pairs``, ``_triples``, ``test_top_upset_pair``, ``_triple``, the 17
+``test_top_rec_*``, ``test_top_sl_barrier_dma``, ``test_top_sl_mode_switch_pair`` and
+``_triple``, ``test_top_hmr_modes``, ``test_top_event_group``, ``test_top_wq_group``,
+``test_top_debug_group_pair`` and ``_triple``, ``test_top_host`` and ``test_top_regs`` pass
+(mode switch to a triple and back 249 and 170 cycles, to a pair 237 and 149, the barrier case
+250 and 181; recovery, nothing outstanding, dual 24 cycles worst, triple 26). Board-mgmt: the
+22 ``_bm`` tests of the same groups pass but ``test_top_sl_barrier_dma_bm``, the listed
+expected failure (its only error: back to independent 221 cycles against 200; entry 425
+against 450). ``make BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr``: *Timing budget*
+(+14.7 ps, no failing endpoint). The zero-extended slot vectors came first, in a change of
+their own that was linted (Verilator and slang, both presets) but not simulated alone; every
+test above ran with them.

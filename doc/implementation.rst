@@ -147,7 +147,14 @@ Path budgets of the scratchpad grant loop
   arbiter by 1350, out of the data router by 1425, into the core by 1500, which leaves the core
   1000 ps to its registers. The core's ``hold_i`` and ``clear_i`` arrive by 200: they come from
   ``dl_hmr``'s registers through a few gates (211 ps in the cluster run) and gate the core's
-  request valid as its last gate, since no request may leave a held core.
+  request valid as its last gate, since no request may leave a held core. ``dl_hmr``'s
+  ``core_hold_o`` and ``core_clear_o`` are due by the same 200, and the recovery unit's hold and
+  clear (``rec_hold_i``, ``rec_clear_i``, flops of ``dl_recovery``) arrive at ``dl_hmr`` by 100
+  (a flop's clock to output and its fanout; ``dl_recovery``'s own run does not yet hold its
+  outputs to that, *Known issues*). ``dl_hmr``'s request and grant cross it inside bundle ports
+  that carry slower fields too, so their budgets (200 ps from the cores' request to the slot's,
+  75 ps from the slot's grant to the members') are through delays of named bits, reported by
+  ``syn/paths_dl_hmr.tcl`` in the unit's report, not port delays.
 
 Exceptions, each with its reason
   ``set_max_delay`` of one period of the capturing clock between clk_core and clk_fabric, in
@@ -225,8 +232,8 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_l1``             75,937   15,685    12,229  4 fakeram_256x128     +518.7    0       0/14597
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
-``dl_hmr``            75,814   7,430     1,083   none                  +230.0    0       0/14077
-``dl_fabric_slv``     12,738   1,750     2,285   none                  +123.9    0       0/2772
+``dl_hmr``            76,674   7,499     1,101   none                  +14.7     0       0/14117
+``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
 ``dl_data_router``    545      69        80      none                  -28.8     -29     1/331
 ``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64     +542.3    0       0/1939
@@ -281,6 +288,11 @@ clk_core the scratchpad merge's lane request through its select to ``spm_req_o``
 ``dl_data_router``, ``dl_fabric_slv`` and ``dl_hmr`` were rerun on 2026-12-19 after the
 grant-loop budgets (``syn/constraints.sdc``) and their timing changes, by ``make
 BUILD=build-hmrpath SYN_THREADS=1 synth-<unit>`` (reports ``build-hmrpath/syn/<unit>/``).
+``dl_hmr`` and ``dl_fabric_slv`` were run again on 2026-12-19 after the hold and clear budgets of
+``dl_hmr``, its request and hold gates and the slave port's shared lane stage, by ``make
+BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr`` (synthesis about 27 minutes and timing about
+18.5 minutes on the loaded machine) and ``make BUILD=build-slv SYN_THREADS=1
+synth-dl_fabric_slv`` (about 3 minutes); their rows in the table are those runs.
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -336,23 +348,59 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   decode), 21 levels.
 
 ``dl_hmr``
-  +230.0 ps, ``core_out_i`` -> ``slot_out_o``: the pair's full check over the whole output
-  vector and the gate that holds the pair's outputs in a cycle where they differ, 15 levels, a
-  through path at the 30 % port budgets. On the scratchpad grant loop (``syn/paths_dl_hmr.tcl``,
-  in the report): the data request through the unit 234.4 ps (budget 200, *Known issues*), the
-  grant 70.1 ps (budget 75), ``core_hold_o`` 330.9 ps after the clock edge from a membership
-  flop (*Redundancy unit*, Timing budget). Before the registered selects: +255.3 ps, request
-  433.1 ps, grant 103.5 ps, hold 395.4 ps from a mode register.
+  +14.7 ps, no failing endpoint of 14,117: ``clear_q`` through the core's clear gate to
+  ``core_clear_o`` (INV, AO221), due 200 ps after the edge, 2 levels; next the recovery unit's
+  clear and hold into the same gates (+26.5, +28.1 ps). Input to register +963.0 ps (a core's
+  output through the voters' flags into the fault log). On the scratchpad grant loop
+  (``syn/paths_dl_hmr.tcl``, in the report; through delays are the arrival at the output less
+  the input's delay, hold and clear the arrival after the clock edge):
+
+  =====================================  ======  ==========  ==========  ========  ===========
+  path                                   budget  before      first       second    now
+  =====================================  ======  ==========  ==========  ========  ===========
+  core data request -> slot request      200     242.2       215.5       150.3     150.5
+  (fields and valid)                             (valid, 6   (valid, 5             (a field, 4
+                                                 levels)     levels)               levels)
+  ... its valid alone                    200     242.2       215.5       140.0     139.2 (3)
+  slot grant -> members' grant           75      70.1        69.1        72.2      69.2 (1)
+  flop -> ``core_hold_o``                200     330.7       302.1       280.7     149.2 (2)
+  ``rec_hold_i`` -> ``core_hold_o``      200     (input at   224.7       201.7     171.9 (1)
+                                                 750)
+  flop -> ``core_clear_o``               200     288.4       297.2       272.6     185.3 (2)
+  ``rec_clear_i`` -> ``core_clear_o``    200     (input at   194.5       172.5     173.5 (1)
+                                                 750)
+  =====================================  ======  ==========  ==========  ========  ===========
+
+  ps; levels in parentheses. "Before" is the unit before this work (``make BUILD=build-base
+  synth-dl_hmr``, 2026-12-19, the SDC without the hold and clear budgets, where the recovery
+  unit's inputs arrive at the 30 % budget): unit slack +219.2 ps (the pair's full check into the
+  data cancel, a through path); the request through the input's buffer (fanout 10), AO21, OA21,
+  two AO32 and an output buffer; hold and clear from a membership flop shared by a triple's
+  three members through its buffer tree. First attempt (``make BUILD=build-hmr1 SYN_THREADS=1
+  synth-dl_hmr``, with the budgets): the request valid as one sum of products of the members'
+  valids, the held state and this unit's clear in one flop per core; unit -102.1 ps, 12 failing
+  endpoints, all ``core_hold_o`` and ``core_clear_o``: the mapper shared the request's gates with
+  the voters' majority of the same valids, and the hold still crossed the lock flop's and the
+  membership flops' fanout. Second attempt (``BUILD=build-hmr2``, figures from
+  ``syn/paths_dl_hmr.tcl`` on its netlist; the full timing step was not run): the request valid
+  and the hold and clear gates as modules kept in synthesis (*Redundancy unit*, Mode decode and
+  Hold and clear), which met the request; the hold and clear still missed from the membership
+  flops that yosys had merged across each group's members, and the lock. Now: the lock of the
+  next cycle decoded into the per-core hold flop, and membership flops of the gates' own. Worst
+  request bit: a data request field through the triple's majority and the slot select (INV,
+  AO21, OAI21, AO22); the valid: MAJ, AO22, an output buffer. Hold: the gate's membership flop,
+  an inverter and the AO221 gate; clear: ``clear_q`` (fanout 6) and the gate.
 
 ``dl_fabric_slv``
-  +123.9 ps in clk_core against the grant-loop budget of its lanes (requests out by 500 ps,
-  grants in at 1425 ps): the write engine's close-stage flop through the last beat's close-room
-  block, the lane request valid and the engines' lane multiplexer select to ``lane_req_o``,
-  7 levels, so a lane request is out at 376 ps; +1002.4 ps in clk_fabric (R FIFO read pointer
-  -> ``slv_resp_o``); clock crossings +989.2 ps or more against their maximum delay. Before the
-  lane stages (lanes at the 30 % port budget) +899.7 ps; with the lane budget and only a
-  register on the W beat before the write engine (its strobes, beat mask and lane sharing still
-  in front of the lanes) -105.6 ps, 11 levels.
+  +128.8 ps in clk_core against the grant-loop budget of its lanes (requests out by 500 ps,
+  grants in at 1425 ps), with the engines' shared lane stage ``dl_fabric_slv_lane``: the write
+  engine's close-stage flop through the last beat's close-room block, the lane request valid and
+  the engines' lane multiplexer select to ``lane_req_o``, 7 levels, so a lane request is out at
+  371 ps (before the shared lane stage: +123.9 ps, the same path); +1002.4 ps in clk_fabric (R
+  FIFO read pointer -> ``slv_resp_o``); clock crossings +1037.6 ps or more against their maximum
+  delay (before: +989.2). Before the lane stages (lanes at the 30 % port budget) +899.7 ps; with the
+  lane budget and only a register on the W beat before the write engine (its strobes, beat mask and
+  lane sharing still in front of the lanes) -105.6 ps, 11 levels.
 
 ``dl_periph_xbar``
   +305.4 ps, ``src_req_page_i`` -> ``tgt_req_o`` (page decode, per-target arbitration, request
@@ -384,14 +432,13 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 Units that miss timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dl_core`` (-156.7 ps) and ``dl_spm`` (-203.5 ps, against the grant-loop budgets) have
-negative setup slack at the slow corner before placement, so ``make synth`` fails; the clock
-period stays at the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in
-the RTL. In both the failing paths are through paths (an input straight to an output in the
-same cycle); every path that starts or ends at a register passes. The other units pass, the
-smallest margins being ``dl_core_alu`` (+169.0 ps), ``dl_hmr`` (+294.0 ps) and
-``dl_periph_xbar`` (+305.4 ps), all on through paths. Placement will add wire delay to every
-figure.
+``dl_core`` (-156.7 ps) and ``dl_spm`` (-203.5 ps, against the grant-loop budgets) have negative
+setup slack at the slow corner before placement, so ``make synth`` fails; the clock period stays at
+the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the RTL. In both the
+failing paths are through paths (an input straight to an output in the same cycle); every path that
+starts or ends at a register passes. The other units pass, the smallest margins being ``dl_hmr``
+(+14.7 ps, its clear output against the core's 200 ps budget), ``dl_core_alu`` (+169.0 ps) and
+``dl_periph_xbar`` (+305.4 ps, a through path). Placement will add wire delay to every figure.
 
 What was not run
 ~~~~~~~~~~~~~~~~
@@ -490,20 +537,28 @@ synth-<unit>``, 2026-12-19):
   acceptance likewise. +21.5 ps, no failing endpoint; the worst grant-to-register path has
   +424.5 ps of slack (arrival 2,067.8 ps). Matrix-multiply IPC unchanged, 1.128.
 - ``dl_hmr``: the datapath selects are one-hot registers loaded with the mode registers; the
-  slot request valid is the own valid, the AND of a pair's or the majority of a triple's valids
-  with a registered pass term. Request through-delay 234.4 ps against 200 (was 433.1), grant
-  70.1 ps against 75 (was 103.5) (``syn/paths_dl_hmr.tcl``); hold and clear leave it at
-  330.9 ps, against the 200 the core's budget assumes.
+  slot request valid is one kept gate module of the members' valids and registered pass terms;
+  the hold and clear leave from a flop per core (held state, lock, this unit's clear) and one
+  kept AND-OR gate with the recovery unit's hold and clear, due by the core's 200. Request
+  through-delay 150.5 ps against 200 (234.4 in the run of this list, 242.2 on the same RTL
+  again before this change; 433.1 before the registered selects), grant 69.2 ps against 75; the
+  hold out at 149.2 ps after the edge from a flop and 171.9 ps from the recovery unit's hold
+  (in at 100), the clear at 185.3 and 173.5 ps, against 200 (was 330.9 and about 290)
+  (``syn/paths_dl_hmr.tcl``, ``make BUILD=build-hmr3 synth-dl_hmr``).
 - ``dl_data_router``: scratchpad decode as one equality on address bits 31:17. -28.8 ps.
 - ``dl_spm``: one precomputed priority order of the arbiter's categories, parallel masked
   searches, the level-2 flag as the last select. -203.5 ps (was -343.4 ps against these
   budgets).
-- ``dl_fabric_slv``: its lanes' requests leave from a lane stage per engine. +123.9 ps.
+- ``dl_fabric_slv``: its lanes' requests leave from a lane stage per engine, one module shared
+  by both engines. +128.8 ps (+123.9 before the shared module).
 
-Added along the loop, the misses (131 ps at the hold, 34 in ``dl_hmr``, 29 in the data router,
-204 in the arbiter) are about what the core's spare 424.5 ps absorbs: the sum is within a few
-ps of zero. That is an estimate from unit runs without wires; the cluster has not been
-re-timed with these changes.
+Added along the loop, the misses that remain (29 ps in the data router, 204 in the arbiter;
+``dl_hmr`` now has 49.5 ps to spare on the request, 5.8 on the grant and 14.7 on the hold and
+clear) are well within what the core's spare 424.5 ps absorbs (before this change the misses
+were 131 ps at the hold, 34 in ``dl_hmr``, 29 and 204, within a few ps of zero). That is an
+estimate from unit runs without wires: the cluster has not been re-timed with these changes,
+and its hold path adds ``dl_cluster``'s OR with the recovery unit's hold of an outvoted member
+between ``dl_hmr`` and the core.
 
 Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -176,13 +176,14 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (two attempts; best figur
                                                 built and timed per unit against arrival budgets
                                                 that add up along the loop (*Implementation*, The
                                                 grant loop after the second run): ``dl_core`` +21.5
-                                                ps (met), ``dl_fabric_slv`` +123.9 ps (met),
-                                                ``dl_hmr`` 234.4 ps through the request against 200
-                                                and its hold out at 330.9 ps against 200,
-                                                ``dl_data_router`` -28.8 ps, ``dl_spm`` -203.5 ps;
-                                                their sum is about what the core's +424.5 ps
-                                                absorbs, an estimate: the cluster has not been
-                                                re-timed with the fix. Unit tops: ``dl_spm`` and
+                                                ps (met), ``dl_fabric_slv`` +128.8 ps (met),
+                                                ``dl_hmr`` met (request 150.5 ps against 200, grant
+                                                69.2 against 75, hold and clear out by 185.3 ps
+                                                against 200), ``dl_data_router`` -28.8 ps,
+                                                ``dl_spm`` -203.5 ps; the remaining misses are less
+                                                than what the core's +424.5 ps absorbs, an
+                                                estimate: the cluster has not been re-timed with
+                                                the fix. Unit tops: ``dl_spm`` and
                                                 ``dl_data_router`` miss their budgets as above; the
                                                 others pass (``dl_fabric_mst`` +41.9 ps;
                                                 *Implementation*, Results). Not signed off: see
@@ -305,6 +306,11 @@ Weaknesses
   the lock waits while any member has an interrupt pending (``wake``), so an interrupt source
   that stays pending at a helper with ``mie`` cleared cannot block it, but one pending at the
   main core can. The unit's own test bench (``hmr_splitlock``) drives bundles, not cores.
+  The members' hold flop takes the lock of the next cycle decoded from the split-lock state
+  machine's outputs (next mode, state, lock, release; asserted equal to the lock a cycle
+  later): a change of the state machine that activates a group out of ENTRY other than by the
+  lock, or ends a lock other than by the release or the end of the active mode, must change
+  the decode too.
   In a cycle where a pair's two copies present data requests that differ, the main core's
   request leaves and is cancelled by the full check in its grant cycle (no side effect, one
   ignored response, a bank cycle and a grant count), where an earlier version blocked it with a
@@ -320,8 +326,11 @@ Weaknesses
   along a path that crosses several units in one cycle (a core's debug mode through the
   redundancy unit into the recovery unit's counters, for example, -228.1 ps in the second
   cluster run). The class weights and aging threshold, which come from cluster-control
-  registers, are timed as late inputs. ``dl_hmr``'s hold and clear outputs have no budget of
-  their own; the core's budget assumes them at 200 ps, the unit run gives 330.9 ps.
+  registers, are timed as late inputs. ``dl_hmr``'s hold and clear outputs are due by the core's
+  200 ps and take the recovery unit's hold and clear at 100 ps, but ``dl_recovery``'s run keeps
+  the 30 % budget on ``rec_hold_o`` and ``rec_clear_o`` (flops there, nothing checks the 100),
+  and ``dl_cluster`` adds an OR (the recovery unit's hold of an outvoted member) between
+  ``core_hold_o`` and the core's ``hold_i`` that only a cluster run times.
 * Run time: ``.ci/run`` on a clean clone of the landing took 342 s on this 8-core machine with
   nothing else running (``make test`` 340 s for 311 tests, 310 passing and one listed failure;
   ``make lint`` 238 s and ``make elab`` 264 s beside it, at the lowest priority), within the

@@ -149,7 +149,7 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop against its arrival budgets) | >= 0 ps | dl_spm -203.5, dl_data_router -28.8; dl_core +21.5 and fourteen others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop against its arrival budgets) | >= 0 ps | dl_spm -203.5, dl_data_router -28.8; dl_hmr +14.7 (hold and clear against the core's 200 ps), dl_core +21.5 and thirteen others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
 | setup slack at the slow corner before placement, the cluster as one design (every unit wired; RTL before the grant-loop changes) | >= 0 ps | -1,300.5 on the grant loop (clk_core; 13,900 failing endpoints; -241,139.6 through the unbuffered reset net into two clock-gate enables, since taken from a flop); clk_fabric +745.7 | `make synth-dl_cluster` |
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
