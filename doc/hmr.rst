@@ -1002,8 +1002,9 @@ request without a presenting majority). At the top level, flow-offload, all 31 o
 ``test_top_rec_*``, ``test_top_sl_barrier_dma``, ``test_top_sl_mode_switch_pair`` and
 ``_triple``, ``test_top_hmr_modes``, ``test_top_event_group``, ``test_top_wq_group``,
 ``test_top_debug_group_pair`` and ``_triple``, ``test_top_host`` and ``test_top_regs`` pass
-(mode switch to a triple and back 249 and 170 cycles, to a pair 237 and 149, the barrier case
-250 and 181; recovery, nothing outstanding, dual 24 cycles worst, triple 26). Board-mgmt: the
+(mode switch to a triple and back 249 and 170 cycles, the same as the RTL before this change
+gives in the same test, to a pair 237 and 149, the barrier case 250 and 181; recovery, nothing
+outstanding, dual 24 cycles worst, triple 26). Board-mgmt: the
 22 ``_bm`` tests of the same groups pass but ``test_top_sl_barrier_dma_bm``, the listed
 expected failure (its only error: back to independent 221 cycles against 200; entry 425
 against 450). ``make BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr``: *Timing budget*

@@ -111,9 +111,13 @@ top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the tes
                                 there too (the requirements measure them at flow-offload):
                                 independent to triple 453 cycles (target 450), back 225
                                 (target 200), ``test_top_sl_barrier_dma_bm`` after the merge of
-                                the DMA's read credit (before it: 346 and 248); every
-                                functional check passes, and the flow-offload case
-                                (``top_sl_barrier_dma``) passes (entry 246, back 176 cycles).
+                                the DMA's read credit (before it: 346 and 248); a run of
+                                2026-12-19 with the redundancy unit's hold and request gates
+                                (cycle for cycle the same unit: ``top_sl_mode_switch_triple``
+                                gives 249 and 170 on both) measured 425 and 221, so only the
+                                way back misses; every functional check passes, and the
+                                flow-offload case (``top_sl_barrier_dma``) passes (entry 246,
+                                back 176 cycles; 250 and 181 in that run).
                                 Entry: the DMA that the test keeps writing the helper's stack
                                 through the entry now has up to four read bursts outstanding
                                 and shares board-mgmt's 64-bit master port with the helpers'
