@@ -992,7 +992,7 @@ cycles), ``test_top_sl_mode_switch_triple`` (253 and 184 cycles) and the debug t
 board-mgmt top-level tests were not rerun. ``make synth-dl_hmr``: *Timing budget*.
 
 With the request and hold gates, the decoded lock in the per-core hold flop and the hold and
-clear budgets (this branch, 2026-12-19): ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1
+clear budgets (2026-12-19): ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1
 elab-dl_hmr_lint.0 elab-dl_hmr_lint.1 lint-format lint-verible`` pass; ``test_hmr_splitlock``
 and ``test_hmr_splitlock_bm`` pass with the new assertions (the registered hold equal to the
 held state, the lock and the clear; the gates' membership flops equal to the membership; the
