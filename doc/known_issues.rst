@@ -325,6 +325,10 @@ Weaknesses
   as the data cancel of every other mismatch does. The fan-out's data grant and the outstanding count rely
   on the data port rule that a slot grants only a presented request (asserted in ``dl_hmr`` and
   ``dl_data_router``).
+* ``rtl/hmr/dl_hmr.sv`` has about 690 lines of logic (assertions, comments and blank lines not
+  counted; 630 before its request and hold gates), past the coding standard's 600: it is to be
+  split, for example into the slot output stage and the per-core state (hold, clear, started,
+  returning, outstanding accesses).
 * Unit-level timing budgets: the scratchpad grant loop has arrival budgets that add up along
   it (``syn/constraints.sdc``); every other port keeps 30 % of the cycle, which does not add up
   along a path that crosses several units in one cycle (a core's debug mode through the
