@@ -32,6 +32,7 @@ module                     function
 ``dl_fabric_slv_decode``   burst decode: region, error kind, beat byte mask (combinational)
 ``dl_fabric_slv_wr``       write engine: AW + W to lane or register writes, B
 ``dl_fabric_slv_rd``       read engine: AR to lane or register reads, R
+``dl_fabric_slv_lane``     lane stage of an engine: one beat's two lane requests in flops
 ``dl_fabric_slv_mux``      shares the two lanes and the register port between the engines
 =========================  ===================================================================
 
@@ -153,6 +154,20 @@ lane granted before its partner drops its request and waits (lanes may be grante
 cycles under bank conflicts). The stage takes the next beat in the cycle in which its last lane
 is granted, so the next beat's lanes are requested from the next cycle. So, without conflicts,
 one 64-bit beat per core cycle.
+
+Both engines use the same lane stage, ``dl_fabric_slv_lane``. Its inputs in the load cycle: the
+needed lanes (at least one), the beat's window address bits 23..3 (lane 0 requests that word,
+lane 1 the next one), the write flag, the beat's byte mask (lane *l* takes bits 4l+3..4l), the
+write data (lane *l* bits 32l+31..32l; 0 for reads), the class and a record of the engine's
+own (a type parameter) that the stage returns while the beat is staged: the read engine keeps
+the needed lanes, the last-beat flag and the burst ID there for the emission, the write engine
+the last-beat flag and the ID for the B. Outputs: busy (a lane waits, from flops), done (the
+beat's last lanes are granted in this cycle) and free (empty or done: the engine may load). A
+grant clears its lane's valid; a block input withdraws both requests for a cycle without
+clearing them (the write engine's close-room block below; the read engine ties it to 0). The
+stage asserts that a beat loads only into a free stage and with a needed lane, that no lane is
+granted without a presented request, and that a staged request holds, valid and payload, until
+its grant.
 
 Register accesses
 -----------------
@@ -304,6 +319,14 @@ the 4 KiB rule (``slave_cross4k``, ``slave_cross4k_bp``, ``slave_cross4k_bm``) a
 against a push model (``slave_push``, ``slave_push_bp``, ``slave_push_bm``; throughput
 ``make perf_slave_push``: 1.000 pushes per core cycle); its results are in that plan and in
 ``make test``. The push path into the real ``dl_wq`` runs only at the top level.
+
+With the shared lane stage (``dl_fabric_slv_lane``, 2026-12-19): the 26 slave-port tests that
+``make list`` names (``slave_*``, the unit benches of the port, the data router, the crossbar
+and cluster control included) pass, with ``perf_slave_write`` and ``perf_slave_read`` at 1.000
+beat per core cycle at the lanes; ``make lint-dl_fabric_slv_lint.0``, ``.1`` and
+``elab-dl_fabric_slv_lint.0`` pass; ``make synth-dl_fabric_slv`` gives +128.8 ps
+(*Implementation*, Results); at the top level ``test_top_host``, ``test_top_host_bm``,
+``test_top_regs`` and ``test_top_regs_bm`` pass with it.
 
 Assertions
 ----------

@@ -171,40 +171,37 @@ Independent to triple <= 450 cycles, back       Met: 235 and 167 cycles at flow-
                                                 and 189 to 222 (seeds 186 to 191; the
                                                 earlier L1 gave 398 to 437 and 207 to 233):
                                                 *Weaknesses*.
-clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (two attempts; best figures below). The
-                                                cluster as one design (``make synth-dl_cluster``,
-                                                slow corner, before placement), second run, every
-                                                unit wired, RTL before the grant-loop changes:
-                                                13,900 failing endpoints, all in clk_core. Worst
-                                                -241,139.6 ps at two clock-gate enables through the
-                                                unbuffered core reset net (the enable's reset term;
-                                                now from a flop, not re- timed); next -1,300.5 ps, a
-                                                split-lock state register of ``dl_hmr`` through the
-                                                voters, the bank arbiter and the grant into a core's
-                                                fetch buffer (95 levels); -692.3 ps from a data
-                                                request (first run: -420.0 and -870.3). Other
-                                                failing classes: a core's debug mode into the
-                                                recovery unit's counters and replay timers (-228.1,
-                                                -130.1 ps), into the return stacks and L0 tags
-                                                (-105.3, -89.3 ps), the slave port's engines (-100.1
-                                                ps). clk_fabric +745.7 ps. The grant-loop fix is
-                                                built and timed per unit against arrival budgets
-                                                that add up along the loop (*Implementation*, The
-                                                grant loop after the second run): ``dl_core`` +21.5
-                                                ps (met), ``dl_fabric_slv`` +123.9 ps (met),
-                                                ``dl_hmr`` 234.4 ps through the request against 200
-                                                and its hold out at 330.9 ps against 200,
-                                                ``dl_data_router`` +10.6 ps (met; was -28.8),
-                                                ``dl_spm`` -151.3 ps (was -203.5; ``make
-                                                synth-dl_spm``, ``req_i`` to ``gnt_o``, best of
-                                                four trials, *Interconnect*, Timing); their sum is
-                                                about 120 ps less than the core's +424.5 ps, an
-                                                estimate: the cluster has not been re-timed with
-                                                the fix. Unit tops: ``dl_spm`` misses its budget
-                                                as above; the others pass (``dl_data_router``
-                                                +10.6 ps, ``dl_fabric_mst`` +41.9 ps;
-                                                *Implementation*, Results). Not signed off: see
-                                                *Sign- off steps not run*.
+clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluster; best figures
+                                                below). The cluster as one design (``make
+                                                synth-dl_cluster``, slow corner, before
+                                                placement), third run, RTL with the grant-loop
+                                                changes but before this landing's scratchpad,
+                                                data-router, L1, redundancy-unit and recovery
+                                                changes: worst -254.9 ps, 382 failing endpoints
+                                                of 214,799, all in clk_core (second run:
+                                                -1,300.5 ps and 13,900). The grant loop passes
+                                                (+79.3 ps). Failing: the redundancy unit's
+                                                registered selects and group state, loaded from
+                                                the members' compare in the same cycle (a core's
+                                                debug-mode register through its outputs and the
+                                                triple voters, 76 endpoints, -254.9 ps); the
+                                                data cancel into the banks' write registers
+                                                (134, -54.2 ps); a core's fetch request into the
+                                                L0 refill registers (157, -50.5 ps); the R
+                                                crossing into the L0 refill state (8, -40.2 ps);
+                                                a core's align stage (7, -79.3 ps)
+                                                (*Implementation*, Third run). clk_fabric +745.7
+                                                ps. Unit tops after this landing's changes:
+                                                ``dl_hmr`` +14.7 ps (request, grant, hold and
+                                                clear within their budgets), ``dl_data_router``
+                                                +10.6 ps, ``dl_fabric_slv`` +128.8 ps, ``dl_l1``
+                                                +442.9 ps, ``dl_spm`` -151.3 ps against its
+                                                grant-loop budget (``req_i`` to ``gnt_o``, best
+                                                of four trials, *Interconnect*, Timing), the
+                                                others pass (``dl_fabric_mst`` +41.9 ps;
+                                                *Implementation*, Results); the cluster has not
+                                                been re-timed with them. Not signed off: see
+                                                *Sign-off steps not run*.
 Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
 sustained                                       level each core has one pop outstanding and a
                                                 pop loop of about 66 core cycles, so six cores
@@ -231,9 +228,10 @@ Sign-off steps not run
   top only while the stack is valid; that the branch predictor reads it only then is read from the
   RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
 * ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -151.3 ps)
-  and the cluster have negative setup slack (above); the cluster was timed twice, the
-  second time with every unit wired but before the grant-loop changes; hold at the fast corner
-  and the reset recovery and removal checks belong to ``make pnr``, which has not been run.
+  and the cluster have negative setup slack (above); the cluster was timed three times, the
+  third time with the grant-loop changes but before this landing's unit changes; hold at the
+  fast corner and the reset recovery and removal checks belong to ``make pnr``, which has not
+  been run.
 * ``make formal`` (*Formal proofs*) passes its 42 tasks and runs in CI. The urgent-wait
   bound of the bank arbiter is proved with one urgent requester only; the weighted shares are
   not proved.
@@ -330,12 +328,10 @@ Weaknesses
   not against the RTL's register targets; ``dl_wq_pop`` re-issues a withdrawn pop at once, so
   it spins while an enabled interrupt stays pending with ``mstatus.MIE`` = 0 (*Event unit*,
   withdraw, below).
-* The slave port's read and write engines each have a lane stage of the same shape (load,
-  valid cleared by the grant, two lane requests built from the beat's address); one module
-  could serve both. The core's data request register is checked against the request of the
-  present EX/MEM state by an assertion that a verification-only flag (``shadow_upset``, set
-  by the top-level bench's pipeline upsets) turns off, since an upset of one copy breaks the
-  equality without being a design error.
+* The core's data request register is checked against the request of the present EX/MEM
+  state by an assertion that a verification-only flag (``shadow_upset``, set by the top-level
+  bench's pipeline upsets) turns off, since an upset of one copy breaks the equality without
+  being a design error.
 * Top-level measurement: the matmul's counter-reading routine and the fence.i handshake routine
   are left out of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad
   region holds 512 bytes).
@@ -386,6 +382,11 @@ Weaknesses
   the lock waits while any member has an interrupt pending (``wake``), so an interrupt source
   that stays pending at a helper with ``mie`` cleared cannot block it, but one pending at the
   main core can. The unit's own test bench (``hmr_splitlock``) drives bundles, not cores.
+  The members' hold flop takes the lock of the next cycle decoded from the split-lock state
+  machine's outputs (next mode, state, lock, release; asserted equal to the lock a cycle
+  later): a change of the state machine that activates a group out of ENTRY other than by the
+  lock, or ends a lock other than by the release or the end of the active mode, must change
+  the decode too.
   In a cycle where a pair's two copies present data requests that differ, the main core's
   request leaves and is cancelled by the full check in its grant cycle (no side effect, one
   ignored response, a bank cycle and a grant count), where an earlier version blocked it with a
@@ -396,13 +397,20 @@ Weaknesses
   as the data cancel of every other mismatch does. The fan-out's data grant and the outstanding count rely
   on the data port rule that a slot grants only a presented request (asserted in ``dl_hmr`` and
   ``dl_data_router``).
+* ``rtl/hmr/dl_hmr.sv`` has about 690 lines of logic (assertions, comments and blank lines not
+  counted; 630 before its request and hold gates), past the coding standard's 600: it is to be
+  split, for example into the slot output stage and the per-core state (hold, clear, started,
+  returning, outstanding accesses).
 * Unit-level timing budgets: the scratchpad grant loop has arrival budgets that add up along
   it (``syn/constraints.sdc``); every other port keeps 30 % of the cycle, which does not add up
   along a path that crosses several units in one cycle (a core's debug mode through the
   redundancy unit into the recovery unit's counters, for example, -228.1 ps in the second
   cluster run). The class weights and aging threshold, which come from cluster-control
-  registers, are timed as late inputs. ``dl_hmr``'s hold and clear outputs have no budget of
-  their own; the core's budget assumes them at 200 ps, the unit run gives 330.9 ps.
+  registers, are timed as late inputs. ``dl_hmr``'s hold and clear outputs are due by the core's
+  200 ps and take the recovery unit's hold and clear at 100 ps, but ``dl_recovery``'s run keeps
+  the 30 % budget on ``rec_hold_o`` and ``rec_clear_o`` (flops there, nothing checks the 100),
+  and ``dl_cluster`` adds an OR (the recovery unit's hold of an outvoted member) between
+  ``core_hold_o`` and the core's ``hold_i`` that only a cluster run times.
 * Run time: ``.ci/run`` on a clean clone of the landing took 342 s on this 8-core machine with
   nothing else running (``make test`` 340 s for 311 tests, 310 passing and one listed failure;
   ``make lint`` 238 s and ``make elab`` 264 s beside it, at the lowest priority), within the

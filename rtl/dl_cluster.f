@@ -32,6 +32,7 @@ rtl/fabric/dl_fabric_mst.sv
 rtl/fabric/dl_fabric_slv_pkg.sv
 rtl/fabric/dl_fabric_slv_decode.sv
 rtl/fabric/dl_fabric_slv_beat.sv
+rtl/fabric/dl_fabric_slv_lane.sv
 rtl/fabric/dl_fabric_slv_cdc.sv
 rtl/fabric/dl_fabric_slv_wr.sv
 rtl/fabric/dl_fabric_slv_rd.sv
@@ -41,6 +42,8 @@ rtl/fabric/dl_fabric.sv
 rtl/hmr/dl_hmr_pkg.sv
 rtl/hmr/dl_hmr_voter.sv
 rtl/hmr/dl_hmr_checker.sv
+rtl/hmr/dl_hmr_req_gate.sv
+rtl/hmr/dl_hmr_hold_gate.sv
 rtl/hmr/dl_hmr_fanout.sv
 rtl/hmr/dl_hmr_fault_log.sv
 rtl/hmr/dl_hmr_regs.sv
