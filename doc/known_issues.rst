@@ -201,9 +201,22 @@ Sign-off steps not run
 
 * ``make pnr`` (layout of the board-mgmt configuration) has not been run; no routed netlist
   exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
-* Coverage (90 % of lines and branches, the test plan's cover points), the formal target in CI
-  and the 30 mutants: every unit now runs at the top level, so they are due in CI; none of them
-  is built into CI yet.
+* Coverage (``make coverage``, *Test plan*, Coverage), not yet run by CI: lines 99.1 % (6,490
+  of 6,548) and branches 98.2 % (2,800 of 2,850) of ``rtl/`` (the specification's 90 % met);
+  cover points missed (``coverage_cover_points``): 82 of 125 of the top-level covergroups'
+  bins hit, 21 excluded as
+  impossible (reasons in ``dv/coverage/exclusions``). No top-level test makes a core access to
+  an address-map hole, a misaligned access, an AMO or LR/SC to the peripherals or the fabric, or
+  executes an illegal instruction or an ebreak (the core's own tests do, without a
+  covergroup); no host burst of type FIXED or WRAP goes to a hole; no instruction fetch faults
+  outside the fabric region. Verilator 5.052 never counts an ``if`` arm that ends in a
+  ``return`` (seen on a small case here): such arms of functions and their lines count as
+  missed (``dl_fabric_mst``'s ID functions among them), so the figures are lower bounds.
+  Run time: 3,256 s for the 311 tests at ``-j2`` on the loaded shared machine, with the benches
+  already built (their builds: 2,057 s of processor time); estimated 10 to 14 minutes at
+  ``-j8`` on an idle machine, at or over the 10-minute aim; not measured idle.
+* The formal target in CI and the 30 mutants: every unit now runs at the top level, so they are
+  due in CI; neither is built yet.
 * ``make synth`` fails: two unit tops (``dl_spm``, ``dl_data_router``, against the grant-loop
   budgets) and the cluster have negative setup slack (above); the cluster was timed twice, the
   second time with every unit wired but before the grant-loop changes; hold at the fast corner

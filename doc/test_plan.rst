@@ -236,8 +236,8 @@ queue with only the helper's affinity bit is never     the redundancy unit's bou
 popped while the group exists                          of the group tests: no differing
                                                        bundle, the helper commits the main
                                                        core's stream)
-Top-level functional coverage (host access kinds and   every top_* run, merged by
-responses, core access targets, fault kinds)           ``make cov_top``; no pass/fail yet
+Top-level functional coverage (host access kinds and   every top_* run; every bin checked by
+responses, core access targets, fault kinds)           ``make coverage`` (Coverage, below)
 =====================================================  ========================================
 
 Debug module (top level)
@@ -577,3 +577,131 @@ words per core cycle; scratchpad to fabric beside it   rows), top_dma_perf_unali
 Not covered yet: the scratchpad arbiter's treatment of the DMA classes at the top level (the
 unit bench checks the class of every word a descriptor owns); the token-bucket regulators of the DMA sources (fabric tests); the corner case of a mode switch while the DMA writes a helper's
 stack (needs the split-lock state machines).
+
+Coverage
+--------
+
+``make coverage`` is the requirements' coverage sign-off step (*Verification and sign-off*: 90 %
+of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover
+points). It is defined in ``dv/coverage/unit.mk``; ``dv/coverage/cov_report.py`` counts and
+reports; ``make coverage-report`` repeats the merge and the report on the data of the last run.
+
+*Method.* The tests of ``make test``, all of them, run again in ``build/cov`` (``COV_BUILD``)
+on benches built with Verilator's ``--coverage-line`` and ``--coverage-user`` (and
+``-Wno-UNOPTFLAT``: with the coverage counters Verilator no longer splits the leading-zero
+counter's tree, a warning about simulation speed only). ``make test`` itself and its builds are
+unchanged. Every run of a model writes its own data file (``build/cov/dat/test_<test>.*.dat``;
+the top-level runs their ``build/cov/top/run/<test>/coverage.dat``); ``verilator_coverage
+--write`` merges them into ``build/cov/coverage.dat``, from which the figures are read
+(``get_coverage()`` returns 0 in Verilator). The target prints a table per unit and writes
+``build/cov/coverage_report.txt`` with every missed line, branch and bin and the run times.
+
+*What Verilator 5.052 counts* (seen on its output here):
+
+* ``--coverage-line`` gives a point to each block of procedural statements (always, initial,
+  function, task: comment ``block``), to each arm of an ``if`` (``if`` and ``else``, an absent
+  ``else`` included), to each ``else if`` arm (``elsif``), to each case item, ``default``
+  included (``case``), and to both arms of every ``?:`` (``cond_then``, ``cond_else``), also in
+  continuous assignments. Each point lists the source lines of the statements it counts.
+  Declarations, continuous assignments without ``?:`` and assertions have no point.
+  ``verilator_coverage`` files an arm as a line or a branch point by its own rule (most
+  ``if``/``else`` and ``?:`` arms as branch points, case items and ``else if`` arms as line
+  points), and its ``--report summary`` counts every point once per module parameter set.
+* ``--coverage-expr`` (not built here) gives one point per combination of the terms of a
+  logical expression that decides its value (for ``a && b``: ``a`` 0, ``b`` 0, both 1):
+  condition coverage, which the requirement does not ask for. ``--coverage-toggle`` and
+  ``--coverage-fsm`` are not built either.
+* ``--coverage-user`` gives one point per covergroup bin, crosses included (``binsof`` is
+  ignored, so no bin can be declared ignored or illegal in the covergroup).
+
+*What counts.*
+
+* Line: a source line of a file under ``rtl/`` that at least one line or branch point lists;
+  hit when a point that lists it was hit in any run. Points are merged over instances,
+  parameter sets, benches and both presets, by file and line.
+* Branch: each arm point (``if``, ``else``, ``elsif``, ``case``, ``cond_then``,
+  ``cond_else``) of a file under ``rtl/``, by file, line and column; hit when its merged count
+  is not 0.
+* A unit is a folder of ``rtl/``; test bench code (``dv/``) does not count.
+* Cover points: every bin of every covergroup of the benches, today the top-level bench's
+  ``top_coverage`` (``cg_host``, ``cg_core_access``, ``cg_fault``; *Top level* above); a bin is
+  hit when its merged count is not 0.
+
+*Exclusions* are the rules of ``dv/coverage/exclusions``, one a line: a file pattern with a
+line, a range, ``*`` or a pattern of the source text, or ``bin`` with a pattern of
+covergroup.coverpoint.bin, and the reason. A rule without a reason, or one that matches no
+point, fails the target. The rules today: the behavioural models of the RAM macros
+(``rtl/common/tech``);
+constant functions evaluated only at elaboration (``dl_core_mul``, ``dl_hmr_splitlock``,
+``dl_fabric_mst``'s ``qos_in_reset``); the default arm of the recovery controller's case over
+every state of a reset state register; four groups of covergroup bins that cannot occur (an
+instruction-address-misaligned exception, which RV32IMAC cannot raise; an illegal instruction,
+ebreak or ecall at a PC outside the fabric region, where no code runs; a FIXED or WRAP host
+burst answered OKAY; a completed core access to a hole).
+
+*Pass and fail.* The thresholds are the specification's: 90 % of lines, 90 % of branches, every
+cover point. A figure below its threshold is reported MISSED; the target still passes when
+*Known issues*, Sign-off steps not run, names the miss (``coverage_lines``,
+``coverage_branches``, ``coverage_cover_points``), as ``XFAIL`` does for tests, and fails when
+it does not. It also fails when ``make test`` fails (an expected failure of *Known issues*
+does not count), when a test that runs a model leaves no data, or when the run is a subset
+(``COV_TESTS``, for development).
+
+*Figures* (``make coverage``, all 311 tests, both presets, one run of this tree):
+
+================  ======================  ========  ======================  ========
+unit (rtl/)       lines hit               excluded  branches hit            excluded
+================  ======================  ========  ======================  ========
+``common``        206 / 206 (100.0 %)     58        116 / 116 (100.0 %)     32
+``core``          1922 / 1933 (99.4 %)    16        843 / 853 (98.8 %)      0
+``debug``         363 / 366 (99.2 %)      0         157 / 162 (96.9 %)      0
+``dma``           504 / 509 (99.0 %)      0         228 / 232 (98.3 %)      0
+``event``         479 / 483 (99.2 %)      0         214 / 216 (99.1 %)      0
+``fabric``        653 / 674 (96.9 %)      5         258 / 271 (95.2 %)      2
+``hmr``           429 / 431 (99.5 %)      12        195 / 197 (99.0 %)      2
+``icache``        512 / 512 (100.0 %)     0         217 / 217 (100.0 %)     0
+``interconnect``  455 / 455 (100.0 %)     0         152 / 155 (98.1 %)      0
+``recovery``      469 / 478 (98.1 %)      1         230 / 237 (97.0 %)      1
+``top``           100 / 100 (100.0 %)     0         59 / 59 (100.0 %)       0
+``wq``            398 / 401 (99.3 %)      0         131 / 135 (97.0 %)      0
+total             6490 / 6548 (99.1 %)    92        2800 / 2850 (98.2 %)    37
+================  ======================  ========  ======================  ========
+
+Cover points: 82 of the 125 bins hit (65.6 %), 21 more excluded as impossible: MISSED, listed
+in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2 %, met.
+
+*Where the misses are* (``build/cov/coverage_report.txt`` lists every one):
+
+* ``dl_fabric_mst`` (18 lines, 9 arms): the arms of its ID functions, which run on every
+  request. Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` (seen on a small
+  case here), so these are misses of the tool; ``dl_event_page``'s access function is another.
+  Not excluded: the figures are lower bounds.
+* ``dl_recovery_ctrl`` (9 lines, 4 arms): the restart limit reached from the idle state, a lock
+  failure during a drain, a triple losing its majority during software recovery: missing tests.
+* ``dl_core_csr``, ``dl_core_wb``, ``dl_core_trigger`` (11 lines, 10 arms): counters and event
+  selectors that a configuration lacks (parameter-dependent code), an asynchronous debug halt
+  in the cycle of a trigger exception, reads of ``tdata3``: missing tests, and parameter
+  branches not present in either configuration.
+* Covergroup bins (43 missed): no top-level test makes a core access to an address-map hole, a
+  misaligned access, or an AMO or LR/SC to the peripherals or the fabric; none executes an
+  illegal instruction or an ebreak, faults a fetch outside the fabric region, or sends a FIXED
+  or WRAP burst to a hole. The core's unit tests cover most of these, but only the top-level
+  bench has covergroups: missing tests at the top level.
+
+*Run time.* ``make -j2 coverage`` on the shared machine (load average about 20 on 8 cores
+throughout):
+the test benches were built in a first run, stopped after the builds and 140 tests when a
+mechanism error (data files of rules made through ``$(eval)``) was found and fixed; the second
+run found the benches built and ran all 311 tests in 3,256 s (54 min) with 4,018 s of processor
+time, merged 316 data files in 10 s and reported. The verdict of that run failed on two tests
+without data (``core_compare_negative``, whose models must fail, and the expected failure
+``top_sl_barrier_dma_bm``: a failing run writes no data); the rule was corrected and ``make
+coverage-report`` gave the verdict above from the same data. The bench builds took 2,057 s of
+processor time (``top`` at flow-offload 631 s, at board-mgmt 425 s, ``dma`` 235 s, every other
+bench under 71 s); the longest runs are ``top_matmul`` (227 s of processor time),
+``top_regs`` (136 s) and the core's matmul runs (about 65 s each). In all about 6,100 s of
+processor time, against 2,406 s for ``make test``: at ``make test``'s use of eight cores that is
+about 14 minutes, and the critical path (the flow-offload top-level build, then
+``top_matmul``) about 8; processor times measured under this load are inflated, so on an idle
+machine ``make -j8 coverage`` is estimated at 10 to 14 minutes, at or over the 10-minute aim.
+Not measured on an idle machine.
