@@ -459,7 +459,11 @@ case   condition                                            effect
                                                             started or not
 10     EN = 0, target active, otherwise                     exit (*Split-lock*): independent from
                                                             the next cycle, helpers cleared, the
-                                                            main core goes on
+                                                            main core goes on; in a cycle in which
+                                                            the group's outputs differ, exit
+                                                            pending (SL_STATE = EXIT), applied in
+                                                            the next cycle if no sequence has
+                                                            started, else as case 7
 11     EN = 0, target neither active nor pending            accepted, no change
 =====  ===================================================  =======================================
 
@@ -574,6 +578,24 @@ interrupt to the thread it interrupted. Zero means a normal boot.
 
 A group formed before startup (case 3) exits the same way once it has started; helpers with
 SP[h] = 0 then boot normally.
+
+No member leaves the group unsynchronized:
+
+* an outvoted helper (a triple with POLICY.DEFER_TRIPLE = 1 of the recovery unit, whose helper
+  is held alone until a sequence clears it) is cleared with the other helpers and reloads its
+  own saved frame, like every helper; nothing of its state in the group is kept;
+* the main core, which goes on without a clear, is never held alone: the recovery unit starts its
+  sequence at once when the main core differs from the vote, whatever the policy (*Rapid
+  recovery unit*, Outvoted member), and an exit request that arrives during a sequence waits
+  for its release (case 7);
+* an exit request accepted in a cycle in which the group's outputs differ (``mismatch_i`` of
+  the state machine: ``group_mismatch_o[g]``, late in the cycle) is not applied in that cycle,
+  since the recovery unit's sequence for that mismatch starts only in the next one: SL_STATE
+  becomes EXIT, and in the next cycle the exit is applied if the recovery unit is idle (no
+  sequence started: an outvoted helper with DEFER_TRIPLE = 1, whose flag stays up while it is
+  held) or else waits for the release of the sequence, as case 7. The mismatch reaches only the
+  state machine's next state, like the request; the mode, SL_STATE and the clears are flops as
+  before.
 
 Software re-synchronization of a triple
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -199,13 +199,46 @@ is empty: the main core slept with every access committed and retired); *replayi
 * the replay pointer advances on every uncancelled replay grant; the entries stay until
   retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
-  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``), so that the re-executed stream
-  reaches its logged accesses before any interrupt is taken; they are delivered after the replay,
-  and from the cycle after the main slot sleeps (``slot_sleep_i``) until the replay ends: a WFI
-  of the re-executed stream was left by an interrupt the first time, whose handler may have made
-  the logged accesses that follow;
+  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``) from the release until the replay
+  ends, so that the re-executed stream reaches its logged accesses before any interrupt is taken;
+  they are delivered after the replay (an interrupt that was pending at the rollback is then
+  taken, as it would have been the first time);
+* the main slot sleeping (``slot_sleep_i``: sleep and no wake) while entries remain to replay is
+  a replay fault, like a differing access (*WFI during the replay*, below);
 * a watchdog of ``ReplayTimeout = 1024`` cycles without a replay grant, counted only while the
   controller is idle and the group is not held, is a replay fault.
+
+*WFI during the replay.* A stream that re-executes the first one faithfully never sleeps before
+its last logged access, so the replay has no wake to reproduce:
+
+* every report is accepted while the controller is idle, except the report of the trigger cycle
+  (*Writing*); the frozen set therefore holds every commit up to the cycle before the trigger's
+  report, and an instruction that is not in the set committed at the earliest in the cycle
+  before the trigger (report of cycle ``t`` = commits of cycle ``t - 1``);
+* the core commits a WFI alone, after every older instruction, and sleeps from the cycle after
+  (core, write-back stage); a younger instruction issues only once the WFI has committed and the
+  core has woken again, so its access is granted at least three cycles after the WFI's commit;
+* the members are held (or, for a triple whose majority stands, quiesced: nothing new is
+  forwarded or logged) from the cycle after the trigger, so every logged access was granted at
+  the latest in the trigger cycle ``t``. A WFI that is not in the set committed at ``t - 1`` or
+  later, so no access after it can have been granted by ``t``: no logged access is younger than
+  a WFI of the re-executed stream. The same holds for a restart, whose set was frozen at the
+  first trigger or updated only by accepted reports since the release;
+* the last logged access ends the replay in the cycle after its replay grant, and its own
+  instruction, which a later WFI waits for, commits only after its replay response.
+
+The same argument holds for an interrupt or a debug halt taken between two logged accesses (it
+would flush the younger access's instruction, whose access had already left; the core takes an
+asynchronous event only before an instruction whose access has not been sent), which is why the
+masks stay on for the whole replay. A main slot that sleeps while entries remain to replay has
+therefore left the logged stream (a restored state that differs from the first run without a
+detected error, for instance): the replay fault comes in the next cycle, from the sleep
+registered with the compare's flop, rather than after the watchdog's 1024 cycles. An interrupt
+that was pending at the rollback, and one that arrives during the replay, waits behind the mask
+and is taken after the last logged access, where the first execution could take it too. Each
+sequence that such a fault starts replays the same restored state, so a stream that diverges
+every time ends held after ``MaxRestarts`` restarts (*Second mismatch*), which is right: the
+restored state, the only copy, does not reproduce the accesses that left.
 
 The log is flushed (every pointer to 0; nothing is outstanding then) when the members are
 cleared without a restore: at the split of a held group and at the clear that starts a
@@ -296,8 +329,10 @@ Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t
 
 * dual mode: ``group_mismatch[g]``; code ``FaultDualMismatch`` (logged by ``dl_hmr``);
 * triple mode: ``group_nomajority[g]`` (two members differ, or a second member after the first),
-  or ``group_mismatch[g]`` when POLICY.DEFER_TRIPLE is 0; code ``FaultTripleOutvote`` (logged by
-  ``dl_hmr`` with every differing member);
+  ``group_mismatch[g]`` when POLICY.DEFER_TRIPLE is 0, and ``core_mismatch[g]`` (the main core
+  differs from the vote) whatever the policy; code ``FaultTripleOutvote`` (logged by ``dl_hmr``
+  with every differing member). DEFER_TRIPLE = 1 defers only the re-synchronization of an
+  outvoted helper: an outvoted main core is re-synchronized at once (*Outvoted member*);
 * a replay fault (``FaultReplay``, logged by ``dl_recovery``);
 * RESYNC[g] written by software (triple mode only, idle and not replaying; cause
   ``FaultNone``);
@@ -309,11 +344,12 @@ In independent mode nothing is compared, so only a lock triggers. Mismatches in 
 restored CSR state reaches their reports) and ignored.
 
 *When the hold starts.* The members are held from the cycle after the trigger (``rec_hold_o``,
-a flop), except for a first trigger of a triple whose majority stands (one outvoted member with
-DEFER_TRIPLE = 0, or RESYNC). The reason is the software path: a held core may drop a response
+a flop), except for a trigger in ``RecIdle`` of a triple whose majority stands: one outvoted
+member (a first trigger, or a restart while the log replays, below), or RESYNC. The reason is
+the software path: a held core may drop a response
 that arrives while it is held (unit interfaces, Core), so a triple whose majority was held must
 be cleared and restored before it runs again, and a triple with an uncorrectable word cannot be
-restored; it keeps its majority's state only if the majority was never held. For such a first
+restored; it keeps its majority's state only if the majority was never held. For such a
 trigger, in cycle ``t``:
 
 * the outvoted member is held alone from cycle ``t + 1`` (*Outvoted member*, below): it is
@@ -354,8 +390,31 @@ The drain condition of ``RecDrain`` is therefore the same for every sequence: le
 ``RecClear`` in the cycle after the first cycle in which the check is done without an
 uncorrectable word and nothing is outstanding, whether ``rec_hold_o`` is already 1 or not. The
 backup set is frozen from the trigger in either case. Because the quiesced majority issues no new
-access, nothing the drain waits for was issued after the trigger cycle. A trigger while
-replaying, and a restart in the restore beats, hold at once.
+access, nothing the drain waits for was issued after the trigger cycle. A replay fault, two
+differing members and a restart in the restore beats hold at once (there is no majority to keep:
+below, *Uncorrectable word*).
+
+A restart while the log replays whose trigger is one outvoted member (``group_mismatch`` with
+DEFER_TRIPLE = 0, or ``core_mismatch[g]``, and no ``group_nomajority``) is a trigger whose
+majority stands: the majority is quiesced and goes on replaying (a replayed access is answered
+from its entry, nothing is forwarded; a replay fault of the quiesced majority, which has then
+left its logged stream, holds the group from the next cycle and makes the sequence a held one),
+the outvoted member is held alone, and the group is held only after a clean check. Nothing is deferred: while the log
+replays no access reaches the router. The clean check leads, as for a first trigger, to the
+clear, the restore and a replay from the head; an uncorrectable word leads to ``RecSwWait`` with
+the majority's replay where it stands.
+
+*Retires of the quiesced majority.* From the trigger cycle ``t`` (its report is not accepted) to
+the end of the quiesced drain the majority commits instructions whose reports the frozen set
+does not take, and with them the ``mem_retire`` of logged accesses. For the rollback that is
+right: the instructions run again and their entries answer them. For the software path it is
+not: the majority never re-executes them, and their entries would stay at the head of the log
+(a full log would then hold every access of the software save ungranted). The log therefore
+counts these retires (*skipped retires*: ``slot_report_i[g].mem_retire`` in the trigger cycle of
+a trigger whose majority stands and in every quiesced cycle, registered; at most
+``ReplayEntries``). The count is dropped at every start of a sequence and at every clear, and is
+applied in ``RecSwWait``: one retire of the head per cycle in a cycle without an accepted retire
+of its own, until the count is 0.
 
 *Outvoted member.* ``rec_member_hold_o[c]`` (a flop per core, reset 0) holds one member of a
 triple alone. For core ``c``, member of triple ``g`` (group slot ``g``):
@@ -376,23 +435,44 @@ control flow differs), and sends nothing. The member's outputs go on into the vo
 flagged and in OUTVOTED, so it is never *newly* flagged and does not make the triple lose its
 majority; a second member that differs does (``group_nomajority``). The hold of the member is
 not visible to ``dl_hmr`` (its ``core_hold_o``, which also drives the debug module's view, is
-unchanged). The rule is the same with DEFER_TRIPLE = 1: the outvoted member is held until the
-next sequence clears it (a second differing member, RESYNC), or the group is split.
+unchanged). The rule is the same with DEFER_TRIPLE = 1 for an outvoted helper: it is held until
+the next sequence clears it (a second differing member, RESYNC), or the group is split. An
+outvoted main core is never left held: ``core_mismatch[g]`` starts the sequence at once,
+whatever the policy. The reason is the split-lock exit (*Redundancy unit*, Split-lock, Exit): it
+clears every helper, which then boots and reloads its own saved frame, so an outvoted helper
+leaves the group with its own state as every helper does; but it continues the main core
+without a clear, so an outvoted main core held alone would run on from its held state, diverged
+from the vote and with responses dropped. With the main core re-synchronized at once, the
+exit of a triple with DEFER_TRIPLE = 1 always finds the main core in the majority. (An exit
+accepted in the cycle in which a member first differs, before the sequence has started, is
+applied by the split-lock state machine only once that sequence has released the group:
+*Redundancy unit*, Split-lock, Exit.)
 
 *Second mismatch* (``FaultRecoveryAgain``, or ``FaultReplay`` when a replay fault alone is the
 trigger): a trigger in restore beats 3 .. 15, or after the release while the log is still
 replaying (a mismatch or a replay fault). The sequence restarts
 at ``RecDrain`` from the set as it is: frozen since the first trigger (restore phase), or
 updated only by reports checked since the release (replay phase); the log's replay pointer goes
-back to its head. A restart counter allows ``MaxRestarts = 3`` restarts per recovery; the
-fourth second mismatch goes to ``RecHeld`` (logged with the same code).
+back to its head at the next release. A restart counter allows ``MaxRestarts = 3`` restarts
+per recovery; the fourth second mismatch goes to ``RecHeld`` (logged with the same code), also
+when its trigger is one outvoted member: four mismatches within one recovery point to a fault
+that recurs (a member that differs every time it runs), which another sequence would not cure.
+A restart is held at once, except one while the log replays whose trigger leaves the majority
+standing (above). GROUP_STATE.RESTARTS counts the restarts this recovery has performed: it
+stays at 3 when the fourth second mismatch holds the group, since that mismatch starts no
+sequence (the fault log has its event, and STATE reads ``RecHeld``). GROUP_CAUSE.CODE is the code
+of the trigger that started the last sequence, restarts included: ``FaultRecoveryAgain`` after a
+restart by a mismatch, ``FaultReplay`` after a restart by a replay fault alone; the held state
+at the limit starts no sequence and leaves it unchanged (``FaultRecoveryAgain`` or
+``FaultReplay`` of the third restart). The first trigger's code is in the fault log, with the
+redundancy unit's event of the mismatch.
 
 Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBackupUncorr``:
 
 * triple whose majority was never held (above): ``RecSwWait``. The quiesce ends and the
   majority runs on with its voted outputs (it is intact; the set is not); the outvoted member
   stays held until the clear that starts ``RecSwReload``; the reports are accepted again (so
-  that the log retires). ``sw_recovery_irq_o[g]`` (level, to the
+  that the log retires, with the skipped retires, above). ``sw_recovery_irq_o[g]`` (level, to the
   group's main logical core, platform bit ``IrqPlatRecovery`` through ``dl_event``) asks the
   group to unload its state to its stack and write the stack pointer to SP[g] (page
   ``PageHmr``); once it has written SP[g] and sleeps in WFI with nothing outstanding, every
@@ -402,8 +482,23 @@ Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBack
   writes 0 to SP[g], which ends the recovery (``RecIdle``; OUTVOTED cleared, group event). The
   uncorrectable words heal as the reload rewrites them (every CSR and PC word is rewritten every
   cycle);
-* pair, or a triple whose majority was held (two members differ, a restart): ``RecHeld``; the
-  group stays held until it is split (the log is then flushed);
+* triple whose majority stands after a restart while the log replays (one outvoted member,
+  above): ``RecSwWait`` as well; the majority continues its replay, and the software path starts
+  once it has reached its last logged access (the interrupt ``IrqPlatRecovery`` is masked while
+  the log replays, like every interrupt of the main slot);
+* ``RecHeld`` otherwise; the group stays held until it is split (the log is then flushed). In
+  each of these cases no running copy of the state is known to be good, so there is nothing the
+  software path could save:
+
+  * a pair: its two copies differed, and nothing tells which one is right;
+  * two differing members of a triple (``group_nomajority``, at the first trigger or during
+    the sequence): no two members agree, and the members were held from the next cycle, so they
+    may have dropped responses and cannot run on;
+  * a restart in the restore beats: every member was cleared and is partly restored from the
+    set, which is now found uncorrectable; the set was the only copy;
+  * a restart by a replay fault (the voted stream re-executed from the restored state differs
+    from its own logged accesses): the running state derives from the set and does not
+    reproduce what left the group, so it is not trusted;
 * lock sequence: the lock is aborted (*Redundancy unit*, Split-lock).
 
 Correctable words found by the check are logged once per check as ``FaultBackupCorr`` (when
@@ -518,18 +613,23 @@ offset  name                access  reset        fields
                                                  entries, [15:8] backup words per set (82),
                                                  [20:16] check lanes (16), [27:24] check beats
 0x008   POLICY              RW      0            [0] DEFER_TRIPLE: a triple with one outvoted
-                                                 member is not re-synchronized at once (only on
-                                                 two differing members or RESYNC); the member
-                                                 stays held meanwhile
+                                                 helper is not re-synchronized at once (only on
+                                                 two differing members or RESYNC); the helper
+                                                 stays held meanwhile. An outvoted main core is
+                                                 re-synchronized at once
 0x00C   IRQ_ENABLE          RW      0            [0] uncorrectable backup word, [1] recovery
                                                  completed: ``irq_host_o`` = OR over g of
                                                  STATUS bits AND their enable
 0x010   GROUP_STATE[g]      RO      0            at 0x010 + 4g. [2:0] STATE (``rec_state_e``),
                                                  [4] REPLAYING, [11:8] log entries,
-                                                 [13:12] restarts in this recovery,
+                                                 [13:12] RESTARTS: restarts performed in this
+                                                 recovery (0 .. 3; stays 3 when the limit holds
+                                                 the group),
                                                  [16] SW_RECOVERY (``sw_recovery_irq_o[g]``)
-0x020   GROUP_CAUSE[g]      RO      0            at 0x020 + 4g. [3:0] code that started the last
-                                                 sequence (``dl_fault_e``; 0 for a lock or
+0x020   GROUP_CAUSE[g]      RO      0            at 0x020 + 4g. [3:0] CODE: code of the trigger
+                                                 that started the last sequence, a restart
+                                                 included (``dl_fault_e``: FaultRecoveryAgain or
+                                                 FaultReplay after a restart; 0 for a lock or
                                                  RESYNC), [4] LOCK: the last sequence was a
                                                  lock, [31:16] sequences completed (wraps)
 0x030   CORR_COUNT[g]       RW      0            at 0x030 + 4g. [15:0] words corrected by the
@@ -555,8 +655,8 @@ code                    when
 ======================  ==================================================================
 ``FaultBackupCorr``     a check corrected at least one word (once per check)
 ``FaultBackupUncorr``   a check found an uncorrectable word
-``FaultReplay``         a re-executed access differed from its entry, was cancelled, or the
-                        replay watchdog expired
+``FaultReplay``         a re-executed access differed from its entry, the main slot slept
+                        while entries remained to replay, or the replay watchdog expired
 ``FaultRecoveryAgain``  a second mismatch (above); also the restart limit (then ``RecHeld``)
 ======================  ==================================================================
 
