@@ -588,14 +588,17 @@ No member leaves the group unsynchronized:
   sequence at once when the main core differs from the vote, whatever the policy (*Rapid
   recovery unit*, Outvoted member), and an exit request that arrives during a sequence waits
   for its release (case 7);
-* an exit request accepted in a cycle in which the group's outputs differ (``mismatch_i`` of
-  the state machine: ``group_mismatch_o[g]``, late in the cycle) is not applied in that cycle,
-  since the recovery unit's sequence for that mismatch starts only in the next one: SL_STATE
-  becomes EXIT, and in the next cycle the exit is applied if the recovery unit is idle (no
-  sequence started: an outvoted helper with DEFER_TRIPLE = 1, whose flag stays up while it is
-  held) or else waits for the release of the sequence, as case 7. The mismatch reaches only the
-  state machine's next state, like the request; the mode, SL_STATE and the clears are flops as
-  before.
+* an exit request accepted in a cycle in which the group's outputs may start a recovery
+  sequence (``mismatch_i`` of the state machine, late in the cycle: a pair's mismatch; in a
+  triple, two differing members, a newly flagged member, or the main core flagged) is not
+  applied in that cycle, since the recovery unit's sequence starts only in the next one (and a
+  deferred access of the main slot, *Rapid recovery unit*, When the hold starts, would never be
+  answered once the group is split): SL_STATE becomes EXIT, and the exit is applied in the first
+  later cycle with no sequence running, no lock, no request and no such mismatch (an outvoted
+  helper with DEFER_TRIPLE = 1 starts no sequence: the exit follows one cycle later), or else at
+  the release of the sequence, as case 7. A helper held outvoted stays flagged but is not newly
+  flagged, so it does not keep the exit waiting. The mismatch reaches only the state machine's
+  next state, like the request; the mode, SL_STATE and the clears are flops as before.
 
 Software re-synchronization of a triple
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

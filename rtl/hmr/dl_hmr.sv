@@ -117,6 +117,7 @@ module dl_hmr #(
   logic      [  NumCores-1:0]               core_meet;
   logic      [  NumCores-1:0]               sp_saved;
   logic      [GroupSlots-1:0]               seq_busy;  // recovery or lock sequence
+  logic      [GroupSlots-1:0]               sl_mismatch;  // a sequence may start now (late)
   logic      [GroupSlots-1:0]               seq_hold;  // members held by a sequence
   // Next state of the modes, for the registered selects below.
   logic      [  NumPairs-1:0]               pair_en_next;
@@ -144,6 +145,7 @@ module dl_hmr #(
       .pair_started_i  (pair_started[g]),
       .triple_started_i(triple_started_g),
       .held_i          (slot_held[g]),
+      .mismatch_i      (sl_mismatch[g]),
       .core_meet_i     (core_meet),
       .sp_saved_i      (sp_saved),
       .rec_busy_i      (rec_busy_i[g]),
@@ -586,6 +588,20 @@ module dl_hmr #(
   always_comb begin : proc_nomajority
     group_nomajority_o = '0;
     for (int k = 0; k < NumTriples; k++) group_nomajority_o[k] = triple_double[k];
+  end
+
+  // Outputs that may start a recovery sequence in the next cycle, for the split-lock exit: a
+  // pair's mismatch; in a triple two differing members, a newly flagged member or the main core
+  // (member 0) flagged. A helper held outvoted stays flagged but is not newly flagged.
+  always_comb begin : proc_sl_mismatch
+    for (int g = 0; g < GroupSlots; g++) begin
+      sl_mismatch[g] = pair_en[g] && pair_mismatch[g];
+      if (g < NumTriples) begin
+        sl_mismatch[g] = sl_mismatch[g] || (triple_en[g] && (triple_double[g]
+                                                             || (|outvoted_new[g])
+                                                             || triple_flags[g][0]));
+      end
+    end
   end
 
   always_comb begin : proc_slot_held

@@ -6,7 +6,9 @@
 // (dl_hmr_regs has already rejected overlaps and entries not requested by the main core), locks a
 // pending group once every member sleeps with its slot idle and every helper has saved, ends the
 // lock at group_release_i or aborts it at sync_fail_i, and names the cores to clear, to mark
-// returning and to clear the reservation of.
+// returning and to clear the reservation of. An exit in a cycle in which the group's outputs
+// differ (mismatch_i, late) waits in EXIT: applied in the next cycle unless a recovery sequence
+// has started, else at its release.
 // Latency: a request or lock in cycle t changes the mode, the state and helper_irq_o from t + 1;
 // clear_o, returning_o and resv_clear_o are combinational in cycle t (dl_hmr registers them);
 // group_event_o is a registered one-cycle pulse.
@@ -30,6 +32,7 @@ module dl_hmr_splitlock #(
   input  logic                                 pair_started_i,    // a member of pair Slot started
   input  logic                                 triple_started_i,
   input  logic                                 held_i,            // active group held (mismatch)
+  input  logic                                 mismatch_i,        // a sequence may start (late)
   input  logic                  [NumCores-1:0] core_meet_i,       // asleep, no wake, slot idle
   input  logic                  [NumCores-1:0] sp_saved_i,        // core i wrote SP[i] non-zero
   // recovery unit, group slot Slot
@@ -141,6 +144,8 @@ module dl_hmr_splitlock #(
   logic       req_split_held;  // 9: EN = 0 to a held group: every member cleared
   logic       req_quiet;  // 8: EN = 0 to a group that has not started: no clear
   logic       req_exit;  // 10: EN = 0: exit, helpers cleared
+  logic       req_exit_wait;  // 10 in a mismatch cycle: exit pending until the sequence ends
+  logic       exit_any;
 
   assign active      = pair_act_q || triple_act_q;
   assign tgt_active  = req_triple_i ? triple_act_q : pair_act_q;
@@ -156,7 +161,11 @@ module dl_hmr_splitlock #(
     req_defer = req_valid_i && !req_en_i && tgt_active && !rec_held_i && (lock_q || rec_busy_i);
     req_split_held = req_valid_i && !req_en_i && tgt_active && !req_defer && held_any;
     req_quiet = req_valid_i && !req_en_i && tgt_active && !req_defer && !held_any && !tgt_started;
-    req_exit = req_valid_i && !req_en_i && tgt_active && !req_defer && !held_any && tgt_started;
+    exit_any = req_valid_i && !req_en_i && tgt_active && !req_defer && !held_any && tgt_started;
+    // The recovery sequence of this cycle's mismatch starts in the next cycle: the main core may
+    // be the differing member, and the exit would continue it without a clear.
+    req_exit = exit_any && !mismatch_i;
+    req_exit_wait = exit_any && mismatch_i;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -186,9 +195,12 @@ module dl_hmr_splitlock #(
 
   assign lock_fail = lock_q && sync_fail_i;
   assign release_end = active && group_release_i && !lock_fail;
-  // An exit request in the release cycle of a sequence is applied at once, as a pending one is.
+  // An exit request in the release cycle of a sequence is applied at once, as a pending one is;
+  // a pending exit with no sequence running (none started after its mismatch cycle) is applied.
   assign exit_now = req_exit || (req_defer && group_release_i)
-                 || (release_end && (state_q == SlExit));
+                 || (release_end && (state_q == SlExit))
+                 || ((state_q == SlExit) && !rec_busy_i && !lock_q && !req_valid_i
+                     && !mismatch_i);
 
   // ---------------------------------------------------------------------------------------------
   // Next state
@@ -226,7 +238,7 @@ module dl_hmr_splitlock #(
       state_d = SlSync;
       lock_d  = 1'b1;
     end
-    if (req_defer && !group_release_i) begin
+    if ((req_defer && !group_release_i) || req_exit_wait) begin
       state_d = SlExit;
       kind_d  = req_triple_i;
     end
@@ -369,12 +381,23 @@ module dl_hmr_splitlock #(
   else $error("dl_hmr_splitlock %0d: entry not requested by the main core", Slot);
   // At most one decision per request.
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-    {req_keep, req_form, req_entry, req_abort, req_defer, req_split_held, req_quiet, req_exit}
+    {
+      req_keep,
+      req_form,
+      req_entry,
+      req_abort,
+      req_defer,
+      req_split_held,
+      req_quiet,
+      req_exit,
+      req_exit_wait
+    }
   ))
   else $error("dl_hmr_splitlock %0d: request decoded twice", Slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i |-> (|{req_keep, req_form, req_entry, req_abort, req_defer, req_split_held,
-                       req_quiet, req_exit}) || (!req_en_i && !tgt_active && !tgt_pending))
+                       req_quiet, req_exit, req_exit_wait}) || (!req_en_i && !tgt_active
+                                                                && !tgt_pending))
   else $error("dl_hmr_splitlock %0d: request not decoded", Slot);
 `endif
 

@@ -8,7 +8,7 @@
 // (dl_recovery_regs). Fault events go to the redundancy unit's log.
 // RetireOnResponse: 1 while the core's report carries no mem_retire (the oldest logged entry is
 // retired by the report of its response cycle), 0 once it does. irq_mask_o masks a main slot's
-// interrupts while its log replays, except after the group slept in WFI during the replay.
+// interrupts while its log replays; the slot sleeping then is a replay fault.
 // rec_member_hold_o holds the outvoted member of a triple alone from the cycle after it differs
 // until the clear of its group (the cluster gives it no response meanwhile).
 // Latency: data port interposition one 2:1 select by a flop per path; hold, clear, release,
@@ -148,6 +148,9 @@ module dl_recovery #(
     logic                                      log_flush;
     logic                                      defer;
     logic                                      reissue;
+    logic                                      skip_count;
+    logic                                      skip_apply;
+    logic                                      skip_drop;
 
     // The retire of this cycle's report: the core's own field, or, while the core does not
     // drive it, a response of a logged (or replayed) access in this cycle.
@@ -211,6 +214,10 @@ module dl_recovery #(
       .defer_i        (defer),
       .reissue_i      (reissue),
       .held_i         (rec_hold_o[g]),
+      .sleep_i        (slot_sleep_i[g]),
+      .skip_retire_i  (skip_count && report_retire && !core_helper_i[g]),
+      .skip_drop_i    (skip_drop),
+      .skip_apply_i   (skip_apply),
       .rsp_commit_o   (rsp_commit),
       .drained_o      (drained),
       .replaying_o    (replaying[g]),
@@ -227,6 +234,7 @@ module dl_recovery #(
       .group_mode_i     (group_mode_i[g]),
       .main_helper_i    (core_helper_i[g]),
       .mismatch_i       (group_mismatch_i[g]),
+      .main_mismatch_i  (core_mismatch_i[g]),
       .nomajority_i     (group_nomajority_i[g]),
       .sync_req_i       (sync_req_i[g]),
       .sp_write_i       (sp_write_i[g]),
@@ -260,6 +268,9 @@ module dl_recovery #(
       .quiesce_o        (quiesce[g]),
       .defer_o          (defer),
       .reissue_o        (reissue),
+      .skip_count_o     (skip_count),
+      .skip_apply_o     (skip_apply),
+      .skip_drop_o      (skip_drop),
       .sw_recovery_irq_o(sw_irq[g]),
       .rec_event_valid_o(rec_event_valid_o[g]),
       .rec_event_o      (rec_event_o[g]),
@@ -332,22 +343,12 @@ module dl_recovery #(
       end
     end
 
-    // Main slots only: withdraw while draining, interrupts masked while replaying, software
-    // recovery request to the main core. A group that sleeps in WFI while it replays was woken
-    // by an interrupt the first time: from the cycle after it sleeps its interrupts are
-    // delivered again until the replay ends, so that it wakes and takes the interrupt whose
-    // handler made the logged accesses.
+    // Main slots only: withdraw while draining, interrupts masked for the whole replay (the
+    // first execution took no interrupt before its last logged access), software recovery
+    // request to the main core.
     if (c < GroupSlots) begin : gen_main_slot
-      logic unmask_q;
-      always_ff @(posedge clk_i or negedge rst_ni) begin : proc_unmask
-        if (!rst_ni) begin
-          unmask_q <= 1'b0;
-        end else begin
-          unmask_q <= replaying[c] && (unmask_q || slot_sleep_i[c]);
-        end
-      end
       assign rec_withdraw_o[c]    = withdraw[c];
-      assign irq_mask_o[c]        = replaying[c] && !unmask_q;
+      assign irq_mask_o[c]        = replaying[c];
       assign sw_recovery_irq_o[c] = sw_irq[c];
     end else begin : gen_other_slot
       assign rec_withdraw_o[c]    = 1'b0;

@@ -1,11 +1,12 @@
 // dl_recovery_ctrl: recovery sequence controller of one group slot.
 // Idle: reports are accepted into the backup set unless this cycle triggers. Triggers: a pair's
-// mismatch, a triple without majority, a triple's outvoted member (unless deferred), a replay
-// fault, a RESYNC request, the lock of a new group (sync_req_i). Drain: the check beats run; the
-// members are held from the cycle after the trigger (a triple with one outvoted member, or
-// RESYNC, only once the check found no uncorrectable word: until then its majority runs
-// quiesced, quiesce_o: no new data request is forwarded, responses still land); the main slot's
-// parked read is withdrawn until nothing is outstanding.
+// mismatch, a triple without majority, a triple's outvoted member (a helper only unless
+// deferred), a replay fault, a RESYNC request, the lock of a new group (sync_req_i). Drain: the
+// check beats run; the members are held from the cycle after the trigger (a triple with one
+// outvoted member, first trigger or restart while replaying, or RESYNC, only once the check
+// found no uncorrectable word: until then its majority runs quiesced, quiesce_o: no new data
+// request is forwarded, responses still land, retires are counted for the software path); the
+// main slot's parked read is withdrawn until nothing is outstanding.
 // Clear: one cycle of synchronous clear. Restore: RestoreBeats beats into every member (CSR state
 // and PC in beat 0), release in the last beat, replay of the log from then on. A trigger in
 // restore beats RestoreSettleBeats and later, or while the log replays after the release,
@@ -34,6 +35,7 @@ module dl_recovery_ctrl #(
   input dl_hmr_pkg::hmr_mode_e group_mode_i,
   input logic main_helper_i,  // core g is a helper
   input logic mismatch_i,  // late
+  input logic main_mismatch_i,  // late: core g differs from the vote
   input logic nomajority_i,  // late
   input logic sync_req_i,  // lock of a new group
   input logic sp_write_i,  // SP[g] written by g
@@ -71,6 +73,9 @@ module dl_recovery_ctrl #(
   output logic quiesce_o,  // flop: forward no new data request of the main slot
   output logic defer_o,  // late: defer the main slot's access granted in this cycle
   output logic reissue_o,  // forward the deferred access (software path)
+  output logic skip_count_o,  // late: the report's retire of this cycle is a skipped retire
+  output logic skip_apply_o,  // apply the skipped retires to the log (software path)
+  output logic skip_drop_o,  // drop the skipped retires (a start or a clear)
   output logic sw_recovery_irq_o,
   output logic rec_event_valid_o,
   output dl_hmr_pkg::fault_event_t rec_event_o,
@@ -130,15 +135,18 @@ module dl_recovery_ctrl #(
   // ---------------------------------------------------------------------------------------------
 
   logic trig_compare;  // the group's outputs differ in a way that starts a sequence
-  logic hold_later;  // a first trigger of a triple whose majority stands: hold after the check
+  logic hold_later;  // a trigger in idle of a triple whose majority stands: hold after the check
   logic trig_lock;
   logic trig_resync;
   logic trig_fresh;  // a trigger in idle, not replaying
   logic trig_again;  // a second trigger: restore beats after settling, or while replaying
   logic in_settled_restore;
 
+  // The policy defers only an outvoted helper: an outvoted main core held alone would leave the
+  // group at a split-lock exit without a clear.
   assign trig_compare = (dual && mismatch_i)
-                     || (triple && (nomajority_i || (mismatch_i && !defer_triple_i)));
+                     || (triple && (nomajority_i || main_mismatch_i
+                                    || (mismatch_i && !defer_triple_i)));
   // A lock is requested for one sequence; the cycle after a failed one the request still shows.
   assign trig_lock = sync_req_i && grouped && !sync_fail_q;
   assign trig_resync = resync_req_i && triple;
@@ -200,13 +208,17 @@ module dl_recovery_ctrl #(
   logic split;  // the group left grouped mode: the sequence is abandoned
   logic restore_last;
 
-  assign restart       = trig_again;
+  assign restart = trig_again;
   assign restart_limit = restart && (restarts_q == RestartBits'(MaxRestarts));
-  assign start         = trig_fresh || (restart && !restart_limit);
-  assign restore_last  = (state_q == RecRestore) && (beat_q == LastBeat);
-  assign split         = !grouped && (state_q != RecIdle);
-  assign hold_later    = trig_fresh && triple && !nomajority_i && !trig_lock;
-  assign sw_clear      = (state_q == RecSwWait) && saved_q && slot_asleep_i && drained_i;
+  assign start = trig_fresh || (restart && !restart_limit);
+  assign restore_last = (state_q == RecRestore) && (beat_q == LastBeat);
+  assign split = !grouped && (state_q != RecIdle);
+  // A trigger in idle whose majority stands (one outvoted member, first or while replaying, or
+  // RESYNC): the majority is held only after a clean check. A replay fault, no majority and a lock
+  // hold at once.
+  assign hold_later    = (state_q == RecIdle) && (trig_fresh || (trig_again && !restart_limit))
+                      && triple && !nomajority_i && !trig_lock && !replay_fault_i;
+  assign sw_clear = (state_q == RecSwWait) && saved_q && slot_asleep_i && drained_i;
 
   always_comb begin : proc_drain_exit
     go_held    = 1'b0;
@@ -215,7 +227,7 @@ module dl_recovery_ctrl #(
     if ((state_q == RecDrain) && check_done && check_uncorr) begin
       if (lock_q) begin
         lock_fail = 1'b1;
-      end else if (triple && !hold_q && !nomajority_i) begin
+      end else if (triple && !hold_q && !nomajority_i && !replay_fault_i) begin
         go_sw_wait = 1'b1;
       end else begin
         go_held = 1'b1;
@@ -287,7 +299,9 @@ module dl_recovery_ctrl #(
       hold_d = !hold_later;
     end
     if (state_q == RecDrain) begin
-      if (nomajority_i || (check_done && !check_uncorr)) begin
+      // A replay fault of a quiesced majority (it left its logged stream) makes the sequence a
+      // held one.
+      if (nomajority_i || replay_fault_i || (check_done && !check_uncorr)) begin
         hold_d = 1'b1;
       end
       if (lock_fail || go_sw_wait) begin
@@ -478,7 +492,11 @@ module dl_recovery_ctrl #(
   assign sync_fail_o = sync_fail_q;
   assign withdraw_o = (state_q == RecDrain) || (state_q == RecHeld);
   assign quiesce_o = quiesce_q;
-  assign defer_o = hold_later;
+  // While the log replays nothing reaches the router, so nothing is deferred.
+  assign defer_o = hold_later && !replaying_i;
+  assign skip_count_o = hold_later || quiesce_q;
+  assign skip_apply_o = state_q == RecSwWait;
+  assign skip_drop_o = start || clear_q;
   assign reissue_o = state_q == RecSwWait;
   assign sw_recovery_irq_o = (state_q == RecSwWait) && !saved_q;
   assign state_o = state_q;

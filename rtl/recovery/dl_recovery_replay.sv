@@ -12,10 +12,14 @@
 // forwarded again while reissue_i (software path), logged and answered as usual.
 // Replay: replay_start_i points the replay pointer at the head; while entries are left to
 // replay, nothing is forwarded, the group's request is granted in its cycle and answered in the
-// next cycle from its entry, and compared with it: a difference of an uncancelled access, or
-// ReplayTimeout cycles of run_i without a replay grant, raise replay_fault_o (registered). A
+// next cycle from its entry, and compared with it: a difference of an uncancelled access, the
+// group sleeping (sleep_i: a faithful re-execution never sleeps before its last logged access),
+// or ReplayTimeout cycles of run_i without a replay grant, raise replay_fault_o (registered). A
 // cancelled replayed access is answered but consumes no entry. After a replay fault nothing is
 // forwarded until the next replay start or flush.
+// Skipped retires: retires of a quiesced majority that the frozen backup set did not take are
+// counted (skip_retire_i, late, into the counter only), dropped by skip_drop_i and applied, one
+// per cycle without retire_i, while skip_apply_i (software path).
 // Timing: request valid, grant and response each pass one 2:1 select selected by flops.
 // Latency: replay response one cycle after the replay grant; router responses pass unchanged.
 module dl_recovery_replay #(
@@ -54,6 +58,10 @@ module dl_recovery_replay #(
   input  logic                      defer_i,          // late: defer this cycle's grant
   input  logic                      reissue_i,        // flop: forward the deferred access
   input  logic                      held_i,           // flop: the group is held
+  input  logic                      sleep_i,          // the group sleeps (sleep and no wake)
+  input  logic                      skip_retire_i,    // late: a retire the set did not take
+  input  logic                      skip_drop_i,      // flop-decoded: drop the skipped retires
+  input  logic                      skip_apply_i,     // flop-decoded: apply them
   output logic                      rsp_commit_o,     // logged or replayed response of a commit
   output logic                      drained_o,        // no forwarded access without its response
   output logic                      replaying_o,      // flop
@@ -220,8 +228,23 @@ module dl_recovery_replay #(
   logic      [CountBits-1:0] replay_left_q;
   logic      [CountBits-1:0] replay_left_d;
   logic                      retire;
+  logic      [CountBits-1:0] skip_q;  // skipped retires not yet applied
+  logic                      skip_take;  // a skipped retire is applied in this cycle
 
-  assign retire = retire_i && (count_q != '0);
+  assign skip_take = skip_apply_i && !retire_i && (skip_q != '0);
+  assign retire    = (retire_i || skip_take) && (count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_skip
+    if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (flush_i || skip_drop_i) begin
+      skip_q <= CountBits'(skip_retire_i);
+    end else if (skip_retire_i && (skip_q != CountBits'(Entries))) begin
+      skip_q <= skip_q + 1'b1;
+    end else if (skip_take) begin
+      skip_q <= skip_q - 1'b1;
+    end
+  end
 
   always_comb begin : proc_count
     count_d = count_q + CountBits'(create) - CountBits'(retire);
@@ -306,8 +329,12 @@ module dl_recovery_replay #(
   logic                 fault_q;
   logic                 replay_commit_q;  // the replay response belongs to a logged access
 
+  logic                 diverged;  // the re-executed stream left its log in this cycle
+
   assign replay_mismatch = grp_req_i != entry_req_q[replay_ptr_q];
-  assign timeout         = timer_q == TimerBits'(dl_recovery_pkg::ReplayTimeout);
+  assign diverged        = (replay_take && replay_mismatch) || (replaying_q && sleep_i)
+                        || (replaying_q && run_i && timeout);
+  assign timeout = timer_q == TimerBits'(dl_recovery_pkg::ReplayTimeout);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_replay_rsp
     if (!rst_ni) begin
@@ -323,7 +350,7 @@ module dl_recovery_replay #(
       end else if (run_i) begin
         timer_q <= timer_q + 1'b1;
       end
-      fault_q <= (replay_take && replay_mismatch) || (replaying_q && run_i && timeout);
+      fault_q <= diverged;
     end
   end
 
@@ -335,7 +362,7 @@ module dl_recovery_replay #(
       stop_q <= 1'b0;
     end else if (replay_start_i || flush_i) begin
       stop_q <= 1'b0;
-    end else if ((replay_take && replay_mismatch) || (replaying_q && run_i && timeout)) begin
+    end else if (diverged) begin
       stop_q <= 1'b1;
     end
   end
@@ -406,6 +433,9 @@ module dl_recovery_replay #(
   // A router response never meets a replay response.
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(replay_rsp_q && rtr_rsp_valid_i))
   else $error("dl_recovery_replay: router and replay responses in one cycle");
+  // Skipped retires name entries of the log.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_take |-> count_q != '0)
+  else $error("dl_recovery_replay: skipped retire of an empty log");
   // The retire never names an empty log.
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> count_q != '0)
   else $error("dl_recovery_replay: retire of an empty log");
