@@ -37,25 +37,17 @@ unit                what is not done or is limited
                     replay logs on the main slots' data ports, the sequence controller
                     (hold, drain with withdraw, check, clear, restore, release, replay,
                     restarts, lock sequences, software recovery of a triple, held groups),
-                    the register page and the host interrupt; wired into the cluster. Not
-                    done: its directed test covers the sequences listed in *Rapid recovery
-                    unit*, What was run; the top-level recovery tests (test plan, *Rapid
-                    recovery and split-lock*) run, their failures are listed below.
-                    Weaknesses: a WFI of the
-                    re-executed stream before its last logged access gets the slot's
-                    interrupts back, but if the interrupt that woke it the first time is no
-                    longer pending, or another one is taken first, the replay watchdog or a
-                    replay fault restarts the sequence and, after the restarts, the group
-                    ends held (not seen in a run: no test has such a stream); a triple whose
-                    check finds an uncorrectable word after it was held (two members
-                    differed, or a restart) ends held, without the software path; the
-                    drain's withdraw of a parked pop is exercised by rec_wq_pop at the top
-                    level. With DEFER_TRIPLE = 1 an outvoted member stays held alone until a
-                    sequence clears it; a split-lock exit in that time continues the main
-                    core without a clear, so an outvoted main core would run on from its
-                    held state (as it ran on diverged before); no test splits such a
-                    triple. Not exercised at the top level: the re-issue of a deferred
-                    access on the software path (the unit bench runs it), DEFER_TRIPLE.
+                    the register page and the host interrupt; wired into the cluster. Its
+                    directed test covers the sequences listed in *Rapid recovery unit*, What
+                    was run; the top-level recovery tests (test plan, *Rapid recovery and
+                    split-lock*) pass. Not exercised at the top level yet (the unit benches
+                    ``recovery_directed`` and ``recovery_exit`` run each, *Rapid recovery
+                    unit*, What was run): a main slot that sleeps while its log replays (a
+                    replay fault, *Replay*, WFI during the replay), a restart while the log
+                    replays by one outvoted member (quiesced majority; software path on an
+                    uncorrectable word), DEFER_TRIPLE with an outvoted main core and with a
+                    helper held alone until the group splits, an exit request in a mismatch
+                    cycle, the re-issue of a deferred access on the software path.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
                     ``dl_wq``, the DMA events, the helper interrupts and group events of
@@ -371,10 +363,6 @@ Weaknesses
   compares no commit trace with Spike (its checks are the programs' own and the measurement
   points); in its barrier case the cores' flag words are unknown to the host scoreboard's model
   once the cores start (forgotten after the host zeroes them).
-* Recovery model decisions where the rapid recovery document leaves room (to be confirmed in the
-  document): GROUP_CAUSE after a restart holds the second mismatch's code
-  (``FaultRecoveryAgain``); GROUP_STATE's restart count stays at 3 when the fourth second
-  mismatch holds the group.
 * One failure of ``spm_random`` was seen once when run without ``+verilator+seed`` (a random
   seed) and could not be reproduced; every registered run uses a fixed seed and passes.
 * DMA verification: the cluster model's DMA page predicts a push with a non-zero staging

@@ -677,7 +677,7 @@ the majority is quiesced; nothing is forwarded while quiesced; quiesce only in `
 without the hold; a member hold only for a core of an active triple, and never for two members
 of a triple at once unless the group is held too; an access is deferred only in a trigger cycle
 (the controller then quiesces), the deferred answer only while held, the re-issue only in
-``RecSwWait``.
+``RecSwWait``; a skipped retire only of a non-empty log.
 
 Integration in the cluster
 --------------------------
@@ -743,12 +743,35 @@ replayed after the rollback); a cancelled replay grant (answered, no entry consu
 checked against two deliberate RTL faults (in-place correction disabled, replay answer taken from
 the router), which it reported, and against a controller that never quiesces (reported by the bench
 and by the controller's assertion), and against a log that defers nothing (reported).
-Also covered: with DEFER_TRIPLE an outvoted member starts
+Also covered: with DEFER_TRIPLE an outvoted helper starts
 nothing, is held alone and its reports are taken, two members without a majority start a sequence
 held from the next cycle; RESYNC re-synchronizes an idle triple like an outvote (quiesced, cause 0);
-a full log holds the fifth access ungranted until a retire has been written; a group that sleeps
-while it replays gets its interrupts back until the replay ends. Not covered by it: the watchdog,
-two members differing during a sequence, helper cores' invalid words, group slots other than 0.
+a full log holds the fifth access ungranted until a retire has been written. Added with the
+rules of *WFI during the replay*, the replay-phase restart and the outvoted main core (each
+expected value from the sections above): a main slot that sleeps while an entry remains to
+replay keeps its interrupts masked, is not forwarded from the next cycle, restarts held in the
+cycle after (FaultReplay, GROUP_CAUSE FaultReplay, RESTARTS 1) and is answered from the log
+after the restart; with DEFER_TRIPLE = 1 an outvoted main core starts the sequence at once
+(quiesced, held and cleared in cycle 7, cause FaultTripleOutvote) while an outvoted helper is
+still only held alone (and released by the split); a restart while the log replays by one
+outvoted helper quiesces the majority, which is answered from the log for its replayed access
+and not granted a new one, holds and clears in cycle 7 after the clean check
+(FaultRecoveryAgain, RESTARTS 1) and replays from the head after the release; the same restart
+with an uncorrectable word takes the software path with the majority never held, and the four
+retires it committed while quiesced are applied one per cycle from cycle 7, so that its access
+waiting at the full log is forwarded in cycle 8; the replay watchdog restarts a replay that gets
+no grant for ``ReplayTimeout`` cycles (FaultReplay); a quiesced triple whose second member
+differs in cycle 3 of an uncorrectable check is held from cycle 4 and stays held (no software
+interrupt); at the restart limit RESTARTS reads 3 and GROUP_CAUSE FaultRecoveryAgain. Not
+covered by it: helper cores' invalid words, group slots other than 0.
+
+``make test_recovery_exit test_recovery_exit_bm`` (``dv/recovery/tb_recovery_exit.sv``,
+``dl_hmr_splitlock`` alone, triple 0, the recovery unit's busy and release driven by the bench,
+written from *Redundancy unit*, Mode requests, case 10, and Split-lock, Exit) pass: an exit
+without a mismatch is applied in its acceptance cycle (helpers cleared, independent from the next
+cycle); an exit in a mismatch cycle waits in EXIT and is applied in the next cycle when no
+sequence has started, or in the release cycle of the sequence that has; a pending exit waits
+while the mismatch input repeats and is applied in the first cycle without it.
 
 At the top level (test plan, *Rapid recovery and split-lock*; ``dv/top/tests_recovery.mk``, against
 the recovery model), at flow-offload:

@@ -15,3 +15,16 @@ test_recovery_directed:
 
 test_recovery_directed_bm:
 	$(call vl_binary_test,$(REC_BUILD)/directed_p1,tb_recovery,-GPreset=1 $(REC_TB_SRCS),)
+
+# Directed test of the split-lock exit where it meets the recovery unit (dl_hmr_splitlock alone,
+# group slot 0's triple; the recovery unit's busy and release driven by the bench).
+REC_EXIT_SRCS := -f rtl/hmr/hmr.f -Idv/common dv/common/dl_common_tb_pkg.sv \
+                 dv/recovery/tb_recovery_exit.sv
+
+TESTS += recovery_exit recovery_exit_bm
+
+test_recovery_exit:
+	$(call vl_binary_test,$(REC_BUILD)/exit_p0,tb_recovery_exit,-GPreset=0 $(REC_EXIT_SRCS),)
+
+test_recovery_exit_bm:
+	$(call vl_binary_test,$(REC_BUILD)/exit_p1,tb_recovery_exit,-GPreset=1 $(REC_EXIT_SRCS),)
