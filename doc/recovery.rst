@@ -399,10 +399,10 @@ DEFER_TRIPLE = 0, or ``core_mismatch[g]``, and no ``group_nomajority``) is a tri
 majority stands: the majority is quiesced and goes on replaying (a replayed access is answered
 from its entry, nothing is forwarded; a replay fault of the quiesced majority, which has then
 left its logged stream, holds the group from the next cycle and makes the sequence a held one),
-the outvoted member is held alone, and the group is held only after a clean check. Nothing is deferred: while the log
-replays no access reaches the router. The clean check leads, as for a first trigger, to the
-clear, the restore and a replay from the head; an uncorrectable word leads to ``RecSwWait`` with
-the majority's replay where it stands.
+the outvoted member is held alone, and the group is held only after a clean check. Nothing is
+deferred: while the log replays no access reaches the router. The clean check leads, as for a
+first trigger, to the clear, the restore and a replay from the head; an uncorrectable word leads
+to ``RecSwWait`` with the majority's replay where it stands.
 
 *Retires of the quiesced majority.* From the trigger cycle ``t`` (its report is not accepted) to
 the end of the quiesced drain the majority commits instructions whose reports the frozen set
@@ -789,6 +789,14 @@ entry (the pop) at each release.
 ``make perf_top_recovery``: dual 24 cycles worst and mean over 8 recoveries, triple 26 worst, mean
 24.2 over 8 (one recovery whose main slot was granted an uncached access in the mismatch cycle
 takes the deferral's two cycles).
+
+Run again with the rules of *WFI during the replay*, the restart while the log replays, the
+outvoted main core and the split-lock exit in a mismatch cycle: every ``top_rec_*``,
+``top_upset_*``, ``top_sl_*``, ``top_hmr_modes*``, ``top_debug_held*`` and ``top_group*`` test
+(43, both presets) passed except ``top_sl_barrier_dma_bm``, a listed failure (*Known issues*:
+back to independent 221 cycles at board-mgmt); ``make perf_top_recovery`` gave the same figures
+as above (dual 24 worst and mean, triple 26 worst, mean 24.2). These tests do not aim at the
+new rules (*Known issues*, ``dl_recovery``); their runs show the behaviour they check unchanged.
 
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794

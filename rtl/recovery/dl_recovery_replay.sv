@@ -1,25 +1,20 @@
-// dl_recovery_replay: replay log of one group slot, inserted on its main slot's data port between
-// the redundancy unit's slot side (core side here) and the slot's data router.
-// Log: every access granted by the router and not cancelled is written at the tail with its
-// request; its response (data or error) is written into the entry when the router answers it.
-// An in-order FIFO of one bit per forwarded grant (cancelled ones included) tells which response
-// belongs to an entry; its depth is the outstanding count (drain). retire_i removes the head;
-// flush_i (nothing outstanding) empties the log. While the log is full no request reaches the
-// router (the group's request waits ungranted); nor while quiesce_i (a quiesced majority).
-// Deferral (defer_i, late: the trigger of a triple whose majority stands): an access outside the
-// scratchpad granted then is cancelled toward the router and kept, its answer not passed on. It
-// is answered to the group with data 0 once held_i and nothing is outstanding at the router, or
-// forwarded again while reissue_i (software path), logged and answered as usual.
-// Replay: replay_start_i points the replay pointer at the head; while entries are left to
-// replay, nothing is forwarded, the group's request is granted in its cycle and answered in the
-// next cycle from its entry, and compared with it: a difference of an uncancelled access, the
-// group sleeping (sleep_i: a faithful re-execution never sleeps before its last logged access),
-// or ReplayTimeout cycles of run_i without a replay grant, raise replay_fault_o (registered). A
-// cancelled replayed access is answered but consumes no entry. After a replay fault nothing is
-// forwarded until the next replay start or flush.
-// Skipped retires: retires of a quiesced majority that the frozen backup set did not take are
-// counted (skip_retire_i, late, into the counter only), dropped by skip_drop_i and applied, one
-// per cycle without retire_i, while skip_apply_i (software path).
+// dl_recovery_replay: replay log of one group slot on its main slot's data port, between the
+// redundancy unit's slot side (group side) and the slot's data router.
+// Log: an access granted by the router and not cancelled is written at the tail; its response
+// (data or error) into the entry when the router answers. An in-order FIFO of one bit per
+// forwarded grant (cancelled ones too) marks the logged responses; its depth is the outstanding
+// count. retire_i removes the head; flush_i empties the log. Nothing reaches the router while the
+// log is full or quiesce_i (the group's request waits ungranted).
+// Deferral (defer_i, late): an access outside the scratchpad granted then is cancelled toward
+// the router and kept; it is answered with data 0 once held_i and nothing is outstanding, or
+// forwarded again while reissue_i, logged and answered as usual.
+// Replay: from replay_start_i (pointer at the head) until the entries are used, nothing is
+// forwarded; the group's request is granted in its cycle, answered from its entry in the next
+// and compared: a difference of an uncancelled access, sleep_i, or ReplayTimeout cycles of run_i
+// without a grant raise replay_fault_o (registered) and stop forwarding until the next replay
+// start or flush. A cancelled replayed access is answered and consumes no entry.
+// Skipped retires (skip_retire_i, late, into a counter): dropped by skip_drop_i, applied one per
+// cycle without retire_i while skip_apply_i.
 // Timing: request valid, grant and response each pass one 2:1 select selected by flops.
 // Latency: replay response one cycle after the replay grant; router responses pass unchanged.
 module dl_recovery_replay #(
