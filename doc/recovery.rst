@@ -803,3 +803,12 @@ with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 2
 flip-flops, worst setup slack +488.4 ps at 2.5 ns (input ``group_mode_i`` to ``group_release_o``,
 12 levels), worst register-to-register slack +699.0 ps (a check beat through a decoder into
 UNCORR_COUNT), no failing endpoint (*Implementation*, Results).
+
+``make synth-dl_recovery`` again with the rules of *WFI during the replay*, the restart while
+the log replays, the skipped retires and the outvoted main core (same recipe): 155,644 cells,
+20,180.6 um2, 16,800 flip-flops, worst setup slack +437.9 ps (input ``group_mode_i`` to
+``rtr_cancel_o``, 13 levels: the trigger of a triple whose majority stands, which now includes a
+restart while the log replays, into the deferral's cancel toward the router), worst
+register-to-register slack +720.3 ps (a check beat into CORR_COUNT), no failing endpoint; report
+``build/syn/dl_recovery/report.txt`` of that run. *Implementation*, Results, still gives the
+earlier run.
