@@ -504,7 +504,10 @@ Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBack
 Correctable words found by the check are logged once per check as ``FaultBackupCorr`` (when
 the same check also finds an uncorrectable word, only ``FaultBackupUncorr`` is logged; both
 counts are kept). Two members of a triple differing during ``RecSwWait`` or ``RecSwReload``
-lead to ``RecHeld`` (``FaultRecoveryAgain``).
+lead to ``RecHeld`` (``FaultRecoveryAgain``), held from the next cycle; so does a replay fault in
+``RecSwWait`` (``FaultReplay``: the majority, still replaying after a restart, has left its
+logged stream, and nothing would be forwarded for it again, so its software save could not
+complete).
 
 Cycle budget
 ~~~~~~~~~~~~

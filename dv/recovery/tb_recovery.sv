@@ -26,7 +26,8 @@
 // from the log, held after its clean check; (17) the same with an uncorrectable word: software
 // path, the quiesced majority's retires applied so that a full log frees; (18) the replay
 // watchdog; (19) two members differing during a quiesced drain with an uncorrectable word:
-// held, no software path. (8) also reads RESTARTS and GROUP_CAUSE at the restart limit.
+// held, no software path; (20) a replay fault of the majority in RecSwWait: held. (8) also
+// reads RESTARTS and GROUP_CAUSE at the restart limit.
 module tb_recovery #(
   parameter int unsigned Preset = 0
 );
@@ -1276,6 +1277,62 @@ module tb_recovery #(
     reg_write(OffStatus, 32'h100);
     drive_writes = 1'b1;
     write_regs(4, 32'h600D_0004, 4, 32'h600D_0004);
+
+    $display("[%0d] sequence (%s)", cyc, "20");
+    // (20) the software path after a restart while the log replays, the majority still
+    // replaying in RecSwWait: a differing replayed access is FaultReplay and holds the group
+    group_mode[0] = dl_hmr_pkg::HmrTriple;
+    idle_cycles(5);
+    access (32'h1000_0700, 1'b0, gnt, fwd);
+    access (32'h1000_0704, 1'b0, gnt, fwd);
+    step();
+    mismatch[0] = 1'b1;
+    core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 1)] = 1'b1;
+    step(1'b1);
+    mismatch[0] = 1'b0;
+    run_sequence("replay fault in software path: first", 1'b1, 7, 7, 0, dl_pkg::dl_triple_member(
+                 Cfg, 0, 1), 1'b1);
+    drive_writes = 1'b0;
+    flip_word(17, 1, 9);  // x18: uncorrectable
+    mismatch[0] = 1'b1;
+    core_mismatch[dl_pkg::dl_triple_member(Cfg, 0, 2)] = 1'b1;
+    step(1'b1);  // trigger T while both entries remain to replay
+    mismatch[0] = 1'b0;
+    frozen = 1'b1;
+    for (int unsigned t = 1; t <= 11; t++) begin
+      // entry 0 replayed in T+1 (quiesced); entry 1 replayed with a different address in T+8
+      grp_req_valid[0] = (t == 1) || (t == 8);
+      grp_req[0]       = '0;
+      grp_req[0].addr  = (t == 1) ? 32'h1000_0700 : 32'h1000_0708;
+      grp_req[0].be    = 4'hF;
+      grp_req[0].wdata = grp_req[0].addr ^ 32'hA5A5_0000;
+      #1;
+      if (t == 1 || t == 8) begin
+        rpt.check(grp_gnt[0] && !rtr_req_valid[0], $sformatf(
+                  "replay fault in software path: T+%0d not replayed", t));
+      end
+      rpt.check(sw_irq[0] == (t >= 7 && t <= 9), $sformatf(
+                "replay fault in software path: T+%0d interrupt %b", t, sw_irq[0]));
+      rpt.check(rec_hold[0] == (t >= 10), $sformatf(
+                "replay fault in software path: T+%0d hold %b", t, rec_hold[0]));
+      rpt.check(rec_held[0] == (t >= 10), $sformatf(
+                "replay fault in software path: T+%0d held %b", t, rec_held[0]));
+      frozen = t < 7;
+      step();
+    end
+    grp_req_valid[0] = 1'b0;
+    grp_req[0] = '0;
+    frozen = 1'b1;
+    want = '{dl_pkg::FaultRecoveryAgain, dl_pkg::FaultBackupUncorr, dl_pkg::FaultReplay};
+    expect_events("replay fault in software path", want);
+    core_mismatch = '0;
+    group_mode[0] = dl_hmr_pkg::HmrIndependent;
+    step();
+    frozen = 1'b0;
+    rpt.check(!rec_busy[0] && !rec_held[0], "replay fault in software path: not left by the split");
+    reg_write(OffStatus, 32'h101);
+    drive_writes = 1'b1;
+    write_regs(18, 32'h600D_0012, 18, 32'h600D_0012);
 
     idle_cycles(5);
     rpt.summary();

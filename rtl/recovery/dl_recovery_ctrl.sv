@@ -268,7 +268,8 @@ module dl_recovery_ctrl #(
         end
       end
       RecSwWait: begin
-        if (nomajority_i) begin
+        // A replay fault here: the majority, still replaying, left its logged stream.
+        if (nomajority_i || replay_fault_i) begin
           state_d = RecHeld;
         end else if (sw_clear) begin
           state_d = RecSwReload;
@@ -315,7 +316,7 @@ module dl_recovery_ctrl #(
       hold_d = 1'b1;
     end
     if (state_q == RecSwWait) begin
-      hold_d = sw_clear || nomajority_i;
+      hold_d = sw_clear || nomajority_i || replay_fault_i;
     end
     if (state_q == RecSwReload) begin
       hold_d = nomajority_i;
@@ -449,6 +450,9 @@ module dl_recovery_ctrl #(
     end else if (((state_q == RecSwWait) || (state_q == RecSwReload)) && nomajority_i) begin
       event_valid_d = 1'b1;
       event_code_d  = dl_pkg::FaultRecoveryAgain;
+    end else if ((state_q == RecSwWait) && replay_fault_i) begin
+      event_valid_d = 1'b1;
+      event_code_d  = dl_pkg::FaultReplay;
     end
   end
 
