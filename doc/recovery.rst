@@ -765,7 +765,13 @@ retires it committed while quiesced are applied one per cycle from cycle 7, so t
 waiting at the full log is forwarded in cycle 8; the replay watchdog restarts a replay that gets
 no grant for ``ReplayTimeout`` cycles (FaultReplay); a quiesced triple whose second member
 differs in cycle 3 of an uncorrectable check is held from cycle 4 and stays held (no software
-interrupt); at the restart limit RESTARTS reads 3 and GROUP_CAUSE FaultRecoveryAgain. Not
+interrupt); the same software path with the majority still replaying in ``RecSwWait``: a
+differing replayed access in cycle 8 is FaultReplay and holds the group from cycle 10 (the
+interrupt falls with it); at the restart limit RESTARTS reads 3 and GROUP_CAUSE
+FaultRecoveryAgain. Each rule added here was checked against a one-line fault of the RTL that
+undoes it (no fault on a sleep, no quiesce on a replay-phase restart, no skipped retire applied,
+no trigger on the outvoted main core, no wait or no later application of the split-lock exit, no
+hold on a replay fault in ``RecSwWait``), each reported by the bench. Not
 covered by it: helper cores' invalid words, group slots other than 0.
 
 ``make test_recovery_exit test_recovery_exit_bm`` (``dv/recovery/tb_recovery_exit.sv``,
