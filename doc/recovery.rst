@@ -572,7 +572,8 @@ port                       dir   width     meaning
 ``sp_write_zero_i``        in    N         ... with the value 0
 ``slot_report_i``          in    G         ``slot_out[g].backup``
 ``slot_sleep_i``           in    G         ``slot_out[g].sleep && !slot_out[g].wake`` (software
-                                           reload: the group sleeps)
+                                           reload: the group sleeps; while the log replays: a
+                                           replay fault)
 ``grp_*``, ``rtr_*``       both  G         main slot data ports: ``grp_`` the redundancy unit's
                                            slot side (``req_valid``, ``req``, ``gnt``,
                                            ``cancel``, ``rsp_valid``, ``rsp``), ``rtr_`` the
