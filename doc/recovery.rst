@@ -565,7 +565,9 @@ port                       dir   width     meaning
 ``core_helper_i``          in    N         ``dl_hmr`` ``core_helper_o``
 ``group_mismatch_i``       in    G         outputs of group slot ``g`` differ (late)
 ``core_mismatch_i``        in    N         ``dl_hmr`` ``core_mismatch_o``: core ``c`` differs
-                                           (triple: from the vote; late, into a flop only)
+                                           (triple: from the vote; late, into the member
+                                           hold's flop and, for main core ``g``, the
+                                           controller's trigger, like ``group_mismatch_i``)
 ``group_nomajority_i``     in    G         triple with two differing members (late)
 ``sync_req_i``             in    G         lock of a new group (level until ``group_release_o``)
 ``sp_write_i``             in    N         SP register ``i`` written by the requester ``i``
