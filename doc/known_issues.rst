@@ -48,11 +48,12 @@ unit                what is not done or is limited
                     uncorrectable word), DEFER_TRIPLE with an outvoted main core and with a
                     helper held alone until the group splits, an exit request in a mismatch
                     cycle, the re-issue of a deferred access on the software path. The
-                    top-level bench's recovery controller model still has the earlier rules
-                    for these cases (a restart while replaying held at once, no fault on a
-                    sleep while replaying, DEFER_TRIPLE deferring the main core too, no
-                    skipped retires, no hold on a replay fault in ``RecSwWait``); it must
-                    follow the document before top-level tests of them can pass.
+                    top-level bench's recovery controller model (``dv/model/recovery_ctrl.cc``
+                    with its tracker) still has the earlier rules for these cases: a restart
+                    while replaying held at once, DEFER_TRIPLE deferring an outvoted main
+                    core too, and no replay fault at all (so none from a sleep while
+                    replaying, none in ``RecSwWait``); it must follow the document before
+                    top-level tests of them can pass.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
                     ``dl_wq``, the DMA events, the helper interrupts and group events of
