@@ -803,7 +803,9 @@ entry (the pop) at each release.
 takes the deferral's two cycles).
 
 Run again with the rules of *WFI during the replay*, the restart while the log replays, the
-outvoted main core and the split-lock exit in a mismatch cycle: every ``top_rec_*``,
+outvoted main core and the split-lock exit in a mismatch cycle, twice (the second time also with
+the hold on a replay fault in ``RecSwWait``, the unit as committed), with the same results each
+time: every ``top_rec_*``,
 ``top_upset_*``, ``top_sl_*``, ``top_hmr_modes*``, ``top_debug_held*`` and ``top_group*`` test
 (43, both presets) passed except ``top_sl_barrier_dma_bm``, a listed failure (*Known issues*:
 back to independent 221 cycles at board-mgmt); ``make perf_top_recovery`` gave the same figures
@@ -817,10 +819,12 @@ flip-flops, worst setup slack +488.4 ps at 2.5 ns (input ``group_mode_i`` to ``g
 UNCORR_COUNT), no failing endpoint (*Implementation*, Results).
 
 ``make synth-dl_recovery`` again with the rules of *WFI during the replay*, the restart while
-the log replays, the skipped retires and the outvoted main core (same recipe): 155,644 cells,
-20,180.6 um2, 16,800 flip-flops, worst setup slack +437.9 ps (input ``group_mode_i`` to
-``rtr_cancel_o``, 13 levels: the trigger of a triple whose majority stands, which now includes a
-restart while the log replays, into the deferral's cancel toward the router), worst
-register-to-register slack +720.3 ps (a check beat into CORR_COUNT), no failing endpoint; report
-``build/syn/dl_recovery/report.txt`` of that run. *Implementation*, Results, still gives the
-earlier run.
+the log replays, the skipped retires, the outvoted main core and the hold on a replay fault in
+``RecSwWait`` (same recipe, the unit as committed): 153,715 cells, 20,004.1 um2, 16,800
+flip-flops, worst setup slack +396.0 ps (input ``group_mode_i`` to ``rtr_cancel_o``, 15 levels:
+the trigger of a triple whose majority stands, which now includes a restart while the log
+replays and the outvoted main core, into the deferral's cancel toward the router), worst
+register-to-register slack +662.5 ps (a check beat into UNCORR_COUNT), no failing endpoint;
+report ``build/syn/dl_recovery/report.txt`` of that run (an earlier run of this branch, without
+the hold on a replay fault in ``RecSwWait``, gave +437.9 ps on the same path). *Implementation*,
+Results, still gives the run before these rules.
