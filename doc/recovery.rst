@@ -199,13 +199,46 @@ is empty: the main core slept with every access committed and retired); *replayi
 * the replay pointer advances on every uncancelled replay grant; the entries stay until
   retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
-  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``), so that the re-executed stream
-  reaches its logged accesses before any interrupt is taken; they are delivered after the replay,
-  and from the cycle after the main slot sleeps (``slot_sleep_i``) until the replay ends: a WFI
-  of the re-executed stream was left by an interrupt the first time, whose handler may have made
-  the logged accesses that follow;
+  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``) from the release until the replay
+  ends, so that the re-executed stream reaches its logged accesses before any interrupt is taken;
+  they are delivered after the replay (an interrupt that was pending at the rollback is then
+  taken, as it would have been the first time);
+* the main slot sleeping (``slot_sleep_i``: sleep and no wake) while entries remain to replay is
+  a replay fault, like a differing access (*WFI during the replay*, below);
 * a watchdog of ``ReplayTimeout = 1024`` cycles without a replay grant, counted only while the
   controller is idle and the group is not held, is a replay fault.
+
+*WFI during the replay.* A stream that re-executes the first one faithfully never sleeps before
+its last logged access, so the replay has no wake to reproduce:
+
+* every report is accepted while the controller is idle, except the report of the trigger cycle
+  (*Writing*); the frozen set therefore holds every commit up to the cycle before the trigger's
+  report, and an instruction that is not in the set committed at the earliest in the cycle
+  before the trigger (report of cycle ``t`` = commits of cycle ``t - 1``);
+* the core commits a WFI alone, after every older instruction, and sleeps from the cycle after
+  (core, write-back stage); a younger instruction issues only once the WFI has committed and the
+  core has woken again, so its access is granted at least three cycles after the WFI's commit;
+* the members are held (or, for a triple whose majority stands, quiesced: nothing new is
+  forwarded or logged) from the cycle after the trigger, so every logged access was granted at
+  the latest in the trigger cycle ``t``. A WFI that is not in the set committed at ``t - 1`` or
+  later, so no access after it can have been granted by ``t``: no logged access is younger than
+  a WFI of the re-executed stream. The same holds for a restart, whose set was frozen at the
+  first trigger or updated only by accepted reports since the release;
+* the last logged access ends the replay in the cycle after its replay grant, and its own
+  instruction, which a later WFI waits for, commits only after its replay response.
+
+The same argument holds for an interrupt or a debug halt taken between two logged accesses (it
+would flush the younger access's instruction, whose access had already left; the core takes an
+asynchronous event only before an instruction whose access has not been sent), which is why the
+masks stay on for the whole replay. A main slot that sleeps while entries remain to replay has
+therefore left the logged stream (a restored state that differs from the first run without a
+detected error, for instance): the replay fault comes in the next cycle, from the sleep
+registered with the compare's flop, rather than after the watchdog's 1024 cycles. An interrupt
+that was pending at the rollback, and one that arrives during the replay, waits behind the mask
+and is taken after the last logged access, where the first execution could take it too. Each
+sequence that such a fault starts replays the same restored state, so a stream that diverges
+every time ends held after ``MaxRestarts`` restarts (*Second mismatch*), which is right: the
+restored state, the only copy, does not reproduce the accesses that left.
 
 The log is flushed (every pointer to 0; nothing is outstanding then) when the members are
 cleared without a restore: at the split of a held group and at the clear that starts a
@@ -296,8 +329,10 @@ Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t
 
 * dual mode: ``group_mismatch[g]``; code ``FaultDualMismatch`` (logged by ``dl_hmr``);
 * triple mode: ``group_nomajority[g]`` (two members differ, or a second member after the first),
-  or ``group_mismatch[g]`` when POLICY.DEFER_TRIPLE is 0; code ``FaultTripleOutvote`` (logged by
-  ``dl_hmr`` with every differing member);
+  ``group_mismatch[g]`` when POLICY.DEFER_TRIPLE is 0, and ``core_mismatch[g]`` (the main core
+  differs from the vote) whatever the policy; code ``FaultTripleOutvote`` (logged by ``dl_hmr``
+  with every differing member). DEFER_TRIPLE = 1 defers only the re-synchronization of an
+  outvoted helper: an outvoted main core is re-synchronized at once (*Outvoted member*);
 * a replay fault (``FaultReplay``, logged by ``dl_recovery``);
 * RESYNC[g] written by software (triple mode only, idle and not replaying; cause
   ``FaultNone``);
@@ -309,11 +344,12 @@ In independent mode nothing is compared, so only a lock triggers. Mismatches in 
 restored CSR state reaches their reports) and ignored.
 
 *When the hold starts.* The members are held from the cycle after the trigger (``rec_hold_o``,
-a flop), except for a first trigger of a triple whose majority stands (one outvoted member with
-DEFER_TRIPLE = 0, or RESYNC). The reason is the software path: a held core may drop a response
+a flop), except for a trigger in ``RecIdle`` of a triple whose majority stands: one outvoted
+member (a first trigger, or a restart while the log replays, below), or RESYNC. The reason is
+the software path: a held core may drop a response
 that arrives while it is held (unit interfaces, Core), so a triple whose majority was held must
 be cleared and restored before it runs again, and a triple with an uncorrectable word cannot be
-restored; it keeps its majority's state only if the majority was never held. For such a first
+restored; it keeps its majority's state only if the majority was never held. For such a
 trigger, in cycle ``t``:
 
 * the outvoted member is held alone from cycle ``t + 1`` (*Outvoted member*, below): it is
@@ -354,8 +390,31 @@ The drain condition of ``RecDrain`` is therefore the same for every sequence: le
 ``RecClear`` in the cycle after the first cycle in which the check is done without an
 uncorrectable word and nothing is outstanding, whether ``rec_hold_o`` is already 1 or not. The
 backup set is frozen from the trigger in either case. Because the quiesced majority issues no new
-access, nothing the drain waits for was issued after the trigger cycle. A trigger while
-replaying, and a restart in the restore beats, hold at once.
+access, nothing the drain waits for was issued after the trigger cycle. A replay fault, two
+differing members and a restart in the restore beats hold at once (there is no majority to keep:
+below, *Uncorrectable word*).
+
+A restart while the log replays whose trigger is one outvoted member (``group_mismatch`` with
+DEFER_TRIPLE = 0, or ``core_mismatch[g]``, and no ``group_nomajority``) is a trigger whose
+majority stands: the majority is quiesced and goes on replaying (a replayed access is answered
+from its entry, nothing is forwarded; a replay fault of the quiesced majority, which has then
+left its logged stream, holds the group from the next cycle and makes the sequence a held one),
+the outvoted member is held alone, and the group is held only after a clean check. Nothing is
+deferred: while the log replays no access reaches the router. The clean check leads, as for a
+first trigger, to the clear, the restore and a replay from the head; an uncorrectable word leads
+to ``RecSwWait`` with the majority's replay where it stands.
+
+*Retires of the quiesced majority.* From the trigger cycle ``t`` (its report is not accepted) to
+the end of the quiesced drain the majority commits instructions whose reports the frozen set
+does not take, and with them the ``mem_retire`` of logged accesses. For the rollback that is
+right: the instructions run again and their entries answer them. For the software path it is
+not: the majority never re-executes them, and their entries would stay at the head of the log
+(a full log would then hold every access of the software save ungranted). The log therefore
+counts these retires (*skipped retires*: ``slot_report_i[g].mem_retire`` in the trigger cycle of
+a trigger whose majority stands and in every quiesced cycle, registered; at most
+``ReplayEntries``). The count is dropped at every start of a sequence and at every clear, and is
+applied in ``RecSwWait``: one retire of the head per cycle in a cycle without an accepted retire
+of its own, until the count is 0.
 
 *Outvoted member.* ``rec_member_hold_o[c]`` (a flop per core, reset 0) holds one member of a
 triple alone. For core ``c``, member of triple ``g`` (group slot ``g``):
@@ -376,23 +435,44 @@ control flow differs), and sends nothing. The member's outputs go on into the vo
 flagged and in OUTVOTED, so it is never *newly* flagged and does not make the triple lose its
 majority; a second member that differs does (``group_nomajority``). The hold of the member is
 not visible to ``dl_hmr`` (its ``core_hold_o``, which also drives the debug module's view, is
-unchanged). The rule is the same with DEFER_TRIPLE = 1: the outvoted member is held until the
-next sequence clears it (a second differing member, RESYNC), or the group is split.
+unchanged). The rule is the same with DEFER_TRIPLE = 1 for an outvoted helper: it is held until
+the next sequence clears it (a second differing member, RESYNC), or the group is split. An
+outvoted main core is never left held: ``core_mismatch[g]`` starts the sequence at once,
+whatever the policy. The reason is the split-lock exit (*Redundancy unit*, Split-lock, Exit): it
+clears every helper, which then boots and reloads its own saved frame, so an outvoted helper
+leaves the group with its own state as every helper does; but it continues the main core
+without a clear, so an outvoted main core held alone would run on from its held state, diverged
+from the vote and with responses dropped. With the main core re-synchronized at once, the
+exit of a triple with DEFER_TRIPLE = 1 always finds the main core in the majority. (An exit
+accepted in the cycle in which a member first differs, before the sequence has started, is
+applied by the split-lock state machine only once that sequence has released the group:
+*Redundancy unit*, Split-lock, Exit.)
 
 *Second mismatch* (``FaultRecoveryAgain``, or ``FaultReplay`` when a replay fault alone is the
 trigger): a trigger in restore beats 3 .. 15, or after the release while the log is still
 replaying (a mismatch or a replay fault). The sequence restarts
 at ``RecDrain`` from the set as it is: frozen since the first trigger (restore phase), or
 updated only by reports checked since the release (replay phase); the log's replay pointer goes
-back to its head. A restart counter allows ``MaxRestarts = 3`` restarts per recovery; the
-fourth second mismatch goes to ``RecHeld`` (logged with the same code).
+back to its head at the next release. A restart counter allows ``MaxRestarts = 3`` restarts
+per recovery; the fourth second mismatch goes to ``RecHeld`` (logged with the same code), also
+when its trigger is one outvoted member: four mismatches within one recovery point to a fault
+that recurs (a member that differs every time it runs), which another sequence would not cure.
+A restart is held at once, except one while the log replays whose trigger leaves the majority
+standing (above). GROUP_STATE.RESTARTS counts the restarts this recovery has performed: it
+stays at 3 when the fourth second mismatch holds the group, since that mismatch starts no
+sequence (the fault log has its event, and STATE reads ``RecHeld``). GROUP_CAUSE.CODE is the code
+of the trigger that started the last sequence, restarts included: ``FaultRecoveryAgain`` after a
+restart by a mismatch, ``FaultReplay`` after a restart by a replay fault alone; the held state
+at the limit starts no sequence and leaves it unchanged (``FaultRecoveryAgain`` or
+``FaultReplay`` of the third restart). The first trigger's code is in the fault log, with the
+redundancy unit's event of the mismatch.
 
 Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBackupUncorr``:
 
 * triple whose majority was never held (above): ``RecSwWait``. The quiesce ends and the
   majority runs on with its voted outputs (it is intact; the set is not); the outvoted member
   stays held until the clear that starts ``RecSwReload``; the reports are accepted again (so
-  that the log retires). ``sw_recovery_irq_o[g]`` (level, to the
+  that the log retires, with the skipped retires, above). ``sw_recovery_irq_o[g]`` (level, to the
   group's main logical core, platform bit ``IrqPlatRecovery`` through ``dl_event``) asks the
   group to unload its state to its stack and write the stack pointer to SP[g] (page
   ``PageHmr``); once it has written SP[g] and sleeps in WFI with nothing outstanding, every
@@ -402,14 +482,32 @@ Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBack
   writes 0 to SP[g], which ends the recovery (``RecIdle``; OUTVOTED cleared, group event). The
   uncorrectable words heal as the reload rewrites them (every CSR and PC word is rewritten every
   cycle);
-* pair, or a triple whose majority was held (two members differ, a restart): ``RecHeld``; the
-  group stays held until it is split (the log is then flushed);
+* triple whose majority stands after a restart while the log replays (one outvoted member,
+  above): ``RecSwWait`` as well; the majority continues its replay, and the software path starts
+  once it has reached its last logged access (the interrupt ``IrqPlatRecovery`` is masked while
+  the log replays, like every interrupt of the main slot);
+* ``RecHeld`` otherwise; the group stays held until it is split (the log is then flushed). In
+  each of these cases no running copy of the state is known to be good, so there is nothing the
+  software path could save:
+
+  * a pair: its two copies differed, and nothing tells which one is right;
+  * two differing members of a triple (``group_nomajority``, at the first trigger or during
+    the sequence): no two members agree, and the members were held from the next cycle, so they
+    may have dropped responses and cannot run on;
+  * a restart in the restore beats: every member was cleared and is partly restored from the
+    set, which is now found uncorrectable; the set was the only copy;
+  * a restart by a replay fault (the voted stream re-executed from the restored state differs
+    from its own logged accesses): the running state derives from the set and does not
+    reproduce what left the group, so it is not trusted;
 * lock sequence: the lock is aborted (*Redundancy unit*, Split-lock).
 
 Correctable words found by the check are logged once per check as ``FaultBackupCorr`` (when
 the same check also finds an uncorrectable word, only ``FaultBackupUncorr`` is logged; both
 counts are kept). Two members of a triple differing during ``RecSwWait`` or ``RecSwReload``
-lead to ``RecHeld`` (``FaultRecoveryAgain``).
+lead to ``RecHeld`` (``FaultRecoveryAgain``), held from the next cycle; so does a replay fault in
+``RecSwWait`` (``FaultReplay``: the majority, still replaying after a restart, has left its
+logged stream, and nothing would be forwarded for it again, so its software save could not
+complete).
 
 Cycle budget
 ~~~~~~~~~~~~
@@ -467,14 +565,17 @@ port                       dir   width     meaning
 ``core_helper_i``          in    N         ``dl_hmr`` ``core_helper_o``
 ``group_mismatch_i``       in    G         outputs of group slot ``g`` differ (late)
 ``core_mismatch_i``        in    N         ``dl_hmr`` ``core_mismatch_o``: core ``c`` differs
-                                           (triple: from the vote; late, into a flop only)
+                                           (triple: from the vote; late, into the member
+                                           hold's flop and, for main core ``g``, the
+                                           controller's trigger, like ``group_mismatch_i``)
 ``group_nomajority_i``     in    G         triple with two differing members (late)
 ``sync_req_i``             in    G         lock of a new group (level until ``group_release_o``)
 ``sp_write_i``             in    N         SP register ``i`` written by the requester ``i``
 ``sp_write_zero_i``        in    N         ... with the value 0
 ``slot_report_i``          in    G         ``slot_out[g].backup``
 ``slot_sleep_i``           in    G         ``slot_out[g].sleep && !slot_out[g].wake`` (software
-                                           reload: the group sleeps)
+                                           reload: the group sleeps; while the log replays: a
+                                           replay fault)
 ``grp_*``, ``rtr_*``       both  G         main slot data ports: ``grp_`` the redundancy unit's
                                            slot side (``req_valid``, ``req``, ``gnt``,
                                            ``cancel``, ``rsp_valid``, ``rsp``), ``rtr_`` the
@@ -518,18 +619,23 @@ offset  name                access  reset        fields
                                                  entries, [15:8] backup words per set (82),
                                                  [20:16] check lanes (16), [27:24] check beats
 0x008   POLICY              RW      0            [0] DEFER_TRIPLE: a triple with one outvoted
-                                                 member is not re-synchronized at once (only on
-                                                 two differing members or RESYNC); the member
-                                                 stays held meanwhile
+                                                 helper is not re-synchronized at once (only on
+                                                 two differing members or RESYNC); the helper
+                                                 stays held meanwhile. An outvoted main core is
+                                                 re-synchronized at once
 0x00C   IRQ_ENABLE          RW      0            [0] uncorrectable backup word, [1] recovery
                                                  completed: ``irq_host_o`` = OR over g of
                                                  STATUS bits AND their enable
 0x010   GROUP_STATE[g]      RO      0            at 0x010 + 4g. [2:0] STATE (``rec_state_e``),
                                                  [4] REPLAYING, [11:8] log entries,
-                                                 [13:12] restarts in this recovery,
+                                                 [13:12] RESTARTS: restarts performed in this
+                                                 recovery (0 .. 3; stays 3 when the limit holds
+                                                 the group),
                                                  [16] SW_RECOVERY (``sw_recovery_irq_o[g]``)
-0x020   GROUP_CAUSE[g]      RO      0            at 0x020 + 4g. [3:0] code that started the last
-                                                 sequence (``dl_fault_e``; 0 for a lock or
+0x020   GROUP_CAUSE[g]      RO      0            at 0x020 + 4g. [3:0] CODE: code of the trigger
+                                                 that started the last sequence, a restart
+                                                 included (``dl_fault_e``: FaultRecoveryAgain or
+                                                 FaultReplay after a restart; 0 for a lock or
                                                  RESYNC), [4] LOCK: the last sequence was a
                                                  lock, [31:16] sequences completed (wraps)
 0x030   CORR_COUNT[g]       RW      0            at 0x030 + 4g. [15:0] words corrected by the
@@ -555,8 +661,8 @@ code                    when
 ======================  ==================================================================
 ``FaultBackupCorr``     a check corrected at least one word (once per check)
 ``FaultBackupUncorr``   a check found an uncorrectable word
-``FaultReplay``         a re-executed access differed from its entry, was cancelled, or the
-                        replay watchdog expired
+``FaultReplay``         a re-executed access differed from its entry, the main slot slept
+                        while entries remained to replay, or the replay watchdog expired
 ``FaultRecoveryAgain``  a second mismatch (above); also the restart limit (then ``RecHeld``)
 ======================  ==================================================================
 
@@ -577,7 +683,7 @@ the majority is quiesced; nothing is forwarded while quiesced; quiesce only in `
 without the hold; a member hold only for a core of an active triple, and never for two members
 of a triple at once unless the group is held too; an access is deferred only in a trigger cycle
 (the controller then quiesces), the deferred answer only while held, the re-issue only in
-``RecSwWait``.
+``RecSwWait``; a skipped retire only of a non-empty log.
 
 Integration in the cluster
 --------------------------
@@ -643,12 +749,41 @@ replayed after the rollback); a cancelled replay grant (answered, no entry consu
 checked against two deliberate RTL faults (in-place correction disabled, replay answer taken from
 the router), which it reported, and against a controller that never quiesces (reported by the bench
 and by the controller's assertion), and against a log that defers nothing (reported).
-Also covered: with DEFER_TRIPLE an outvoted member starts
+Also covered: with DEFER_TRIPLE an outvoted helper starts
 nothing, is held alone and its reports are taken, two members without a majority start a sequence
 held from the next cycle; RESYNC re-synchronizes an idle triple like an outvote (quiesced, cause 0);
-a full log holds the fifth access ungranted until a retire has been written; a group that sleeps
-while it replays gets its interrupts back until the replay ends. Not covered by it: the watchdog,
-two members differing during a sequence, helper cores' invalid words, group slots other than 0.
+a full log holds the fifth access ungranted until a retire has been written. Added with the
+rules of *WFI during the replay*, the replay-phase restart and the outvoted main core (each
+expected value from the sections above): a main slot that sleeps while an entry remains to
+replay keeps its interrupts masked, is not forwarded from the next cycle, restarts held in the
+cycle after (FaultReplay, GROUP_CAUSE FaultReplay, RESTARTS 1) and is answered from the log
+after the restart; with DEFER_TRIPLE = 1 an outvoted main core starts the sequence at once
+(quiesced, held and cleared in cycle 7, cause FaultTripleOutvote) while an outvoted helper is
+still only held alone (and released by the split); a restart while the log replays by one
+outvoted helper quiesces the majority, which is answered from the log for its replayed access
+and not granted a new one, holds and clears in cycle 7 after the clean check
+(FaultRecoveryAgain, RESTARTS 1) and replays from the head after the release; the same restart
+with an uncorrectable word takes the software path with the majority never held, and the four
+retires it committed while quiesced are applied one per cycle from cycle 7, so that its access
+waiting at the full log is forwarded in cycle 8; the replay watchdog restarts a replay that gets
+no grant for ``ReplayTimeout`` cycles (FaultReplay); a quiesced triple whose second member
+differs in cycle 3 of an uncorrectable check is held from cycle 4 and stays held (no software
+interrupt); the same software path with the majority still replaying in ``RecSwWait``: a
+differing replayed access in cycle 8 is FaultReplay and holds the group from cycle 10 (the
+interrupt falls with it); at the restart limit RESTARTS reads 3 and GROUP_CAUSE
+FaultRecoveryAgain. Each rule added here was checked against a one-line fault of the RTL that
+undoes it (no fault on a sleep, no quiesce on a replay-phase restart, no skipped retire applied,
+no trigger on the outvoted main core, no wait or no later application of the split-lock exit, no
+hold on a replay fault in ``RecSwWait``), each reported by the bench. Not
+covered by it: helper cores' invalid words, group slots other than 0.
+
+``make test_recovery_exit test_recovery_exit_bm`` (``dv/recovery/tb_recovery_exit.sv``,
+``dl_hmr_splitlock`` alone, triple 0, the recovery unit's busy and release driven by the bench,
+written from *Redundancy unit*, Mode requests, case 10, and Split-lock, Exit) pass: an exit
+without a mismatch is applied in its acceptance cycle (helpers cleared, independent from the next
+cycle); an exit in a mismatch cycle waits in EXIT and is applied in the next cycle when no
+sequence has started, or in the release cycle of the sequence that has; a pending exit waits
+while the mismatch input repeats and is applied in the first cycle without it.
 
 At the top level (test plan, *Rapid recovery and split-lock*; ``dv/top/tests_recovery.mk``, against
 the recovery model), at flow-offload:
@@ -667,8 +802,29 @@ entry (the pop) at each release.
 24.2 over 8 (one recovery whose main slot was granted an uncached access in the mismatch cycle
 takes the deferral's two cycles).
 
+Run again with the rules of *WFI during the replay*, the restart while the log replays, the
+outvoted main core and the split-lock exit in a mismatch cycle, twice (the second time also with
+the hold on a replay fault in ``RecSwWait``, the unit as committed), with the same results each
+time: every ``top_rec_*``,
+``top_upset_*``, ``top_sl_*``, ``top_hmr_modes*``, ``top_debug_held*`` and ``top_group*`` test
+(43, both presets) passed except ``top_sl_barrier_dma_bm``, a listed failure (*Known issues*:
+back to independent 221 cycles at board-mgmt); ``make perf_top_recovery`` gave the same figures
+as above (dual 24 worst and mean, triple 26 worst, mean 24.2). These tests do not aim at the
+new rules (*Known issues*, ``dl_recovery``); their runs show the behaviour they check unchanged.
+
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794
 flip-flops, worst setup slack +488.4 ps at 2.5 ns (input ``group_mode_i`` to ``group_release_o``,
 12 levels), worst register-to-register slack +699.0 ps (a check beat through a decoder into
 UNCORR_COUNT), no failing endpoint (*Implementation*, Results).
+
+``make synth-dl_recovery`` again with the rules of *WFI during the replay*, the restart while
+the log replays, the skipped retires, the outvoted main core and the hold on a replay fault in
+``RecSwWait`` (same recipe, the unit as committed): 153,715 cells, 20,004.1 um2, 16,800
+flip-flops, worst setup slack +396.0 ps (input ``group_mode_i`` to ``rtr_cancel_o``, 15 levels:
+the trigger of a triple whose majority stands, which now includes a restart while the log
+replays and the outvoted main core, into the deferral's cancel toward the router), worst
+register-to-register slack +662.5 ps (a check beat into UNCORR_COUNT), no failing endpoint;
+report ``build/syn/dl_recovery/report.txt`` of that run (an earlier run of this branch, without
+the hold on a replay fault in ``RecSwWait``, gave +437.9 ps on the same path). *Implementation*,
+Results, still gives the run before these rules.
