@@ -73,11 +73,14 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
   } else if (in.mode == Mode::kTriple && in.nomajority) {
     trigger = true;
     cause = kFaultTriple;
-  } else if (in.mode == Mode::kTriple && in.mismatch && !in.defer_triple) {
+  } else if (in.mode == Mode::kTriple && in.mismatch &&
+             (!in.defer_triple || (in.member_mismatch & 1u) != 0)) {
+    // DEFER_TRIPLE defers an outvoted helper only: an outvoted main core (member 0) triggers
     trigger = true;
     cause = kFaultTriple;
     standing = true;
-  } else if (in.mode == Mode::kTriple && in.resync && !in.replaying) {
+  } else if (in.mode == Mode::kTriple && in.resync && !in.replaying && state_ == State::kIdle) {
+    // RESYNC is ignored unless the triple is idle and not replaying (Registers, RESYNC)
     trigger = true;
     standing = true;
   } else if (in.lock) {
@@ -100,8 +103,11 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
           break;
         }
         ++restarts_;
-        // GROUP_CAUSE: the restart is the last sequence, started by the second mismatch's code
-        start_sequence(replay_alone ? kFaultReplay : kFaultRecoveryAgain, false, true);
+        // GROUP_CAUSE: the restart is the last sequence, started by the second mismatch's code;
+        // one outvoted member (no replay fault) leaves the majority standing: quiesced, it goes
+        // on replaying, and is held only after a clean check
+        start_sequence(replay_alone ? kFaultReplay : kFaultRecoveryAgain, false,
+                       !(standing && !in.replay_fault));
         break;
       }
       restarts_ = 0;
@@ -110,8 +116,9 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
     }
     case State::kDrain: {
       out.busy = true;
-      // an unheld triple: held from the cycle after a second member differs
-      if (!hold_ && in.nomajority) {
+      // an unheld triple: held from the cycle after a second member differs, or after a replay
+      // fault of the quiesced majority (it has left its logged stream)
+      if (!hold_ && (in.nomajority || in.replay_fault)) {
         hold_ = true;
         was_held_ = true;
       }

@@ -30,6 +30,12 @@
 // cycle of hold and clear once SP[g] was written and the group sleeps with nothing
 // outstanding, then SwReload until SP[g] is written 0); a lock aborts. Rapid recovery
 // document, "Sequence controller", "When the hold starts", "Outvoted member".
+// DEFER_TRIPLE defers an outvoted helper only: a main core (member 0) that differs from the
+// vote triggers whatever the policy. A restart while the log replays whose trigger is one
+// outvoted member (no replay fault, no second member) leaves the majority standing like a
+// first trigger: quiesced until a clean check, the software path on an uncorrectable word; a
+// replay fault (or a second member) during such a quiesced drain holds the group from the next
+// cycle. RESYNC acts only in Idle, outside a replay.
 #ifndef DL_MODEL_RECOVERY_CTRL_H
 #define DL_MODEL_RECOVERY_CTRL_H
 

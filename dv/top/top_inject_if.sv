@@ -17,6 +17,11 @@
 // 2: the store data of a store) in the first cycle where such an instruction is there.
 // Backup upset: bk_req[g] inverts the bits of bk_mask in word bk_word of backup set g (the
 // recovery unit's words, as its document names them); served by tb_top where the unit exists.
+// Recovery page view: the register request the recovery unit takes (valid, ready and the
+// request's offset, write flag, byte enables and data), read here from tb_top's cluster
+// instance by hierarchical name, so that a test knows the cycle in which its host write to the
+// page (RESYNC) takes effect: the cycle after the request is accepted. The same view of the
+// redundancy unit's page (hmr_reg_*), for the cycle in which a mode request takes effect.
 interface top_inject_if (
     input logic clk_core_i
 );
@@ -74,6 +79,34 @@ interface top_inject_if (
   logic                  [63:0]         bk_mask;
   longint                               bk_cycle;
   bit                                   bk_done;
+
+  // recovery page request (observed)
+  logic                                 rec_reg_valid;
+  logic                                 rec_reg_ready;
+  logic                  [11:0]         rec_reg_offset;
+  logic                                 rec_reg_we;
+  logic                  [3:0]          rec_reg_be;
+  logic                  [31:0]         rec_reg_wdata;
+  assign rec_reg_valid  = tb_top.u_dut.u_recovery.reg_req_valid_i;
+  assign rec_reg_ready  = tb_top.u_dut.u_recovery.reg_req_ready_o;
+  assign rec_reg_offset = 12'(tb_top.u_dut.u_recovery.reg_req_i.offset);
+  assign rec_reg_we     = tb_top.u_dut.u_recovery.reg_req_i.we;
+  assign rec_reg_be     = tb_top.u_dut.u_recovery.reg_req_i.be;
+  assign rec_reg_wdata  = tb_top.u_dut.u_recovery.reg_req_i.wdata;
+
+  // redundancy unit page request (observed)
+  logic                                 hmr_reg_valid;
+  logic                                 hmr_reg_ready;
+  logic                  [11:0]         hmr_reg_offset;
+  logic                                 hmr_reg_we;
+  logic                  [3:0]          hmr_reg_be;
+  logic                  [31:0]         hmr_reg_wdata;
+  assign hmr_reg_valid  = tb_top.u_dut.u_hmr.reg_req_valid_i;
+  assign hmr_reg_ready  = tb_top.u_dut.u_hmr.reg_req_ready_o;
+  assign hmr_reg_offset = 12'(tb_top.u_dut.u_hmr.reg_req_i.offset);
+  assign hmr_reg_we     = tb_top.u_dut.u_hmr.reg_req_i.we;
+  assign hmr_reg_be     = tb_top.u_dut.u_hmr.reg_req_i.be;
+  assign hmr_reg_wdata  = tb_top.u_dut.u_hmr.reg_req_i.wdata;
 
   initial begin
     force_req       = '0;

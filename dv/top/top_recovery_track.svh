@@ -27,6 +27,19 @@
 // minus the memory instructions of Spike's records before it (each sends exactly one, once).
 // The figure of a recovery: cycles from the mismatch to the resumed fetch, the main slot's first
 // fetch request of the restored PC's block after the release.
+// Replay compare (rapid recovery document, Replay): the entries at a release are the requests of
+// the last accesses the main slot forwarded uncancelled; every uncancelled replay grant is
+// compared with its entry (address, write flag, byte enables, write data, AMO), and a difference
+// is a replay fault that the model takes in the next cycle (the compare ends in a flop), as a
+// trigger while the log replays. Backup-word upsets made outside a sequence stay in the set
+// until an accepted report rewrites the word (writing, rapid recovery document: every PC and
+// machine-state word each cycle, a register word when the report writes its register); those
+// still there at a trigger are read by that sequence's check. A RESYNC write takes effect in
+// the cycle after the recovery page accepts it (resync_at, set by the test). The main slot
+// sleeping (sleep without wake) while entries remain to replay is a replay fault in the next
+// cycle too (rapid recovery document, WFI during the replay). A restart while the log replays
+// whose trigger is one outvoted member leaves the majority replaying (quiesced, the log not
+// restarted until the next release); nothing is deferred while the log replays.
 class top_recovery_track;
   localparam int unsigned ReplayEntries = 4;
   localparam int unsigned RestoreBeats = 16;
@@ -67,6 +80,26 @@ class top_recovery_track;
   int cur_beat;  // the model's restore beat in the last cycle, or -1
   // inputs of the next model step that the test sets
   bit resync_req;
+  longint resync_at;  // the cycle in which a RESYNC write takes effect, or -1
+  // the replay log's entries: requests of the forwarded, uncancelled accesses (newest last),
+  // the entries at the last release (oldest first), a replay fault for the next step
+  dl_pkg::dl_data_req_t fwd_hist[$];
+  dl_pkg::dl_data_req_t log_req[$];
+  bit replay_fault_next;
+  int unsigned replay_faults;
+  // backup-word upsets outside a sequence: word, bits inverted, cycle; still in the set
+  int unsigned pend_word[$];
+  int unsigned pend_bits[$];
+  longint pend_cycle[$];
+  int unsigned pend_rewritten;
+  int unsigned pend_checked;
+  // the report of the last cycle: accepted, and the registers it writes
+  bit prev_accept;
+  logic [1:0] prev_rf_we;
+  logic [1:0][4:0] prev_rf_waddr;
+  // the restore is checked for completeness only (a test that made the restored state differ
+  // from Spike's on purpose checks it itself from got_regs and got_pc)
+  bit restore_free;
   int upset_corr;
   int upset_uncorr;
   // results
@@ -108,9 +141,83 @@ class top_recovery_track;
     replay_rsp_next = 1'b0;
     cur_beat        = -1;
     resync_req      = 1'b0;
+    resync_at       = -1;
     upset_corr      = 0;
     upset_uncorr    = 0;
     model_release   = -1;
+    replay_fault_next = 1'b0;
+    replay_faults   = 0;
+    pend_rewritten  = 0;
+    pend_checked    = 0;
+    prev_accept     = 1'b0;
+    prev_rf_we      = '0;
+    prev_rf_waddr   = '0;
+    restore_free    = 1'b0;
+  endfunction
+
+  // Two data requests are the same access for the replay compare.
+  static function bit same_access(dl_pkg::dl_data_req_t a, dl_pkg::dl_data_req_t b);
+    return a.addr === b.addr && a.we === b.we && a.be === b.be && a.wdata === b.wdata &&
+           a.amo === b.amo;
+  endfunction
+
+  // A backup-word upset made by the test in cycle cyc (outside a sequence, or in one).
+  function void upset_word(int unsigned word, int unsigned bits, longint cyc);
+    pend_word.push_back(word);
+    pend_bits.push_back(bits);
+    pend_cycle.push_back(cyc);
+  endfunction
+
+  // The write of the last cycle's report at the end of cycle cyc: an accepted report rewrites
+  // the PC and machine-state words and the words of the registers it writes.
+  function void rewrite_pending(longint cyc);
+    int unsigned keep_w[$];
+    int unsigned keep_b[$];
+    longint      keep_c[$];
+    foreach (pend_word[i]) begin
+      bit gone;
+      gone = 1'b0;
+      if (prev_accept && pend_cycle[i] <= cyc) begin
+        if (pend_word[i] >= 31) gone = 1'b1;
+        for (int w = 0; w < 2; w++) begin
+          if (prev_rf_we[w] && prev_rf_waddr[w] != 5'd0 &&
+              pend_word[i] == 32'(prev_rf_waddr[w]) - 1) begin
+            gone = 1'b1;
+          end
+        end
+      end
+      if (gone) begin
+        pend_rewritten++;
+        $display("[cycle %0d] group %0d: upset backup word %0d rewritten by a report", cyc, group,
+                 pend_word[i]);
+      end else begin
+        keep_w.push_back(pend_word[i]);
+        keep_b.push_back(pend_bits[i]);
+        keep_c.push_back(pend_cycle[i]);
+      end
+    end
+    pend_word  = keep_w;
+    pend_bits  = keep_b;
+    pend_cycle = keep_c;
+  endfunction
+
+  // The upset words still in the set at a trigger: the sequence's check reads them.
+  function void pending_to_check(longint cyc);
+    int corr;
+    int uncorr;
+    corr   = 0;
+    uncorr = 0;
+    foreach (pend_word[i]) begin
+      if (pend_bits[i] > 1) uncorr++;
+      else corr++;
+      pend_checked++;
+      $display("[cycle %0d] group %0d: upset backup word %0d (%0d bits) for the check", cyc, group,
+               pend_word[i], pend_bits[i]);
+    end
+    if (corr != 0 || uncorr != 0) model.upset_words(group, corr, uncorr);
+    pend_word.delete();
+    pend_bits.delete();
+    pend_cycle.delete();
   endfunction
 
   // Spike's architectural registers before record idx of a program's trace (crt0 writes every
@@ -204,9 +311,12 @@ class top_recovery_track;
     in.mismatch     = mismatch;
     in.nomajority   = nomajority;
     in.member_mismatch = (mode == 2) ? member_flags : 3'b000;
-    in.replay_fault = 1'b0;
-    in.replaying    = replaying;
-    in.resync       = resync_req;
+    // a replay fault found in the last cycle's compare: a trigger while the log replays
+    in.replay_fault = replay_fault_next;
+    in.replaying    = replaying || replay_fault_next;
+    if (replay_fault_next) replay_faults++;
+    replay_fault_next = 1'b0;
+    in.resync       = resync_req || (resync_at == cyc);
     in.lock         = 1'b0;
     in.defer_triple = defer;
     in.sp_nonzero   = 1'b0;
@@ -219,10 +329,18 @@ class top_recovery_track;
       upset_corr   = 0;
       upset_uncorr = 0;
     end
+    rewrite_pending(cyc);
     model.step(group, in, out);
     cur_beat = out.restore_beat;
     st_after = model.group_state(group, 1'b0) & 7;
     started  = (out.state == 0 || out.state == 3) && st_after == 1;
+    // this cycle's report: accepted in idle without a trigger (a pair's check passed), and in
+    // the software wait and reload while the triple has a majority (rapid recovery document,
+    // Writing); written at the end of the next cycle
+    prev_accept = (out.state == 0 && st_after == 0 && !(mode == 1 && mismatch)) ||
+                  ((out.state == 4 || out.state == 5) && !nomajority);
+    prev_rf_we    = inj.slot_out[m0].backup.rf_we;
+    prev_rf_waddr = inj.slot_out[m0].backup.rf_waddr;
     foreach (out.events[i]) model_events.push_back(out.events[i]);
     // the main slot's data port, as the group sees it (slot side of the redundancy unit)
     grant = inj.slot_out[m0].data_req_valid === 1'b1 && inj.slot_in[m0].data_gnt === 1'b1;
@@ -261,16 +379,39 @@ class top_recovery_track;
                           group));
     end
     if (grant && replaying && !out.hold) begin
-      // a cancelled replay grant consumes no entry
+      // a cancelled replay grant consumes no entry and is not compared
       replay_rsp_next = 1'b1;
-      if (inj.slot_out[m0].data_cancel !== 1'b1) replayed++;
+      if (inj.slot_out[m0].data_cancel !== 1'b1) begin
+        if (replayed < log_req.size() &&
+            !same_access(inj.slot_out[m0].data_req, log_req[replayed])) begin
+          replay_fault_next = 1'b1;
+          $display("[cycle %0d] group %0d: replayed access %0d to %h differs from its entry (%h)",
+                   cyc, group, replayed, inj.slot_out[m0].data_req.addr,
+                   log_req[replayed].addr);
+        end
+        replayed++;
+      end
       if (replayed >= log_entries) replaying = 1'b0;
     end else if (grant) begin
       outstanding++;
+      if (inj.slot_out[m0].data_cancel !== 1'b1) begin
+        fwd_hist.push_back(inj.slot_out[m0].data_req);
+        if (fwd_hist.size() > 2 * ReplayEntries) void'(fwd_hist.pop_front());
+      end
+    end
+    // the main slot sleeps while entries remain to replay: a replay fault in the next cycle
+    if (replaying && !out.hold && inj.slot_out[m0].sleep === 1'b1 &&
+        inj.slot_out[m0].wake !== 1'b1) begin
+      if (!replay_fault_next) begin
+        $display("[cycle %0d] group %0d: the main slot sleeps with %0d of %0d entries replayed",
+                 cyc, group, replayed, log_entries);
+      end
+      replay_fault_next = 1'b1;
     end
     if (started) begin
-      replaying = 1'b0;
-      if (grant && !active) begin
+      // a sequence that holds the group at once ends the replay; a quiesced majority replays on
+      if (model.hold_now(group)) replaying = 1'b0;
+      if (grant && !active && !in.replaying) begin
         $display("[cycle %0d] group %0d: an access to %h (write %0b) granted in the trigger cycle",
                  cyc, group, inj.slot_out[m0].data_req.addr, inj.slot_out[m0].data_req.we);
         // a triple whose majority stands (not held from the next cycle): an access outside the
@@ -279,10 +420,14 @@ class top_recovery_track;
             !in_spm(inj.slot_out[m0].data_req.addr)) begin
           deferred = 1'b1;
           deferred_count++;
+          // the deferred access creates no log entry
+          if (fwd_hist.size() > 0) void'(fwd_hist.pop_back());
         end
       end
       start(cyc, m0, mmask, mon, acc_pending, mode == 2);
     end
+    // a trigger of a sequence (also a restart): its check reads the upset words still there
+    if (st_after == 1 && out.state != 1) pending_to_check(cyc);
     if (out.state == 6 && !held_forever) begin
       held_forever = 1'b1;
       $display("[cycle %0d] group %0d held by the recovery unit (model)", cyc, group);
@@ -478,7 +623,7 @@ class top_recovery_track;
     rpt.check(clears > 0, $sformatf("group %0d released without a clear", group));
     // a rollback point inside a routine outside Spike's trace (the scoreboard's skip range):
     // Spike has no state there; the restore is checked for completeness only
-    in_skip = pc_seen && got_pc >= skip_lo && got_pc < skip_hi;
+    in_skip = restore_free || (pc_seen && got_pc >= skip_lo && got_pc < skip_hi);
     if (in_skip) begin
       $display("group %0d: restored pc %h inside a routine outside Spike's trace", group, got_pc);
       want_pc = got_pc;
@@ -522,6 +667,10 @@ class top_recovery_track;
               "in the replay log"
               ));
     log_entries = (acc_left >= n_before) ? int'(acc_left - n_before) : 0;
+    log_req.delete();
+    for (int i = int'(fwd_hist.size()) - int'(log_entries); i < int'(fwd_hist.size()); i++) begin
+      if (i >= 0) log_req.push_back(fwd_hist[i]);
+    end
     replayed    = 0;
     replaying   = log_entries > 0;
     $display("group %0d: %0d entries in the replay log at the release", group, log_entries);
