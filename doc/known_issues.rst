@@ -350,27 +350,41 @@ Weaknesses
   trigger fires a few records ahead (the loop's PCs repeat), the second thousands of records
   later. No covergroup samples the debug module yet.
 * Top-level recovery tests (test bench, by design review): the replay log's content is inferred
-  (accesses the main slot forwarded minus Spike's memory instructions before the rollback
-  point), not read; between an upset and its rollback the members' commits are compared
-  tentatively (a differing commit must be undone by the rollback); the recovery unit's log
-  stamps are allowed up to 8 cycles after the model's event cycle. Not exercised: a replay
-  fault (a re-executed access that differs from its entry) and the replay watchdog, RESYNC,
-  POLICY.DEFER_TRIPLE = 1, the software re-synchronization of a triple to its end (no test
-  program has its handler), backup upsets of register words and
-  upsets of backup words outside a sequence (the tests upset PC and machine-state words of the
-  frozen set during the drain), lock sequences, the split of a held group after an
-  uncorrectable word, an abort of a split-lock entry. The hold of an outvoted triple member
-  alone is checked at the core's hold input and its fetch and data response valids (the
-  fan-out check leaves those two valids out for that core), not at its clock gate; the
-  quiesce of the majority by the absence of grants to the main slot, not by the withdraw; a
-  deferred access (outside the scratchpad, granted in a quiesced triple's trigger cycle) by
-  its answer reaching the group only while held or in the software wait (one such access in
-  rec_latency_triple); a member held past a release (DEFER_TRIPLE = 1) is not exercised. In
-  ``rec_triple_backup2_bm`` the upset member is always a helper, so that the main core's
-  monitor follows the majority's program while the member stays held. The split-lock test
-  compares no commit trace with Spike (its checks are the programs' own and the measurement
-  points); in its barrier case the cores' flag words are unknown to the host scoreboard's model
-  once the cores start (forgotten after the host zeroes them).
+  (the count: accesses the main slot forwarded minus Spike's memory instructions before the
+  rollback point; the entries: the requests of the last forwarded, uncancelled accesses), not
+  read; between an upset and its rollback the members' commits are compared tentatively (a
+  differing commit must be undone by the rollback); the recovery unit's log stamps are allowed
+  up to 8 cycles after the model's event cycle. The tests learn the cycle in which a host write
+  to the recovery or redundancy page takes effect from the unit's register request, read by
+  hierarchical name (``top_inject_if``). Exercised since the first recovery tests: a replay
+  fault (``rec_replay_fault``, ``_bm``: one address bit of the first re-executed access in every
+  member; write data, byte enables and AMO differences are not made), RESYNC of an idle triple
+  and of one with a deferred outvote (``rec_resync``, ``rec_defer``), POLICY.DEFER_TRIPLE = 1
+  with a helper held alone for 150 .. 400 cycles (``rec_defer``; the first outvoted member is
+  always a helper, so that the main core's monitor gives the rollback point), single-bit upsets
+  of register words in the frozen set (``rec_backup_rf``) and upsets of words outside a
+  sequence (``rec_backup_idle``: words of registers chosen from top_rec_work.S's loop, which
+  the tracker follows through the reports' writes), the split of a pair held after an
+  uncorrectable word (``rec_held_split``; a held triple is not split). Still not exercised: the
+  replay watchdog (the tracker does not model it: a stream that leaves its logged accesses
+  without sleeping and without a differing access, which only an error no check sees can
+  make, is not produced), the software re-synchronization of a triple to its end (no test
+  program has its handler), lock sequences against the recovery model (the split-lock tests
+  run them, but the tracker does not follow them), an abort of a split-lock entry (EN = 0 in
+  ENTRY, or an uncorrectable word found by the lock's check), double-bit upsets of register
+  words, a triple with two differing members and an uncorrectable word. The hold of an
+  outvoted triple member alone is checked at the core's hold input and its fetch and data
+  response valids (the fan-out check leaves those two valids out for that core), not at its
+  clock gate; the quiesce of the majority by the absence of grants to the main slot, not by the
+  withdraw; a deferred access (outside the scratchpad, granted in a quiesced triple's trigger
+  cycle) by its answer reaching the group only while held or in the software wait (one such
+  access in rec_latency_triple). In ``rec_triple_backup2_bm`` the upset member is always a
+  helper, so that the main core's monitor follows the majority's program while the member
+  stays held. The split-lock tests compare no commit trace with Spike (their checks are the
+  programs' own and the measurement points); in the barrier case the cores' flag words are
+  unknown to the host scoreboard's model once the cores start (forgotten after the host
+  zeroes them). The recovery model takes a replay fault of the last logged access (whose
+  replay has ended by the fault's cycle) as a trigger while the log replays, a restart.
 * Recovery model decisions where the rapid recovery document leaves room (to be confirmed in the
   document): GROUP_CAUSE after a restart holds the second mismatch's code
   (``FaultRecoveryAgain``); GROUP_STATE's restart count stays at 3 when the fourth second

@@ -438,6 +438,63 @@ the DMA writes its stack                               every core but 0 parked a
                                                        checked); every completion OK with its
                                                        tag in order, every buffer's data, the
                                                        entry and back figures
+Replay fault: a re-executed access differs from its    rec_replay_fault (pair),
+log entry (rapid recovery document, Replay)            rec_replay_fault_bm (triple): the
+                                                       upset in the cycle after an uncancelled
+                                                       grant, so the log holds entries; at
+                                                       the release one address bit of the
+                                                       first re-executed access inverted in
+                                                       every member's EX/MEM register; the
+                                                       tracker compares each replay grant
+                                                       with the entry it inferred (the
+                                                       requests the slot forwarded): a
+                                                       difference is a trigger while
+                                                       replaying (FaultReplay, held at once,
+                                                       restart) against the model every
+                                                       cycle; then the log replays from its
+                                                       head again; Spike, memory image,
+                                                       accesses sent once, the fault log
+RESYNC of an idle triple                               rec_resync, rec_resync_bm: the host's
+                                                       write takes effect in the cycle after
+                                                       the recovery page accepts it; a
+                                                       sequence like an outvote (majority
+                                                       quiesced, then held), GROUP_CAUSE 0, no
+                                                       fault event, rollback and replay
+                                                       against Spike
+POLICY.DEFER_TRIPLE = 1                                rec_defer, rec_defer_bm: an outvoted
+                                                       helper held alone (no commit, no
+                                                       response) while the majority runs on
+                                                       150 .. 400 cycles without a sequence,
+                                                       OUTVOTED and the recovery page read
+                                                       then; alternately a second differing
+                                                       member (held at once) or RESYNC (the
+                                                       majority quiesced) re-synchronizes
+                                                       every member
+Backup register words upset in the frozen set          rec_backup_rf (pair), rec_backup_rf_bm
+                                                       (triple): one data bit of a word x1 ..
+                                                       x31 inverted in the cycle after the
+                                                       trigger, before its check beat:
+                                                       corrected and counted, the restored
+                                                       register equal to Spike's
+Backup words upset outside a sequence                  rec_backup_idle (triple),
+                                                       rec_backup_idle_bm (pair): a register
+                                                       word the loop does not write (kept
+                                                       until the next check: corrected,
+                                                       counted), two bits of a PC or
+                                                       machine-state word or one bit of a
+                                                       register the loop writes (rewritten by
+                                                       the next accepted report: the next
+                                                       check finds nothing), the tracker
+                                                       following each word's rewrites
+Split of a group held after an uncorrectable word      rec_held_split, rec_held_split_bm:
+                                                       pair 0 held (RecHeld), the host's
+                                                       EN = 0: one clear cycle of both
+                                                       members, with the hold, in the cycle
+                                                       after the accepted write; the
+                                                       controller idle with an empty log;
+                                                       each member's first fetch at its own
+                                                       boot address and its own program to
+                                                       its end against Spike
 =====================================================  ========================================
 
 Common cells

@@ -158,3 +158,43 @@ perf_top_mode_switch: FORCE
 # One pair recovering beside independent cores, which must still match Spike.
 $(eval $(call top_test,rec_pair_indep,0,+test=recovery +seed=191 +rec_kind=pair \
   +rec_groups=2 +rec_targets=$(REC_MIX) +rec_upsets=5,rec_work))
+
+# A replay fault: at the release of a recovery whose log holds entries, the first re-executed
+# access of every member gets one address bit inverted (the members agree, the log's compare
+# differs): FaultReplay, the sequence again, the log replayed from its head.
+$(eval $(call top_test,rec_replay_fault,0,+test=rec_replay +seed=201 +rec_kind=pair \
+  +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_replay_fault_bm,1,+test=rec_replay +seed=202 +rec_kind=triple \
+  +rec_upsets=3,rec_work))
+
+# RESYNC of idle triples (a sequence like an outvote, cause 0), and POLICY.DEFER_TRIPLE = 1 (an
+# outvoted member held alone while the triple runs on, then a second differing member or RESYNC).
+$(eval $(call top_test,rec_resync,0,+test=rec_resync +seed=211 +rec_kind=triple \
+  +rec_upsets=4,rec_work))
+$(eval $(call top_test,rec_resync_bm,1,+test=rec_resync +seed=212 +rec_kind=triple \
+  +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_defer,0,+test=rec_resync +seed=213 +rec_kind=triple +rec_defer=1 \
+  +rec_upsets=4,rec_work))
+$(eval $(call top_test,rec_defer_bm,1,+test=rec_resync +seed=214 +rec_kind=triple \
+  +rec_defer=1 +rec_upsets=3,rec_work))
+
+# Backup words: register words of the frozen set (corrected in place, restored as Spike has
+# them), and words upset outside a sequence (kept until a report rewrites them, else read by the
+# next check).
+$(eval $(call top_test,rec_backup_rf,0,+test=rec_backup_words +seed=221 +rec_kind=pair \
+  +rec_bk=rf +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_backup_rf_bm,1,+test=rec_backup_words +seed=222 +rec_kind=triple \
+  +rec_bk=rf +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_backup_idle,0,+test=rec_backup_words +seed=223 +rec_kind=triple \
+  +rec_bk=idle +rec_upsets=4,rec_work))
+$(eval $(call top_test,rec_backup_idle_bm,1,+test=rec_backup_words +seed=224 +rec_kind=pair \
+  +rec_bk=idle +rec_upsets=4,rec_work))
+
+# The split of a pair held after an uncorrectable backup word: one clear cycle of both members
+# in the cycle after the accepted write, each then running its own program from its boot
+# address (compared with Spike from its start).
+$(eval $(call top_test,rec_held_split,0,+test=rec_held_split +seed=231 +rec_kind=pair \
+  +rec_groups=1,rec_work))
+$(eval $(call top_test,rec_held_split_bm,1,+test=rec_held_split +seed=232 \
+  +rec_kind=pair,rec_work))
+

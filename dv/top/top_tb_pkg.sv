@@ -74,6 +74,10 @@ package top_tb_pkg;
   `include "top_test_recovery.svh"
   `include "top_test_rec_fetch_diverge.svh"
   `include "top_test_rec_wq_pop.svh"
+  `include "top_test_rec_replay.svh"
+  `include "top_test_rec_resync.svh"
+  `include "top_test_rec_backup_words.svh"
+  `include "top_test_rec_held_split.svh"
   `include "top_test_split_lock.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
@@ -301,6 +305,26 @@ package top_tb_pkg;
       end
       "rec_fetch_diverge": begin
         top_test_rec_fetch_diverge t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_replay": begin
+        top_test_rec_replay t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_resync": begin
+        top_test_rec_resync t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_backup_words": begin
+        top_test_rec_backup_words t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_held_split": begin
+        top_test_rec_held_split t;
         t = new(tc);
         test = t;
       end
