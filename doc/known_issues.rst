@@ -133,6 +133,34 @@ top_sl_barrier_dma_bm           Targets missed at board-mgmt only, which the tes
                                 routines at other line offsets) measures 298 and 185. The fix
                                 of the way back belongs to the L1 (parked demands served
                                 before a stalled lookup when an MSHR frees).
+top_rec_wfi_replay,             Waits for the recovery unit's implementation of the rapid
+top_rec_wfi_replay_bm           recovery document's *WFI during the replay* (the main slot's
+                                sleep while entries remain to replay is a replay fault in the
+                                next cycle; the interrupt masks stay on for the whole replay),
+                                which the test and the recovery model follow. The unit as built
+                                lets the sleeping main slot's interrupts through and raises the
+                                replay fault only from its 1,024-cycle watchdog, so the
+                                members' hold differs from the model's from the cycle after the
+                                first sleep. To be run again once the unit has the rule.
+top_rec_sw_restart,             Waits for the recovery unit's implementation of the rapid
+top_rec_sw_restart_bm           recovery document's rule that a restart while the log replays
+                                whose trigger is one outvoted member leaves the majority
+                                standing (quiesced, replaying on, the software path on an
+                                uncorrectable word), which the test and the recovery model
+                                follow. The unit as built holds every member from the cycle
+                                after such a restart's trigger (the model: only the outvoted
+                                member), and an uncorrectable word then holds the triple
+                                (RecHeld) instead of the software wait. To be run again once the
+                                unit has the rule.
+top_rec_defer_exit_main,        Waits for the recovery unit's implementation of the rapid
+top_rec_defer_exit_main_bm      recovery document's rule that an outvoted main core is
+                                re-synchronized at once whatever POLICY.DEFER_TRIPLE (*Outvoted
+                                member*), which the test follows. The unit as built holds the
+                                outvoted main core alone (no sequence within 40 cycles of the
+                                upset), and the split-lock exit then continues it from its held
+                                state: the core's data-port assertion (a response with nothing
+                                outstanding) stops the run. To be run again once the unit has
+                                the rule.
 ==============================  ===============================================================
 
 Targets missed or not yet measured

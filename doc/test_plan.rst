@@ -495,6 +495,31 @@ Split of a group held after an uncorrectable word      rec_held_split, rec_held_
                                                        each member's first fetch at its own
                                                        boot address and its own program to
                                                        its end against Spike
+WFI in the re-executed stream before its last logged   rec_wfi_replay, rec_wfi_replay_bm
+access (a replay fault from the main slot's sleep)     (*Known issues*: the recovery unit's
+                                                       change): the frozen PC word upset
+                                                       after its check beat, so the restored
+                                                       PC lands on a WFI sled with no
+                                                       interrupt pending; a replay fault in
+                                                       the cycle after each sleep, restarts,
+                                                       held after the third
+Uncorrectable backup word after a restart while the    rec_sw_restart, rec_sw_restart_bm
+log replays, one member outvoted (the software path)   (*Known issues*): a second outvote in
+                                                       the cycle after the release, the
+                                                       majority quiesced and replaying, two
+                                                       bits of a machine-state word of the
+                                                       frozen set: RecSwWait, the member held
+                                                       alone, the majority's program to its
+                                                       end against Spike
+Split-lock exit of a triple under DEFER_TRIPLE = 1     rec_defer_exit, rec_defer_exit_bm (a
+with an outvoted member                                helper outvoted in the section, held
+                                                       alone until the exit, reloads its own
+                                                       frame); rec_defer_exit_main,
+                                                       rec_defer_exit_main_bm (the main core
+                                                       outvoted: re-synchronized at once,
+                                                       never held alone; *Known issues*);
+                                                       every thread's kept registers and the
+                                                       section's result
 =====================================================  ========================================
 
 Common cells

@@ -198,3 +198,29 @@ $(eval $(call top_test,rec_held_split,0,+test=rec_held_split +seed=231 +rec_kind
 $(eval $(call top_test,rec_held_split_bm,1,+test=rec_held_split +seed=232 \
   +rec_kind=pair,rec_work))
 
+# Behaviours of the rapid recovery document's later revision, which the recovery unit's RTL
+# does not have yet (doc/known_issues.rst, one row each): a WFI in the re-executed stream before
+# its last logged access (a replay fault from the sleep; top_rec_wfi.S: the workload and a WFI
+# sled where a restored PC with bit 12 inverted lands), an uncorrectable backup word after a
+# restart while the log replays with the majority standing (the software path), a split-lock
+# exit of a triple under DEFER_TRIPLE = 1 with an outvoted member (a helper: cleared at the
+# exit; the main core: re-synchronized at once).
+$(foreach p,0 1,$(call top_prog_set,rec_wfi,$p,$(call top_all,top_rec_wfi.S,$p)))
+$(eval $(call top_test,rec_wfi_replay,0,+test=rec_wfi_replay +seed=241 +rec_kind=pair \
+  +rec_groups=1,rec_wfi))
+$(eval $(call top_test,rec_wfi_replay_bm,1,+test=rec_wfi_replay +seed=242 \
+  +rec_kind=pair,rec_wfi))
+$(eval $(call top_test,rec_sw_restart,0,+test=rec_sw_restart +seed=243 +rec_kind=triple \
+  +rec_upsets=2,rec_work))
+$(eval $(call top_test,rec_sw_restart_bm,1,+test=rec_sw_restart +seed=244 +rec_kind=triple \
+  +rec_upsets=1,rec_work))
+$(eval $(call top_test,rec_defer_exit,0,+test=rec_defer_exit +no_spike +seed=245 \
+  +sl_kind=triple +rec_outvote=1,sl_triple))
+$(eval $(call top_test,rec_defer_exit_bm,1,+test=rec_defer_exit +no_spike +seed=246 \
+  +sl_kind=triple +rec_outvote=2,sl_triple))
+$(eval $(call top_test,rec_defer_exit_main,0,+test=rec_defer_exit +no_spike +seed=247 \
+  +sl_kind=triple +rec_outvote=0,sl_triple))
+$(eval $(call top_test,rec_defer_exit_main_bm,1,+test=rec_defer_exit +no_spike +seed=248 \
+  +sl_kind=triple +rec_outvote=0,sl_triple))
+XFAIL += top_rec_wfi_replay top_rec_wfi_replay_bm top_rec_sw_restart top_rec_sw_restart_bm \
+         top_rec_defer_exit_main top_rec_defer_exit_main_bm

@@ -78,7 +78,10 @@ package top_tb_pkg;
   `include "top_test_rec_resync.svh"
   `include "top_test_rec_backup_words.svh"
   `include "top_test_rec_held_split.svh"
+  `include "top_test_rec_wfi_replay.svh"
+  `include "top_test_rec_sw_restart.svh"
   `include "top_test_split_lock.svh"
+  `include "top_test_rec_defer_exit.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -325,6 +328,21 @@ package top_tb_pkg;
       end
       "rec_held_split": begin
         top_test_rec_held_split t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_wfi_replay": begin
+        top_test_rec_wfi_replay t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_sw_restart": begin
+        top_test_rec_sw_restart t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_defer_exit": begin
+        top_test_rec_defer_exit t;
         t = new(tc);
         test = t;
       end
