@@ -194,8 +194,10 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
     case State::kSwWait:
       out.busy = true;
       out.sw_irq = true;
-      if (in.nomajority) {
-        out.events.push_back(kFaultRecoveryAgain);
+      // two differing members, or a replay fault of the majority still replaying after a
+      // restart (FaultReplay, logged above): held from the next cycle
+      if (in.nomajority || in.replay_fault) {
+        if (in.nomajority) out.events.push_back(kFaultRecoveryAgain);
         state_ = State::kHeld;
         break;
       }

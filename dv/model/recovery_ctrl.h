@@ -35,7 +35,7 @@
 // outvoted member (no replay fault, no second member) leaves the majority standing like a
 // first trigger: quiesced until a clean check, the software path on an uncorrectable word; a
 // replay fault (or a second member) during such a quiesced drain holds the group from the next
-// cycle. RESYNC acts only in Idle, outside a replay.
+// cycle. RESYNC acts only in Idle, outside a replay. A replay fault in SwWait holds the group.
 #ifndef DL_MODEL_RECOVERY_CTRL_H
 #define DL_MODEL_RECOVERY_CTRL_H
 
