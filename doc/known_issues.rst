@@ -413,6 +413,9 @@ Weaknesses
   unknown to the host scoreboard's model once the cores start (forgotten after the host
   zeroes them). The recovery model takes a replay fault of the last logged access (whose
   replay has ended by the fault's cycle) as a trigger while the log replays, a restart.
+  ``rec_wfi_replay`` leaves GROUP_STATE.REPLAYING out of its check of the held pair: the
+  rapid recovery document does not say whether a group held with entries left to replay still
+  reads it.
 * Recovery model decisions where the rapid recovery document leaves room (to be confirmed in the
   document): GROUP_CAUSE after a restart holds the second mismatch's code
   (``FaultRecoveryAgain``); GROUP_STATE's restart count stays at 3 when the fourth second

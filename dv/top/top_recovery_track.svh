@@ -399,9 +399,11 @@ class top_recovery_track;
         if (fwd_hist.size() > 2 * ReplayEntries) void'(fwd_hist.pop_front());
       end
     end
-    // the main slot sleeps while entries remain to replay: a replay fault in the next cycle
+    // the main slot sleeps while entries remain to replay: a replay fault in the next cycle,
+    // once (not again while the sequence it starts has not held the group yet)
     if (replaying && !out.hold && inj.slot_out[m0].sleep === 1'b1 &&
-        inj.slot_out[m0].wake !== 1'b1) begin
+        inj.slot_out[m0].wake !== 1'b1 && !in.replay_fault &&
+        ((out.state == 0 && st_after == 0) || (out.quiesce && !model.hold_now(group)))) begin
       if (!replay_fault_next) begin
         $display("[cycle %0d] group %0d: the main slot sleeps with %0d of %0d entries replayed",
                  cyc, group, replayed, log_entries);

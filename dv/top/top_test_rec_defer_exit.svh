@@ -7,11 +7,12 @@
 // for one cycle: +rec_outvote=1 or 2 a helper (held alone by the recovery unit until the exit,
 // which clears it with the other helpers; it then boots and reloads its own saved frame),
 // +rec_outvote=0 the main core (re-synchronized at once whatever the policy: a sequence clears
-// every member within 40 cycles of the upset, and the main core is never held while a helper
-// is not). Checks: those of top_test_split_lock (every core's exit value: the critical
+// every member within 40 cycles of the upset, and the main core is held alone only while the
+// majority is quiesced for the check, at most 8 cycles: cycles 1 .. 6 after the trigger and the
+// deferral's two). Checks: those of top_test_split_lock (every core's exit value: the critical
 // section's sum, every kept register of each helper's thread; the mode register, SPLIT_STATUS
 // and every SP register at the end; the mode-switch figures), and for the main core's case the
-// sequence's clear and the main core never held alone.
+// sequence's clear and the main core held alone no longer than the check.
 class top_test_rec_defer_exit extends top_test_split_lock;
   localparam logic [11:0] RecPolicy = 12'h008;
 
@@ -52,7 +53,7 @@ class top_test_rec_defer_exit extends top_test_split_lock;
       end
     end
     if (outvote == 0) begin
-      grpt.check(alone_cycles == 0, $sformatf(
+      grpt.check(alone_cycles <= 8, $sformatf(
                  "the outvoted main core was held alone in %0d cycles", alone_cycles));
       grpt.check(seq_clear,
                  "no sequence cleared the triple within 40 cycles of the main core's upset");

@@ -70,6 +70,35 @@ class top_test_rec_wfi_replay extends top_test_recovery;
     end
   endfunction
 
+  // The recovery page of pair 0 held after the restarts, against the model: GROUP_STATE's STATE
+  // and RESTARTS (REPLAYING is left out: the document does not say whether a group held with
+  // entries left to replay still reads it), GROUP_CAUSE, the counts and STATUS.
+  task check_held_regs();
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    logic [31:0] want;
+    logic [ 1:0] st;
+    env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h010), value, resp);
+    want = rmodel.group_state(0, 1'b0);
+    grpt.check(resp === 2'b00 && (value & 32'h0001_3007) === (want & 32'h0001_3007), $sformatf(
+               "GROUP_STATE[0] %h, the model's %h (fields 16, 13:12, 2:0)", value, want));
+    env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h020), value, resp);
+    want = rmodel.group_cause(0);
+    grpt.check(resp === 2'b00 && value === want, $sformatf("GROUP_CAUSE[0] %h, the model's %h",
+                                                         value, want));
+    env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h030), value, resp);
+    grpt.check(resp === 2'b00 && value === rmodel.corr_count(0), $sformatf(
+               "CORR_COUNT[0] %h, the model's %h", value, rmodel.corr_count(0)));
+    env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h040), value, resp);
+    grpt.check(resp === 2'b00 && value === rmodel.uncorr_count(0), $sformatf(
+               "UNCORR_COUNT[0] %h, the model's %h", value, rmodel.uncorr_count(0)));
+    env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h054), value, resp);
+    st = rmodel.status(0);
+    grpt.check(resp === 2'b00 && value[0] === st[0] && value[8] === st[1], $sformatf(
+               "recovery STATUS %h, the model's DONE %b UNCORR %b for group 0", value, st[0],
+               st[1]));
+  endtask
+
   virtual task body();
     int unsigned s;
     int unsigned waited;
@@ -167,7 +196,7 @@ class top_test_rec_wfi_replay extends top_test_recovery;
     hold_group(0);
     wait_ends();
     end_run();
-    check_recovery_regs();
+    check_held_regs();
     check_log(events);
     clear_faults();
     finish();
