@@ -206,3 +206,69 @@ $(eval $(call top_test,rec_software_defer_bm,1,+test=rec_software +seed=204 +rec
 # The outvoted member is held alone again right after the software reload's clear
 # (doc/known_issues.rst, Failing tests); a rollback after the reload's end brings it back.
 XFAIL += top_rec_software top_rec_software_bm top_rec_software_defer top_rec_software_defer_bm
+
+# A replay fault: at the release of a recovery whose log holds entries, the first re-executed
+# access of every member gets one address bit inverted (the members agree, the log's compare
+# differs): FaultReplay, the sequence again, the log replayed from its head.
+$(eval $(call top_test,rec_replay_fault,0,+test=rec_replay +seed=201 +rec_kind=pair \
+  +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_replay_fault_bm,1,+test=rec_replay +seed=202 +rec_kind=triple \
+  +rec_upsets=3,rec_work))
+
+# RESYNC of idle triples (a sequence like an outvote, cause 0), and POLICY.DEFER_TRIPLE = 1 (an
+# outvoted member held alone while the triple runs on, then a second differing member or RESYNC).
+$(eval $(call top_test,rec_resync,0,+test=rec_resync +seed=211 +rec_kind=triple \
+  +rec_upsets=4,rec_work))
+$(eval $(call top_test,rec_resync_bm,1,+test=rec_resync +seed=212 +rec_kind=triple \
+  +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_defer,0,+test=rec_resync +seed=213 +rec_kind=triple +rec_defer=1 \
+  +rec_upsets=4,rec_work))
+$(eval $(call top_test,rec_defer_bm,1,+test=rec_resync +seed=214 +rec_kind=triple \
+  +rec_defer=1 +rec_upsets=3,rec_work))
+
+# Backup words: register words of the frozen set (corrected in place, restored as Spike has
+# them), and words upset outside a sequence (kept until a report rewrites them, else read by the
+# next check).
+$(eval $(call top_test,rec_backup_rf,0,+test=rec_backup_words +seed=221 +rec_kind=pair \
+  +rec_bk=rf +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_backup_rf_bm,1,+test=rec_backup_words +seed=222 +rec_kind=triple \
+  +rec_bk=rf +rec_upsets=3,rec_work))
+$(eval $(call top_test,rec_backup_idle,0,+test=rec_backup_words +seed=223 +rec_kind=triple \
+  +rec_bk=idle +rec_upsets=4,rec_work))
+$(eval $(call top_test,rec_backup_idle_bm,1,+test=rec_backup_words +seed=224 +rec_kind=pair \
+  +rec_bk=idle +rec_upsets=4,rec_work))
+
+# The split of a pair held after an uncorrectable backup word: one clear cycle of both members
+# in the cycle after the accepted write, each then running its own program from its boot
+# address (compared with Spike from its start).
+$(eval $(call top_test,rec_held_split,0,+test=rec_held_split +seed=231 +rec_kind=pair \
+  +rec_groups=1,rec_work))
+$(eval $(call top_test,rec_held_split_bm,1,+test=rec_held_split +seed=232 \
+  +rec_kind=pair,rec_work))
+
+# Behaviours of the rapid recovery document's later revision, which the recovery unit's RTL
+# does not have yet (doc/known_issues.rst, one row each): a WFI in the re-executed stream before
+# its last logged access (a replay fault from the sleep; top_rec_wfi.S: the workload and a WFI
+# sled where a restored PC with bit 12 inverted lands), an uncorrectable backup word after a
+# restart while the log replays with the majority standing (the software path), a split-lock
+# exit of a triple under DEFER_TRIPLE = 1 with an outvoted member (a helper: cleared at the
+# exit; the main core: re-synchronized at once).
+$(foreach p,0 1,$(call top_prog_set,rec_wfi,$p,$(call top_all,top_rec_wfi.S,$p)))
+$(eval $(call top_test,rec_wfi_replay,0,+test=rec_wfi_replay +seed=241 +rec_kind=pair \
+  +rec_groups=1,rec_wfi))
+$(eval $(call top_test,rec_wfi_replay_bm,1,+test=rec_wfi_replay +seed=242 \
+  +rec_kind=pair,rec_wfi))
+$(eval $(call top_test,rec_sw_restart,0,+test=rec_sw_restart +seed=243 +rec_kind=triple \
+  +rec_upsets=2,rec_work))
+$(eval $(call top_test,rec_sw_restart_bm,1,+test=rec_sw_restart +seed=244 +rec_kind=triple \
+  +rec_upsets=1,rec_work))
+$(eval $(call top_test,rec_defer_exit,0,+test=rec_defer_exit +no_spike +seed=245 \
+  +sl_kind=triple +rec_outvote=1,sl_triple))
+$(eval $(call top_test,rec_defer_exit_bm,1,+test=rec_defer_exit +no_spike +seed=246 \
+  +sl_kind=triple +rec_outvote=2,sl_triple))
+$(eval $(call top_test,rec_defer_exit_main,0,+test=rec_defer_exit +no_spike +seed=247 \
+  +sl_kind=triple +rec_outvote=0,sl_triple))
+$(eval $(call top_test,rec_defer_exit_main_bm,1,+test=rec_defer_exit +no_spike +seed=248 \
+  +sl_kind=triple +rec_outvote=0,sl_triple))
+XFAIL += top_rec_wfi_replay top_rec_wfi_replay_bm top_rec_sw_restart top_rec_sw_restart_bm \
+         top_rec_defer_exit_main top_rec_defer_exit_main_bm

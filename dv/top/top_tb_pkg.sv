@@ -74,8 +74,15 @@ package top_tb_pkg;
   `include "top_test_recovery.svh"
   `include "top_test_rec_fetch_diverge.svh"
   `include "top_test_rec_wq_pop.svh"
+  `include "top_test_rec_replay.svh"
+  `include "top_test_rec_resync.svh"
+  `include "top_test_rec_backup_words.svh"
+  `include "top_test_rec_held_split.svh"
+  `include "top_test_rec_wfi_replay.svh"
+  `include "top_test_rec_sw_restart.svh"
   `include "top_test_split_lock.svh"
   `include "top_test_rec_software.svh"
+  `include "top_test_rec_defer_exit.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -307,6 +314,41 @@ package top_tb_pkg;
       end
       "rec_software": begin
         top_test_rec_software t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_replay": begin
+        top_test_rec_replay t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_resync": begin
+        top_test_rec_resync t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_backup_words": begin
+        top_test_rec_backup_words t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_held_split": begin
+        top_test_rec_held_split t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_wfi_replay": begin
+        top_test_rec_wfi_replay t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_sw_restart": begin
+        top_test_rec_sw_restart t;
+        t = new(tc);
+        test = t;
+      end
+      "rec_defer_exit": begin
+        top_test_rec_defer_exit t;
         t = new(tc);
         test = t;
       end
