@@ -33,27 +33,20 @@ lists).
 ==================  ===========================================================================
 unit                what is not done or is limited
 ==================  ===========================================================================
-``dl_recovery``     Built: backup sets with in-place SECDED correction and their counts,
-                    replay logs on the main slots' data ports, the sequence controller
-                    (hold, drain with withdraw, check, clear, restore, release, replay,
-                    restarts, lock sequences, software recovery of a triple, held groups),
-                    the register page and the host interrupt; wired into the cluster. Its
-                    directed test covers the sequences listed in *Rapid recovery unit*, What
-                    was run; the top-level recovery tests (test plan, *Rapid recovery and
-                    split-lock*) pass. Not exercised at the top level yet (the unit benches
-                    ``recovery_directed`` and ``recovery_exit`` run each, *Rapid recovery
-                    unit*, What was run): a main slot that sleeps while its log replays (a
-                    replay fault, *Replay*, WFI during the replay), a restart while the log
-                    replays by one outvoted member (quiesced majority; software path on an
-                    uncorrectable word), DEFER_TRIPLE with an outvoted main core and with a
-                    helper held alone until the group splits, an exit request in a mismatch
-                    cycle, the re-issue of a deferred access on the software path. The
-                    top-level bench's recovery controller model (``dv/model/recovery_ctrl.cc``
-                    with its tracker) still has the earlier rules for these cases: a restart
-                    while replaying held at once, DEFER_TRIPLE deferring an outvoted main
-                    core too, and no replay fault at all (so none from a sleep while
-                    replaying, none in ``RecSwWait``); it must follow the document before
-                    top-level tests of them can pass.
+``dl_recovery``     Built: backup sets with in-place SECDED correction and their counts, replay
+                    logs on the main slots' data ports, the sequence controller (hold, drain
+                    with withdraw, check, clear, restore, release, replay, restarts, lock
+                    sequences, software recovery of a triple, held groups), the register page
+                    and the host interrupt; wired into the cluster. Its directed tests cover
+                    the sequences listed in *Rapid recovery unit*, What was run; the top-level
+                    recovery tests (test plan, *Rapid recovery and split-lock*) pass, those of
+                    a sleep while the log replays, a restart while the log replays by one
+                    outvoted member, RESYNC, DEFER_TRIPLE and the split-lock exit of a triple
+                    with an outvoted helper or main core included, except: the software
+                    re-synchronization of a triple run to its end (``top_rec_software*``, which
+                    also re-issue a deferred access on the software path) fails (*Failing
+                    tests*). Not exercised at the top level: an exit request in a mismatch
+                    cycle (the unit bench ``recovery_exit`` runs it), the replay watchdog.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
                     ``dl_wq``, the DMA events, the helper interrupts and group events of
@@ -71,8 +64,8 @@ unit                what is not done or is limited
                     level by ``top_wq*`` against the work-queue model, which predicts every
                     pop (*Test plan*, Work queues), all passing at both presets; the rate of
                     one pop per cycle is not shown at the top level (*Targets missed or not
-                    yet measured*); the driver in ``sw/`` has no work-queue routines (the
-                    register header has the map).
+                    yet measured*); the driver's work-queue routines (``sw/``) have run
+                    against its register model only (*Weaknesses*, Software).
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
                     both presets, all passing) and at the top level (``top_dma``,
@@ -105,6 +98,26 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
+top_sl_barrier_dma_bm           Way back at board-mgmt 215 cycles against the target of 200
+                                (entry 391 against 450, met), ``make
+                                test_top_sl_barrier_dma_bm`` on the merged tree of this
+                                landing; the requirements measure the targets at flow-offload,
+                                where this case passes. Second attempt: the L1's allocation
+                                order (*Instruction cache*) gave 398 and 194 on its own, the
+                                best figure; merged with the landing's other changes (among
+                                them the software re-synchronization's dispatch in ``boot.S``,
+                                which moves the split-lock routines) the way back is 215 again.
+                                It is bound by the helpers' cold misses of the boot and reload
+                                code, so it moves with the code layout and the memory latencies
+                                (189 to 222 cycles over seeds 186 to 191 with the L1 change
+                                alone; ``_start`` aligned to a cache line, tried and not kept,
+                                gave 465 and 239). Every functional check passes.
+top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycles back to
+                                independent mode, against the mode-switch target of 200 that
+                                the test applies (passing at 200 or less on the test's own
+                                branch before the merge); every recovery check passes (the
+                                outvoted helper held, cleared at the exit, the group split).
+                                Same cause as ``top_sl_barrier_dma_bm`` above.
 top_rec_software,               The software re-synchronization of a triple does not bring the
 top_rec_software_bm,            outvoted member back by itself (RTL, ``dl_recovery``): the
 top_rec_software_defer,         synchronous clear that starts ``RecSwReload`` keeps the cores' CSR
@@ -131,34 +144,12 @@ top_rec_software_defer_bm       contents (*Unit interfaces*, Core: register file
                                 (differences there are expected until the reload has written every
                                 CSR, as in the first restore beats), or a clear for the software
                                 reload that also resets the machine CSRs.
-top_rec_wfi_replay,             Waits for the recovery unit's implementation of the rapid
-top_rec_wfi_replay_bm           recovery document's *WFI during the replay* (the main slot's
-                                sleep while entries remain to replay is a replay fault in the
-                                next cycle; the interrupt masks stay on for the whole replay),
-                                which the test and the recovery model follow. The unit as built
-                                lets the sleeping main slot's interrupts through and raises the
-                                replay fault only from its 1,024-cycle watchdog, so the
-                                members' hold differs from the model's from the cycle after the
-                                first sleep. To be run again once the unit has the rule.
-top_rec_sw_restart,             Waits for the recovery unit's implementation of the rapid
-top_rec_sw_restart_bm           recovery document's rule that a restart while the log replays
-                                whose trigger is one outvoted member leaves the majority
-                                standing (quiesced, replaying on, the software path on an
-                                uncorrectable word), which the test and the recovery model
-                                follow. The unit as built holds every member from the cycle
-                                after such a restart's trigger (the model: only the outvoted
-                                member), and an uncorrectable word then holds the triple
-                                (RecHeld) instead of the software wait. To be run again once the
-                                unit has the rule.
-top_rec_defer_exit_main,        Waits for the recovery unit's implementation of the rapid
-top_rec_defer_exit_main_bm      recovery document's rule that an outvoted main core is
-                                re-synchronized at once whatever POLICY.DEFER_TRIPLE (*Outvoted
-                                member*), which the test follows. The unit as built holds the
-                                outvoted main core alone (no sequence within 40 cycles of the
-                                upset), and the split-lock exit then continues it from its held
-                                state: the core's data-port assertion (a response with nothing
-                                outstanding) stops the run. To be run again once the unit has
-                                the rule.
+                                The first of these was tried (the member hold not set in
+                                ``RecSwReload``, the model likewise) and not kept: the member then
+                                runs the reload, but after the release a member is flagged in
+                                OUTVOTED again (TRIPLE_MODE reads 0x0004_0003 and 0x0002_0003
+                                where 0x0000_0003 is expected, at both presets), so some state
+                                that the reload does not rewrite still differs; not analysed.
 ==============================  ===============================================================
 
 Targets missed or not yet measured
