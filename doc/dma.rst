@@ -553,8 +553,8 @@ so no figure of it is given here) moved data from the fabric into the scratchpad
 channels 0 and 3 through the wired ports and ran 64 KiB 2D copies with 120 fabric cycles of
 memory latency; the requirement's measurement is the verification's top-level test.
 
-The unit tests of ``dv/dma`` (written from this document by verification, on their own branch)
-were run against this RTL from a copy of that branch: every test of its list passed (``make
+The unit tests of ``dv/dma`` (written from this document by verification, apart from the RTL)
+were run against this RTL: every test of its list passed (``make
 test_dma_random``, ``_errors``, ``_abort``, ``_reset``, ``_chaos``, ``_regs``, ``_perf``,
 ``_twod``, ``_small``, ``_bp`` and the board-mgmt runs of ``random``, ``errors``, ``abort``,
 ``chaos``, ``regs``, ``perf``, ``reset``, ``twod``, ``bp`` and ``small``), and ``random``,

@@ -710,11 +710,10 @@ six lines, the exit path about five); with ``DL_SPLIT_SAVE_PMP`` (PMP registers 
 reloaded) each path takes about 100 cycles more.
 
 Measured (``make test_top_sl_mode_switch_triple`` and ``test_top_sl_mode_switch_pair``, the
-verification branch's top-level tests of the mission-critical section, flow-offload, run on a
-local merge of this branch with the recovery unit's branch and the verification branch, before
-the event unit was merged, with the helper interrupt wired straight to the cores; this branch
-alone has no recovery unit to perform the lock sequence, so the figures are not reproducible
-here): independent to triple 301 cycles, back 158; independent to dual 240,
+top-level tests of the mission-critical section, flow-offload, on an earlier design: the
+redundancy unit with the recovery unit but before the event unit, with the helper interrupt
+wired straight to the cores; not reproducible on the present design): independent to triple
+301 cycles, back 158; independent to dual 240,
 back 156 (from the main core's call of ``dl_split_enter`` to its first instruction in the
 section, and from its call of ``dl_split_exit`` to the last helper's first instruction back in
 its thread; cold caches). Board-mgmt (``test_top_sl_mode_switch_triple_bm``, same setting; the
@@ -994,7 +993,7 @@ inputs tied to 0 in the cluster at the time):
   missing SP and split-status registers; the board-mgmt entry exceeds the 450 cycles that the
   test also applies there). That run found a member receiving the answer to a fetch that only
   the main core had sent (the core's fetch assertion), fixed by the forced kill at the lock.
-* With the event unit and the recovery unit wired (this branch): ``test_top_sl_barrier_dma``
+* With the event unit and the recovery unit wired: ``test_top_sl_barrier_dma``
   passes (a triple entered while every other core waits at barrier 0 and the DMA writes their
   stack buffers: the helpers' waits withdrawn by the helper interrupts and re-issued after the
   reload, the other cores' waits kept through the group, while the helpers are no effective
@@ -1004,7 +1003,7 @@ inputs tied to 0 in the cluster at the time):
 * Not run: synthesis.
 
 With the registered selects, the folded request valid and the pair's valid without a compare
-(this branch, 2026-12-19): ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1
+(2026-12-19): ``make lint-dl_hmr_lint.0 lint-dl_hmr_lint.1
 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1 elab-dl_hmr_lint.0 elab-dl_hmr_lint.1
 elab-dl_cluster_lint.0 elab-dl_cluster_lint.1 lint-format lint-verible`` pass;
 ``test_hmr_splitlock`` and ``test_hmr_splitlock_bm`` pass with the new assertions (selects

@@ -473,7 +473,7 @@ On the RTL with the allocation order (2026-12-19), each ``make test_<name>`` on 
   ``top_shared_miss_bm``, ``top_rec_fetch_diverge``, ``top_rec_fetch_diverge_bm``,
   ``top_fencei``, ``top_fencei_bm``, ``top_matmul_bm``: all pass; ``make perf_top_matmul``
   passes (IPC 1.107 averaged over six cores, bank-conflict stalls 3.51 %; the tree before the
-  allocation order gave 1.121 and 2.30 % in the same session, *Known issues*); ``make
+  allocation order gave 1.121 and 2.30 % on the same day, *Known issues*); ``make
   perf_top_mode_switch`` passes with the figures above;
 * the five random configurations and both allocation-order tests with seeds 100-105 (42 runs):
   all pass;

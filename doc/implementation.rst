@@ -240,7 +240,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
-``dl_recovery``       154,752  20,076    16,794  none                  +488.4    0       0/27849
+``dl_recovery``       153,715  20,004    16,800  none                  +396.0    0       0
 ``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
 ``dl_dma``            188,274  27,939    33,305  8 fakeregfile_128x64  +691.0    0       0/37553
 ``dl_debug``          3,509    483       577     none                  +745.5    0       0/1294
@@ -269,7 +269,10 @@ its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-reg
 the dispatch decision into the weighted round-robin state, has 1,349.3 ps. ``dl_recovery`` was
 measured by ``make BUILD=build-rectriple synth-dl_recovery`` on 2026-12-19 (about 12 minutes on
 the shared machine): worst path from the ``group_mode_i``
-port through the restore fan-out's membership select to ``group_release_o``, +488.4 ps; worst
+port through the restore fan-out's membership select to ``group_release_o``, +488.4 ps (its
+row in the table is a later run of the same recipe with the revised replay, restart and
+outvoted-main-core rules: +396.0 ps, ``group_mode_i`` to ``rtr_cancel_o``, 15 levels; its
+endpoint count was not copied; *Rapid recovery unit*, What was run); worst
 register-to-register path, a check beat through the beat select, a decoder and the count of
 uncorrectable words into UNCORR_COUNT's saturating adder, +699.0 ps (35 levels). Most of its cells
 are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and

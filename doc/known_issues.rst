@@ -114,10 +114,10 @@ top_sl_barrier_dma_bm           Way back at board-mgmt 215 cycles against the ta
                                 gave 465 and 239). Every functional check passes.
 top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycles back to
                                 independent mode, against the mode-switch target of 200 that
-                                the test applies (passing at 200 or less on the test's own
-                                branch before the merge); every recovery check passes (the
-                                outvoted helper held, cleared at the exit, the group split).
-                                Same cause as ``top_sl_barrier_dma_bm`` above.
+                                the test applies (200 or less before the L1, recovery and
+                                software changes of this landing met); every recovery check
+                                passes (the outvoted helper held, cleared at the exit, the
+                                group split). Same cause as ``top_sl_barrier_dma_bm`` above.
 top_rec_software,               The software re-synchronization of a triple does not bring the
 top_rec_software_bm,            outvoted member back by itself (RTL, ``dl_recovery``): the
 top_rec_software_defer,         synchronous clear that starts ``RecSwReload`` keeps the cores' CSR
@@ -167,26 +167,25 @@ Rapid recovery <= 30 cycles                     Met: dual 24 cycles worst and me
                                                 source rows 3 bytes past a beat boundary (both
                                                 ``make perf_top_dma``, tests ``top_dma_perf``
                                                 and ``top_dma_perf_unaligned``).
-Independent to triple <= 450 cycles, back       Met: 235 and 167 cycles at flow-offload
-<= 200                                          (``make perf_top_mode_switch``,
-                                                sl_mode_switch_triple; the dual switch beside
-                                                it: 232 and 170); board-mgmt 301 and 194
+Independent to triple <= 450 cycles, back       Met at flow-offload, where the requirements
+<= 200                                          measure it: 271 and 182 cycles (``make
+                                                perf_top_mode_switch``, sl_mode_switch_triple,
+                                                in the CI run of this landing; the dual switch
+                                                beside it: 245 and 159); board-mgmt 343 and 198
                                                 (``make test_top_sl_mode_switch_triple_bm``).
                                                 The corner case of a switch while a helper
-                                                sleeps at a barrier and the DMA writes its
-                                                stack (``make test_top_sl_barrier_dma``,
-                                                ``make test_top_sl_barrier_dma_bm``, which
-                                                applies the targets at board-mgmt too):
-                                                243 and 176 at flow-offload, 398 and 194 at
-                                                board-mgmt, met since the L1's allocation
-                                                order (*Instruction cache*, Pipeline), before
-                                                which board-mgmt measured 425 and 221 (453 and
-                                                225 before that: a failing test). Margin at
-                                                board-mgmt: the same program with other seeds
-                                                of the bench (its memory latencies and DMA
-                                                timing), not registered, measures 381 to 425
-                                                and 189 to 222 (seeds 186 to 191; the
-                                                earlier L1 gave 398 to 437 and 207 to 233):
+                                                sleeps at a barrier and the DMA writes its stack
+                                                (``make test_top_sl_barrier_dma``, ``make
+                                                test_top_sl_barrier_dma_bm``, which applies the
+                                                targets at board-mgmt too): 263 and 174 at
+                                                flow-offload; at board-mgmt 391 and 215, a
+                                                failing test (*Failing tests*; 398 and 194 with
+                                                the L1's allocation order alone, 425 and 221
+                                                before it). Margin at board-mgmt: the same
+                                                program with other seeds of the bench (its
+                                                memory latencies and DMA timing), not
+                                                registered, measured 381 to 425 and 189 to 222
+                                                with the L1 change alone (seeds 186 to 191):
                                                 *Weaknesses*.
 clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluster; best figures
                                                 below). The cluster as one design (``make

@@ -825,6 +825,6 @@ flip-flops, worst setup slack +396.0 ps (input ``group_mode_i`` to ``rtr_cancel_
 the trigger of a triple whose majority stands, which now includes a restart while the log
 replays and the outvoted main core, into the deferral's cancel toward the router), worst
 register-to-register slack +662.5 ps (a check beat into UNCORR_COUNT), no failing endpoint;
-report ``build/syn/dl_recovery/report.txt`` of that run (an earlier run of this branch, without
+report ``build/syn/dl_recovery/report.txt`` of that run (an earlier run, without
 the hold on a replay fault in ``RecSwWait``, gave +437.9 ps on the same path). *Implementation*,
-Results, still gives the run before these rules.
+Results, gives this run.

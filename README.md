@@ -134,14 +134,14 @@ targets are the specification's.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| 24x24x24 int32 matmul from the scratchpad, six independent cores: IPC per core, averaged | >= 1.1 | 1.128 | `make perf_top_matmul` |
-| same run: bank-conflict stall cycles (core counters checked against the scratchpad ports' waits) | < 8 % of cycles | 1.71 % (1.58 to 1.78 % per core) | `make perf_top_matmul` |
+| 24x24x24 int32 matmul from the scratchpad, six independent cores: IPC per core, averaged | >= 1.1 | 1.107 | `make perf_top_matmul` |
+| same run: bank-conflict stall cycles (core counters checked against the scratchpad ports' waits) | < 8 % of cycles | 3.51 % (3.50 to 3.52 % per core) | `make perf_top_matmul` |
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 26 (worst of 8, mean 24.2) | `make perf_top_recovery` |
 | 64 KiB 2D DMA copy fabric to scratchpad, 64 rows of 1 KiB, 120 fabric-cycle memory latency (first AR to last word written): beat-aligned source rows / source rows 3 bytes past a beat boundary | >= 3.5 words per core cycle | 3.901 / 3.842 | `make perf_top_dma` |
 | same bytes scratchpad to fabric (first scratchpad read to last W beat) | (no target) | 3.978 words per core cycle | `make perf_top_dma` |
-| independent to triple with software save / back | <= 450 / <= 200 cycles | 221 / 154 (dual beside it: 220 / 179) | `make perf_top_mode_switch` |
+| independent to triple with software save / back | <= 450 / <= 200 cycles | 271 / 182 (dual beside it: 245 / 159; board-mgmt 343 / 198; a helper asleep at a barrier while the DMA writes its stack: 263 / 174, board-mgmt 391 / 215, missed: `doc/known_issues.rst`) | `make perf_top_mode_switch` |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
 | core load-use interlock | (unit figure) | 1 cycle | `make perf_core_loaduse` |
@@ -155,15 +155,14 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop against its arrival budgets) | >= 0 ps | dl_spm -203.5, dl_data_router -28.8; dl_hmr +14.7 (hold and clear against the core's 200 ps), dl_core +21.5 and thirteen others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
-| setup slack at the slow corner before placement, the cluster as one design (every unit wired; RTL before the grant-loop changes) | >= 0 ps | -1,300.5 on the grant loop (clk_core; 13,900 failing endpoints; -241,139.6 through the unbuffered reset net into two clock-gate enables, since taken from a flop); clk_fabric +745.7 | `make synth-dl_cluster` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop against its arrival budgets) | >= 0 ps | dl_spm -151.3; dl_data_router +10.6, dl_hmr +14.7 (hold and clear against the core's 200 ps), dl_core +21.5 and thirteen others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, the cluster as one design (third run: every unit wired, with the grant-loop changes, before the latest unit changes above) | >= 0 ps | -254.9 (clk_core, 382 failing endpoints of 214,799: the redundancy unit's registered selects loaded from the voters' compare in the same cycle; the grant loop +79.3); clk_fabric +745.7 (second run: -1,300.5, 13,900 failing) | `make synth-dl_cluster` |
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
 (`make synth-<unit>`, `make synth-dl_cluster`); the clock targets (clk_core 400 MHz, clk_fabric
-500 MHz) are not yet met and no layout has been run (`doc/known_issues.rst`). The cluster has
-not been re-timed since the grant-loop changes; their unit figures against the loop's budgets
-add up to about zero slack, an estimate (`doc/implementation.rst`, The grant loop after the
-second run).
+500 MHz) are not yet met and no layout has been run (`doc/known_issues.rst`). The cluster was
+timed a third time with the grant-loop changes (`doc/implementation.rst`, The cluster as one
+design, Third run), not after the latest unit changes of the table above.
 
 ## Documents
 
