@@ -254,9 +254,8 @@ Sign-off steps not run
   in a ``return`` (seen on a small case here): such arms of functions and their lines count as
   missed (``dl_fabric_mst``'s ID functions among them), so the figures are lower bounds.
 * The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) has run them all and passes (28
-  killed, 2 proved equivalent, none waived); ``.ci/run`` runs it. Its run time at
-  ``-j8`` on an idle machine is an estimate from a ``JOBS=2`` run on the shared machine (2,356 s
-  wall clock, 4,295 s of processor time: about 9 minutes over eight idle cores). The two equivalent
+  killed, 2 proved equivalent, none waived); ``.ci/run`` runs it: 677 s with four mutants at a
+  time on the idle machine (3,695 s of processor time, the longest mutant 293 s). The two equivalent
   mutants are proved by SymbiYosys miters from reset, not by eqy or mcy as the requirements name
   them: eqy's partitions start from arbitrary register values, where these two mutants differ, and
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's

@@ -721,9 +721,9 @@ Results (``make mutants``, all 30 mutants, ``JOBS=2`` on the shared 8-core machi
 of about 20): 28 killed, 2 proved equivalent, none waived, none survived; the target passes.
 2,356 s wall clock and 4,295 s of processor time (the six top-level mutants 366 to 481 s each,
 most of it their board-mgmt test bench builds; the others 12 to 246 s, m20 with its proof the
-longest). On an idle machine with
-``make mutants JOBS=8`` the processor time spread over eight cores gives about 9 minutes, the
-top-level builds starting first; that figure is an estimate, not a measurement.
+longest). In the CI rehearsal of the merged tree on the idle machine (``make mutants JOBS=4``,
+as ``.ci/run`` runs it): 28 killed, 2 proved, 677 s wall clock, 3,695 s of processor time, the
+longest mutant 293 s.
 
 ====  ========  ==============================  ====  ============================  ======
 id    class     file (in rtl/)                  line  test                          result
