@@ -450,7 +450,8 @@ Weaknesses
   342 tests (336 passing, six listed failures; ``make lint`` 573 s, ``make elab`` 625 s and
   ``make formal`` 632 s beside it, at the lowest priority), then ``make coverage`` 763 s (failed,
   above) and ``make mutants`` 677 s (four at a time, 3,695 s of processor time). Without the
-  coverage run, which ``.ci/run`` no longer makes, that is about 1,340 s, within the
+  coverage run, which ``.ci/run`` no longer makes, a second run on a clean clone of the landed
+  tree took 1,292 s (test 655 s, mutants 637 s), within the
   specification's half-hour aim once the sign-off targets are in CI; the first stage (lint,
   test, elab) no longer meets the ten-minute aim of the per-landing run (659 s). The previous
   landing's run took 342 s (``make test`` 340 s for 311 tests). The flow-offload top-level

@@ -111,8 +111,9 @@ make lint test elab formal mutants
 - `make test`: self-checking unit and top-level tests on fixed seeds with random initial state
   and assertions on (core programs compared with Spike's commit traces, host accesses with the
   C++ cluster model over DPI); prints one line per test and `N passed, N failed`.
-  Run time on an idle 8-core machine: `make test` 659 s for 342 tests, with lint, elab and formal
-  beside it, then `make mutants` 677 s (`doc/known_issues.rst`, Weaknesses, run time);
+  Run time of `.ci/run` on an idle 8-core machine: 1,292 s (`make test` 655 s for 342 tests,
+  with lint, elab and formal beside it, then `make mutants` 637 s; `doc/known_issues.rst`,
+  Weaknesses, run time);
   `make -jN test` runs N jobs.
 - `make elab`: Yosys elaboration of every unit at both configurations; fails on a latch (other
   than the clock gate's), a combinational loop, an undriven or a multiply driven net.
