@@ -221,9 +221,10 @@ Timing
   search under its gate; per port, the OR of its grants over the banks. Everything else is
   computed ahead of the requests, from registers and the quasi-static configuration: the class
   precedence of the weighted round-robin (from credits, weights and class pointer), the aged
-  flags (see *Per-bank arbiter*, ``aged[p]``), busy. The level-2-due flag compares the bank's
-  run counter with ``urgent_limit_i`` (a configuration input, timed at the 30 % budget, 750
-  ps) and enters the category gates. No adder, no compare of request fields, no RAM and no
+  flags (see *Per-bank arbiter*, ``aged[p]``), busy. The level-2-due flag is a register of
+  each bank (the run counter's compare with ``urgent_limit_i`` at the edge before, *Per-bank
+  arbiter*, step 3), so the limit acts one cycle after it is written and does not reach
+  ``gnt_o``. No adder, no compare of request fields, no RAM and no
   cancel lies on the path; the cancel gates only the bank's write enable and flops.
 
   Synthesis: the mapper (abc, speed script) sees neither the port budgets nor the arrival of
@@ -362,6 +363,7 @@ state           width          reset   meaning
 ``credit[c]``   8              0       remaining credit of class c >= 1
 ``run``         8              0       consecutive urgent grants with a level-2 request waiting
 ``busy``        1              0       the bank is in the second cycle of an RMW
+``due``         1              0       ``run >= max(L, 1)`` at the last edge (step 3)
 ==============  =============  ======  ========================================================
 
 State per port, shared by all banks (a port requests one bank at a time): ``wait[p]`` (8 bits,
@@ -387,7 +389,13 @@ Cycle *t*, bank *b*:
 
 1. ``U = {p : req[p] && cls[p] == 0}``, ``R2 = {p : req[p] && cls[p] != 0}``.
 2. If ``busy``: no grant; ``busy = 0`` at the edge; no other bank state changes.
-3. Else let ``Leff = max(L, 1)`` and ``force = (R2 != {}) && (run >= Leff)``.
+3. Else ``force = (R2 != {}) && due``, where ``due`` is a register of the bank set at each edge
+   from the run counter's next value and the limit of the cycle that ends there: ``due = (run
+   >= max(L, 1))`` evaluated with the new ``run`` and the old ``L``; reset 0. So in cycle *t*,
+   ``due = run(t) >= max(L(t-1), 1)``: while ``L`` is unchanged this is the compare of the
+   current run with the current limit; in the one cycle after ``L`` changes, ``due`` still
+   follows the old limit (as ``aged[p]`` follows the old ``T``). The one-cycle lag keeps the
+   limit compare off the request-to-grant path.
 4. Level 1: if ``U != {}`` and not ``force``: grant ``g = rr(U, uptr)``; ``run = (R2 != {}) ?
    min(run + 1, 255) : 0``.
 5. Level 2: else if ``R2 != {}``: ``run = 0`` and
