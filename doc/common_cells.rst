@@ -23,8 +23,13 @@ General rules, true of every cell unless its section says otherwise:
 - A payload is carried as ``parameter type data_t = logic``. Any packed type is allowed.
 - Parameters are checked at elaboration: an illegal value stops elaboration with ``$fatal``.
 - Assertions are concurrent SVA at the end of each module, inside ```ifndef SYNTHESIS``. They are
-  disabled while the relevant reset is asserted (``disable iff (!rst_ni)``). Purely combinational
-  cells use deferred immediate assertions (``assert final``), as they have no clock. Verilator
+  disabled while the relevant reset is asserted (``disable iff (!rst_ni)``). A combinational
+  cell whose assertion is about its users' state (``dl_onehot_to_bin``: the one-hot input is a
+  grant or a hit vector, undefined before reset) takes a clock and a reset for the assertion
+  alone and checks it at the clock edge once reset is released. A combinational cell whose
+  assertion holds for every input value (``dl_secded_dec``: a single and a double error are
+  never flagged together) uses a deferred immediate assertion (``assert final``): it cannot
+  fire before reset, whatever the inputs. Verilator
   counts a reset used in ``disable iff`` as a synchronous use of an asynchronous reset
   (SYNCASYNCNET). Each reset port that this hits carries a ``lint_off`` comment with that
   reason.
@@ -773,7 +778,8 @@ dl_onehot_to_bin
 ----------------
 
 Function
-  One-hot to binary encoder: the OR of the indices of the set bits. Combinational.
+  One-hot to binary encoder: the OR of the indices of the set bits. Combinational; the clock
+  and reset serve the assertion only.
 
 Parameters
 
@@ -790,13 +796,17 @@ Ports
   ==============  ===  ========  =====================================================
   name            dir  width     meaning
   ==============  ===  ========  =====================================================
+  ``clk_i``       in   1         clock of the assertion (the user's clock)
+  ``rst_ni``      in   1         reset of the assertion (the user's reset), active low
   ``onehot_i``    in   Width     one-hot or all-zero input
   ``bin_o``       out  BinBits   index of the set bit; 0 when the input is zero
   ==============  ===  ========  =====================================================
 
 Assertions
-  ``$onehot0(onehot_i)`` (deferred immediate assertion). With more than one bit set, ``bin_o``
-  is the OR of their indices.
+  ``$onehot0(onehot_i)`` at every rising edge of ``clk_i`` once ``rst_ni`` is released
+  (concurrent, ``disable iff (!rst_ni)``): the input is the user's state (a grant, a hit or a
+  join vector), undefined before reset. With more than one bit set, ``bin_o`` is the OR of their
+  indices.
 
 dl_credit_counter
 -----------------

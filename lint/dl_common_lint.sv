@@ -226,6 +226,8 @@ module dl_common_lint #(
   dl_onehot_to_bin #(
     .Width(6)
   ) u_onehot_to_bin (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .onehot_i(oh_onehot_i),
     .bin_o   (oh_bin_o)
   );

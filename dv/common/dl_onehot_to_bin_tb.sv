@@ -9,6 +9,12 @@ module dl_onehot_to_bin_tb;
 
   dl_tb_report report = new("onehot_to_bin");
   logic [NumWidths-1:0] done;
+  // The cell's assertion samples at the clock edge once reset is released: every input applied
+  // is held over at least one edge.
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #0.25 clk = !clk;
+  initial #0.6 rst_n = 1'b1;
 
   for (genvar i = 0; i < NumWidths; i++) begin : gen_width
     localparam int unsigned Width = Widths[i];
@@ -20,6 +26,8 @@ module dl_onehot_to_bin_tb;
     dl_onehot_to_bin #(
       .Width(Width)
     ) u_dut (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
       .onehot_i(onehot),
       .bin_o   (bin)
     );

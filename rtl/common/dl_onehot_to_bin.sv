@@ -1,10 +1,13 @@
 // dl_onehot_to_bin: one-hot to binary encoder. bin_o is the index of the set bit of onehot_i,
 // 0 when no bit is set; each output bit is the OR of the input bits whose index has that bit
 // set (with several bits set, bin_o is the OR of their indices, which the assertion forbids).
-// Latency: combinational. No handshake.
+// Latency: combinational. No handshake. clk_i and rst_ni serve the assertion only (sampled at
+// the clock edge once reset is released: the input is the user's state, undefined before reset).
 module dl_onehot_to_bin #(
   parameter int unsigned Width = 4
 ) (
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
   input  logic [                            Width-1:0] onehot_i,
   output logic [((Width > 1) ? $clog2(Width) : 1)-1:0] bin_o
 );
@@ -25,10 +28,8 @@ module dl_onehot_to_bin #(
   end
 
 `ifndef SYNTHESIS
-  always_comb begin
-    assert final ($onehot0(onehot_i))
-    else $error("dl_onehot_to_bin: more than one bit set");
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(onehot_i))
+  else $error("dl_onehot_to_bin: more than one bit set");
 `endif
 
 endmodule

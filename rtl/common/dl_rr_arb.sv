@@ -127,6 +127,8 @@ module dl_rr_arb #(
   dl_onehot_to_bin #(
     .Width(NumReq)
   ) u_gnt_idx (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .onehot_i(gnt_o),
     .bin_o   (gnt_idx_o)
   );

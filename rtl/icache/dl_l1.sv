@@ -197,6 +197,8 @@ module dl_l1 #(
   dl_onehot_to_bin #(
     .Width(Ways)
   ) u_hit_way (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .onehot_i(way_hit),
     .bin_o   (hit_way)
   );
@@ -220,6 +222,8 @@ module dl_l1 #(
   dl_onehot_to_bin #(
     .Width(Mshrs)
   ) u_join_idx (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .onehot_i(join_cand),
     .bin_o   (join_idx)
   );

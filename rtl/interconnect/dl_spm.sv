@@ -297,6 +297,8 @@ module dl_spm #(
     dl_onehot_to_bin #(
       .Width(NumPorts)
     ) u_gnt_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .onehot_i(bank_gnt[b]),
       .bin_o   (acc_port)
     );

@@ -200,6 +200,8 @@ module dl_wq_dispatch #(
   dl_onehot_to_bin #(
     .Width(NumQ)
   ) u_pop_bin (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .onehot_i(pop_pick),
     .bin_o   (pop_queue_o)
   );
