@@ -1,5 +1,5 @@
-# Dunlin-CC build: `make lint test elab` is the check that CI runs (.ci/run). `make help` lists
-# the targets.
+# Dunlin-CC build: `make lint test elab coverage formal mutants` is the check that CI runs
+# (.ci/run). `make help` lists the targets.
 #
 # Variables (exported, so that dv/<unit>/unit.mk recipes and sub-makes see them):
 #   BUILD      build folder (build); a unit builds in $(BUILD)/<unit>/, test logs go to
@@ -16,6 +16,11 @@
 #              runs): the code that runs every cycle, the C++ models and Verilator's run-time
 #              library at -O2, the code that runs once (construction, initial values) at -O0
 #   VRUNFLAGS  run-time flags of a Verilator model: random reset values, fixed seed (SEED)
+#   COVERAGE   1 (default): every test bench is built with Verilator's line, branch and user
+#              coverage (COV_VFLAGS, added to VFLAGS) and every run of a model writes its own
+#              data file into $(BUILD)/cov/dat (COV_RUNFLAGS, added to VRUNFLAGS), so that the
+#              tests run once, instrumented, and `make coverage` merges and reports what `make
+#              test` left (dv/coverage/unit.mk); 0: plain builds (the mutant runs)
 #
 # A unit plugs in with dv/<unit>/unit.mk:
 #   TESTS += <unit>_<name>        each test runs as `make test_<unit>_<name>`; the recipe exits 0
@@ -24,10 +29,23 @@
 #                                 missing there counts as a failure)
 #   test_<unit>_<name>: ; <recipe>
 #   LINT_TOPS += <wrapper>        lint wrapper module in lint/<wrapper>.sv with a parameter
-#                                 Preset, linted and elaborated at Preset 0 (flow-offload) and
-#                                 1 (board-mgmt)
+#                                 Preset, linted and elaborated by `make lint` and `make elab`
+#                                 at Preset 0 (flow-offload) and 1 (board-mgmt)
+#   LINT_UNIT_TOPS += <wrapper>   a unit's wrapper, for `make lint-<wrapper>.<P>` and
+#                                 `elab-<wrapper>.<P>` while working on that unit (seconds, where
+#                                 the cluster takes minutes); not in `make lint` or `make elab`
 #   LINT_FILES_<wrapper> := <.f file lists or source files the wrapper needs>
 #   LINT_FIRST += <wrapper>       linted and elaborated before the others (the largest first)
+# Which wrappers are LINT_TOPS: the cluster (dl_cluster_lint) elaborates every unit with the
+# parameter values it is shipped with at both presets, so a unit's wrapper that sets the same
+# values repeats part of the cluster's lint and elaboration and checks nothing more. Every unit
+# wrapper does: the Cfg of its Preset, the port structs of dl_pkg or DL_CLUSTER_TYPEDEFS, and
+# the cluster's own values of SlotIdx (the last slot; the cluster has every slot), PagePresent
+# (the nine pages with a target), WqPushPresent, NumIrqSources, FaultLogDepth and
+# RetireOnResponse (the defaults or the cluster's). dl_common_lint stays in LINT_TOPS: it
+# builds the common cells at parameter values that no unit sets (FIFO depths 4 and 3 with
+# FallThrough 0 and 1, the two-clock cells on a second clock, the RAM wrappers as a macro, a
+# flop array and a two-port array).
 # For a SystemVerilog test bench run by `verilator --binary`, a recipe can be
 #   $(call vl_binary_test,<build dir>,<top module>,<sources and -f lists>,<plusargs>)
 # Scheduling of `make test` (run time only; what a test checks does not depend on it):
@@ -64,7 +82,24 @@ VFLAGS    := --assert --x-initial unique --x-assign unique --timing --timescale 
              -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS OPT_SLOW=-O0
 VOPT_FAST := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 VRUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
-export BUILD VERILATOR VFLAGS VOPT_FAST VRUNFLAGS
+# Coverage instrumentation (COVERAGE=1). -Wno-UNOPTFLAT: the coverage counters make some
+# combinational signals look like loops at the variable level (a performance warning only).
+# Each run of a model (each use of VRUNFLAGS) writes its own data file: every test runs in a make
+# of its own (test_<name>), whose goal names the file, and mktemp makes it unique for a test
+# that runs several models (the shell's backquotes run mktemp: some unit.mk files expand
+# VRUNFLAGS into their rules through $(eval), and make would expand a $(...) again). The
+# top-level bench names its own file in its run folder (dv/top/unit.mk), which takes precedence
+# (the last plusarg counts).
+COVERAGE  ?= 1
+COV_DAT   := $(abspath $(BUILD))/cov/dat
+COV_VFLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT
+COV_RUNFLAGS := +verilator+coverage+file+`mkdir -p $(COV_DAT) && mktemp -p $(COV_DAT) \
+                --suffix=.dat $(or $(firstword $(MAKECMDGOALS)),run).XXXXXX`
+ifeq ($(COVERAGE),1)
+VFLAGS    += $(COV_VFLAGS)
+VRUNFLAGS += $(COV_RUNFLAGS)
+endif
+export BUILD VERILATOR VFLAGS VOPT_FAST VRUNFLAGS COVERAGE
 # Yosys's abc can hang with a long TMPDIR.
 export TMPDIR := /tmp
 
@@ -86,6 +121,7 @@ endef
 TESTS       :=
 XFAIL       :=
 LINT_TOPS   :=
+LINT_UNIT_TOPS :=
 TEST_BUILDS :=
 TEST_FIRST  :=
 TEST_LATE   :=
@@ -116,6 +152,7 @@ list:
 	@echo "TESTS:"; for t in $(TESTS); do echo "  $$t"; done
 	@echo "XFAIL:"; for t in $(XFAIL); do echo "  $$t"; done
 	@echo "LINT_TOPS:"; for t in $(LINT_TOPS); do echo "  $$t"; done
+	@echo "LINT_UNIT_TOPS:"; for t in $(LINT_UNIT_TOPS); do echo "  $$t"; done
 
 # ---------------------------------------------------------------------------------------------
 # test: each test's output goes to $(BUILD)/logs/<name>.log, its exit code to <name>.rc, its wall
@@ -138,8 +175,11 @@ TEST_ORDER  = $(TEST_EARLY) $(filter-out $(TEST_EARLY) $(TEST_LATER),$(TEST_JOBS
               $(filter-out $(TEST_EARLY),$(TEST_LATER))
 
 test:
-	@rm -rf $(BUILD)/logs && mkdir -p $(BUILD)/logs/build
-	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER) || true)
+	@rm -rf $(BUILD)/logs $(COV_DAT) && mkdir -p $(BUILD)/logs/build
+	@echo '$(TESTS)' > $(BUILD)/logs/tests.list; echo '$(COVERAGE)' > $(BUILD)/logs/coverage
+	@start=$$(date +%s); \
+	$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER) || true;) \
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/logs/test.time
 	@pass=0; fail=0; xfailed=""; \
 	for t in $(TESTS); do \
 	  log=$(BUILD)/logs/$$t.log; \
@@ -158,9 +198,14 @@ test:
 	  fi; \
 	done; \
 	[ -n "$$xfailed" ] && echo "Expected failures (doc/known_issues.rst):$$xfailed"; \
+	cat $(BUILD)/logs/*.cpu $(BUILD)/logs/build/*.cpu 2>/dev/null | awk 'FNR % 2 == 0 { \
+	  for (i = 1; i <= 2; i++) { split($$i, t, /[ms]/); cpu += 60 * t[1] + t[2] } } \
+	  END { printf "make test: %d s wall, %d s processor time (tests and bench builds)\n", \
+	  '"$$(cat $(BUILD)/logs/test.time)"', cpu }'; \
 	[ -z "$(strip $(TESTS))" ] && echo "No test in TESTS: a run without tests fails"; \
 	echo "$$pass passed, $$fail failed"; \
-	[ $$fail = 0 ] && [ -n "$(strip $(TESTS))" ]
+	[ $$fail = 0 ] && [ -n "$(strip $(TESTS))" ]; rc=$$?; echo $$rc > $(BUILD)/logs/test.rc; \
+	exit $$rc
 
 testrun-%: FORCE
 	@start=$$(date +%s); \

@@ -803,17 +803,23 @@ Coverage
 ``make coverage`` is the requirements' coverage sign-off step (*Verification and sign-off*: 90 %
 of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover
 points). It is defined in ``dv/coverage/unit.mk``; ``dv/coverage/cov_report.py`` counts and
-reports; ``make coverage-report`` repeats the merge and the report on the data of the last run.
+reports.
 
-*Method.* The tests of ``make test``, all of them, run again in ``build/cov`` (``COV_BUILD``)
-on benches built with Verilator's ``--coverage-line`` and ``--coverage-user`` (and
-``-Wno-UNOPTFLAT``: with the coverage counters Verilator no longer splits the leading-zero
-counter's tree, a warning about simulation speed only). ``make test`` itself and its builds are
-unchanged. Every run of a model writes its own data file (``build/cov/dat/test_<test>.*.dat``;
-the top-level runs their ``build/cov/top/run/<test>/coverage.dat``); ``verilator_coverage
---write`` merges them into ``build/cov/coverage.dat``, from which the figures are read
-(``get_coverage()`` returns 0 in Verilator). The target prints a table per unit and writes
-``build/cov/coverage_report.txt`` with every missed line, branch and bin and the run times.
+*Method.* The tests run once: ``make test`` builds every bench with Verilator's
+``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1``, the default; ``COV_VFLAGS`` in
+the Makefile, with ``-Wno-UNOPTFLAT``: with the coverage counters Verilator no longer splits
+the leading-zero counter's tree, a warning about simulation speed only), and the verdicts of
+``make test`` are those of the instrumented benches. Every run of a model writes its own data
+file (``build/cov/dat/test_<test>.*.dat``; the top-level runs their
+``build/top/run/<test>/coverage.dat``). ``make coverage`` runs no test: it checks that a whole
+``make test`` ran to its end in the same build folder with ``COVERAGE=1`` (its
+``build/logs/test.rc``, ``tests.list`` and ``coverage`` files), takes only the data files
+written since that run started (older ones are stale and left out, so a test whose data is
+missing from this run fails the target), merges them with ``verilator_coverage --write`` into
+``build/cov/coverage.dat``, from which the figures are read (``get_coverage()`` returns 0 in
+Verilator), prints a table per unit and writes ``build/cov/coverage_report.txt`` with every
+missed line, branch and bin. A ``make test`` with ``COVERAGE=0`` builds plain benches (the
+mutant runs do, *Mutation testing*); ``make coverage`` after it fails.
 
 *What Verilator 5.052 counts* (seen on its output here):
 
@@ -863,8 +869,8 @@ cover point. A figure below its threshold is reported MISSED; the target still p
 *Known issues*, Sign-off steps not run, names the miss (``coverage_lines``,
 ``coverage_branches``, ``coverage_cover_points``), as ``XFAIL`` does for tests, and fails when
 it does not. It also fails when ``make test`` fails (an expected failure of *Known issues*
-does not count), when a test that runs a model leaves no data, or when the run is a subset
-(``COV_TESTS``, for development).
+does not count), when a test that runs a model leaves no data in that run, or when the run is
+a subset (``make test TESTS=...``, for development).
 
 *Figures* (``make coverage``, all 311 tests, both presets, one run of this tree):
 

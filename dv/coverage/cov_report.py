@@ -138,38 +138,6 @@ def signoff_text(path):
     return "\n".join(out)
 
 
-def times(logs, tests):
-    """Wall time per test and bench build, and the processor time of all, from `make test`."""
-    def read(path):
-        try:
-            with open(path, encoding="utf-8") as f:
-                return f.read()
-        except OSError:
-            return ""
-    def cpu(text):
-        lines = text.split("\n")
-        if len(lines) < 2:
-            return 0.0
-        total = 0.0
-        for item in lines[1].split():
-            m = re.fullmatch(r"(\d+)m([\d.]+)s", item)
-            if m:
-                total += 60 * int(m.group(1)) + float(m.group(2))
-        return total
-    rows, processor = [], 0.0
-    for t in tests:
-        wall = read(os.path.join(logs, t + ".time")).strip()
-        rows.append((int(wall) if wall.isdigit() else 0, "test " + t))
-        processor += cpu(read(os.path.join(logs, t + ".cpu")))
-    build = os.path.join(logs, "build")
-    for name in sorted(os.listdir(build)) if os.path.isdir(build) else []:
-        if name.endswith(".time"):
-            wall = read(os.path.join(build, name)).strip()
-            rows.append((int(wall) if wall.isdigit() else 0, "build " + name[:-5]))
-            processor += cpu(read(os.path.join(build, name[:-5] + ".cpu")))
-    return sorted(rows, reverse=True), processor
-
-
 def main():
     ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     ap.add_argument("--data", required=True)
@@ -178,11 +146,9 @@ def main():
     ap.add_argument("--known-issues", required=True)
     ap.add_argument("--tests", required=True, help="file: the tests of the run")
     ap.add_argument("--all-tests", required=True, help="the tests of make test")
-    ap.add_argument("--test-time", required=True)
     ap.add_argument("--no-sim", default="")
     ap.add_argument("--xfail", default="")
     ap.add_argument("--test-rc", required=True)
-    ap.add_argument("--logs", required=True)
     ap.add_argument("--report", required=True)
     args = ap.parse_args()
 
@@ -310,20 +276,13 @@ def main():
             failures.append(f"{key} missed and not listed")
     if partial:
         failures.append(f"{len(tests)} of the {len(args.all_tests.split())} tests of make test "
-                        f"run (COV_TESTS): a subset cannot sign off")
+                        f"run (TESTS=...): a subset cannot sign off")
     out += verdict
     if no_data:
         out.append("no data from the expected failures (a failing run writes none): "
                    + " ".join(no_data))
 
-    rows, processor = times(args.logs, tests)
-    with open(args.test_time, encoding="utf-8") as f:
-        wall = f.read().strip()
-    out.append(f"instrumented make test: {len(tests)} tests, {wall} s wall, "
-               f"{processor:.0f} s processor time (tests and bench builds)")
-    detail = ["", "Longest jobs of the instrumented make test (wall seconds):"]
-    detail += [f"  {w:>5} {n}" for w, n in rows[:15]]
-    detail.append("")
+    detail = [""]
     detail.append("Covergroup bins (count; x = missed; e = excluded, with the rule):")
     for name, count, rule in bin_rows:
         mark = "e" if rule else ("x" if count == 0 else " ")
