@@ -304,5 +304,5 @@ $(eval $(call core2_test,rollback_uncached,0,rollback_uncached,1,+test=rollback_
   +fab_lat_min=6 +fab_lat_max=10 +restore_at=300 +restore_times=6 +seed=22))
 
 # Lint and elaboration of dl_core alone at both presets.
-LINT_TOPS += dl_core_lint
+LINT_UNIT_TOPS += dl_core_lint
 LINT_FILES_dl_core_lint := rtl/pkg/pkg.f rtl/common/common.f rtl/core/core.f

@@ -12,7 +12,7 @@ CORE_FE_TB   := dv/common/dl_common_tb_pkg.sv $(CORE_FE_DV)/fe_if.sv $(CORE_FE_D
                 $(CORE_FE_DV)/tb_core_frontend.sv
 CORE_FE_DEPS := $(CORE_FE_RTL) $(CORE_FE_TB) $(wildcard $(CORE_FE_DV)/*.svh)
 
-LINT_TOPS += dl_core_frontend_lint
+LINT_UNIT_TOPS += dl_core_frontend_lint
 LINT_FILES_dl_core_frontend_lint := $(CORE_FE_RTL)
 
 # test name: preset, plusargs

@@ -8,7 +8,7 @@ CORE_LEAF_DV    := dv/core_leaf
 CORE_LEAF_BUILD := $(BUILD)/core_leaf
 
 # Lint tops: one wrapper per unit.
-LINT_TOPS += $(foreach u,$(CORE_LEAF_UNITS),dl_core_$u_lint)
+LINT_UNIT_TOPS += $(foreach u,$(CORE_LEAF_UNITS),dl_core_$u_lint)
 # Common cells a unit instantiates (the ALU's leading-zero counter).
 CORE_LEAF_CELLS_alu := rtl/common/dl_lzc.sv
 core_leaf_rtl = $(CORE_LEAF_PKGS) $(CORE_LEAF_CELLS_$1) rtl/core/dl_core_$1.sv

@@ -1,3 +1,3 @@
 # Debug module (rtl/debug): lint tops of the module and of the scratchpad merge.
-LINT_TOPS += dl_debug_lint
+LINT_UNIT_TOPS += dl_debug_lint
 LINT_FILES_dl_debug_lint := rtl/debug/debug.f

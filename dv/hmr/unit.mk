@@ -1,5 +1,5 @@
 # Redundancy unit (rtl/hmr): lint top.
-LINT_TOPS += dl_hmr_lint
+LINT_UNIT_TOPS += dl_hmr_lint
 LINT_FILES_dl_hmr_lint := rtl/hmr/hmr.f
 
 # Directed test of the mode requests and split-lock state machines of dl_hmr alone, at both

@@ -1,8 +1,8 @@
 # Instruction cache and fabric master: the lint tops, then the instruction-path unit tests.
-LINT_TOPS += dl_l0_lint dl_l1_lint
+LINT_UNIT_TOPS += dl_l0_lint dl_l1_lint
 LINT_FILES_dl_l0_lint := rtl/icache/icache.f rtl/common/tech_models.f
 LINT_FILES_dl_l1_lint := rtl/icache/icache.f rtl/common/tech_models.f
-LINT_TOPS += dl_fabric_mst_lint
+LINT_UNIT_TOPS += dl_fabric_mst_lint
 LINT_FILES_dl_fabric_mst_lint := rtl/fabric/fabric_mst.f
 
 # Instruction-path unit tests: tb_icache (dl_l1 with Cfg.NumCores dl_l0, the refill port served

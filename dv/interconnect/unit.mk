@@ -5,7 +5,7 @@
 INTERCONNECT_F := rtl/interconnect/interconnect.f rtl/common/tech_models.f
 FABRIC_SLV_F   := rtl/fabric/fabric_slv.f
 
-LINT_TOPS += dl_data_router_lint dl_spm_lint dl_periph_xbar_lint dl_fabric_slv_lint
+LINT_UNIT_TOPS += dl_data_router_lint dl_spm_lint dl_periph_xbar_lint dl_fabric_slv_lint
 LINT_FILES_dl_data_router_lint := $(INTERCONNECT_F)
 LINT_FILES_dl_spm_lint         := $(INTERCONNECT_F)
 LINT_FILES_dl_periph_xbar_lint := $(INTERCONNECT_F)

@@ -1,5 +1,5 @@
 # Rapid recovery unit (rtl/recovery): lint top.
-LINT_TOPS += dl_recovery_lint
+LINT_UNIT_TOPS += dl_recovery_lint
 LINT_FILES_dl_recovery_lint := rtl/hmr/hmr.f rtl/recovery/recovery.f
 
 # Directed test of dl_recovery alone at both presets (tb_recovery: backup report, data port and

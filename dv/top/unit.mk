@@ -1,5 +1,5 @@
 # Top-level units (rtl/top). Cluster control's tests are in dv/slave (register-port tests).
-LINT_TOPS += dl_cluster_ctrl_lint
+LINT_UNIT_TOPS += dl_cluster_ctrl_lint
 LINT_FILES_dl_cluster_ctrl_lint := rtl/pkg/pkg.f rtl/common/common.f rtl/top/top.f
 
 # The cluster top level (dl_cluster): lint and elaboration of the whole cluster at both presets.
