@@ -54,23 +54,31 @@ if {[catch {yosys check -assert} err]} {
   fail "check found a combinational loop, multiple drivers or an undriven used wire (see log)"
 }
 
+# The module-level connections from a constant with an x bit, found by awk in the RTLIL text
+# (module-level connections are indented by two spaces, cell ports by four).
 yosys write_rtlil $tmp
-set fh [open $tmp r]
-set undriven {}
-foreach line [split [read $fh] "\n"] {
-  # Module-level connections are indented by two spaces, cell ports by four.
-  if {[regexp {^  connect (\S+) (.*)$} $line -> lhs rhs] && [regexp {'[01xz]*x} $rhs]} {
-    lappend undriven $lhs
-  }
-}
-close $fh
+set undriven [split [string trim [exec awk {/^  connect / {
+  rhs = substr($0, length("  connect " $2) + 1); if (rhs ~ /'[01xz]*x/) print $2 }} $tmp]] "\n"]
 file delete $tmp
 if {[llength $undriven] > 0} {
   fail "undriven: [join $undriven {, }]"
 }
 
-set flops [llength [sel_list {t:$*dff* t:$*dffe*}]]
-set mems  [llength [sel_list {t:$mem*}]]
-set cells [llength [sel_list {t:*}]]
+# The number of objects of a selection (select -count).
+proc sel_count {pattern} {
+  yosys tee -q -o $::tmp select -count {*}$pattern
+  set fh [open $::tmp r]
+  set text [read $fh]
+  close $fh
+  file delete $::tmp
+  if {![regexp {(\d+) objects} $text -> count]} {
+    fail "select -count $pattern: no count"
+  }
+  return $count
+}
+
+set flops [sel_count {t:$*dff* t:$*dffe*}]
+set mems  [sel_count {t:$mem*}]
+set cells [sel_count {t:*}]
 yosys log "elab $top Preset=$preset: OK, $cells cells, $flops flip-flop cells, $mems memories,\
   [llength $gate_latches] clock-gate latches, no other latch, loop, multiple or missing driver"
