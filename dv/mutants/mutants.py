@@ -2,7 +2,6 @@
 """Mutation sign-off: the candidate lines of the draw, and the runner of dv/mutants/mutants.tsv.
 
   mutants.py candidates          every candidate line of rtl/ as <file>:<line>, sorted
-  mutants.py classify <f:l>...   control or datapath, for lines given as <file>:<line>
   mutants.py draw SEED K         the candidates shuffled by shuf with a fixed random source;
                                  the first K control and the first K datapath lines, in draw order
   mutants.py run TABLE BUILD J   apply each mutant to a copy of the tree, run its test, decide
@@ -276,23 +275,33 @@ def reads_file(build, path):
 
 
 def run_counted(cmd, cwd, env, log, timeout):
-    """Runs cmd in its own process group, output to log: exit code, whether the wall-clock
-    limit killed it, and the processor time of it and of everything it ran (wait4)."""
-    expired = threading.Event()
+    """Runs cmd under timeout (which stops its whole process group), output to log: exit code,
+    whether the wall-clock limit stopped it, and the processor time of it and of everything it
+    ran (wait4)."""
+    start = time.time()
     with open(log, "w", encoding="utf-8") as out:
-        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env,
-                                start_new_session=True)
-
-        def expire():
-            expired.set()
-            os.killpg(proc.pid, 9)
-
-        timer = threading.Timer(timeout, expire)
-        timer.start()
+        proc = subprocess.Popen(["timeout", "-k", "10", str(timeout)] + cmd, cwd=cwd, stdout=out,
+                                stderr=subprocess.STDOUT, env=env)
         _, status, usage = os.wait4(proc.pid, 0)
-        timer.cancel()
-        proc.returncode = os.waitstatus_to_exitcode(status)
-    return proc.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    timed_out = proc.returncode in (124, 137) and time.time() - start >= timeout
+    return proc.returncode, timed_out, usage.ru_utime + usage.ru_stime
+
+
+# The C++ of every bench at -O0 (VFLAGS alone): a mutant runs one test, whose bench build takes
+# longer than its run at that level (the top-level bench's code that runs every cycle is at -O2
+# in make test, VOPT_FAST).
+MUTANT_VOPT = ""
+
+
+def ccache_env(build):
+    """Verilator's C++ compiles through ccache (OBJCACHE), one cache for every mutant: a mutant's
+    bench recompiles only the files its mutation changed. Paths are taken relative to the
+    mutants' folder, so that the copies of the tree share the cache entries."""
+    base = os.path.abspath(build)
+    return {"OBJCACHE": "ccache", "CCACHE_DIR": os.path.join(base, "ccache"),
+            "CCACHE_BASEDIR": base, "CCACHE_NOHASHDIR": "1",
+            "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 
 
 def run_one(row, src, build, timeout, progs, acct):
@@ -305,57 +314,51 @@ def run_one(row, src, build, timeout, progs, acct):
     err = apply(tree, row)
     if err:
         return mid, "ERROR", f"not applied: {err}", 0.0
-    for attempt in range(2):
-        obuild = os.path.join(work, "build")
-        if os.path.exists(obuild):
-            shutil.rmtree(obuild)
-        if progs and row["test"].startswith("top_"):
-            # the unmutated programs (ELF, images, Spike traces) do not depend on the RTL
-            shutil.copytree(os.path.join(progs, "top"), os.path.join(obuild, "top"),
-                            symlinks=True)
-        status = os.path.join(work, "verilator.status")
-        if os.path.exists(status):
-            os.remove(status)
-        env = dict(os.environ, MUTANT_STATUS=status)
-        env.pop("MAKEFLAGS", None)
-        env.pop("MFLAGS", None)
-        env.pop("MAKELEVEL", None)
-        vl = f"{sys.executable} {os.path.abspath(__file__)} verilator"
-        cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
-               f"test_{row['test']}"]
-        rc, timed_out, used = run_counted(cmd, None, env, log, timeout)
-        acct["cpu"] += used
-        with open(log, encoding="utf-8", errors="replace") as f:
-            text = f.read()
-        with open(status, encoding="utf-8") if os.path.exists(status) else open(os.devnull) as f:
-            vl_status = [int(x) for x in f.read().split()]
-        elapsed = time.time() - start
-        if timed_out:
-            return mid, "ERROR", f"wall-clock time-out after {timeout} s", elapsed
-        if not vl_status:
-            return mid, "ERROR", "no build ran (Verilator never called)", elapsed
-        if any(vl_status):
-            if attempt == 0 and re.search(r"\bKilled\b|signal 9", text):
-                continue  # the out-of-memory watchdog: build again
-            return mid, "ERROR", "build error", elapsed
-        if not reads_file(obuild, row["file"]):
-            return mid, "ERROR", f"no build of the test read {row['file']}", elapsed
-        if CRASH.search(text):
-            if attempt == 0 and re.search(r"\bKilled\b|Error 137\b", text):
-                continue
-            return mid, "ERROR", "the run crashed", elapsed
-        passed = re.search(r"^PASS\b", text, re.M) is not None
-        if rc == 0 and passed:
-            if row.get("proof", "-") not in ("", "-"):
-                return (mid,) + prove(row, src, work, timeout, acct) + (time.time() - start,)
-            return mid, "SURVIVED", "test passed", elapsed
-        if rc != 0:
-            m = KILL.search(text)
-            if m:
-                return mid, "KILLED", text[m.start():text.find("\n", m.start())][:100], elapsed
-            return mid, "ERROR", "the run failed without a check's message", elapsed
-        return mid, "ERROR", "the run ended without PASS or a failure", elapsed
-    return mid, "ERROR", "unreachable", 0.0
+    obuild = os.path.join(work, "build")
+    if os.path.exists(obuild):
+        shutil.rmtree(obuild)
+    if progs and row["test"].startswith("top_"):
+        # the unmutated programs (ELF, images, Spike traces) do not depend on the RTL
+        shutil.copytree(os.path.join(progs, "top"), os.path.join(obuild, "top"),
+                        symlinks=True)
+    status = os.path.join(work, "verilator.status")
+    if os.path.exists(status):
+        os.remove(status)
+    env = dict(os.environ, MUTANT_STATUS=status, **ccache_env(build))
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "VFLAGS", "VRUNFLAGS", "COVERAGE"):
+        env.pop(name, None)
+    vl = f"{sys.executable} {os.path.abspath(__file__)} verilator"
+    # plain builds (no coverage counters): a mutant needs the test's verdict only
+    cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
+           "COVERAGE=0", f"VOPT_FAST={MUTANT_VOPT}", f"test_{row['test']}"]
+    rc, timed_out, used = run_counted(cmd, None, env, log, timeout)
+    acct["cpu"] += used
+    with open(log, encoding="utf-8", errors="replace") as f:
+        text = f.read()
+    with open(status, encoding="utf-8") if os.path.exists(status) else open(os.devnull) as f:
+        vl_status = [int(x) for x in f.read().split()]
+    elapsed = time.time() - start
+    if timed_out:
+        return mid, "ERROR", f"wall-clock time-out after {timeout} s", elapsed
+    if not vl_status:
+        return mid, "ERROR", "no build ran (Verilator never called)", elapsed
+    if any(vl_status):
+        return mid, "ERROR", "build error", elapsed
+    if not reads_file(obuild, row["file"]):
+        return mid, "ERROR", f"no build of the test read {row['file']}", elapsed
+    if CRASH.search(text):
+        return mid, "ERROR", "the run crashed", elapsed
+    passed = re.search(r"^PASS\b", text, re.M) is not None
+    if rc == 0 and passed:
+        if row.get("proof", "-") not in ("", "-"):
+            return (mid,) + prove(row, src, work, timeout, acct) + (time.time() - start,)
+        return mid, "SURVIVED", "test passed", elapsed
+    if rc != 0:
+        m = KILL.search(text)
+        if m:
+            return mid, "KILLED", text[m.start():text.find("\n", m.start())][:100], elapsed
+        return mid, "ERROR", "the run failed without a check's message", elapsed
+    return mid, "ERROR", "the run ended without PASS or a failure", elapsed
 
 
 def prove(row, src, work, timeout, acct):
@@ -412,6 +415,9 @@ def build_programs(src, build, tests):
 
 def run(table, build, jobs, timeout):
     rows = read_table(table)
+    if shutil.which("ccache") is None:
+        print("FAIL: ccache is not on PATH (the mutant builds compile through it)")
+        return 1
     only = os.environ.get("MUTANT_IDS", "").split()
     if only:
         rows = [r for r in rows if r["id"] in only]
@@ -422,12 +428,30 @@ def run(table, build, jobs, timeout):
     top = [r["test"] for r in rows if r["test"].startswith("top_")]
     progs, progs_cpu = build_programs(src, build, top) if top else (None, 0.0)
     # the top-level benches take longest to build: they start first
-    order = sorted(rows, key=lambda r: (not r["test"].startswith("top_"), int(r["id"][1:])))
+    # Mutants whose tests share a bench (a top-level preset, or one unit test) form a group: the
+    # first one builds it and fills ccache, the others start when it has ended, so that they
+    # recompile only what their mutation changed. The first of each group starts first, the
+    # top-level ones before the others (their benches take longest to build).
+    def bench(test):
+        return f"top_p{int(test.endswith('_bm'))}" if test.startswith("top_") else test
+    groups = {}
+    for r in sorted(rows, key=lambda r: int(r["id"][1:])):
+        groups.setdefault(bench(r["test"]), []).append(r)
+    first = [g[0] for g in groups.values()]
+    order = sorted(first, key=lambda r: (not r["test"].startswith("top_"), int(r["id"][1:])))
+    order += [r for g in groups.values() for r in g[1:]]
+    built = {b: threading.Event() for b in groups}
     results = {}
 
     def one(row):
         acct = {"cpu": 0.0}
-        return run_one(row, src, build, timeout, progs, acct) + (acct["cpu"],)
+        b = bench(row["test"])
+        if row is not groups[b][0]:
+            built[b].wait()
+        try:
+            return run_one(row, src, build, timeout, progs, acct) + (acct["cpu"],)
+        finally:
+            built[b].set()
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(one, r) for r in order]
@@ -455,6 +479,12 @@ def run(table, build, jobs, timeout):
     longest = max(v[2] for v in results.values())
     print(f"\nmutants: {len(rows)} mutants: {summary}; {time.time() - t0:.0f} s wall clock "
           f"with {jobs} jobs, {total_cpu:.0f} s processor time, longest mutant {longest:.0f} s")
+    stats = subprocess.run(["ccache", "--print-stats"], env=dict(os.environ, **ccache_env(build)),
+                           capture_output=True, text=True, check=False).stdout
+    stat = dict(l.split("\t", 1) for l in stats.split("\n") if "\t" in l)
+    print(f"mutants: ccache {stat.get('direct_cache_hit', '?')} direct and "
+          f"{stat.get('preprocessed_cache_hit', '?')} preprocessed hits, "
+          f"{stat.get('cache_miss', '?')} misses")
     if waived > 2:
         print(f"FAIL: {waived} mutants waived, at most two are allowed")
         return 1
@@ -498,10 +528,6 @@ def main(argv):
     cmd = argv[1]
     if cmd == "candidates":
         print("\n".join(candidates()))
-    elif cmd == "classify":
-        for item in argv[2:]:
-            path, n = item.rsplit(":", 1)
-            print(f"{item}\t{classify(path, int(n))}")
     elif cmd == "draw":
         for item, cls in draw(argv[2], int(argv[3])):
             print(f"{item}\t{cls}")
