@@ -139,7 +139,9 @@ lint_files = $(foreach f,$(LINT_FILES_$1),$(if $(filter %.f,$f),-f $f,$f)) lint/
 help:
 	@echo "make lint   Verilator -Wall and slang per LINT_TOPS entry and Preset; Verible format"
 	@echo "            check and style lint"
-	@echo "make test   every test in TESTS, JOBS=$(JOBS) in parallel, logs in $(BUILD)/logs/"
+	@echo "make test   every test in TESTS, JOBS=$(JOBS) in parallel, logs in $(BUILD)/logs/;"
+	@echo "            benches built with coverage (COVERAGE=$(COVERAGE))"
+	@echo "make coverage  merge and report the coverage data of the last make test"
 	@echo "make elab   Yosys elaboration per LINT_TOPS entry and Preset: no latch, loop, undriven"
 	@echo "            or multiply driven net (syn/elab.tcl)"
 	@echo "make test_<name>       one test ($(words $(TESTS)) in TESTS; make list shows them)"

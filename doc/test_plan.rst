@@ -660,6 +660,23 @@ Not covered yet: the scratchpad arbiter's treatment of the DMA classes at the to
 unit bench checks the class of every word a descriptor owns); the token-bucket regulators of the DMA sources (fabric tests); the corner case of a mode switch while the DMA writes a helper's
 stack (needs the split-lock state machines).
 
+Lint and elaboration
+--------------------
+
+``make lint`` (Verilator ``-Wall`` and slang) and ``make elab`` (Yosys, ``syn/elab.tcl``) check
+two wrappers at both presets: the cluster (``dl_cluster_lint``) and the common cells
+(``dl_common_lint``). The cluster builds every unit with the parameter values it ships with, so
+a unit's own wrapper at the same values repeats part of the cluster's check and finds nothing
+more; every unit wrapper sets the same values (the Cfg of its preset, the port structs of
+``dl_pkg`` or ``DL_CLUSTER_TYPEDEFS``, and the cluster's own ``SlotIdx``, ``PagePresent``,
+``WqPushPresent``, ``NumIrqSources``, ``FaultLogDepth`` and ``RetireOnResponse``). The common
+cells' wrapper sets values no unit sets (FIFO depths 4 and 3 with and without fall-through, the
+two-clock cells on a second clock, the RAM wrappers as a macro, a flop array and a two-port
+array) and stays. The unit wrappers stay in ``lint/`` for ``make lint-<wrapper>.<P>`` and
+``make elab-<wrapper>.<P>`` while a unit is worked on (``LINT_UNIT_TOPS``: seconds, where the
+cluster takes minutes). A unit wrapper that sets a parameter value the cluster does not use
+goes back into ``LINT_TOPS``.
+
 Mutation testing
 ----------------
 
@@ -693,10 +710,17 @@ that has the line: the unit's bench at board-mgmt where the bench takes a preset
 The runner (``dv/mutants/mutants.py``, ``dv/mutants/unit.mk``): a snapshot of ``rtl/``,
 ``dv/``, ``sw/``, ``lint/`` and the Makefile; for each mutant a copy of it, the change applied
 by exact text (a target failure if the old text is not found exactly once), and the test run by
-its own make in the copy with its own ``BUILD``. Nothing is shared between mutants but the
-unmutated programs of the top-level tests (ELF, images and Spike's traces, which do not depend
-on the RTL), built once. Verilator runs through the script, which records its exit status. The
-verdicts:
+its own make in the copy with its own ``BUILD``, with plain benches (``COVERAGE=0``: no
+coverage counters, otherwise the benches of ``make test``). Shared between mutants: the
+unmutated programs of the
+top-level tests (ELF, images and Spike's traces, which do not depend on the RTL), built once,
+and the compiled objects: every C++ compile goes through ccache (Verilator's ``OBJCACHE``),
+with one cache in ``$(BUILD)/mutants/ccache`` and paths taken relative to the mutants' folder,
+so that a mutant recompiles only the files of Verilator's output that its mutation changed and
+reuses the run-time library and the C++ models. The mutants whose tests share a bench (a
+top-level preset, or one unit test) form a group: the first builds the bench alone and fills
+the cache, the others start when it has ended. Verilator runs through the script, which
+records its exit status. The verdicts:
 
 * KILLED: the test failed by its own checks, an assertion or its watchdog (a ``FAIL`` or
   ``ERROR`` line, or a simulator error, after a successful build).
@@ -707,9 +731,10 @@ verdicts:
   mutated file, a crash (signal), a wall-clock time-out (``MUTANT_TIMEOUT``, 1,800 s), or a
   failure without a check's message.
 
-It prints a line per mutant and a summary, and fails if a mutant survived unwaived or could not
-run. ``MUTANT_IDS`` runs a subset; ``JOBS`` mutants run in parallel, the top-level ones first
-(their benches take minutes to build).
+It prints a line per mutant, a summary and the cache's hits and misses, and fails if a mutant
+survived unwaived or could not run, or if ccache is missing. ``MUTANT_IDS`` runs a subset;
+``JOBS`` mutants run in parallel, the first of each group first, the top-level ones before the
+others (their benches take minutes to build).
 
 Equivalent mutants are proved with a SymbiYosys miter of the module against its mutant
 (``dv/mutants/<id>_equiv.sv`` and ``.sby``): the same inputs into both, reset in the first cycle,

@@ -288,12 +288,6 @@ def run_counted(cmd, cwd, env, log, timeout):
     return proc.returncode, timed_out, usage.ru_utime + usage.ru_stime
 
 
-# The C++ of every bench at -O0 (VFLAGS alone): a mutant runs one test, whose bench build takes
-# longer than its run at that level (the top-level bench's code that runs every cycle is at -O2
-# in make test, VOPT_FAST).
-MUTANT_VOPT = ""
-
-
 def ccache_env(build):
     """Verilator's C++ compiles through ccache (OBJCACHE), one cache for every mutant: a mutant's
     bench recompiles only the files its mutation changed. Paths are taken relative to the
@@ -330,7 +324,7 @@ def run_one(row, src, build, timeout, progs, acct):
     vl = f"{sys.executable} {os.path.abspath(__file__)} verilator"
     # plain builds (no coverage counters): a mutant needs the test's verdict only
     cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
-           "COVERAGE=0", f"VOPT_FAST={MUTANT_VOPT}", f"test_{row['test']}"]
+           "COVERAGE=0", f"test_{row['test']}"]
     rc, timed_out, used = run_counted(cmd, None, env, log, timeout)
     acct["cpu"] += used
     with open(log, encoding="utf-8", errors="replace") as f:

@@ -77,8 +77,9 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
                $(wildcard dv/model/*.h)
 
 # TOP_VL_JOBS: the largest build, which every top-level test waits for, in four parts compiled
-# in parallel (Verilator's default is one part per build job of VFLAGS).
-TOP_VL_JOBS := --build-jobs 4 --output-groups 4
+# in parallel (Verilator's default is one part per build job of VFLAGS), as many at a time as
+# there are processors up to four (each compile of a part takes a gigabyte or more).
+TOP_VL_JOBS := --build-jobs $(shell n=$$(nproc); echo $$((n < 4 ? n : 4))) --output-groups 4
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
