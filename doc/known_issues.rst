@@ -445,18 +445,29 @@ Weaknesses
   the 30 % budget on ``rec_hold_o`` and ``rec_clear_o`` (flops there, nothing checks the 100),
   and ``dl_cluster`` adds an OR (the recovery unit's hold of an outvoted member) between
   ``core_hold_o`` and the core's ``hold_i`` that only a cluster run times.
-* Run time: ``.ci/run`` on a clean clone of this landing's tree, with ``make coverage`` still
-  in it, took 2,099 s on this 8-core machine with nothing else running: ``make test`` 659 s for
-  342 tests (336 passing, six listed failures; ``make lint`` 573 s, ``make elab`` 625 s and
-  ``make formal`` 632 s beside it, at the lowest priority), then ``make coverage`` 763 s (failed,
-  above) and ``make mutants`` 677 s (four at a time, 3,695 s of processor time). Without the
-  coverage run, which ``.ci/run`` no longer makes, a second run on a clean clone of the landed
-  tree took 1,292 s (test 655 s, mutants 637 s), within the
-  specification's half-hour aim once the sign-off targets are in CI; the first stage (lint,
-  test, elab) no longer meets the ten-minute aim of the per-landing run (659 s). The previous
-  landing's run took 342 s (``make test`` 340 s for 311 tests). The flow-offload top-level
-  bench's build and then ``top_matmul`` are the critical path of ``make test``; a machine with
-  two cores would not run it in ten minutes.
+* Run time: ``.ci/run`` runs ``make lint test elab coverage formal mutants``; the tests run
+  once, from benches built with coverage, and ``make coverage`` only merges and reports their
+  data. Before this change, a clean run of the landed tree on the idle 8-core machine took
+  2,510 s of wall-clock time and about 15,000 s of processor time without ``make coverage``
+  (user 14,913 s, system 675 s; ``make lint`` 1,081 s, ``make test`` 1,254 s, ``make elab``
+  1,194 s and ``make formal`` 1,204 s of wall-clock time side by side, then ``make mutants``
+  1,256 s), and ``make coverage``'s second, instrumented run of every test took 5,722 s of
+  processor time more: about 7,800 s of wall-clock time on two cores. The run of the changed
+  ``.ci/run`` restricted to two processors has not been made: on the shared 8-core machine
+  (load average 20 to 43, its 24 GiB of memory exhausted for most of the time by eight
+  engineers' builds and a synthesis run), the first top-level bench builds of one ``make
+  test`` had not ended after 70 minutes, and two mutants hit the 1,800 s wall-clock limit. What
+  was measured there (processor time, inflated by that load): ``make lint``'s checks 131 s
+  (before, with every unit wrapper: 202 s; the cluster at flow-offload 85 s and at board-mgmt
+  35 s, the Verible checks 9 s); ``make elab`` 197 s (before 285 s; the cluster at flow-offload
+  158 s, at board-mgmt 38 s); a mutated rebuild of the slave-port bench through ccache 21 s
+  against 57 s for its first build. ``make test``, ``make coverage``, ``make formal`` and
+  ``make mutants`` were not measured to their end on this tree, so whether the whole run meets
+  9,000 s of processor time and ends within 7,200 s on two cores is not shown. ``make formal``'s
+  proofs have wall-clock limits of 120 s each (``dv/formal/*.sby``): under this load one of
+  them (``dl_rr_arb`` n4l prove) timed out in its AIGER step before its engine started; the
+  changed ``.ci/run`` therefore runs ``make formal`` at normal priority after the tests, with
+  ``make mutants`` beside it at the lowest priority.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
