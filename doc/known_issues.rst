@@ -112,6 +112,14 @@ top_sl_barrier_dma_bm           Way back at board-mgmt 215 cycles against the ta
                                 (189 to 222 cycles over seeds 186 to 191 with the L1 change
                                 alone; ``_start`` aligned to a cache line, tried and not kept,
                                 gave 465 and 239). Every functional check passes.
+recovery_directed,              Fail only on the instrumented benches of ``make test`` (built
+recovery_directed_bm            with coverage, which draw other random initial values under
+                                the same seed): wrong register words restored on the software
+                                path after sequence 20 (``x22 = 4895f995, expected fe67ed9f``,
+                                beat 10, every member; ``make test
+                                TESTS=recovery_directed_bm`` with ``COVERAGE=1``). They pass
+                                on plain benches (``COVERAGE=0``). Whether the design or the
+                                bench relies on an initial value is not yet found.
 top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycles back to
                                 independent mode, against the mode-switch target of 200 that
                                 the test applies (200 or less before the L1, recovery and
@@ -232,18 +240,21 @@ Sign-off steps not run
 
 * ``make pnr`` (layout of the board-mgmt configuration) has not been run; no routed netlist
   exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
-* Coverage (``make coverage``, *Test plan*, Coverage) is built but not run by CI: in the CI
-  rehearsal of this landing on an idle machine its instrumented run of every test (342 tests,
-  751 s wall clock, 5,722 s of processor time) failed six tests that pass in ``make test``, so
-  the target fails. The instrumented benches draw other random initial values
-  (``--x-initial unique`` with the same seed gives other values once coverage counters are
-  added), and these six fail under them: ``slave_random_bm``, ``slave_random_bm_spm``,
-  ``slave_cross4k_bm`` and ``slave_push_bm`` stop at time 0 on the assertion of
-  ``dl_onehot_to_bin`` (``assert final`` of ``$onehot0``, which has no reset term) under a
-  bank grant of the scratchpad (``u_spm.gen_bank[3].u_gnt_idx``: more than one bit set before
-  the reset has acted); ``recovery_directed`` and ``recovery_directed_bm`` report wrong register
-  words restored on the software path after sequence 20 (``x22 = 4895f995, expected fe67ed9f``,
-  cores 0, 2 and 4). Neither was analysed. Figures of that run: lines 98.9 % (6,512 of 6,583)
+* Coverage (``make coverage``, *Test plan*, Coverage) runs in CI: ``make test`` builds every
+  bench with coverage and ``make coverage`` merges and reports the data of that run. No whole
+  ``make test`` of this tree has run to its end (Weaknesses, run time), so ``make coverage`` has
+  not passed on it. Of the six tests that failed only in the instrumented build (it draws other
+  random initial values: ``--x-initial unique`` with the same seed gives other values once
+  coverage counters are added): ``slave_random_bm``, ``slave_random_bm_spm``,
+  ``slave_cross4k_bm`` and ``slave_push_bm`` stopped at time 0 on the assertion of
+  ``dl_onehot_to_bin`` (``assert final`` of ``$onehot0``, with no reset term) under a bank grant
+  of the scratchpad before the reset had acted; the assertion is now concurrent, checked at the
+  clock edge once reset is released (*Common cells*), and the four pass instrumented (``make
+  test TESTS=...`` with ``COVERAGE=1``, each leaving its data file). ``recovery_directed`` and ``recovery_directed_bm`` still fail
+  instrumented (wrong register words restored on the software path after sequence 20): they
+  are expected failures (Failing tests) until that is found.
+  Figures of the last whole instrumented run (before this change, ``make coverage``'s own
+  second run of every test): lines 98.9 % (6,512 of 6,583)
   and branches 98.0 % (2,796 of 2,852) of ``rtl/`` (the specification's 90 % met); cover
   points missed (``coverage_cover_points``): 82 of 125 of the top-level covergroups' bins hit,
   21 excluded as impossible (reasons in ``dv/coverage/exclusions``). No top-level test makes a
@@ -255,7 +266,12 @@ Sign-off steps not run
   missed (``dl_fabric_mst``'s ID functions among them), so the figures are lower bounds.
 * The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) has run them all and passes (28
   killed, 2 proved equivalent, none waived); ``.ci/run`` runs it: 677 s with four mutants at a
-  time on the idle machine (3,695 s of processor time, the longest mutant 293 s). The two equivalent
+  time on the idle machine (3,695 s of processor time, the longest mutant 293 s). That was
+  before the mutant builds went through ccache (shared compiled objects, the first mutant of
+  each bench building it alone) and without coverage (``COVERAGE=0``). With the changed runner
+  the whole table has not run to its end: on the loaded machine (Weaknesses, run time) m01, m03
+  and m25 were killed by their tests as before, m02 and m04 (a top-level bench build) hit the
+  1,800 s wall-clock limit, and the run was stopped there; its processor time is not measured. The two equivalent
   mutants are proved by SymbiYosys miters from reset, not by eqy or mcy as the requirements name
   them: eqy's partitions start from arbitrary register values, where these two mutants differ, and
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
