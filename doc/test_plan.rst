@@ -897,7 +897,9 @@ it does not. It also fails when ``make test`` fails (an expected failure of *Kno
 does not count), when a test that runs a model leaves no data in that run, or when the run is
 a subset (``make test TESTS=...``, for development).
 
-*Figures* (``make coverage``, all 311 tests, both presets, one run of this tree):
+*Figures* (``make coverage`` by the earlier method, all 311 tests, both presets, one run of the
+tree of that time; no whole run of the present tree has been made, *Known issues*, Sign-off steps
+not run):
 
 ================  ======================  ========  ======================  ========
 unit (rtl/)       lines hit               excluded  branches hit            excluded
@@ -938,7 +940,10 @@ in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2
   or WRAP burst to a hole. The core's unit tests cover most of these, but only the top-level
   bench has covergroups: missing tests at the top level.
 
-*Run time.* ``make -j2 coverage`` on the shared machine (load average about 20 on 8 cores
+*Run time.* The figures below are those of the earlier method, in which ``make coverage`` ran
+every test a second time on its own instrumented benches; that second run is gone (the tests
+run once, *Method* above), and ``make coverage`` itself now only merges and reports. That
+earlier ``make -j2 coverage`` on the shared machine (load average about 20 on 8 cores
 throughout):
 the test benches were built in a first run, stopped after the builds and 140 tests when a
 mechanism error (data files of rules made through ``$(eval)``) was found and fixed; the second
