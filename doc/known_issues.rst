@@ -477,13 +477,15 @@ Weaknesses
   (before, with every unit wrapper: 202 s; the cluster at flow-offload 85 s and at board-mgmt
   35 s, the Verible checks 9 s); ``make elab`` 197 s (before 285 s; the cluster at flow-offload
   158 s, at board-mgmt 38 s); a mutated rebuild of the slave-port bench through ccache 21 s
-  against 57 s for its first build. ``make test``, ``make coverage``, ``make formal`` and
-  ``make mutants`` were not measured to their end on this tree, so whether the whole run meets
-  9,000 s of processor time and ends within 7,200 s on two cores is not shown. ``make formal``'s
-  proofs have wall-clock limits of 120 s each (``dv/formal/*.sby``): under this load one of
-  them (``dl_rr_arb`` n4l prove) timed out in its AIGER step before its engine started; the
-  changed ``.ci/run`` therefore runs ``make formal`` at normal priority after the tests, with
-  ``make mutants`` beside it at the lowest priority.
+  against 57 s for its first build; ``make formal`` 211 s (user 88 s, system 123 s, 3,843 s of
+  wall-clock time); ``make coverage`` on the data of six tests 0.7 s. ``make test`` and ``make
+  mutants`` were not measured to their end on this tree, so whether the whole run meets 9,000 s
+  of processor time and ends within 7,200 s on two cores is not shown. ``make formal``'s proofs
+  have wall-clock limits of 120 s each (``dv/formal/*.sby``): under this load one of them
+  (``dl_rr_arb`` n4l prove) timed out in its AIGER step before its engine started, so that run
+  of ``make formal`` failed; run alone afterwards the same task passed in 4 s. The changed
+  ``.ci/run`` therefore runs ``make formal`` at normal priority after the tests, with ``make
+  mutants`` beside it at the lowest priority.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing
