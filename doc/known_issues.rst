@@ -473,10 +473,13 @@ Weaknesses
   (load average 20 to 43, its 24 GiB of memory exhausted for most of the time by eight
   engineers' builds and a synthesis run), the first top-level bench builds of one ``make
   test`` had not ended after 70 minutes, and two mutants hit the 1,800 s wall-clock limit. What
-  was measured there (processor time, inflated by that load): ``make lint``'s checks 131 s
-  (before, with every unit wrapper: 202 s; the cluster at flow-offload 85 s and at board-mgmt
-  35 s, the Verible checks 9 s); ``make elab`` 197 s (before 285 s; the cluster at flow-offload
-  158 s, at board-mgmt 38 s); a mutated rebuild of the slave-port bench through ccache 21 s
+  was measured there (processor time, inflated by that load): ``make -j2 lint`` 133 s and
+  ``make -j2 elab`` 163 s, both passing (load average about 28); each wrapper alone, under a
+  load of 20 to 43: lint of the cluster at flow-offload 85 s and at board-mgmt 35 s, the Verible
+  checks 9 s, the 23 unit wrappers left out 71 s at both presets; elaboration of the cluster at
+  flow-offload 158 s and at board-mgmt 38 s (it dominates; ``syn/elab.tcl``'s own scan of the
+  netlist, now awk and ``select -count``, took little of it: 40 s before and 37 s after at
+  board-mgmt), the unit wrappers left out 84 s; a mutated rebuild of the slave-port bench through ccache 21 s
   against 57 s for its first build; ``make formal`` 211 s (user 88 s, system 123 s, 3,843 s of
   wall-clock time); ``make coverage`` on the data of six tests 0.7 s. ``make test`` and ``make
   mutants`` were not measured to their end on this tree, so whether the whole run meets 9,000 s

@@ -137,8 +137,8 @@ Run time (`doc/known_issues.rst`, Weaknesses, run time): before the tests ran on
 coverage, whose second run of every test took 5,722 s more. The changed run, restricted to two
 processors, has not been measured: on the shared machine, loaded by eight engineers and a
 synthesis run, the top-level bench builds of one `make test` did not end within 70 minutes.
-Measured there: `make lint` 131 s of processor time (202 s before), `make elab` 197 s (285 s
-before).
+Measured there: `make lint` 133 s and `make elab` 163 s of processor time (the unit wrappers
+they no longer check took 71 s and 84 s), `make formal` 211 s.
 
 ## Measured results
 
