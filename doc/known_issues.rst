@@ -483,7 +483,10 @@ Weaknesses
   against 57 s for its first build; ``make formal`` 211 s (user 88 s, system 123 s, 3,843 s of
   wall-clock time); ``make coverage`` on the data of six tests 0.7 s. ``make test`` and ``make
   mutants`` were not measured to their end on this tree, so whether the whole run meets 9,000 s
-  of processor time and ends within 7,200 s on two cores is not shown. ``make formal``'s proofs
+  of processor time and ends within 7,200 s on two cores is not shown. An estimate from the
+  figures above and the earlier ones (the instrumented run of every test 5,722 s, the mutants
+  3,695 s before ccache): about 9,900 s, over the 9,000 s aim unless ccache saves 900 s or more
+  of the mutants' builds, which is not shown either. ``make formal``'s proofs
   have wall-clock limits of 120 s each (``dv/formal/*.sby``): under this load one of them
   (``dl_rr_arb`` n4l prove) timed out in its AIGER step before its engine started, so that run
   of ``make formal`` failed; run alone afterwards the same task passed in 4 s. The changed
