@@ -271,7 +271,11 @@ Sign-off steps not run
   each bench building it alone) and without coverage (``COVERAGE=0``). With the changed runner
   the whole table has not run to its end: on the loaded machine (Weaknesses, run time) m01, m03
   and m25 were killed by their tests as before, m02 and m04 (a top-level bench build) hit the
-  1,800 s wall-clock limit, and the run was stopped there; its processor time is not measured. The two equivalent
+  1,800 s wall-clock limit, and the run was stopped there; its processor time is not measured.
+  ``make mutants MUTANT_IDS="m08 m24 m26"`` (one bench, ``recovery_directed_bm``) passes: all
+  three killed, 487 s of processor time; the first built the bench in 191 s, the two after it
+  took 147 and 149 s with 27 of the 51 compiles from the cache (Verilator's own run and the
+  compiles of its grouped output files, which a mutation changes, remain). The two equivalent
   mutants are proved by SymbiYosys miters from reset, not by eqy or mcy as the requirements name
   them: eqy's partitions start from arbitrary register values, where these two mutants differ, and
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
