@@ -199,8 +199,8 @@ is empty: the main core slept with every access committed and retired); *replayi
 * the replay pointer advances on every uncancelled replay grant; the entries stay until
   retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
-  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``) from the release until the replay
-  ends, so that the re-executed stream reaches its logged accesses before any interrupt is taken;
+  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``; also in ``RecSwReload``:
+  *Uncorrectable word*, below) from the release until the replay ends, so that the re-executed stream reaches its logged accesses before any interrupt is taken;
   they are delivered after the replay (an interrupt that was pending at the rollback is then
   taken, as it would have been the first time);
 * the main slot sleeping (``slot_sleep_i``: sleep and no wake) while entries remain to replay is
@@ -341,7 +341,8 @@ Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t
 
 In independent mode nothing is compared, so only a lock triggers. Mismatches in ``RecDrain``,
 ``RecClear`` and the first three restore beats are expected (the members differ until their
-restored CSR state reaches their reports) and ignored.
+restored CSR state reaches their reports) and ignored; so is one differing member in
+``RecSwReload`` (until the software reload has written its state: *Uncorrectable word*).
 
 *When the hold starts.* The members are held from the cycle after the trigger (``rec_hold_o``,
 a flop), except for a trigger in ``RecIdle`` of a triple whose majority stands: one outvoted
@@ -421,8 +422,12 @@ triple alone. For core ``c``, member of triple ``g`` (group slot ``g``):
 
 * it is set at the end of a cycle in which ``group_mode[g]`` is triple, ``core_mismatch[c]`` of
   ``dl_hmr`` is 1 (core ``c`` differs from the vote), ``rec_hold_o[g]`` is 0 (no sequence holds
-  the group) and ``sync_req[g]`` is 0 (no lock: the split-lock state machine holds a locking
-  group itself, and its members differ until they are restored);
+  the group), ``sync_req[g]`` is 0 (no lock: the split-lock state machine holds a locking
+  group itself, and its members differ until they are restored) and the controller of slot
+  ``g`` is not in ``RecSwReload`` (the clear that starts it keeps every member's registers and
+  CSRs, so the formerly outvoted member differs from the vote until the software reload has
+  written them, as the members differ in the first restore beats; holding it again would keep
+  it from running the reload that makes it agree);
 * once set it stays set until the end of a cycle in which ``rec_clear_o[g]`` is 1 (the clear of
   every member: ``RecClear``, or the clear that starts ``RecSwReload``), or the end of a cycle in
   which ``group_mode[g]`` is not triple (the split clears the members itself);
@@ -481,7 +486,20 @@ Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBack
   every writable CSR of ``dl_csr_state_t``, counters included, so that the members agree) and
   writes 0 to SP[g], which ends the recovery (``RecIdle``; OUTVOTED cleared, group event). The
   uncorrectable words heal as the reload rewrites them (every CSR and PC word is rewritten every
-  cycle);
+  cycle). In ``RecSwReload`` one member differing from the vote is expected and starts nothing:
+  the outvoted member never took the interrupt, so its ``mepc``, ``mstatus``, trap CSRs and
+  counters, and its registers, differ after the clear until the reload writes them; it is not
+  held again (*Outvoted member*), and the controller evaluates no trigger outside ``RecIdle``.
+  Two differing members lead to ``RecHeld`` (below). The reload's store of 0 to SP[g] is
+  therefore its last state write: every register and every CSR of ``dl_csr_state_t``,
+  ``mepc`` and ``mstatus`` included (the privilege comes back with the ``mret`` that follows,
+  which all members execute from the same ``mstatus``), is written before that store in
+  program order. A member that still differs in the cycle after the release is newly
+  outvoted by the idle controller and re-synchronized by rollback, like any outvote. The main
+  slot's interrupts and debug halt requests are masked in ``RecSwReload`` (``irq_mask_o[g]``):
+  after the clear the members' ``mstatus.MIE`` and ``mie`` differ until the reload writes
+  them, and an interrupt taken by one member alone would make it diverge; the reload leaves
+  ``mstatus.MIE`` = 0 until its ``mret``, so a pending interrupt is taken after it;
 * triple whose majority stands after a restart while the log replays (one outvoted member,
   above): ``RecSwWait`` as well; the majority continues its replay, and the software path starts
   once it has reached its last logged access (the interrupt ``IrqPlatRecovery`` is masked while
@@ -598,7 +616,8 @@ port                       dir   width     meaning
 ``restore_o``              out   N         ``dl_restore_t``
 ``rec_withdraw_o``         out   N         withdraw of core slot ``s`` (main slots in
                                            ``RecDrain`` and ``RecHeld``)
-``irq_mask_o``             out   N         mask the slot's interrupts and debug halt (replaying)
+``irq_mask_o``             out   N         mask the slot's interrupts and debug halt (replaying,
+                                           ``RecSwReload``)
 ``sw_recovery_irq_o``      out   N         software re-synchronization request to main core ``g``
 ``irq_host_o``             out   1         host interrupt (``HostIrqRecovery``)
 =========================  ====  ========  ==========================================================
