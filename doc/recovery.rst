@@ -756,7 +756,8 @@ an uncorrectable word (majority never held, quiesced until cycle 6; an uncached 
 deferred, forwarded again uncancelled in cycle 7 and answered with its own data in cycle 8, the
 group's next access waiting until cycle 8; the outvoted member held until the clear of the
 software reload, the interrupt from cycle 7 until SP[0] is written, one clear cycle with the hold
-once the group sleeps, one release when SP[0] is written 0); a rollback over a logged store
+once the group sleeps, the member not held again in the reload while it still differs, the
+group's interrupts masked from that clear to the release, one release when SP[0] is written 0); a rollback over a logged store
 (answered from the log with its first response, not forwarded, interrupts masked while replaying,
 the next access forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed
 access (FaultReplay, restart, then answered from the log); a lock sequence (cause LOCK, the request

@@ -260,12 +260,16 @@ unloads its state to memory, every member is cleared, and all of them reload it.
 * Reload, on every member at once: ``boot.S`` finds SP[hart ID] non-zero with bit 0 set and
   jumps to ``dl_resync_restore(sp_reg, tagged_sp)``: the PMP addresses and then their
   configurations, the event selectors and ``mcountinhibit``, each 64-bit counter (low word 0,
-  high word, low word), the trap CSRs (``mie`` last; ``mstatus.MIE`` is 0 after the clear),
-  the registers; it writes 0 to SP[hart ID] after every load in program order (that store ends
-  the recovery: OUTVOTED cleared, the group event) and returns to the trap entry's epilogue with
-  ``a0`` = the saved ``mepc``, whose ``mret`` resumes the interrupted thread. Every register x1
-  .. x31 and every saved CSR is written, so the members agree and the backup set, written from
-  the voted report again, heals.
+  high word, low word), the trap CSRs (``mie`` last), the registers, then ``mepc`` (the saved
+  one) and ``mstatus`` (from the trap entry's frame, ``MIE`` = 0), the values the trap entry's
+  epilogue writes again; it writes 0 to SP[hart ID] after every load and every state write in
+  program order (that store ends the recovery: OUTVOTED cleared, the group event) and returns
+  to the trap entry's epilogue with ``a0`` = the saved ``mepc``, whose ``mret`` resumes the
+  interrupted thread. Every register x1 .. x31 and every CSR of the backup set's machine state
+  is written before that store, so the members agree from the release on and the backup set,
+  written from the voted report again, heals. The recovery unit masks the group's interrupts
+  from the clear to that store (the clear keeps the CSRs, and the outvoted member's
+  ``mstatus.MIE`` and ``mie`` are its own until the reload writes them).
 
 ``mcause`` and ``mtval`` come back as the frame holds them (the interrupt's own values, as any
 trap leaves them); ``mcycle`` and ``minstret`` go on from the saved values plus the cycles and
@@ -275,8 +279,12 @@ register but its two arguments before its first load, and every register that th
 reads before it (``t0``, ``t1``, ``t2``, ``a0``, ``a1``) is written first there, so that no
 access of the reload carries a register value the members do not share (a load's request
 carries its rs2 field's register as store data). The machine CSRs differ between the members
-too until the reload writes them; the RTL outvotes the member again on that at once (*Known
-issues*, Failing tests). Cost, from the instruction counts (about 60 stores and 45 CSR reads
+too until the reload writes them (the outvoted member never took the interrupt: its ``mepc``,
+``mstatus``, trap CSRs and counters are its own), which the recovery unit expects in
+``RecSwReload`` and does not act on (*Rapid recovery unit*, Sequence controller, Outvoted
+member); so the zero store must follow every state write: ``mepc`` and ``mstatus``, which the
+trap entry's epilogue writes only after it, are written before it too, or the member would be
+outvoted again in the cycle after the release. Cost, from the instruction counts (about 60 stores and 45 CSR reads
 for the save, 100 CSR writes and 95 loads for the reload): several hundred cycles, measured in
 ``top_rec_software`` (below).
 

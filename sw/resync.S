@@ -15,9 +15,10 @@
  * the frame as this routine's (frames are word aligned; split_lock.S writes its helper frames
  * untagged). Once the group sleeps with nothing outstanding the unit clears every member; they
  * boot together from the main core's boot address, boot.S finds SP[hart ID] non-zero with bit
- * 0 set and jumps to dl_resync_restore, which reloads every CSR of the frame and the
- * registers, writes 0 to SP[hart ID] (which ends the recovery) and returns into the trap
- * entry's epilogue; its mret resumes the interrupted thread in lockstep on every member.
+ * 0 set and jumps to dl_resync_restore, which reloads every CSR of the frame, the registers,
+ * mepc and mstatus, writes 0 to SP[hart ID] (which ends the recovery; nothing that differs
+ * between the members may be left for later) and returns into the trap entry's epilogue; its
+ * mret resumes the interrupted thread in lockstep on every member.
  *
  * The application enables the interrupt (mie bit DL_IRQ_PLAT_RECOVERY_BIT and mstatus.MIE)
  * while it runs in a triple, and keeps a stack that the clear does not touch (the scratchpad):
@@ -43,6 +44,9 @@
 #define CSR_MHPMEVENT3 0x323
 #define RS_PMPCFG 4
 #define RS_PMPADDR 16
+
+/* mstatus in boot.S's trap frame, which lies just above this routine's frame. */
+#define TRAP_MSTATUS 68
 
 #define RS_RA 0
 #define RS_GP 4
@@ -143,8 +147,9 @@ dl_resync_save:
 
 /*
  * dl_resync_restore(volatile uint32_t *sp_reg, uint32_t tagged_sp): from boot.S after the
- * clear, on every member at once, with interrupts off (mstatus.MIE = 0 after the clear).
- * Returns to the saved ra (the trap entry's epilogue) with a0 = the saved mepc, as boot.S's
+ * clear, on every member at once, with interrupts masked by the recovery unit until the zero
+ * store to SP (the clear keeps the CSRs: the majority's mstatus.MIE is 0 in its trap, the
+ * outvoted member's may be 1 until the mstatus write below). Returns to the saved ra (the trap entry's epilogue) with a0 = the saved mepc, as boot.S's
  * trap entry expects.
  */
   .globl dl_resync_restore
@@ -219,7 +224,15 @@ dl_resync_restore:
   mv t1, a0
   lw a0, RS_MEPC(sp)
   addi sp, sp, RESYNC_FRAME_BYTES
-  /* In program order after every load of the frame: this store ends the recovery. */
+  /* mepc and mstatus as the trap entry's epilogue will write them (the trap frame is at sp
+   * now): the outvoted member never took the interrupt, so its own differ, and the store below
+   * ends the recovery (OUTVOTED cleared), after which a member that still differs is outvoted
+   * again. mstatus.MIE stays 0 until the epilogue's mret. */
+  lw t2, TRAP_MSTATUS(sp)
+  csrw mepc, a0
+  csrw mstatus, t2
+  /* In program order after every load of the frame and every state write: this store ends the
+   * recovery. */
   sw zero, 0(t1)
   ret
   .size dl_resync_restore, . - dl_resync_restore

@@ -13,7 +13,8 @@
 // T+7, release T+23, restore to three members; (4) triple with an uncorrectable word: the
 // majority never held, quiesced until T+6, the outvoted member held until the clear, the
 // software-recovery interrupt until SP[0] is written, one clear cycle with the hold once the
-// group sleeps, release when SP[0] is written 0; (5) replay: a logged access re-executed after
+// group sleeps, the member not held again in the reload while it still differs, interrupts
+// masked in the reload, release when SP[0] is written 0; (5) replay: a logged access re-executed after
 // the rollback is granted at once, answered from the log with its first response and not
 // forwarded, then a new access is forwarded; a differing re-executed access is FaultReplay and
 // restarts the sequence; (6) retire by mem_retire; (7) lock sequence, and a lock that finds an
@@ -667,16 +668,29 @@ module tb_recovery #(
     rpt.check(!sw_irq[0], "software recovery: interrupt after the SP write");
     idle_cycles(5);
     rpt.check(!rec_clear[0], "software recovery: cleared before the group sleeps");
+    rpt.check(!irq_mask[0], "software recovery: interrupts masked before the reload");
     slot_sleep[0] = 1'b1;
     step();
     slot_sleep[0] = 1'b0;
     rpt.check(rec_clear[0] && rec_hold[0], "software recovery: no clear with hold once asleep");
     rpt.check(member_hold != '0, "software recovery: member released before the clear");
-    core_mismatch = '0;
+    rpt.check(irq_mask[0], "software recovery: interrupts not masked from the clear on");
     step();
     rpt.check(!rec_clear[0] && !rec_hold[0] && member_hold == '0,
               "software recovery: clear or hold longer than a cycle, or member still held");
-    idle_cycles(10);
+    // in the reload the formerly outvoted member differs until the reload has written its state:
+    // it is not held again, and the group's interrupts stay masked until the reload ends
+    for (int t = 0; t < 10; t++) begin
+      rpt.check(member_hold == '0 && irq_mask[0] && !rec_hold[0], $sformatf(
+                "software recovery: reload cycle %0d member hold %b, mask %b, hold %b",
+                t,
+                member_hold,
+                irq_mask[0],
+                rec_hold[0]
+                ));
+      if (t == 6) core_mismatch = '0;
+      step();
+    end
     rpt.check(rec_busy[0] && !group_release[0], "software recovery ended before SP was zeroed");
     sp_write[0]      = 1'b1;
     sp_write_zero[0] = 1'b1;
@@ -692,6 +706,7 @@ module tb_recovery #(
       rpt.check(rel == 1, $sformatf("software recovery: %0d release cycles", rel));
     end
     rpt.check(!rec_busy[0], "software recovery: not idle after SP was zeroed");
+    rpt.check(!irq_mask[0], "software recovery: interrupts masked after the reload");
     want = '{dl_pkg::FaultBackupUncorr};
     expect_events("software recovery", want);
     reg_write(OffStatus, 32'h101);
@@ -1224,9 +1239,24 @@ module tb_recovery #(
     run_sequence("watchdog", 1'b0, 1, 7);
     begin
       automatic int unsigned fault_t = 0;
+      automatic logic [31:0] keep_rf[32];
+      automatic dl_pkg::dl_csr_state_t keep_csr;
+      automatic logic [31:0] keep_pc;
+      // The bench sees the restart only in the cycle after its trigger: the report of the
+      // trigger cycle, which the unit does not accept, is taken back out of the copy (a register
+      // it names keeps its older value in the set), and no report is stepped once busy.
       for (int unsigned t = 1; t <= ReplayTimeout + 8 && fault_t == 0; t++) begin
-        if (rec_busy[0]) fault_t = t;
-        step();
+        if (rec_busy[0]) begin
+          fault_t = t;
+          exp_rf  = keep_rf;
+          exp_csr = keep_csr;
+          exp_pc  = keep_pc;
+        end else begin
+          keep_rf  = exp_rf;
+          keep_csr = exp_csr;
+          keep_pc  = exp_pc;
+          step();
+        end
       end
       // the timer counts from the first replaying cycle; the fault flop, then the trigger
       rpt.check(fault_t >= ReplayTimeout && fault_t <= ReplayTimeout + 4, $sformatf(

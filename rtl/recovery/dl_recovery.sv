@@ -8,9 +8,10 @@
 // (dl_recovery_regs). Fault events go to the redundancy unit's log.
 // RetireOnResponse: 1 while the core's report carries no mem_retire (the oldest logged entry is
 // retired by the report of its response cycle), 0 once it does. irq_mask_o masks a main slot's
-// interrupts while its log replays; the slot sleeping then is a replay fault.
-// rec_member_hold_o holds the outvoted member of a triple alone from the cycle after it differs
-// until the clear of its group (the cluster gives it no response meanwhile).
+// interrupts while its log replays (the slot sleeping then is a replay fault) and in a software
+// reload. rec_member_hold_o holds the outvoted member of a triple alone from the cycle after it
+// differs until the clear of its group (the cluster gives it no response meanwhile); never in a
+// software reload.
 // Latency: data port interposition one 2:1 select by a flop per path; hold, clear, release,
 // withdraw and events from flops; restore data from the set's flops through two selects.
 // Register port: valid/ready, response one cycle after acceptance.
@@ -300,6 +301,15 @@ module dl_recovery #(
   // Restore fan-out by membership: pair k = (k, k + N/2), triple k = (k, k + N/3, k + 2N/3)
   // ---------------------------------------------------------------------------------------------
 
+  // The software reload runs: the clear that started it kept every member's registers and CSRs,
+  // so the formerly outvoted member differs until the reload has written them (not held again,
+  // interrupts masked). From the controller's state flop.
+  logic [GroupSlots-1:0] sw_reload;
+
+  for (genvar g = 0; g < GroupSlots; g++) begin : gen_sw_reload
+    assign sw_reload[g] = state[g] == RecSwReload;
+  end
+
   for (genvar c = 0; c < NumCores; c++) begin : gen_core
     localparam int unsigned TripleIdx = dl_hmr_pkg::hmr_triple_of(Cfg, c);
     localparam bit InPair = dl_hmr_pkg::hmr_in_pair(Cfg, c);
@@ -316,8 +326,10 @@ module dl_recovery #(
     end
 
     // The outvoted member of a triple: held alone from the cycle after it differs from the vote
-    // while no sequence holds the group and no lock runs, until the clear of every member (or
-    // the triple is no longer active). Its majority runs on; the member is restored anyway.
+    // while no sequence holds the group, no lock runs and no software reload runs, until the
+    // clear of every member (or the triple is no longer active). Its majority runs on; the
+    // member is restored anyway. In the software reload it differs until the reload has written
+    // its state, and must run that reload.
     logic member_hold_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : proc_member_hold
@@ -326,7 +338,8 @@ module dl_recovery #(
       end else begin
         member_hold_q <= from_triple && !rec_clear_o[TripleIdx]
                       && (member_hold_q || (core_mismatch_i[c] && !rec_hold_o[TripleIdx]
-                                            && !sync_req_i[TripleIdx]));
+                                            && !sync_req_i[TripleIdx]
+                                            && !sw_reload[TripleIdx]));
       end
     end
 
@@ -344,11 +357,12 @@ module dl_recovery #(
     end
 
     // Main slots only: withdraw while draining, interrupts masked for the whole replay (the
-    // first execution took no interrupt before its last logged access), software recovery
-    // request to the main core.
+    // first execution took no interrupt before its last logged access) and the software reload
+    // (the members' mstatus and mie differ until it writes them), software recovery request to
+    // the main core.
     if (c < GroupSlots) begin : gen_main_slot
       assign rec_withdraw_o[c]    = withdraw[c];
-      assign irq_mask_o[c]        = replaying[c];
+      assign irq_mask_o[c]        = replaying[c] || sw_reload[c];
       assign sw_recovery_irq_o[c] = sw_irq[c];
     end else begin : gen_other_slot
       assign rec_withdraw_o[c]    = 1'b0;
