@@ -44,7 +44,8 @@ unit                what is not done or is limited
                     outvoted member, RESYNC, DEFER_TRIPLE and the split-lock exit of a triple
                     with an outvoted helper or main core included, except: the software
                     re-synchronization of a triple run to its end (``top_rec_software*``, which
-                    also re-issue a deferred access on the software path) fails (*Failing
+                    also re-issue a deferred access on the software path) fails against the
+                    recovery controller model, which lags the revised member-hold rule (*Failing
                     tests*). Not exercised at the top level: an exit request in a mismatch
                     cycle (the unit bench ``recovery_exit`` runs it), the replay watchdog.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
@@ -118,38 +119,32 @@ top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycl
                                 software changes of this landing met); every recovery check
                                 passes (the outvoted helper held, cleared at the exit, the
                                 group split). Same cause as ``top_sl_barrier_dma_bm`` above.
-top_rec_software,               The software re-synchronization of a triple does not bring the
-top_rec_software_bm,            outvoted member back by itself (RTL, ``dl_recovery``): the
-top_rec_software_defer,         synchronous clear that starts ``RecSwReload`` keeps the cores' CSR
-top_rec_software_defer_bm       contents (*Unit interfaces*, Core: register file and CSRs are
-                                architectural and are restored), so in the first cycle after it the
-                                held member's backup report (its machine state) differs from the
-                                majority's, and the member hold is set again at the end of that
-                                cycle, since the rule of *Rapid recovery unit*, Outvoted member,
-                                sets it in any cycle in which the member differs and the group is
-                                not held, ``RecSwReload`` included. The member then does not run
-                                the reload; after the reload's end (SP written 0, OUTVOTED cleared)
-                                it still differs, the idle controller outvotes it again
-                                (``FaultTripleOutvote``) and re-synchronizes the triple by
-                                rollback. That contradicts the same document's ``RecSwWait``
-                                paragraph (the member stays held until the clear that starts
-                                ``RecSwReload``; the reload makes the members agree). Each test
-                                fails on exactly that check, once per re-synchronization ("held
-                                alone again after the software reload's clear", 2 of 19,348 checks
-                                at board-mgmt, 2 of 38,296 at flow-offload), and follows the
-                                rollback; every other check passes (the recovery controller model's
-                                hold, clear and state every cycle, Spike's commits and memory
-                                image, every access once, fault log, fault outputs, recovery page).
-                                A fix in the RTL: no member hold set in ``RecSwReload``
-                                (differences there are expected until the reload has written every
-                                CSR, as in the first restore beats), or a clear for the software
-                                reload that also resets the machine CSRs.
-                                The first of these was tried (the member hold not set in
-                                ``RecSwReload``, the model likewise) and not kept: the member then
-                                runs the reload, but after the release a member is flagged in
-                                OUTVOTED again (TRIPLE_MODE reads 0x0004_0003 and 0x0002_0003
-                                where 0x0000_0003 is expected, at both presets), so some state
-                                that the reload does not rewrite still differs; not analysed.
+top_rec_software,               Fail only because the recovery controller model lags *Rapid
+top_rec_software_bm,            recovery unit*, Outvoted member, as revised: the model still sets
+top_rec_software_defer,         the member hold in ``RecSwReload``, the RTL no longer does, so the
+top_rec_software_defer_bm       model's hold and "held alone again" checks fail from the reload's
+                                clear on. Cause found and fixed: the clear that starts
+                                ``RecSwReload`` keeps every member's registers and CSRs, and the
+                                outvoted member never took the interrupt, so it differs from the
+                                vote until the reload has written its state. The RTL held it
+                                again in the first cycle after the clear (now: no member hold in
+                                ``RecSwReload``, and the group's interrupts masked there, since
+                                its ``mstatus.MIE`` and ``mie`` are its own until written). With
+                                that alone (the fix tried before) the member was flagged again
+                                after the release, because ``resync.S``'s store of 0 to SP, which
+                                ends the recovery and clears OUTVOTED, came before ``mepc`` and
+                                ``mstatus``, which only the trap entry's epilogue wrote (the
+                                frame does hold the counters, their selectors and the PMP
+                                registers); ``dl_resync_restore`` now writes both before that
+                                store. Run: ``top_rec_software`` on the committed tree fails on
+                                the model's checks of the member hold (the model holds the member
+                                from the reload's clear on, the RTL does not), which then follow;
+                                ``top_rec_software`` and ``top_rec_software_defer`` with the
+                                model's member-hold rule
+                                changed as the document now says (a local build of the bench,
+                                not committed: the model is not the designer's to edit) pass
+                                with 0 errors (Spike's commits, the memory image, TRIPLE_MODE
+                                0x0000_0003 and SP 0 after each reload).
 ==============================  ===============================================================
 
 Targets missed or not yet measured
@@ -241,9 +236,16 @@ Sign-off steps not run
   ``slave_cross4k_bm`` and ``slave_push_bm`` stop at time 0 on the assertion of
   ``dl_onehot_to_bin`` (``assert final`` of ``$onehot0``, which has no reset term) under a
   bank grant of the scratchpad (``u_spm.gen_bank[3].u_gnt_idx``: more than one bit set before
-  the reset has acted); ``recovery_directed`` and ``recovery_directed_bm`` report wrong register
+  the reset has acted); ``recovery_directed`` and ``recovery_directed_bm`` reported wrong register
   words restored on the software path after sequence 20 (``x22 = 4895f995, expected fe67ed9f``,
-  cores 0, 2 and 4). Neither was analysed. Figures of that run: lines 98.9 % (6,512 of 6,583)
+  cores 0, 2 and 4): a defect of their bench, fixed since. Its copy of the backup set took the
+  report of the replay watchdog's trigger cycle (sequence 18), which the unit rightly does not
+  accept: the bench sees the restart only in the cycle after it. Whether the register that
+  report names is written again before sequence 20's rollback depends on the random stream, so
+  other seeds failed without instrumentation too (seeds 3 to 7 of 1 to 8); the design relies on
+  no initial value there. The bench now takes that report back out of its copy; both tests pass
+  on seeds 1 to 40 uninstrumented (flow-offload) and with ``--coverage-line --coverage-user``
+  (seeds 1 to 6). The slave tests' failure was not analysed here. Figures of that run: lines 98.9 % (6,512 of 6,583)
   and branches 98.0 % (2,796 of 2,852) of ``rtl/`` (the specification's 90 % met); cover
   points missed (``coverage_cover_points``): 82 of 125 of the top-level covergroups' bins hit,
   21 excluded as impossible (reasons in ``dv/coverage/exclusions``). No top-level test makes a
@@ -340,8 +342,8 @@ Weaknesses
   against 1.107. Single seeds: the figures move by up to about 15 cycles with the memory
   latencies (above).
 * Software: ``sw/boot.S`` and ``sw/split_lock.S`` run on the RTL in the split-lock tests
-  (``top_sl_*``), ``sw/resync.S`` with ``boot.S``'s reload in ``top_rec_software*`` (whose
-  failure is listed above); test ``sw_build`` compiles and links them. The helper's saved frame
+  (``top_sl_*``), ``sw/resync.S`` with ``boot.S``'s reload in ``top_rec_software*`` (which
+  fail against the lagging model, listed above); test ``sw_build`` compiles and links them. The helper's saved frame
   leaves out the counters, their event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``,
   the PMP registers: a helper whose PMP configuration differs from its main core's comes back
   with the main core's. ``boot.S`` writes no register before its first access, so a group formed

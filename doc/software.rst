@@ -363,11 +363,14 @@ accesses' count match; in the ``_defer`` runs two accesses (uncached fabric stor
 deferred in their trigger cycles and re-issued in ``RecSwWait``, performed once (and one in the
 plain flow-offload run). From the upset: the software wait 7 cycles later; the group's
 interrupt, trap entry, save and sleep to the clear 412 to 439 cycles; the boot, reload and
-epilogue to the SP write of 0, 464 to 479 cycles (both presets, cold caches). Both fail on one
-check per re-synchronization: the outvoted member is held alone again in the first cycle after
-the clear, a defect of the recovery unit's member hold that *Known issues* (Failing tests)
-describes; the triple is then re-synchronized by a rollback after the reload, which the test
-follows. The four tests are listed in ``XFAIL``.
+epilogue to the SP write of 0, 464 to 479 cycles (both presets, cold caches). Those runs failed
+on one check per re-synchronization: the outvoted member was held alone again in the first
+cycle after the clear. With the recovery unit's member hold no longer set in ``RecSwReload`` and
+``mepc`` and ``mstatus`` written before the zero store (above), ``top_rec_software`` and
+``top_rec_software_defer`` pass against a recovery controller model that follows the revised
+rule (a local build, *Known issues*, Failing tests): each member's commits match Spike, the
+memory image matches, TRIPLE_MODE reads 0x0000_0003 after each reload. The committed model
+still holds the member in the reload, so the four tests stay in ``XFAIL`` until it follows.
 
 The driver has run only against the register model of ``driver_check``, not against the RTL's
 register targets.
