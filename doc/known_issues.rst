@@ -244,8 +244,8 @@ Sign-off steps not run
   report names is written again before sequence 20's rollback depends on the random stream, so
   other seeds failed without instrumentation too (seeds 3 to 7 of 1 to 8); the design relies on
   no initial value there. The bench now takes that report back out of its copy; both tests pass
-  on seeds 1 to 40 uninstrumented (flow-offload) and with ``--coverage-line --coverage-user``
-  (seeds 1 to 6). The slave tests' failure was not analysed here. Figures of that run: lines 98.9 % (6,512 of 6,583)
+  on seeds 1 to 40 uninstrumented (both presets) and built with ``--coverage-line
+  --coverage-user`` on seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). The slave tests' failure was not analysed here. Figures of that run: lines 98.9 % (6,512 of 6,583)
   and branches 98.0 % (2,796 of 2,852) of ``rtl/`` (the specification's 90 % met); cover
   points missed (``coverage_cover_points``): 82 of 125 of the top-level covergroups' bins hit,
   21 excluded as impossible (reasons in ``dv/coverage/exclusions``). No top-level test makes a

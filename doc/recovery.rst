@@ -832,6 +832,18 @@ back to independent 221 cycles at board-mgmt); ``make perf_top_recovery`` gave t
 as above (dual 24 worst and mean, triple 26 worst, mean 24.2). These tests do not aim at the
 new rules (*Known issues*, ``dl_recovery``); their runs show the behaviour they check unchanged.
 
+Run with the software reload's rules (no member hold in ``RecSwReload``, interrupts masked
+there; ``resync.S`` writing ``mepc`` and ``mstatus`` before its zero store): ``make
+test_recovery_directed test_recovery_directed_bm test_recovery_exit test_recovery_exit_bm``
+pass (the directed bench on seeds 1 to 40 at both presets, and built with ``--coverage-line
+--coverage-user`` on seeds 1 to 10 and 1 to 6); at flow-offload ``top_rec_latency_pair``,
+``top_rec_latency_triple``, ``top_rec_sw_restart``, ``top_rec_triple_backup(_s2)``,
+``top_rec_resync``, ``top_rec_defer``, ``top_rec_triple_out`` pass, and ``make
+perf_top_recovery`` gives the figures above (dual 24 worst and mean, triple 26 worst, mean
+24.2). ``top_rec_software*`` fail against the recovery controller model, which still holds
+the member in the reload (*Known issues*, Failing tests); with that model rule changed as
+above, in a local build, ``top_rec_software`` and ``top_rec_software_defer`` pass.
+
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794
 flip-flops, worst setup slack +488.4 ps at 2.5 ns (input ``group_mode_i`` to ``group_release_o``,
