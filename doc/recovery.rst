@@ -838,7 +838,12 @@ test_recovery_directed test_recovery_directed_bm test_recovery_exit test_recover
 pass (the directed bench on seeds 1 to 40 at both presets, and built with ``--coverage-line
 --coverage-user`` on seeds 1 to 10 and 1 to 6); at flow-offload ``top_rec_latency_pair``,
 ``top_rec_latency_triple``, ``top_rec_sw_restart``, ``top_rec_triple_backup(_s2)``,
-``top_rec_resync``, ``top_rec_defer``, ``top_rec_triple_out`` pass, and ``make
+``top_rec_resync``, ``top_rec_defer``, ``top_rec_triple_out``, ``top_rec_second_fault``,
+``top_rec_pair_out``, ``top_rec_wq_pop``, ``top_rec_lrsc``, ``top_rec_replay_fault``,
+``top_rec_backup_rf``, ``top_rec_backup_idle``, ``top_rec_pair_backup``, ``top_rec_held_split``,
+``top_rec_wfi_replay``, ``top_rec_defer_exit``, ``top_rec_defer_exit_main``,
+``top_rec_pair_indep``, ``top_rec_triple_rf``, ``top_rec_triple_pipe`` and
+``top_rec_fetch_diverge`` pass, and ``make
 perf_top_recovery`` gives the figures above (dual 24 worst and mean, triple 26 worst, mean
 24.2). ``top_rec_software*`` fail against the recovery controller model, which still holds
 the member in the reload (*Known issues*, Failing tests); with that model rule changed as
