@@ -865,3 +865,11 @@ register-to-register slack +662.5 ps (a check beat into UNCORR_COUNT), no failin
 report ``build/syn/dl_recovery/report.txt`` of that run (an earlier run, without
 the hold on a replay fault in ``RecSwWait``, gave +437.9 ps on the same path). *Implementation*,
 Results, gives this run.
+
+Not re-timed with the software reload's rules: ``make SYN_THREADS=1 synth-dl_recovery`` was
+started twice on the loaded machine; the first run was ended from outside (SIGTERM) after 52
+minutes in ABC, the second had not finished when this revision was committed. The figures above
+are therefore of the unit before it. The change adds one compare of the controller's state flop
+with ``RecSwReload`` to the next state of each member-hold flop (an AND term beside the late
+``core_mismatch``) and ORs the same compare into ``irq_mask_o`` (flops only); neither is on the
+worst paths reported above.
