@@ -136,15 +136,19 @@ top_rec_software_defer_bm       model's hold and "held alone again" checks fail 
                                 ``mstatus``, which only the trap entry's epilogue wrote (the
                                 frame does hold the counters, their selectors and the PMP
                                 registers); ``dl_resync_restore`` now writes both before that
-                                store. Run: ``top_rec_software`` on the committed tree fails on
-                                the model's checks of the member hold (the model holds the member
-                                from the reload's clear on, the RTL does not), which then follow;
-                                ``top_rec_software`` and ``top_rec_software_defer`` with the
-                                model's member-hold rule
+                                store. Run: all four on the committed tree fail on the model's
+                                checks of the member hold (the model holds the member from the
+                                reload's clear on, the RTL does not: "hold of core 2 is 0, the
+                                model's 1 (state 5, member held alone)" at board-mgmt), and the
+                                checks that then follow; all four with the model's member-hold
+                                rule
                                 changed as the document now says (a local build of the bench,
                                 not committed: the model is not the designer's to edit) pass
                                 with 0 errors (Spike's commits, the memory image, TRIPLE_MODE
-                                0x0000_0003 and SP 0 after each reload).
+                                0x0000_0003 and SP 0 after each reload; the ``_defer`` runs with
+                                two deferred accesses re-issued each). The model's rule to
+                                follow: no member hold set in a cycle whose state is
+                                ``RecSwReload``.
 ==============================  ===============================================================
 
 Targets missed or not yet measured

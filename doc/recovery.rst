@@ -847,7 +847,13 @@ pass (the directed bench on seeds 1 to 40 at both presets, and built with ``--co
 perf_top_recovery`` gives the figures above (dual 24 worst and mean, triple 26 worst, mean
 24.2). ``top_rec_software*`` fail against the recovery controller model, which still holds
 the member in the reload (*Known issues*, Failing tests); with that model rule changed as
-above, in a local build, ``top_rec_software`` and ``top_rec_software_defer`` pass.
+above, in a local build, all four (``top_rec_software``, ``top_rec_software_defer`` and their
+``_bm`` forms) pass. At board-mgmt ``top_rec_sw_restart_bm``, ``top_rec_triple_backup2_bm``,
+``top_rec_resync_bm``, ``top_rec_defer_bm`` and ``top_sl_mode_switch_triple_bm`` (343 and 198
+cycles) pass; at flow-offload ``top_sl_mode_switch_triple``, ``top_sl_mode_switch_pair``,
+``top_sl_barrier_dma``, ``top_rec_pair_rf``, ``top_rec_pair_pipe`` and
+``top_rec_pair_backup_s2`` pass too (``sw/boot.S`` is unchanged, so the split-lock routines
+have not moved). The other ``_bm`` tests of the file were not run with these rules.
 
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794

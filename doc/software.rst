@@ -367,8 +367,8 @@ epilogue to the SP write of 0, 464 to 479 cycles (both presets, cold caches). Th
 on one check per re-synchronization: the outvoted member was held alone again in the first
 cycle after the clear. With the recovery unit's member hold no longer set in ``RecSwReload`` and
 ``mepc`` and ``mstatus`` written before the zero store (above), ``top_rec_software`` and
-``top_rec_software_defer`` pass against a recovery controller model that follows the revised
-rule (a local build, *Known issues*, Failing tests): each member's commits match Spike, the
+``top_rec_software_defer`` and their ``_bm`` forms pass against a recovery controller model
+that follows the revised rule (a local build, *Known issues*, Failing tests): each member's commits match Spike, the
 memory image matches, TRIPLE_MODE reads 0x0000_0003 after each reload. The committed model
 still holds the member in the reload, so the four tests stay in ``XFAIL`` until it follows.
 
