@@ -853,7 +853,9 @@ above, in a local build, all four (``top_rec_software``, ``top_rec_software_defe
 cycles) pass; at flow-offload ``top_sl_mode_switch_triple``, ``top_sl_mode_switch_pair``,
 ``top_sl_barrier_dma``, ``top_rec_pair_rf``, ``top_rec_pair_pipe`` and
 ``top_rec_pair_backup_s2`` pass too (``sw/boot.S`` is unchanged, so the split-lock routines
-have not moved). The other ``_bm`` tests of the file were not run with these rules.
+have not moved). Every other test of ``dv/top/tests_recovery.mk`` at board-mgmt passes as
+well, except the two listed failures ``top_rec_defer_exit_bm`` and ``top_sl_barrier_dma_bm``
+(*Known issues*), which fail as listed: every test of that file was run with these rules.
 
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794
