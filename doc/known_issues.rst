@@ -267,10 +267,9 @@ Sign-off steps not run
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
   top only while the stack is valid; that the branch predictor reads it only then is read from the
   RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
-* ``make synth-dl_recovery`` has not been run on the rapid recovery unit with the software
-  reload's rules (no member hold and interrupts masked in ``RecSwReload``): two runs on the
-  loaded machine did not finish (*Rapid recovery unit*, What was run); its figures are of the
-  unit before that change.
+* ``make synth-dl_recovery`` with the software reload's rules (*Rapid recovery unit*, What was
+  run): +392.8 ps worst setup slack, no failing endpoint; the *Implementation* document's
+  Results table still gives the unit's run before that change (+396.0 ps).
 * ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -151.3 ps)
   and the cluster have negative setup slack (above); the cluster was timed three times, the
   third time with the grant-loop changes but before this landing's unit changes; hold at the

@@ -874,10 +874,13 @@ report ``build/syn/dl_recovery/report.txt`` of that run (an earlier run, without
 the hold on a replay fault in ``RecSwWait``, gave +437.9 ps on the same path). *Implementation*,
 Results, gives this run.
 
-Not re-timed with the software reload's rules: ``make SYN_THREADS=1 synth-dl_recovery`` was
-started twice on the loaded machine; the first run was ended from outside (SIGTERM) after 52
-minutes in ABC, the second had not finished when this revision was committed. The figures above
-are therefore of the unit before it. The change adds one compare of the controller's state flop
-with ``RecSwReload`` to the next state of each member-hold flop (an AND term beside the late
-``core_mismatch``) and ORs the same compare into ``irq_mask_o`` (flops only); neither is on the
-worst paths reported above.
+``make SYN_THREADS=1 synth-dl_recovery`` with the software reload's rules (no member hold and
+interrupts masked in ``RecSwReload``; same recipe, the unit as committed; a first run was ended
+from outside before it finished, the second ran to its end on the loaded machine): 152,780
+cells, 19,863.5 um2, 16,800 flip-flops, worst setup slack +392.8 ps (input
+``group_nomajority_i`` to ``rtr_cancel_o``, 16 levels: the trigger of a triple into the
+deferral's cancel toward the router, as before), worst register-to-register slack +664.5 ps (a
+check beat into CORR_COUNT), no failing endpoint; report ``build/syn/dl_recovery/report.txt``.
+The change adds one compare of the controller's state flop with ``RecSwReload`` to the next
+state of each member-hold flop and ORs it into ``irq_mask_o``; neither is on the worst paths.
+*Implementation*, Results, still gives the run before it (+396.0 ps).
