@@ -119,12 +119,13 @@ top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycl
                                 software changes of this landing met); every recovery check
                                 passes (the outvoted helper held, cleared at the exit, the
                                 group split). Same cause as ``top_sl_barrier_dma_bm`` above.
-top_rec_software,               Fail only because the recovery controller model lags *Rapid
-top_rec_software_bm,            recovery unit*, Outvoted member, as revised: the model still sets
-top_rec_software_defer,         the member hold in ``RecSwReload``, the RTL no longer does, so the
-top_rec_software_defer_bm       model's hold and "held alone again" checks fail from the reload's
-                                clear on. Cause found and fixed: the clear that starts
-                                ``RecSwReload`` keeps every member's registers and CSRs, and the
+top_rec_software,               Fail only because the recovery controller model lags the
+top_rec_software_bm,            revised rule of the rapid recovery document (Outvoted member):
+top_rec_software_defer,         the model still sets the member hold in ``RecSwReload``, the RTL
+top_rec_software_defer_bm       no longer does, so the model's hold and "held alone again" checks
+                                fail from the reload's clear on. Cause found and fixed: the clear
+                                that starts ``RecSwReload`` keeps every member's registers and
+                                CSRs, and the
                                 outvoted member never took the interrupt, so it differs from the
                                 vote until the reload has written its state. The RTL held it
                                 again in the first cycle after the clear (now: no member hold in
@@ -141,8 +142,7 @@ top_rec_software_defer_bm       model's hold and "held alone again" checks fail 
                                 reload's clear on, the RTL does not: "hold of core 2 is 0, the
                                 model's 1 (state 5, member held alone)" at board-mgmt), and the
                                 checks that then follow; all four with the model's member-hold
-                                rule
-                                changed as the document now says (a local build of the bench,
+                                rule changed as the document now says (a local build of the bench,
                                 not committed: the model is not the designer's to edit) pass
                                 with 0 errors (Spike's commits, the memory image, TRIPLE_MODE
                                 0x0000_0003 and SP 0 after each reload; the ``_defer`` runs with
@@ -249,7 +249,8 @@ Sign-off steps not run
   other seeds failed without instrumentation too (seeds 3 to 7 of 1 to 8); the design relies on
   no initial value there. The bench now takes that report back out of its copy; both tests pass
   on seeds 1 to 40 uninstrumented (both presets) and built with ``--coverage-line
-  --coverage-user`` on seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). The slave tests' failure was not analysed here. Figures of that run: lines 98.9 % (6,512 of 6,583)
+  --coverage-user`` on seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). The slave tests'
+  failure was not analysed here. Figures of that run: lines 98.9 % (6,512 of 6,583)
   and branches 98.0 % (2,796 of 2,852) of ``rtl/`` (the specification's 90 % met); cover
   points missed (``coverage_cover_points``): 82 of 125 of the top-level covergroups' bins hit,
   21 excluded as impossible (reasons in ``dv/coverage/exclusions``). No top-level test makes a
@@ -350,7 +351,8 @@ Weaknesses
   latencies (above).
 * Software: ``sw/boot.S`` and ``sw/split_lock.S`` run on the RTL in the split-lock tests
   (``top_sl_*``), ``sw/resync.S`` with ``boot.S``'s reload in ``top_rec_software*`` (which
-  fail against the lagging model, listed above); test ``sw_build`` compiles and links them. The helper's saved frame
+  fail against the lagging model, listed above); test ``sw_build`` compiles and links them. The
+  helper's saved frame
   leaves out the counters, their event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``,
   the PMP registers: a helper whose PMP configuration differs from its main core's comes back
   with the main core's. ``boot.S`` writes no register before its first access, so a group formed

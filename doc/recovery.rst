@@ -200,7 +200,8 @@ is empty: the main core slept with every access committed and retired); *replayi
   retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
   ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``; also in ``RecSwReload``:
-  *Uncorrectable word*, below) from the release until the replay ends, so that the re-executed stream reaches its logged accesses before any interrupt is taken;
+  *Uncorrectable word*, below) from the release until the replay ends, so that the re-executed
+  stream reaches its logged accesses before any interrupt is taken;
   they are delivered after the replay (an interrupt that was pending at the rollback is then
   taken, as it would have been the first time);
 * the main slot sleeping (``slot_sleep_i``: sleep and no wake) while entries remain to replay is
@@ -757,7 +758,8 @@ deferred, forwarded again uncancelled in cycle 7 and answered with its own data 
 group's next access waiting until cycle 8; the outvoted member held until the clear of the
 software reload, the interrupt from cycle 7 until SP[0] is written, one clear cycle with the hold
 once the group sleeps, the member not held again in the reload while it still differs, the
-group's interrupts masked from that clear to the release, one release when SP[0] is written 0); a rollback over a logged store
+group's interrupts masked from that clear to the release, one release when SP[0] is written 0);
+a rollback over a logged store
 (answered from the log with its first response, not forwarded, interrupts masked while replaying,
 the next access forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed
 access (FaultReplay, restart, then answered from the log); a lock sequence (cause LOCK, the request

@@ -284,7 +284,8 @@ too until the reload writes them (the outvoted member never took the interrupt: 
 ``RecSwReload`` and does not act on (*Rapid recovery unit*, Sequence controller, Outvoted
 member); so the zero store must follow every state write: ``mepc`` and ``mstatus``, which the
 trap entry's epilogue writes only after it, are written before it too, or the member would be
-outvoted again in the cycle after the release. Cost, from the instruction counts (about 60 stores and 45 CSR reads
+outvoted again in the cycle after the release. Cost, from the instruction counts (about 60
+stores and 45 CSR reads
 for the save, 100 CSR writes and 95 loads for the reload): several hundred cycles, measured in
 ``top_rec_software`` (below).
 
@@ -368,7 +369,8 @@ on one check per re-synchronization: the outvoted member was held alone again in
 cycle after the clear. With the recovery unit's member hold no longer set in ``RecSwReload`` and
 ``mepc`` and ``mstatus`` written before the zero store (above), ``top_rec_software`` and
 ``top_rec_software_defer`` and their ``_bm`` forms pass against a recovery controller model
-that follows the revised rule (a local build, *Known issues*, Failing tests): each member's commits match Spike, the
+that follows the revised rule (a local build, *Known issues*, Failing tests): each member's
+commits match Spike, the
 memory image matches, TRIPLE_MODE reads 0x0000_0003 after each reload. The committed model
 still holds the member in the reload, so the four tests stay in ``XFAIL`` until it follows.
 
