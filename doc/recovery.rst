@@ -199,8 +199,9 @@ is empty: the main core slept with every access committed and retired); *replayi
 * the replay pointer advances on every uncancelled replay grant; the entries stay until
   retired;
 * interrupts and debug halt requests of the main slot are masked (``irq_mask_o[g]``, applied in
-  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``) from the release until the replay
-  ends, so that the re-executed stream reaches its logged accesses before any interrupt is taken;
+  ``dl_cluster`` to ``slot_in[g].irq`` and ``debug_halt_req``; also in ``RecSwReload``:
+  *Uncorrectable word*, below) from the release until the replay ends, so that the re-executed
+  stream reaches its logged accesses before any interrupt is taken;
   they are delivered after the replay (an interrupt that was pending at the rollback is then
   taken, as it would have been the first time);
 * the main slot sleeping (``slot_sleep_i``: sleep and no wake) while entries remain to replay is
@@ -341,7 +342,8 @@ Triggers (evaluated in ``RecIdle`` and, for the restart, as below), in cycle ``t
 
 In independent mode nothing is compared, so only a lock triggers. Mismatches in ``RecDrain``,
 ``RecClear`` and the first three restore beats are expected (the members differ until their
-restored CSR state reaches their reports) and ignored.
+restored CSR state reaches their reports) and ignored; so is one differing member in
+``RecSwReload`` (until the software reload has written its state: *Uncorrectable word*).
 
 *When the hold starts.* The members are held from the cycle after the trigger (``rec_hold_o``,
 a flop), except for a trigger in ``RecIdle`` of a triple whose majority stands: one outvoted
@@ -421,8 +423,12 @@ triple alone. For core ``c``, member of triple ``g`` (group slot ``g``):
 
 * it is set at the end of a cycle in which ``group_mode[g]`` is triple, ``core_mismatch[c]`` of
   ``dl_hmr`` is 1 (core ``c`` differs from the vote), ``rec_hold_o[g]`` is 0 (no sequence holds
-  the group) and ``sync_req[g]`` is 0 (no lock: the split-lock state machine holds a locking
-  group itself, and its members differ until they are restored);
+  the group), ``sync_req[g]`` is 0 (no lock: the split-lock state machine holds a locking
+  group itself, and its members differ until they are restored) and the controller of slot
+  ``g`` is not in ``RecSwReload`` (the clear that starts it keeps every member's registers and
+  CSRs, so the formerly outvoted member differs from the vote until the software reload has
+  written them, as the members differ in the first restore beats; holding it again would keep
+  it from running the reload that makes it agree);
 * once set it stays set until the end of a cycle in which ``rec_clear_o[g]`` is 1 (the clear of
   every member: ``RecClear``, or the clear that starts ``RecSwReload``), or the end of a cycle in
   which ``group_mode[g]`` is not triple (the split clears the members itself);
@@ -481,7 +487,20 @@ Uncorrectable word (found in ``RecDrain``, before any clear), logged ``FaultBack
   every writable CSR of ``dl_csr_state_t``, counters included, so that the members agree) and
   writes 0 to SP[g], which ends the recovery (``RecIdle``; OUTVOTED cleared, group event). The
   uncorrectable words heal as the reload rewrites them (every CSR and PC word is rewritten every
-  cycle);
+  cycle). In ``RecSwReload`` one member differing from the vote is expected and starts nothing:
+  the outvoted member never took the interrupt, so its ``mepc``, ``mstatus``, trap CSRs and
+  counters, and its registers, differ after the clear until the reload writes them; it is not
+  held again (*Outvoted member*), and the controller evaluates no trigger outside ``RecIdle``.
+  Two differing members lead to ``RecHeld`` (below). The reload's store of 0 to SP[g] is
+  therefore its last state write: every register and every CSR of ``dl_csr_state_t``,
+  ``mepc`` and ``mstatus`` included (the privilege comes back with the ``mret`` that follows,
+  which all members execute from the same ``mstatus``), is written before that store in
+  program order. A member that still differs in the cycle after the release is newly
+  outvoted by the idle controller and re-synchronized by rollback, like any outvote. The main
+  slot's interrupts and debug halt requests are masked in ``RecSwReload`` (``irq_mask_o[g]``):
+  after the clear the members' ``mstatus.MIE`` and ``mie`` differ until the reload writes
+  them, and an interrupt taken by one member alone would make it diverge; the reload leaves
+  ``mstatus.MIE`` = 0 until its ``mret``, so a pending interrupt is taken after it;
 * triple whose majority stands after a restart while the log replays (one outvoted member,
   above): ``RecSwWait`` as well; the majority continues its replay, and the software path starts
   once it has reached its last logged access (the interrupt ``IrqPlatRecovery`` is masked while
@@ -598,7 +617,8 @@ port                       dir   width     meaning
 ``restore_o``              out   N         ``dl_restore_t``
 ``rec_withdraw_o``         out   N         withdraw of core slot ``s`` (main slots in
                                            ``RecDrain`` and ``RecHeld``)
-``irq_mask_o``             out   N         mask the slot's interrupts and debug halt (replaying)
+``irq_mask_o``             out   N         mask the slot's interrupts and debug halt (replaying,
+                                           ``RecSwReload``)
 ``sw_recovery_irq_o``      out   N         software re-synchronization request to main core ``g``
 ``irq_host_o``             out   1         host interrupt (``HostIrqRecovery``)
 =========================  ====  ========  ==========================================================
@@ -737,7 +757,9 @@ an uncorrectable word (majority never held, quiesced until cycle 6; an uncached 
 deferred, forwarded again uncancelled in cycle 7 and answered with its own data in cycle 8, the
 group's next access waiting until cycle 8; the outvoted member held until the clear of the
 software reload, the interrupt from cycle 7 until SP[0] is written, one clear cycle with the hold
-once the group sleeps, one release when SP[0] is written 0); a rollback over a logged store
+once the group sleeps, the member not held again in the reload while it still differs, the
+group's interrupts masked from that clear to the release, one release when SP[0] is written 0);
+a rollback over a logged store
 (answered from the log with its first response, not forwarded, interrupts masked while replaying,
 the next access forwarded), the retire of two entries by ``mem_retire``, and a differing re-executed
 access (FaultReplay, restart, then answered from the log); a lock sequence (cause LOCK, the request
@@ -812,6 +834,31 @@ back to independent 221 cycles at board-mgmt); ``make perf_top_recovery`` gave t
 as above (dual 24 worst and mean, triple 26 worst, mean 24.2). These tests do not aim at the
 new rules (*Known issues*, ``dl_recovery``); their runs show the behaviour they check unchanged.
 
+Run with the software reload's rules (no member hold in ``RecSwReload``, interrupts masked
+there; ``resync.S`` writing ``mepc`` and ``mstatus`` before its zero store): ``make
+test_recovery_directed test_recovery_directed_bm test_recovery_exit test_recovery_exit_bm``
+pass (the directed bench on seeds 1 to 40 at both presets, and built with ``--coverage-line
+--coverage-user`` on seeds 1 to 10 and 1 to 6); at flow-offload ``top_rec_latency_pair``,
+``top_rec_latency_triple``, ``top_rec_sw_restart``, ``top_rec_triple_backup(_s2)``,
+``top_rec_resync``, ``top_rec_defer``, ``top_rec_triple_out``, ``top_rec_second_fault``,
+``top_rec_pair_out``, ``top_rec_wq_pop``, ``top_rec_lrsc``, ``top_rec_replay_fault``,
+``top_rec_backup_rf``, ``top_rec_backup_idle``, ``top_rec_pair_backup``, ``top_rec_held_split``,
+``top_rec_wfi_replay``, ``top_rec_defer_exit``, ``top_rec_defer_exit_main``,
+``top_rec_pair_indep``, ``top_rec_triple_rf``, ``top_rec_triple_pipe`` and
+``top_rec_fetch_diverge`` pass, and ``make
+perf_top_recovery`` gives the figures above (dual 24 worst and mean, triple 26 worst, mean
+24.2). ``top_rec_software*`` fail against the recovery controller model, which still holds
+the member in the reload (*Known issues*, Failing tests); with that model rule changed as
+above, in a local build, all four (``top_rec_software``, ``top_rec_software_defer`` and their
+``_bm`` forms) pass. At board-mgmt ``top_rec_sw_restart_bm``, ``top_rec_triple_backup2_bm``,
+``top_rec_resync_bm``, ``top_rec_defer_bm`` and ``top_sl_mode_switch_triple_bm`` (343 and 198
+cycles) pass; at flow-offload ``top_sl_mode_switch_triple``, ``top_sl_mode_switch_pair``,
+``top_sl_barrier_dma``, ``top_rec_pair_rf``, ``top_rec_pair_pipe`` and
+``top_rec_pair_backup_s2`` pass too (``sw/boot.S`` is unchanged, so the split-lock routines
+have not moved). Every other test of ``dv/top/tests_recovery.mk`` at board-mgmt passes as
+well, except the two listed failures ``top_rec_defer_exit_bm`` and ``top_sl_barrier_dma_bm``
+(*Known issues*), which fail as listed: every test of that file was run with these rules.
+
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794
 flip-flops, worst setup slack +488.4 ps at 2.5 ns (input ``group_mode_i`` to ``group_release_o``,
@@ -828,3 +875,14 @@ register-to-register slack +662.5 ps (a check beat into UNCORR_COUNT), no failin
 report ``build/syn/dl_recovery/report.txt`` of that run (an earlier run, without
 the hold on a replay fault in ``RecSwWait``, gave +437.9 ps on the same path). *Implementation*,
 Results, gives this run.
+
+``make SYN_THREADS=1 synth-dl_recovery`` with the software reload's rules (no member hold and
+interrupts masked in ``RecSwReload``; same recipe, the unit as committed; a first run was ended
+from outside before it finished, the second ran to its end on the loaded machine): 152,780
+cells, 19,863.5 um2, 16,800 flip-flops, worst setup slack +392.8 ps (input
+``group_nomajority_i`` to ``rtr_cancel_o``, 16 levels: the trigger of a triple into the
+deferral's cancel toward the router, as before), worst register-to-register slack +664.5 ps (a
+check beat into CORR_COUNT), no failing endpoint; report ``build/syn/dl_recovery/report.txt``.
+The change adds one compare of the controller's state flop with ``RecSwReload`` to the next
+state of each member-hold flop and ORs it into ``irq_mask_o``; neither is on the worst paths.
+*Implementation*, Results, still gives the run before it (+396.0 ps).

@@ -260,12 +260,16 @@ unloads its state to memory, every member is cleared, and all of them reload it.
 * Reload, on every member at once: ``boot.S`` finds SP[hart ID] non-zero with bit 0 set and
   jumps to ``dl_resync_restore(sp_reg, tagged_sp)``: the PMP addresses and then their
   configurations, the event selectors and ``mcountinhibit``, each 64-bit counter (low word 0,
-  high word, low word), the trap CSRs (``mie`` last; ``mstatus.MIE`` is 0 after the clear),
-  the registers; it writes 0 to SP[hart ID] after every load in program order (that store ends
-  the recovery: OUTVOTED cleared, the group event) and returns to the trap entry's epilogue with
-  ``a0`` = the saved ``mepc``, whose ``mret`` resumes the interrupted thread. Every register x1
-  .. x31 and every saved CSR is written, so the members agree and the backup set, written from
-  the voted report again, heals.
+  high word, low word), the trap CSRs (``mie`` last), the registers, then ``mepc`` (the saved
+  one) and ``mstatus`` (from the trap entry's frame, ``MIE`` = 0), the values the trap entry's
+  epilogue writes again; it writes 0 to SP[hart ID] after every load and every state write in
+  program order (that store ends the recovery: OUTVOTED cleared, the group event) and returns
+  to the trap entry's epilogue with ``a0`` = the saved ``mepc``, whose ``mret`` resumes the
+  interrupted thread. Every register x1 .. x31 and every CSR of the backup set's machine state
+  is written before that store, so the members agree from the release on and the backup set,
+  written from the voted report again, heals. The recovery unit masks the group's interrupts
+  from the clear to that store (the clear keeps the CSRs, and the outvoted member's
+  ``mstatus.MIE`` and ``mie`` are its own until the reload writes them).
 
 ``mcause`` and ``mtval`` come back as the frame holds them (the interrupt's own values, as any
 trap leaves them); ``mcycle`` and ``minstret`` go on from the saved values plus the cycles and
@@ -275,8 +279,13 @@ register but its two arguments before its first load, and every register that th
 reads before it (``t0``, ``t1``, ``t2``, ``a0``, ``a1``) is written first there, so that no
 access of the reload carries a register value the members do not share (a load's request
 carries its rs2 field's register as store data). The machine CSRs differ between the members
-too until the reload writes them; the RTL outvotes the member again on that at once (*Known
-issues*, Failing tests). Cost, from the instruction counts (about 60 stores and 45 CSR reads
+too until the reload writes them (the outvoted member never took the interrupt: its ``mepc``,
+``mstatus``, trap CSRs and counters are its own), which the recovery unit expects in
+``RecSwReload`` and does not act on (*Rapid recovery unit*, Sequence controller, Outvoted
+member); so the zero store must follow every state write: ``mepc`` and ``mstatus``, which the
+trap entry's epilogue writes only after it, are written before it too, or the member would be
+outvoted again in the cycle after the release. Cost, from the instruction counts (about 60
+stores and 45 CSR reads
 for the save, 100 CSR writes and 95 loads for the reload): several hundred cycles, measured in
 ``top_rec_software`` (below).
 
@@ -355,11 +364,15 @@ accesses' count match; in the ``_defer`` runs two accesses (uncached fabric stor
 deferred in their trigger cycles and re-issued in ``RecSwWait``, performed once (and one in the
 plain flow-offload run). From the upset: the software wait 7 cycles later; the group's
 interrupt, trap entry, save and sleep to the clear 412 to 439 cycles; the boot, reload and
-epilogue to the SP write of 0, 464 to 479 cycles (both presets, cold caches). Both fail on one
-check per re-synchronization: the outvoted member is held alone again in the first cycle after
-the clear, a defect of the recovery unit's member hold that *Known issues* (Failing tests)
-describes; the triple is then re-synchronized by a rollback after the reload, which the test
-follows. The four tests are listed in ``XFAIL``.
+epilogue to the SP write of 0, 464 to 479 cycles (both presets, cold caches). Those runs failed
+on one check per re-synchronization: the outvoted member was held alone again in the first
+cycle after the clear. With the recovery unit's member hold no longer set in ``RecSwReload`` and
+``mepc`` and ``mstatus`` written before the zero store (above), ``top_rec_software`` and
+``top_rec_software_defer`` and their ``_bm`` forms pass against a recovery controller model
+that follows the revised rule (a local build, *Known issues*, Failing tests): each member's
+commits match Spike, the
+memory image matches, TRIPLE_MODE reads 0x0000_0003 after each reload. The committed model
+still holds the member in the reload, so the four tests stay in ``XFAIL`` until it follows.
 
 The driver has run only against the register model of ``driver_check``, not against the RTL's
 register targets.
