@@ -191,8 +191,11 @@ Hit, miss and refill
   line buffer as blocks arrive.
 * A line buffer whose line is complete and error free is written into the data RAM, one block a
   cycle, and then the line's tag and valid bit are set. The first write clears the valid bit of
-  the index (the old line); the last write sets it with the new tag, unless an invalidate came
-  meanwhile. While a line is in a line buffer, fetches to it are served from the buffer and do
+  the index (the old line); the last write sets it, unless an invalidate came meanwhile. The
+  new tag is written in every cycle of the line's write after the first block, while the
+  valid bit is clear, so that the tag flops' enable comes from registers (the write's progress)
+  and not from the RAM write of the cycle, which yields to a fetch read and so follows the
+  fetch request; nothing reads a tag whose valid bit is clear. While a line is in a line buffer, fetches to it are served from the buffer and do
   not read the RAM.
 * Sharing of the one-port data RAM: a fetch read (a request accepted for a line not in a line
   buffer, or the lookup stage re-reading a block, below) has priority over a refill write, and

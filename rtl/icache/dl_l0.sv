@@ -238,8 +238,11 @@ module dl_l0 #(
     end
   end
 
+  // Loaded whenever the port is ready, valid or not: without a request the lookup stage is
+  // empty in the next cycle and the address is not used, so the late request valid (it can
+  // depend on the hold of the redundancy unit) does not reach the address flops' enable.
   always_ff @(posedge clk_i) begin : lookup_addr
-    if (fetch_accept) begin
+    if (fetch_req_ready_o) begin
       lk_addr_q <= fetch_req_i.addr[31:3];
     end
   end
@@ -340,8 +343,15 @@ module dl_l0 #(
     end
   end
 
+  // The tag is written in every cycle of a line buffer's write after its first block, when the
+  // index's valid bit is already clear (it is set again by the last block), so its enable
+  // comes from registers only: the RAM write of this cycle, which yields to the fetch read and
+  // so follows the late fetch request, does not reach the tag flops.
+  logic tag_we;
+  assign tag_we = wr_active && (wr_cnt_q != '0);
+
   always_ff @(posedge clk_i) begin : tag_regs
-    if (wr_last) begin
+    if (tag_we) begin
       tag_q[wr_idx] <= lfb_line_q[wr_sel].tag;
     end
   end
@@ -392,7 +402,22 @@ module dl_l0 #(
     end
   end
 
-  assign rsp_live = l1_rsp_valid_i && (rtag_state_q[l1_rsp_i.tag] == TagLive);
+  // Per request tag, from registers: live, and the next beat is the line's last. The response's
+  // tag (it comes from the master port's R crossing, late) then meets them through its decode
+  // and one AND-OR, instead of selecting a state and a count and comparing them.
+  logic [NumTags-1:0] rsp_tag_hit;  // decode of the response's tag
+  logic [NumTags-1:0] tag_live;
+  logic [NumTags-1:0] tag_last_beat;
+
+  always_comb begin : response_tag
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      rsp_tag_hit[t]   = l1_rsp_valid_i && (l1_rsp_i.tag == rtag_t'(t));
+      tag_live[t]      = rtag_state_q[t] == TagLive;
+      tag_last_beat[t] = rtag_beats_q[t] == BeatCntBits'(LineBeats - 1);
+    end
+  end
+
+  assign rsp_live = |(rsp_tag_hit & tag_live);
 
   // ---------------------------------------------------------------------------------------------
   // Miss handling and prefetch issue
@@ -530,8 +555,10 @@ module dl_l0 #(
 
   always_comb begin : tag_next
     rtag_state_d = rtag_state_q;
-    if (l1_rsp_valid_i && (rtag_beats_q[l1_rsp_i.tag] == BeatCntBits'(LineBeats - 1))) begin
-      rtag_state_d[l1_rsp_i.tag] = TagFree;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (rsp_tag_hit[t] && tag_last_beat[t]) begin
+        rtag_state_d[t] = TagFree;
+      end
     end
     // A request still in the request register at an invalidate reaches the L1 after the L1's
     // own invalidate (same cycle), so its answer is fresh: it stays live.
@@ -567,11 +594,13 @@ module dl_l0 #(
     end
   end
 
+  // The free tag's line is loaded in every cycle one is free: a free tag's line is not used,
+  // and a tag issued in this cycle is the free one, so the enable comes from registers only.
+  // The line is the lookup's for a demand, else the prefetch's (a prefetch is not issued in a
+  // cycle with a miss); the late kill and L1 response reach only this select.
   always_ff @(posedge clk_i) begin : tag_line_regs
-    if (demand_issue) begin
-      rtag_line_q[free_tag] <= lk_line;
-    end else if (pf_issue) begin
-      rtag_line_q[free_tag] <= pf_line_q;
+    if (free_tag_ok) begin
+      rtag_line_q[free_tag] <= lk_miss ? lk_line : pf_line_q;
     end
   end
 
@@ -584,20 +613,46 @@ module dl_l0 #(
   logic [NumLfb-1:0][LineBlocks-1:0] err_d;
   logic [NumLfb-1:0]                 take_demand;
   logic [NumLfb-1:0]                 take_pf;
+  // From registers, per line buffer: filling and bound to live tag t; the line is complete once
+  // beat i arrives (every other block present).
+  logic [NumLfb-1:0][   NumTags-1:0] lfb_wait_tag;
+  logic [NumLfb-1:0][ LineBeats-1:0] lfb_done_if_beat;
+  logic [NumLfb-1:0]                 lfb_done;  // the line is complete at this edge
+  logic [NumLfb-1:0]                 lfb_bad;  // and has an error beat
 
   always_comb begin : lfb_next
     lfb_state_d = lfb_state_q;
     for (int unsigned k = 0; k < NumLfb; k++) begin
       take_demand[k] = demand_alloc && (alloc_sel == k[0]);
       take_pf[k]     = pf_issue && (pf_alloc_sel == k[0]);
-      lfb_beat[k]    = rsp_live && (lfb_state_q[k] == LfbFill) && (lfb_tag_q[k] == l1_rsp_i.tag);
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        lfb_wait_tag[k][t] = (lfb_state_q[k] == LfbFill) && (lfb_tag_q[k] == rtag_t'(t))
+                             && tag_live[t];
+      end
+      for (int unsigned i = 0; i < LineBeats; i++) begin
+        lfb_done_if_beat[k][i] = 1'b1;
+        for (int unsigned b = 0; b < LineBlocks; b++) begin
+          if ((b / BeatBlocks) != i) begin
+            lfb_done_if_beat[k][i] &= lfb_present_q[k][b];
+          end
+        end
+      end
+      // The response's tag meets the registered flags in one AND-OR (the late path).
+      lfb_beat[k] = |(rsp_tag_hit & lfb_wait_tag[k]);
       for (int unsigned b = 0; b < LineBlocks; b++) begin
         beat_blocks[k][b] = lfb_beat[k] && ((b / BeatBlocks) == int'(l1_rsp_i.beat));
       end
       present_d[k] = lfb_present_q[k] | beat_blocks[k];
       err_d[k]     = lfb_err_q[k] | (beat_blocks[k] & {LineBlocks{l1_rsp_i.err}});
-      if ((lfb_state_q[k] == LfbFill) && (&present_d[k])) begin
-        lfb_state_d[k] = (|err_d[k]) ? LfbHold : LfbWrite;
+      // A filling buffer is complete once every block is present, after this cycle's beat.
+      lfb_done[k]  = &lfb_present_q[k];
+      for (int unsigned i = 0; i < LineBeats; i++) begin
+        lfb_done[k] |= lfb_beat[k] && (l1_rsp_i.beat == BeatIdxBits'(i)) && lfb_done_if_beat[k][i];
+      end
+      lfb_done[k] &= (lfb_state_q[k] == LfbFill);
+      lfb_bad[k] = (|lfb_err_q[k]) || (lfb_beat[k] && l1_rsp_i.err);
+      if (lfb_done[k]) begin
+        lfb_state_d[k] = lfb_bad[k] ? LfbHold : LfbWrite;
       end
       if (wr_last && (wr_sel == k[0])) begin
         lfb_state_d[k] = LfbFree;
@@ -698,10 +753,29 @@ module dl_l0 #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (lfb_state_q[0] != LfbFree) && (lfb_state_q[1] != LfbFree) |->
     lfb_line_q[0] != lfb_line_q[1]);
+  lfb_done_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lfb_done == {((lfb_state_q[1] == LfbFill) && (&present_d[1])),
+                 ((lfb_state_q[0] == LfbFill) && (&present_d[0]))});
+  lfb_beat_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lfb_beat == {(rsp_live && (lfb_state_q[1] == LfbFill) && (lfb_tag_q[1] == l1_rsp_i.tag)),
+                 (rsp_live && (lfb_state_q[0] == LfbFill) && (lfb_tag_q[0] == l1_rsp_i.tag))});
+  tag_written_while_invalid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_we |-> !valid_q[wr_idx]);
   lfb_beat_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lfb_beat));
   answer_needs_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_rsp_valid_o |-> lk_valid_q);
+  line_t issued_line;
+  assign issued_line = demand_issue ? lk_line : pf_line_q;
+  issued_tag_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    demand_issue || pf_issue |=> rtag_line_q[$past(
+    free_tag
+  )] == $past(
+    issued_line
+  ));
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag_assert
     for (genvar u = t + 1; u < NumTags; u++) begin : gen_pair
       one_live_request_per_line :
