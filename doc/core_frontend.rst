@@ -231,10 +231,17 @@ halfword, ``pred_taken`` only when that halfword is the block's predicted end.
 ``issue_i`` consumes one or two slots: the halfwords consumed advance the read position; a block
 is freed in the cycle its last valid halfword is consumed (two blocks may be freed together).
 ``issue_i`` is the back end's offer; ``issue_stall_i`` (the back end's EX stall) cancels it. The
-stall arrives late in the cycle (it is made from the scratchpad grant), so the read side of the
-buffer (read pointer, count, filled flags, read position, fresh flag) is computed twice from
-registers, for the offer consumed and for nothing consumed, and ``issue_stall_i`` selects between
-them as the last gate in front of the registers (``dl_core_late_sel``, kept apart in synthesis).
+stall arrives late in the cycle (it is made from the scratchpad grant), and the offer itself
+comes from decode and pairing of the slots that AL presents in the same cycle, so the read side of
+the buffer (read pointer, count, filled flags, read position, fresh flag) is computed from
+registers for each number of slots taken (none, slot 0, slots 0 and 1); ``issue_i`` picks one
+(``issue_i[1]``, then ``issue_i[0]`` with the hold), and ``issue_stall_i`` selects between that
+and taking nothing, each as a late select in front of the registers (``dl_core_late_sel``, kept
+apart in synthesis). The ``space`` register's next value is likewise computed from the count of
+this cycle for each outcome of the stall and of the fetch acceptance (full when the count stays
+at the buffer size or grows to it; whether a block is freed comes with the state of each number
+of slots taken), and the stall, then the acceptance, select last: neither reaches the positions'
+adders and their compare.
 
 Predicted end inside an instruction
 -----------------------------------

@@ -9,8 +9,9 @@
 // window's first halfword, slot 1 right after it; a 32-bit instruction may take its second
 // halfword from the next block. RVC instructions are expanded (illegal ones give instr = 0).
 // issue_i offers slot 0, or slots 0 and 1, consumed at the clock edge unless issue_stall_i is
-// high (that stall arrives late and only selects between the two next states of the read side);
-// a block is freed with its last halfword. A predicted branch end on the first half of a 32-bit
+// high; both arrive late and only select among next states of the read side and the space flag
+// computed from registers (the offer among taking none, one or two slots, then the stall); a
+// block is freed with its last halfword. A predicted branch end on the first half of a 32-bit
 // instruction cannot be delivered: in slot 0, fix_valid_o refetches it without prediction
 // (and its BTB entry is removed); in slot 1 it waits. flush_i empties the buffer at the edge;
 // hold_i ignores issue_i (responses are still written into their allocated entries).
@@ -219,10 +220,10 @@ module dl_core_align #(
   assign fix_end_o   = {block_q[h_idx], end_q[h_idx]};
 
   // ---------------------------------------------------------------------------------------------
-  // Consumption, for both outcomes of the back end's stall: the offer issue_i is consumed when
-  // issue_stall_i is low, nothing when it is high. The stall arrives late (it comes from the
-  // scratchpad grant), so the read-side state is computed for both from registers and
-  // issue_stall_i selects between them as the last gate in front of the registers.
+  // Consumption: the read-side state is computed from registers for each number of slots taken
+  // (none, slot 0, slots 0 and 1); the offer issue_i (it comes late, from decode and pairing)
+  // picks one, and the back end's stall (later still, from the scratchpad grant) selects
+  // between that and taking nothing, each as a late select in front of the registers.
   // ---------------------------------------------------------------------------------------------
 
   typedef struct packed {
@@ -232,26 +233,25 @@ module dl_core_align #(
     logic [BufEntries-1:0] filled;
   } read_state_t;
 
-  logic        [1:0] issue;
+  read_state_t [2:0] take_d;  // state after taking none, one or two slots
+  logic        [2:0] take_adv0;  // and no block is freed
+  logic        [2:0] take_adv1;  // and one block is freed
   read_state_t [1:0] state_d;  // 0: issue consumed, 1: nothing consumed (stall)
   read_state_t       state_next;
+  logic        [1:0] adv0_d;  // no block freed, per stall outcome
+  logic        [1:0] adv1_d;  // one block freed, per stall outcome
 
-  assign issue = hold_i ? 2'b00 : issue_i;
-
-  for (genvar k = 0; k < 2; k++) begin : gen_outcome
-    logic [1:0] take;
+  for (genvar n = 0; n < 3; n++) begin : gen_take
     logic [2:0] consumed;  // halfwords consumed this cycle
     logic [1:0] advance;  // blocks freed this cycle
     logic [1:0] hw_d;
     logic       fresh_d;
 
-    assign take = (k == 0) ? issue : 2'b00;
-
     always_comb begin
       consumed = 3'd0;
-      if (take[0]) begin
+      if (n >= 1) begin
         consumed = slot_is32[0] ? 3'd2 : 3'd1;
-        if (take[1]) begin
+        if (n == 2) begin
           consumed = consumed + (slot_is32[1] ? 3'd2 : 3'd1);
         end
       end
@@ -280,29 +280,69 @@ module dl_core_align #(
     end
 
     always_comb begin
-      state_d[k].rd_pos = rd_pos_q + count_t'(advance);
-      state_d[k].hw     = hw_d;
-      state_d[k].fresh  = fresh_d;
-      state_d[k].filled = filled_q;
+      take_d[n].rd_pos = rd_pos_q + count_t'(advance);
+      take_d[n].hw     = hw_d;
+      take_d[n].fresh  = fresh_d;
+      take_d[n].filled = filled_q;
       for (int unsigned i = 0; i < BufEntries; i++) begin
         if ((advance != 2'd0) && (ptr_t'(i) == h_idx)) begin
-          state_d[k].filled[i] = 1'b0;
+          take_d[n].filled[i] = 1'b0;
         end
         if ((advance == 2'd2) && (ptr_t'(i) == n_idx)) begin
-          state_d[k].filled[i] = 1'b0;
+          take_d[n].filled[i] = 1'b0;
         end
         if (fill && (ptr_t'(i) == rsp_ptr_q)) begin
-          state_d[k].filled[i] = 1'b1;
+          take_d[n].filled[i] = 1'b1;
         end
         if (alloc_local && (ptr_t'(i) == wr_ptr)) begin
-          state_d[k].filled[i] = 1'b1;
+          take_d[n].filled[i] = 1'b1;
         end
       end
       if (flush_i) begin
-        state_d[k] = '{rd_pos: '0, hw: '0, fresh: 1'b1, filled: '0};
+        take_d[n] = '{rd_pos: '0, hw: '0, fresh: 1'b1, filled: '0};
       end
+      take_adv0[n] = (advance == 2'd0);
+      take_adv1[n] = (advance == 2'd1);
     end
   end
+
+  // The offer selects among the precomputed states; hold_i takes nothing.
+  typedef struct packed {
+    read_state_t state;
+    logic        adv0;
+    logic        adv1;
+  } take_t;
+
+  take_t [2:0] take_all;
+  take_t       take_one_or_two;
+  take_t       take_issue;
+
+  for (genvar n = 0; n < 3; n++) begin : gen_take_all
+    assign take_all[n] = '{state: take_d[n], adv0: take_adv0[n], adv1: take_adv1[n]};
+  end
+
+  dl_core_late_sel #(
+    .T(take_t)
+  ) u_take_two_sel (
+    .sel_i (issue_i[1]),
+    .one_i (take_all[2]),
+    .zero_i(take_all[1]),
+    .y_o   (take_one_or_two)
+  );
+
+  dl_core_late_sel #(
+    .T(take_t)
+  ) u_take_sel (
+    .sel_i (issue_i[0] && !hold_i),
+    .one_i (take_one_or_two),
+    .zero_i(take_all[0]),
+    .y_o   (take_issue)
+  );
+
+  assign state_d[0] = take_issue.state;
+  assign state_d[1] = take_d[0];
+  assign adv0_d     = {take_adv0[0], take_issue.adv0};
+  assign adv1_d     = {take_adv1[0], take_issue.adv1};
 
   dl_core_late_sel #(
     .T(read_state_t)
@@ -380,6 +420,49 @@ module dl_core_align #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Space flag of the next cycle, for each outcome of the two late selects, from the count of
+  // this cycle (registers): full when the count does not change and is BufEntries, or grows by
+  // one to it; a freed block and an allocation cancel. The stall, then the acceptance, select
+  // last, so that neither meets the positions' adders and the compare.
+  // ---------------------------------------------------------------------------------------------
+
+  logic            cnt_full;  // count == BufEntries
+  logic            cnt_one_left;  // count == BufEntries - 1
+  logic [1:0]      alloc_n;  // an entry is allocated, per acceptance outcome
+  logic [1:0][1:0] space_if;  // [acceptance][stall]
+  logic [1:0]      space_if_ready;  // per acceptance, after the stall's select
+  logic            space_next;
+
+  assign cnt_full     = (count == count_t'(BufEntries));
+  assign cnt_one_left = (count == count_t'(BufEntries - 1));
+  assign alloc_n      = {alloc_i && !flush_i, alloc_local};
+
+  always_comb begin
+    for (int unsigned a = 0; a < 2; a++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        space_if[a][k] = flush_i || !((adv0_d[k] && (alloc_n[a] ? cnt_one_left : cnt_full)) ||
+                                      (adv1_d[k] && alloc_n[a] && cnt_full));
+      end
+    end
+  end
+
+  dl_core_late_sel #(
+    .T(logic [1:0])
+  ) u_space_stall_sel (
+    .sel_i (issue_stall_i),
+    .one_i ({space_if[1][1], space_if[0][1]}),
+    .zero_i({space_if[1][0], space_if[0][0]}),
+    .y_o   (space_if_ready)
+  );
+
+  dl_core_late_sel u_space_sel (
+    .sel_i (alloc_ready_i),
+    .one_i (space_if_ready[1]),
+    .zero_i(space_if_ready[0]),
+    .y_o   (space_next)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
 
@@ -398,7 +481,7 @@ module dl_core_align #(
       fresh_q  <= state_next.fresh;
       filled_q <= state_next.filled;
       wr_pos_q <= write_next.wr_pos;
-      space_q  <= (count_t'(write_next.wr_pos - state_next.rd_pos) != count_t'(BufEntries));
+      space_q  <= space_next;
       if (flush_i) begin
         rsp_ptr_q <= '0;
       end else begin
@@ -440,6 +523,10 @@ module dl_core_align #(
   // FIFO: no allocation when full, no fill of an entry that is free or already filled.
   a_no_alloc_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> space_o);
+  // The precomputed space flag is the compare of the next positions.
+  a_space_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      space_next == (count_t'(write_next.wr_pos - state_next.rd_pos) != count_t'(BufEntries)));
   a_space_register :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       space_q == (count != count_t'(BufEntries)));
