@@ -210,9 +210,11 @@ Timing
 
   The request-to-grant path is on the scratchpad grant loop: a core's request enters the
   arbiter 650 ps after the clock edge and ``gnt_o`` must be settled by 1350 ps (the path
-  budgets of *Implementation*, ``syn/constraints.sdc``). On it lie only: per port, the decode
-  of the bank into a one-hot select, ANDed with the request valid and, for each bank, with the
-  class (so that a port's class reaches only the arbiter of the bank it requests); per bank,
+  budgets of *Implementation*, ``syn/constraints.sdc``). On it lie only: per port, the bank
+  select predecoded in two halves (the low half of the bank bits into a one-hot group ANDed with
+  the request valid, the high half into another; kept nets in synthesis), each bank's request
+  one AND of a line of each group and, for each bank, the class ANDed with the same two lines
+  (so that a port's class reaches only the arbiter of the bank it requests); per bank,
   the decode of the class (with the registered aged flag) into the port's category (urgent,
   aged, or weighted class *k*), one AND per category that forms the category's request
   vector, one masked first-one search per category, all in parallel (the round-robin pointers
@@ -225,7 +227,14 @@ Timing
   each bank (the run counter's compare with ``urgent_limit_i`` at the edge before, *Per-bank
   arbiter*, step 3), so the limit acts one cycle after it is written and does not reach
   ``gnt_o``. No adder, no compare of request fields, no RAM and no
-  cancel lies on the path; the cancel gates only the bank's write enable and flops.
+  cancel lies on the path.
+
+  The cancel arrives last in the grant cycle (inside a pair it is the full check of the two
+  cores' outputs). Per bank it meets the bank's one-hot grant in one AND-OR (not a multiplexer
+  behind the grant's encoding) and gates only the RAM's write enable, the registered write
+  event and the RMW write flag, and for the core ports the reservation flops; the row of the
+  write event is loaded with every access of the bank, written or not (it is read only with
+  the write event), so the cancel does not reach its enable.
 
   Synthesis: the mapper (abc, speed script) sees neither the port budgets nor the arrival of
   the requests, so it takes the request-to-grant path for a short one and recovers area on it

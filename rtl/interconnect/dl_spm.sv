@@ -91,7 +91,6 @@ module dl_spm #(
   port_vec_t                              port_lr;
   port_vec_t                              port_sc_ok;
   port_vec_t                              port_aged;  // registered aged flags
-  logic      [NumPorts-1:0][NumBanks-1:0] port_bank_hit;  // one-hot bank of each port
   port_vec_t                              port_gnt;  // gnt_o, the copy for internal uses
 
   always_comb begin : proc_port_decode
@@ -107,8 +106,32 @@ module dl_spm #(
       port_write[p] = port_sc[p] ? port_sc_ok[p]
                                  : (req_i[p].req.we && (req_i[p].req.amo == AmoNone)
                                     && (req_i[p].req.be == 4'hF));
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        port_bank_hit[p][b] = (port_bank[p] == BankBits'(b));
+    end
+  end
+
+  // Bank select, predecoded: the low and the high half of the bank bits each decoded into a
+  // one-hot group (the low one with the request valid), so that each address bit drives a few
+  // gates and each bank's request is one AND of two group lines. The group lines are kept
+  // nets: the mapper, which sees no port budget, would otherwise rebuild the decode for area
+  // behind the address bits' fanout (the decode and its buffers were about 190 ps of the
+  // request-to-grant path).
+  localparam int unsigned LoBits = BankBits - BankBits / 2;
+  localparam int unsigned HiBits = BankBits / 2;
+  localparam int unsigned NumLo = 1 << LoBits;
+  localparam int unsigned NumHi = 1 << HiBits;
+
+  (* keep *)logic [NumPorts-1:0][NumLo-1:0] lo_hit;  // low bank bits of the port equal i
+  (* keep *)logic [NumPorts-1:0][NumLo-1:0] lo_req;  // and the port requests
+  (* keep *)logic [NumPorts-1:0][NumHi-1:0] hi_hit;  // high bank bits equal j
+
+  always_comb begin : proc_bank_predecode
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned i = 0; i < NumLo; i++) begin
+        lo_hit[p][i] = (port_bank[p][LoBits-1:0] == LoBits'(i));
+        lo_req[p][i] = req_valid_i[p] && lo_hit[p][i];
+      end
+      for (int unsigned j = 0; j < NumHi; j++) begin
+        hi_hit[p][j] = (HiBits == 0) || (port_bank[p] >> LoBits) == BankBits'(j);
       end
     end
   end
@@ -133,6 +156,7 @@ module dl_spm #(
   logic  [NumCores-1:0] resv_eff;  // valid as seen by an SC in this cycle
   logic  [NumBanks-1:0] bank_wr_valid;
   row_t  [NumBanks-1:0] bank_wr_row;
+  logic  [NumBanks-1:0] bank_access;  // the bank's RAM is accessed (granted or RMW write cycle)
   logic  [NumBanks-1:0] wr_event_q;
   row_t  [NumBanks-1:0] wr_row_q;
 
@@ -181,8 +205,10 @@ module dl_spm #(
         resv_word_q[c] <= port_word[c];
       end
     end
+    // The row is loaded with every access of the bank, written or not: it is used only with
+    // wr_event_q, which alone carries the late cancel.
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (bank_wr_valid[b]) begin
+      if (bank_access[b]) begin
         wr_row_q[b] <= bank_wr_row[b];
       end
     end
@@ -262,13 +288,15 @@ module dl_spm #(
     logic [ 3:0] acc_amo;
     logic        acc_cancel;
 
-    // The class reaches each arbiter through an AND with the port's bank decode: a port's class
+    // The class reaches each arbiter through an AND with the port's bank select: a port's class
     // matters only to the bank it requests, and each class input bit then has one gate's load
-    // per bank instead of every arbiter's decode (the mapper buffers that gate's output).
+    // per bank instead of every arbiter's decode.
     always_comb begin : proc_bank_req
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        bank_req[b][p]   = req_valid_i[p] && port_bank_hit[p][b];
-        bank_class[b][p] = port_bank_hit[p][b] ? port_class[p] : ClsBits'(dl_pkg::UrgentClass);
+        logic hit;
+        hit              = lo_hit[p][b%NumLo] && hi_hit[p][b/NumLo];
+        bank_req[b][p]   = lo_req[p][b%NumLo] && hi_hit[p][b/NumLo];
+        bank_class[b][p] = hit ? port_class[p] : ClsBits'(dl_pkg::UrgentClass);
       end
     end
 
@@ -301,16 +329,21 @@ module dl_spm #(
       .bin_o   (acc_port)
     );
 
-    assign acc_row    = port_word[acc_port][WordBits-1:BankBits];
-    assign acc_rmw    = port_rmw[acc_port];
-    assign acc_write  = port_write[acc_port];
-    assign acc_sc     = port_sc[acc_port];
-    assign acc_be     = req_i[acc_port].req.be;
-    assign acc_wdata  = req_i[acc_port].req.wdata;
-    assign acc_amo    = req_i[acc_port].req.amo;
-    assign acc_cancel = cancel_i[acc_port];
+    assign acc_row        = port_word[acc_port][WordBits-1:BankBits];
+    assign acc_rmw        = port_rmw[acc_port];
+    assign acc_write      = port_write[acc_port];
+    assign acc_sc         = port_sc[acc_port];
+    assign acc_be         = req_i[acc_port].req.be;
+    assign acc_wdata      = req_i[acc_port].req.wdata;
+    assign acc_amo        = req_i[acc_port].req.amo;
+    // The cancel arrives last (the pair's full check): it meets the bank's grant in one AND-OR,
+    // not a multiplexer behind the grant's encoding.
+    assign acc_cancel     = |(bank_gnt[b] & cancel_i);
 
-    assign acc_valid  = |bank_gnt[b];
+    // The arbiter grants exactly when the bank is not busy and has a request (work conserving),
+    // so the access valid comes from the requests and puts no load on the grant.
+    assign acc_valid      = !bank_busy[b] && (|bank_req[b]);
+    assign bank_access[b] = acc_valid || bank_busy[b];
 
     dl_spm_bank #(
       .Cfg(Cfg)
@@ -418,6 +451,10 @@ module dl_spm #(
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_gnt[b] & ~bank_req[b]) == '0)
     else $error("dl_spm: bank grant to a port that does not address the bank");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (bank_gnt[b] != '0) == (!bank_busy[b] && (bank_req[b] != '0)))
+    else $error("dl_spm: bank access valid differs from its grant");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) bank_busy[b] |-> bank_gnt[b] == '0)
     else $error("dl_spm: grant to a bank in the write cycle of an RMW");

@@ -11,7 +11,9 @@
 // Timing: the decision is the first requester in one priority order of the port categories
 // (urgent, aged, the weighted classes) and, inside a category, of its round-robin pointer. The
 // order is precomputed from registers and the quasi-static configuration (class precedence from
-// credits, weights and class pointer; the level-2-due flag from run_q and urgent_limit_i);
+// credits, weights and class pointer); the level-2-due flag is a register (due_q), set at each
+// edge from the run counter's next value and the limit of the cycle that ends there, so that
+// urgent_limit_i does not reach gnt_o (a new limit acts one cycle after it is written);
 // the request path is the category AND, one masked first-one search per category in parallel,
 // the category gates (any-request flags under the precomputed order) and one AND-OR over the
 // categories into gnt_o. Kept as a module of its own in synthesis (keep_hierarchy), so that the
@@ -71,8 +73,8 @@ module dl_spm_arb #(
     return first;
   endfunction
 
-  // a >= b as a tree of (greater, equal) pairs, three levels for 8 bits: urgent_limit_i reaches
-  // the grant through it, so it is written as a tree, not as a subtraction.
+  // a >= b as a tree of (greater, equal) pairs, three levels for 8 bits, into the level-2-due
+  // register.
   function automatic logic at_least(logic [7:0] a, logic [7:0] b);
     logic [7:0] gt;
     logic [7:0] eq;
@@ -107,6 +109,8 @@ module dl_spm_arb #(
   logic                      busy_q;
   logic     [      7:0]      run_q;  // consecutive urgent grants with a level-2 request waiting
   logic     [      7:0]      run_d;
+  logic                      due_q;  // run_q >= max(L, 1), L of the cycle before
+  logic                      due_d;
   req_vec_t                  umask_q;  // round-robin pointers as thermometer masks: urgent,
   req_vec_t                  umask_d;
   req_vec_t                  amask_q;  // aged,
@@ -123,9 +127,9 @@ module dl_spm_arb #(
   // ---------------------------------------------------------------------------------------------
 
   // Level 2 is due after Leff = max(L, 1) urgent grants in a row; L = 0 acts as 1, so the limit
-  // can never switch level 2 off and starve it.
+  // can never switch level 2 off and starve it. The flag is the register due_q (next state).
   logic                      force_due;
-  assign force_due = (run_q != 8'd0) && at_least(run_q, urgent_limit_i);
+  assign force_due = due_q;
 
   // Class precedence of the weighted round-robin: the chosen class is the first present class in
   // the order (tier, class pointer), tier 0 = credit left, tier 1 = no credit and a weight above
@@ -269,11 +273,13 @@ module dl_spm_arb #(
 
   req_vec_t mask_after_gnt;  // the pointer mask after the granted port
 
+  // The grant implies the request, so the category of the granted port is read from the class
+  // decode alone: the request vectors, on the request-to-grant path, carry no load of it.
   always_comb begin : proc_won
-    grant_urgent = (gnt_o & urgent_req) != '0;
-    grant_aged   = (gnt_o & aged_req) != '0;
+    grant_urgent = (gnt_o & is_urgent) != '0;
+    grant_aged   = (gnt_o & is_aged) != '0;
     for (int unsigned j = 0; j < NumL2; j++) begin
-      class_pick[j] = (gnt_o & wrr_req[j]) != '0;
+      class_pick[j] = (gnt_o & is_wrr[j]) != '0;
     end
     grant_wrr    = class_pick != '0;
     grant_level2 = grant_aged || grant_wrr;
@@ -291,6 +297,10 @@ module dl_spm_arb #(
       run_d = 8'd0;
     end
   end
+
+  // The level-2-due flag of the next cycle: the compare of the run counter's next value with
+  // the limit of this cycle, registered (the limit's compare stays off the grant path).
+  assign due_d = (run_d != 8'd0) && at_least(run_d, urgent_limit_i);
 
   // A pointer moves past the granted port only when its own search gave the grant.
   always_comb begin : proc_masks
@@ -340,6 +350,7 @@ module dl_spm_arb #(
     if (!rst_ni) begin
       busy_q   <= 1'b0;
       run_q    <= '0;
+      due_q    <= 1'b0;
       credit_q <= '0;
       kmask_q  <= '1;
       umask_q  <= '1;
@@ -348,6 +359,7 @@ module dl_spm_arb #(
     end else begin
       busy_q   <= rmw_granted;
       run_q    <= run_d;
+      due_q    <= due_d;
       credit_q <= credit_d;
       kmask_q  <= kmask_d;
       umask_q  <= umask_d;
@@ -381,6 +393,15 @@ module dl_spm_arb #(
       decided_gnt |= step_class[j] ? wrr_first[j] : '0;
     end
   end
+
+  // The registered level-2-due flag is the compare of the current run with the current limit
+  // while the limit is unchanged (step 3 of the specification).
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(
+    urgent_limit_i
+  ) |-> due_q == ((run_q != 8'd0) && at_least(
+    run_q, urgent_limit_i
+  )))
+  else $error("dl_spm_arb: registered level-2-due flag differs from the run compare");
 
   // The decisions read back from the grant are the specification's.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
