@@ -532,6 +532,27 @@ followed only by control (queue, MSHR, park buffer, ready):
   the L0's forwarding path above.
 * MSHR side: the R beat is registered before anything uses it; the AR comes from a register.
 
+Late inputs in the cluster. Inside the cluster a core's fetch request valid is gated by the hold
+of the redundancy unit and a response beat comes from the master port's R crossing through the
+L1, so both arrive later than the unit run's 30 % budget (*Implementation*, *The cluster as one
+design*, Third run: the fetch request into the refill registers missed by 50.5 ps, the R
+crossing into the refill state by 40.2 ps). The paths behind them are kept short: the lookup
+address loads whenever the port is ready, the tag flops load during a line's write from its
+second block on (above), a free request tag's line loads whenever one is free (the lookup's
+line on a miss, else the prefetch's: the kill and the response select only), and the response
+tag meets flags computed from registers per request tag (live, last beat due) and per line
+buffer (filling for that tag, complete once a given beat arrives) through its decode and one
+AND-OR. Measured with OpenSTA on the netlists of ``make synth-dl_l0`` (2026-12-19, before and
+after, the unit's inputs at 750 ps): from ``fetch_req_valid_i`` to registers 815 endpoints
+before (the 704 tag flops among them, worst +1,233.5 ps at the RAM address, +1,283.3 ps at the
+tags), 81 after (worst +1,352.3 ps); from ``fetch_kill_i`` to the request tags' lines +1,302.2
+ps before, +1,386.4 ps after; from ``l1_rsp_valid_i`` to the request-tag state +1,197.7 ps
+before, +1,231.4 ps after, the request tags' lines no longer reached. Two paths got longer in
+that netlist: the response into the line-buffer state through the lookup's answer, the port's
+ready and the RAM write (+1,211.4 ps before, +1,111.5 ps after), and the unit's worst path, a
+response beat to ``fetch_rsp_o`` (+542.3 ps before, +499.7 ps after). The cluster has not been
+timed with these changes.
+
 If synthesis finds the L1 lookup path too long, the tag read can move into the arbitration cycle
 (the granted request's set read into a register, with the allocation of the previous lookup
 forwarded into it) without changing the L0/L1 protocol.

@@ -236,7 +236,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
 ``dl_data_router``    562      72        80      none                  +10.6     0       0/331
-``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64     +542.3    0       0/1939
+``dl_l0``             11,623   1,868     1,649   1 fakeram7_128x64     +499.7    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
@@ -300,6 +300,20 @@ synth-dl_fabric_slv`` (about 3 minutes); their rows in the table are those runs.
 Timing), by ``make BUILD=build-spmgnt synth-dl_spm`` (about 15 minutes on the loaded machine)
 and ``make BUILD=build-router synth-dl_data_router`` (under a minute); the same day the
 unchanged RTL gave -207.1 ps (74,197 cells) and -28.8 ps with the same targets.
+On 2026-12-19 the timing classes of the cluster's third run in ``dl_spm``, ``dl_l0`` and the
+core's align stage were worked on (*Interconnect*, Timing; *Instruction cache*, Late inputs
+in the cluster; *Core front end*, AL). Before the changes ``make SYN_THREADS=1
+synth-dl_spm``, ``synth-dl_l0``, ``synth-dl_data_router`` and ``synth-dl_core_frontend`` gave
+the figures above again on the unchanged RTL (-151.3, +542.3, +10.6 and +734.4 ps, the same
+cells). After them: ``dl_spm`` SPM_ROW_TEXT; ``dl_l0`` +499.7 ps (``make
+SYN_THREADS=1 synth-dl_l0``; its worst path, a response beat to ``fetch_rsp_o``, 43 ps longer,
+the late fetch request's and response's paths into the refill registers shorter);
+``dl_core_frontend`` FE_ROW_TEXT (``make BUILD=build/sf SYN_THREADS=1
+synth-dl_core_frontend``); ``dl_data_router`` unchanged (no change to its RTL). ``dl_core``
+was not run again: its run (``make BUILD=build/sc SYN_THREADS=1 synth-dl_core``) was still in
+Yosys's coarse optimization after 23 minutes on the machine, loaded to about 45, and was
+stopped; its row is the run before the align-stage change. The machine was shared with a
+cluster synthesis, a layout and other engineers' builds during all these runs.
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -430,7 +444,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   +749.9 ps.
 
 ``dl_l0``, ``dl_cluster_ctrl``
-  +542.3 ps (``l1_rsp_i`` -> ``fetch_rsp_o``, the refill bypass to the core), +925.3 ps
+  +499.7 ps (``l1_rsp_i`` -> ``fetch_rsp_o``, the refill bypass to the core; +542.3 ps before
+  the refill registers' changes), +925.3 ps
   (``rsp_ready_i`` -> ``req_ready_o``); both through paths.
 
 ``dl_event``

@@ -244,9 +244,12 @@ Timing
   grant ``dl_spm_port_gnt`` (the OR over the banks, written as NOR, NAND and OR of groups of
   three). Inside the arbiter the next state is read back from ``gnt_o`` (the category of the
   granted port, the pointer mask past it), so that the grant lies on the arbiter's longest
-  paths and is built for delay. ``gnt_o`` drives the port alone; the scratchpad's own uses of
-  the grant (response valid, wait counters, reservations, counters) take an OR of their own,
-  and the crossbar takes the granted port's index.
+  paths and is built for delay; the category is read from the class decode (the grant implies
+  the request), so the request vectors carry no load of it. ``gnt_o`` drives the port alone;
+  the scratchpad's own uses of the grant (response valid, wait counters, reservations,
+  counters) take an OR of their own, the crossbar takes the granted port's index, and a bank's
+  access valid comes from its requests (the arbiter grants exactly when the bank is not busy
+  and has a request).
 
   Measured with ``make synth-dl_spm`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns,
   unplaced netlist; requests in at 650 ps, ``gnt_o`` required by 1350 ps, the other inputs at
@@ -268,6 +271,26 @@ Timing
   rework of the arbiter (one class table per set of present classes, round-robin instances,
   the crossbar on the one-hot grant) the target gave -343.4 ps. The miss is listed in *Known
   issues*.
+
+  The figures above were measured again on 2026-12-19 on the unchanged RTL (``make
+  SYN_THREADS=1 synth-dl_spm``, 15 minutes on the loaded machine: the same -151.3 ps, 78,225
+  cells). Then, with the registered level-2-due flag, the predecoded bank select and the cancel
+  through one AND-OR off the write-row registers (first attempt, ``make SYN_THREADS=1
+  synth-dl_spm``, 59 minutes on the loaded machine): 76,347 cells, 61,993 um2, 3,819
+  flip-flops; worst setup slack -222.8 ps, total -2,148.0 ps, 12 failing endpoints of 7,246,
+  all ``gnt_o``: ``req_i`` (``addr[3]``, a bank bit) -> ``gnt_o`` through 20 cells (input
+  buffer, inverter, the kept low-half predecode, a buffer, the AND of the bank's request, then
+  in the arbiter OR4, BUFx3, OA222, AND4, AO32, NOR2, AO31, AND3, a buffer, AO32, OR2, a
+  buffer, and the OR over the banks). The predecode left the decode as deep as before (abc had
+  already built it in two halves), and the arbiter came out about 70 ps slower than in the run
+  above: the mapper, which sees no port budget, rebuilt its gates differently. Input to register
+  +473.1 ps, register to output +61.3 ps, register to register +756.3 ps. ``urgent_limit_i`` no
+  longer reaches ``gnt_o`` (OpenSTA on that netlist: no path from it to an output; before, one
+  at -119.5 ps); it reaches only the 16 level-2-due flops (+1,332.7 ps). The cancel: from
+  ``cancel_i`` (at the 30 % budget) to registers and macros 320 endpoints before (worst the
+  176 write-row flops, +1,292.3 ps; the write events +1,326.5 ps; the macros' write enables
+  +1,333.3 ps), 144 after (worst the write events, +1,411.3 ps; write enables +1,442.0 ps):
+  119 ps shorter.
 
 Access types (``dl_data_req_t`` fields)
 

@@ -286,12 +286,13 @@ Weaknesses
   are shared across banks, so the maximum wait is per port, not per bank.
 * Scratchpad crossbar: a bank without a grant presents port 0's address and data to its RAM
   with the chip enable low (the multiplexer is driven by the granted port's index, 0 without a
-  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
-  reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
-  limit must act in the cycle it is written; it is a quasi-static register of cluster control.
-  In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). A registered limit that
-  acts one cycle after it is written would take it off the path; the scratchpad's reference
-  model and scoreboard apply the limit in the cycle it changes, so they would change with it.
+  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i`` acts
+  one cycle after it is written: each bank's level-2-due flag is a register set from the run
+  counter's next value and the old limit (*Interconnect*, Per-bank arbiter, step 3), so the
+  limit no longer reaches ``gnt_o`` (OpenSTA on the netlist of ``make synth-dl_spm``: no path
+  from it to an output, before one at -119.5 ps). The scratchpad's reference models follow the
+  same rule on another branch that has not landed with this one; until it does, the scratchpad
+  unit tests run against the models that apply the limit in the cycle it changes (below).
 * Synthesis of the grant loop: the mapper (abc) sees no port budget and maps every path against
   the longest one of the unit, so on the scratchpad and the data router it recovers area on
   the request-to-grant path and builds wide ORs as chains of four- and five-input OR cells.
@@ -299,9 +300,18 @@ Weaknesses
   router's scratchpad request gate (``dl_spm_range_gate``) are therefore kept as modules of
   their own in synthesis (``keep_hierarchy``), the last two written in groups of three inputs;
   the figures depend on that. The data router's request valid meets its budget by 10.6 ps before
-  placement; ``dl_spm`` still misses by 151.3 ps: on its worst path the bank decode of the
+  placement; ``dl_spm`` still misses by 151.3 ps (its best figure, ``make synth-dl_spm``; the
+  RTL before the registered level-2-due flag): on its worst path the bank decode of the
   address with its buffers takes about 190 ps ahead of the arbiters, the OR over the banks
-  about 150 ps.
+  about 150 ps. Two further attempts did not shorten it (*Interconnect*, Timing): with the
+  registered flag, a bank select predecoded in two halves on kept nets and the cancel off the
+  write-row registers, -222.8 ps (the decode as deep as before, the arbiter mapped about 70 ps
+  slower); SECOND_ATTEMPT. What remains is the mapper: abc maps each kept module against the
+  clock period with no arrival or required times, so it sizes and buffers the request-to-grant
+  path for area (five buffers on the worst path of the first run). A mapping with the port
+  budgets (a delay target per kept module) or a bank select decoded in the requesters' request
+  registers (a new field of the request, a port change of every requester) are the next
+  steps.
 * Slave port: the register path takes about five core cycles per word.
 * Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
   urgent queue holds back every other class for as long as it stays non-empty (as specified;
