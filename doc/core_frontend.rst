@@ -243,6 +243,16 @@ at the buffer size or grows to it; whether a block is freed comes with the state
 of slots taken), and the stall, then the acceptance, select last: neither reaches the positions'
 adders and their compare.
 
+Measured with OpenSTA on the netlists of ``make synth-dl_core_frontend`` (2026-12-19, before
+and after this arrangement; the unit's inputs at the 30 % budget of 750 ps): from
+``issue_i`` to the space flag +1,175.4 ps before, +1,398.0 ps after, to the read position
++1,258.3 ps before, +1,531.1 ps after (these seven flops, space flag, read position, halfword
+and fresh flag, were the endpoints of the align-stage class of the cluster's third run, -79.3
+ps, *Implementation*, Third run); from ``issue_stall_i`` to the space flag +1,540.0 ps before,
++1,591.1 ps after. The unit's worst path, the read position through the window to
+``instr_o``, is 95 ps longer (+734.4 ps before, +639.1 ps after: the read position now also
+feeds the three precomputed states). The cluster has not been timed with this change.
+
 Predicted end inside an instruction
 -----------------------------------
 

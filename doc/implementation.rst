@@ -231,7 +231,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_spm``            78,225   62,148    3,803   16 fakeram7_2048x39   -151.3    -1,229  12/7214
 ``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
-``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
+``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0       0/5514
 ``dl_hmr``            76,674   7,499     1,101   none                  +14.7     0       0/14117
 ``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
@@ -308,8 +308,9 @@ the figures above again on the unchanged RTL (-151.3, +542.3, +10.6 and +734.4 p
 cells). After them: ``dl_spm`` SPM_ROW_TEXT; ``dl_l0`` +499.7 ps (``make
 SYN_THREADS=1 synth-dl_l0``; its worst path, a response beat to ``fetch_rsp_o``, 43 ps longer,
 the late fetch request's and response's paths into the refill registers shorter);
-``dl_core_frontend`` FE_ROW_TEXT (``make BUILD=build/sf SYN_THREADS=1
-synth-dl_core_frontend``); ``dl_data_router`` unchanged (no change to its RTL). ``dl_core``
+``dl_core_frontend`` +639.1 ps (``make BUILD=build/sf SYN_THREADS=1
+synth-dl_core_frontend``; its worst path, the read position through the window to
+``instr_o``, 95 ps longer, the offer's and the stall's paths into the read side shorter); ``dl_data_router`` unchanged (no change to its RTL). ``dl_core``
 was not run again: its run (``make BUILD=build/sc SYN_THREADS=1 synth-dl_core``) was still in
 Yosys's coarse optimization after 23 minutes on the machine, loaded to about 45, and was
 stopped; its row is the run before the align-stage change. The machine was shared with a
@@ -372,8 +373,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   (``make synth-dl_l1``, 29 min 15 s on the loaded machine).
 
 ``dl_core_frontend``
-  +701.3 ps, the align stage's half-word index register -> ``instr_o`` (the instructions to
-  decode), 21 levels.
+  +639.1 ps, the align stage's read position -> ``instr_o`` (the instructions to decode), 20
+  levels (+734.4 ps before the late selects of the offer; +701.3 ps in an earlier run).
 
 ``dl_hmr``
   +14.7 ps, no failing endpoint of 14,117: ``clear_q`` through the core's clear gate to

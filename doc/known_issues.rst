@@ -291,8 +291,12 @@ Weaknesses
   counter's next value and the old limit (*Interconnect*, Per-bank arbiter, step 3), so the
   limit no longer reaches ``gnt_o`` (OpenSTA on the netlist of ``make synth-dl_spm``: no path
   from it to an output, before one at -119.5 ps). The scratchpad's reference models follow the
-  same rule on another branch that has not landed with this one; until it does, the scratchpad
-  unit tests run against the models that apply the limit in the cycle it changes (below).
+  same rule on another branch that had not landed when this change was made; the six
+  scratchpad unit tests (``make test`` of ``spm_random`` .. ``spm_counters``) pass on this RTL
+  against the models that apply the limit in the cycle it changes, so none of them changes the
+  limit in a cycle where the two rules differ; with the other branch's models they passed as
+  well (on this RTL before its last two changes: the arbiter's category read from the class
+  decode and the bank's access valid from its requests).
 * Synthesis of the grant loop: the mapper (abc) sees no port budget and maps every path against
   the longest one of the unit, so on the scratchpad and the data router it recovers area on
   the request-to-grant path and builds wide ORs as chains of four- and five-input OR cells.
@@ -312,6 +316,20 @@ Weaknesses
   budgets (a delay target per kept module) or a bank select decoded in the requesters' request
   registers (a new field of the request, a port change of every requester) are the next
   steps.
+* Cluster timing classes of the third run outside the grant loop, worked on unit by unit and
+  not yet timed at the cluster (OpenSTA on the unit netlists before and after, inputs at the
+  30 % budget): the pair's data cancel into the banks' write registers (-54.2 ps): the write
+  rows off the cancel and the cancel through one AND-OR, 119 ps shorter in ``dl_spm``; a core's
+  fetch request into the L0's refill registers (-50.5 ps): the request valid's worst path into
+  a register 119 ps shorter, the tag flops and the request tags' lines (the kill 84 ps shorter)
+  no longer behind the request; the R crossing into the L0's refill state (-40.2 ps): 34 ps
+  shorter into the request-tag state, but the response's path into the line-buffer state
+  through the lookup's answer 100 ps longer in that netlist, so this class may still miss;
+  the align stage (-79.3 ps): the offer's path into the space flag and read position 223 and
+  273 ps shorter (*Interconnect*, Timing; *Instruction cache*, Late inputs in the cluster;
+  *Core front end*, AL). The core's data cancel output (``dl_core_lsu``) was not changed: the
+  class starts at a core's debug-mode register and reaches the cancel through the redundancy
+  unit's full check.
 * Slave port: the register path takes about five core cycles per word.
 * Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
   urgent queue holds back every other class for as long as it stays non-empty (as specified;
