@@ -228,7 +228,7 @@ with other jobs during the runs.
 unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
 ====================  =======  ========  ======  ====================  ========  ======  ========
 ``dl_core``           126,354  15,285    10,704  none                  +21.5     0       0/17518
-``dl_spm``            78,225   62,148    3,803   16 fakeram7_2048x39   -151.3    -1,229  12/7214
+``dl_spm``            76,844   62,000    3,819   16 fakeram7_2048x39   -193.4    -1,836  12/7246
 ``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0       0/5514
@@ -305,7 +305,11 @@ core's align stage were worked on (*Interconnect*, Timing; *Instruction cache*, 
 in the cluster; *Core front end*, AL). Before the changes ``make SYN_THREADS=1
 synth-dl_spm``, ``synth-dl_l0``, ``synth-dl_data_router`` and ``synth-dl_core_frontend`` gave
 the figures above again on the unchanged RTL (-151.3, +542.3, +10.6 and +734.4 ps, the same
-cells). After them: ``dl_spm`` SPM_ROW_TEXT; ``dl_l0`` +499.7 ps (``make
+cells). After them: ``dl_spm`` -193.4 ps (``make
+BUILD=build/s2 SYN_THREADS=1 synth-dl_spm``, 43 minutes; the registered level-2-due flag, the
+predecoded bank select, the cancel off the write rows, the arbiter's category read from the
+class decode and the bank's access valid from its requests; a first attempt without the last
+two gave -222.8 ps; worse than the -151.3 ps before, *Interconnect*, Timing); ``dl_l0`` +499.7 ps (``make
 SYN_THREADS=1 synth-dl_l0``; its worst path, a response beat to ``fetch_rsp_o``, 43 ps longer,
 the late fetch request's and response's paths into the refill registers shorter);
 ``dl_core_frontend`` +639.1 ps (``make BUILD=build/sf SYN_THREADS=1
@@ -340,6 +344,9 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   the cluster's worst path was about 1,370 ps from the grant to the fetch buffer's count.
 
 ``dl_spm`` (misses timing)
+  The table's row is the run after the registered level-2-due flag (-193.4 ps, ``req_i``, a
+  bank bit, -> ``gnt_o``, 20 cells, five of them buffers; *Interconnect*, Timing). The figures
+  below are the run before it, the best so far.
   Timed against the grant-loop budgets (requests in at 650 ps, ``gnt_o`` by 1350 ps, so 700 ps
   from request to grant; ``make BUILD=build-spmgnt synth-dl_spm`` on 2026-12-19). 12 failing
   endpoints, all ``gnt_o``: ``req_i`` (a bank bit of the address) -> ``gnt_o`` -151.3 ps, 20
@@ -465,7 +472,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 Units that miss timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dl_core`` (-156.7 ps) and ``dl_spm`` (-151.3 ps, against the grant-loop budgets) have negative
+``dl_core`` (-156.7 ps) and ``dl_spm`` (-193.4 ps, against the grant-loop budgets; -151.3 ps
+before the registered level-2-due flag) have negative
 setup slack at the slow corner before placement, so ``make synth`` fails; the clock period stays at
 the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the RTL. In both the
 failing paths are through paths (an input straight to an output in the same cycle); every path that

@@ -290,7 +290,16 @@ Timing
   ``cancel_i`` (at the 30 % budget) to registers and macros 320 endpoints before (worst the
   176 write-row flops, +1,292.3 ps; the write events +1,326.5 ps; the macros' write enables
   +1,333.3 ps), 144 after (worst the write events, +1,411.3 ps; write enables +1,442.0 ps):
-  119 ps shorter.
+  119 ps shorter. Second attempt, the same RTL with the arbiter's category of the granted port
+  read from the class decode (so the request vectors carry no load of the next state) and the
+  bank's access valid from its requests (so the grant carries none of it) (``make
+  BUILD=build/s2 SYN_THREADS=1 synth-dl_spm``, 43 minutes): 76,844 cells, 61,999.8 um2, 3,819
+  flip-flops; worst -193.4 ps, total -1,836.1 ps, 12 failing endpoints of 7,246, all
+  ``gnt_o`` (``req_i``, a bank bit, -> ``gnt_o``, 20 cells: input buffer, inverter, predecode,
+  buffer, the bank's AND, then in the arbiter BUFx3, INVx2, OR5, OAI21, OR5, OA211, AND5, AO31,
+  BUFx6f, BUFx2, AND2, OR4, and the OR over the banks); input to register +476.4 ps, register
+  to output +10.4 ps, register to register +678.8 ps. Both attempts are worse than the -151.3
+  ps before them; the row in *Implementation*, Results, is the second (the RTL as it stands).
 
 Access types (``dl_data_req_t`` fields)
 

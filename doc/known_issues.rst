@@ -261,7 +261,8 @@ Sign-off steps not run
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
   top only while the stack is valid; that the branch predictor reads it only then is read from the
   RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
-* ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -151.3 ps)
+* ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -193.4 ps on
+  the RTL as it stands, -151.3 ps before the registered level-2-due flag)
   and the cluster have negative setup slack (above); the cluster was timed three times, the
   third time with the grant-loop changes but before this landing's unit changes; hold at the
   fast corner and the reset recovery and removal checks belong to ``make pnr``, which has not
@@ -310,7 +311,8 @@ Weaknesses
   about 150 ps. Two further attempts did not shorten it (*Interconnect*, Timing): with the
   registered flag, a bank select predecoded in two halves on kept nets and the cancel off the
   write-row registers, -222.8 ps (the decode as deep as before, the arbiter mapped about 70 ps
-  slower); SECOND_ATTEMPT. What remains is the mapper: abc maps each kept module against the
+  slower); with, in addition, the arbiter's state read from the class decode and the bank's access
+  valid from its requests, -193.4 ps (``make synth-dl_spm``; the RTL as it stands). What remains is the mapper: abc maps each kept module against the
   clock period with no arrival or required times, so it sizes and buffers the request-to-grant
   path for area (five buffers on the worst path of the first run). A mapping with the port
   budgets (a delay target per kept module) or a bank select decoded in the requesters' request
