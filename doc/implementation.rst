@@ -318,7 +318,12 @@ synth-dl_core_frontend``; its worst path, the read position through the window t
 was not run again: its run (``make BUILD=build/sc SYN_THREADS=1 synth-dl_core``) was still in
 Yosys's coarse optimization after 23 minutes on the machine, loaded to about 45, and was
 stopped; its row is the run before the align-stage change. The machine was shared with a
-cluster synthesis, a layout and other engineers' builds during all these runs.
+cluster synthesis, a layout and other engineers' builds during all these runs. Tests run on this
+RTL (``make test TESTS=...``): the six scratchpad unit tests, the 15 instruction-cache tests and
+``formal_sva_spm_arb``, the eight front-end tests, the 67 core tests of ``dv/core/unit.mk``,
+and ``top_smoke``, ``top_smoke_bm``, ``top_matmul``, ``top_fencei``, ``top_shared_miss``: all
+pass; ``top_matmul`` gives IPC 1.107 averaged over six cores and bank-conflict stalls 3.51 %
+(target at least 1.1 and under 8 %), the same as before. The cluster was not timed again.
 
 Critical paths
 ~~~~~~~~~~~~~~
