@@ -231,10 +231,27 @@ halfword, ``pred_taken`` only when that halfword is the block's predicted end.
 ``issue_i`` consumes one or two slots: the halfwords consumed advance the read position; a block
 is freed in the cycle its last valid halfword is consumed (two blocks may be freed together).
 ``issue_i`` is the back end's offer; ``issue_stall_i`` (the back end's EX stall) cancels it. The
-stall arrives late in the cycle (it is made from the scratchpad grant), so the read side of the
-buffer (read pointer, count, filled flags, read position, fresh flag) is computed twice from
-registers, for the offer consumed and for nothing consumed, and ``issue_stall_i`` selects between
-them as the last gate in front of the registers (``dl_core_late_sel``, kept apart in synthesis).
+stall arrives late in the cycle (it is made from the scratchpad grant), and the offer itself
+comes from decode and pairing of the slots that AL presents in the same cycle, so the read side of
+the buffer (read pointer, count, filled flags, read position, fresh flag) is computed from
+registers for each number of slots taken (none, slot 0, slots 0 and 1); ``issue_i`` picks one
+(``issue_i[1]``, then ``issue_i[0]`` with the hold), and ``issue_stall_i`` selects between that
+and taking nothing, each as a late select in front of the registers (``dl_core_late_sel``, kept
+apart in synthesis). The ``space`` register's next value is likewise computed from the count of
+this cycle for each outcome of the stall and of the fetch acceptance (full when the count stays
+at the buffer size or grows to it; whether a block is freed comes with the state of each number
+of slots taken), and the stall, then the acceptance, select last: neither reaches the positions'
+adders and their compare.
+
+Measured with OpenSTA on the netlists of ``make synth-dl_core_frontend`` (2026-12-19, before
+and after this arrangement; the unit's inputs at the 30 % budget of 750 ps): from
+``issue_i`` to the space flag +1,175.4 ps before, +1,398.0 ps after, to the read position
++1,258.3 ps before, +1,531.1 ps after (these seven flops, space flag, read position, halfword
+and fresh flag, were the endpoints of the align-stage class of the cluster's third run, -79.3
+ps, *Implementation*, Third run); from ``issue_stall_i`` to the space flag +1,540.0 ps before,
++1,591.1 ps after. The unit's worst path, the read position through the window to
+``instr_o``, is 95 ps longer (+734.4 ps before, +639.1 ps after: the read position now also
+feeds the three precomputed states). The cluster has not been timed with this change.
 
 Predicted end inside an instruction
 -----------------------------------

@@ -228,15 +228,15 @@ with other jobs during the runs.
 unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
 ====================  =======  ========  ======  ====================  ========  ======  ========
 ``dl_core``           126,354  15,285    10,704  none                  +21.5     0       0/17518
-``dl_spm``            78,225   62,148    3,803   16 fakeram7_2048x39   -151.3    -1,229  12/7214
+``dl_spm``            76,844   62,000    3,819   16 fakeram7_2048x39   -193.4    -1,836  12/7246
 ``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
-``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
+``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0       0/5514
 ``dl_hmr``            76,674   7,499     1,101   none                  +14.7     0       0/14117
 ``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
 ``dl_data_router``    562      72        80      none                  +10.6     0       0/331
-``dl_l0``             11,754   1,886     1,649   1 fakeram7_128x64     +542.3    0       0/1939
+``dl_l0``             11,623   1,868     1,649   1 fakeram7_128x64     +499.7    0       0/1939
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
@@ -300,6 +300,30 @@ synth-dl_fabric_slv`` (about 3 minutes); their rows in the table are those runs.
 Timing), by ``make BUILD=build-spmgnt synth-dl_spm`` (about 15 minutes on the loaded machine)
 and ``make BUILD=build-router synth-dl_data_router`` (under a minute); the same day the
 unchanged RTL gave -207.1 ps (74,197 cells) and -28.8 ps with the same targets.
+On 2026-12-19 the timing classes of the cluster's third run in ``dl_spm``, ``dl_l0`` and the
+core's align stage were worked on (*Interconnect*, Timing; *Instruction cache*, Late inputs
+in the cluster; *Core front end*, AL). Before the changes ``make SYN_THREADS=1
+synth-dl_spm``, ``synth-dl_l0``, ``synth-dl_data_router`` and ``synth-dl_core_frontend`` gave
+the figures above again on the unchanged RTL (-151.3, +542.3, +10.6 and +734.4 ps, the same
+cells). After them: ``dl_spm`` -193.4 ps (``make
+BUILD=build/s2 SYN_THREADS=1 synth-dl_spm``, 43 minutes; the registered level-2-due flag, the
+predecoded bank select, the cancel off the write rows, the arbiter's category read from the
+class decode and the bank's access valid from its requests; a first attempt without the last
+two gave -222.8 ps; worse than the -151.3 ps before, *Interconnect*, Timing); ``dl_l0`` +499.7 ps (``make
+SYN_THREADS=1 synth-dl_l0``; its worst path, a response beat to ``fetch_rsp_o``, 43 ps longer,
+the late fetch request's and response's paths into the refill registers shorter);
+``dl_core_frontend`` +639.1 ps (``make BUILD=build/sf SYN_THREADS=1
+synth-dl_core_frontend``; its worst path, the read position through the window to
+``instr_o``, 95 ps longer, the offer's and the stall's paths into the read side shorter); ``dl_data_router`` unchanged (no change to its RTL). ``dl_core``
+was not run again: its run (``make BUILD=build/sc SYN_THREADS=1 synth-dl_core``) was still in
+Yosys's coarse optimization after 23 minutes on the machine, loaded to about 45, and was
+stopped; its row is the run before the align-stage change. The machine was shared with a
+cluster synthesis, a layout and other engineers' builds during all these runs. Tests run on this
+RTL (``make test TESTS=...``): the six scratchpad unit tests, the 15 instruction-cache tests and
+``formal_sva_spm_arb``, the eight front-end tests, the 67 core tests of ``dv/core/unit.mk``,
+and ``top_smoke``, ``top_smoke_bm``, ``top_matmul``, ``top_fencei``, ``top_shared_miss``: all
+pass; ``top_matmul`` gives IPC 1.107 averaged over six cores and bank-conflict stalls 3.51 %
+(target at least 1.1 and under 8 %), the same as before. The cluster was not timed again.
 
 Critical paths
 ~~~~~~~~~~~~~~
@@ -325,6 +349,9 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   the cluster's worst path was about 1,370 ps from the grant to the fetch buffer's count.
 
 ``dl_spm`` (misses timing)
+  The table's row is the run after the registered level-2-due flag (-193.4 ps, ``req_i``, a
+  bank bit, -> ``gnt_o``, 20 cells, five of them buffers; *Interconnect*, Timing). The figures
+  below are the run before it, the best so far.
   Timed against the grant-loop budgets (requests in at 650 ps, ``gnt_o`` by 1350 ps, so 700 ps
   from request to grant; ``make BUILD=build-spmgnt synth-dl_spm`` on 2026-12-19). 12 failing
   endpoints, all ``gnt_o``: ``req_i`` (a bank bit of the address) -> ``gnt_o`` -151.3 ps, 20
@@ -358,8 +385,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   (``make synth-dl_l1``, 29 min 15 s on the loaded machine).
 
 ``dl_core_frontend``
-  +701.3 ps, the align stage's half-word index register -> ``instr_o`` (the instructions to
-  decode), 21 levels.
+  +639.1 ps, the align stage's read position -> ``instr_o`` (the instructions to decode), 20
+  levels (+734.4 ps before the late selects of the offer; +701.3 ps in an earlier run).
 
 ``dl_hmr``
   +14.7 ps, no failing endpoint of 14,117: ``clear_q`` through the core's clear gate to
@@ -430,7 +457,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   +749.9 ps.
 
 ``dl_l0``, ``dl_cluster_ctrl``
-  +542.3 ps (``l1_rsp_i`` -> ``fetch_rsp_o``, the refill bypass to the core), +925.3 ps
+  +499.7 ps (``l1_rsp_i`` -> ``fetch_rsp_o``, the refill bypass to the core; +542.3 ps before
+  the refill registers' changes), +925.3 ps
   (``rsp_ready_i`` -> ``req_ready_o``); both through paths.
 
 ``dl_event``
@@ -449,7 +477,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 Units that miss timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dl_core`` (-156.7 ps) and ``dl_spm`` (-151.3 ps, against the grant-loop budgets) have negative
+``dl_core`` (-156.7 ps) and ``dl_spm`` (-193.4 ps, against the grant-loop budgets; -151.3 ps
+before the registered level-2-due flag) have negative
 setup slack at the slow corner before placement, so ``make synth`` fails; the clock period stays at
 the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the RTL. In both the
 failing paths are through paths (an input straight to an output in the same cycle); every path that

@@ -210,9 +210,11 @@ Timing
 
   The request-to-grant path is on the scratchpad grant loop: a core's request enters the
   arbiter 650 ps after the clock edge and ``gnt_o`` must be settled by 1350 ps (the path
-  budgets of *Implementation*, ``syn/constraints.sdc``). On it lie only: per port, the decode
-  of the bank into a one-hot select, ANDed with the request valid and, for each bank, with the
-  class (so that a port's class reaches only the arbiter of the bank it requests); per bank,
+  budgets of *Implementation*, ``syn/constraints.sdc``). On it lie only: per port, the bank
+  select predecoded in two halves (the low half of the bank bits into a one-hot group ANDed with
+  the request valid, the high half into another; kept nets in synthesis), each bank's request
+  one AND of a line of each group and, for each bank, the class ANDed with the same two lines
+  (so that a port's class reaches only the arbiter of the bank it requests); per bank,
   the decode of the class (with the registered aged flag) into the port's category (urgent,
   aged, or weighted class *k*), one AND per category that forms the category's request
   vector, one masked first-one search per category, all in parallel (the round-robin pointers
@@ -225,7 +227,14 @@ Timing
   each bank (the run counter's compare with ``urgent_limit_i`` at the edge before, *Per-bank
   arbiter*, step 3), so the limit acts one cycle after it is written and does not reach
   ``gnt_o``. No adder, no compare of request fields, no RAM and no
-  cancel lies on the path; the cancel gates only the bank's write enable and flops.
+  cancel lies on the path.
+
+  The cancel arrives last in the grant cycle (inside a pair it is the full check of the two
+  cores' outputs). Per bank it meets the bank's one-hot grant in one AND-OR (not a multiplexer
+  behind the grant's encoding) and gates only the RAM's write enable, the registered write
+  event and the RMW write flag, and for the core ports the reservation flops; the row of the
+  write event is loaded with every access of the bank, written or not (it is read only with
+  the write event), so the cancel does not reach its enable.
 
   Synthesis: the mapper (abc, speed script) sees neither the port budgets nor the arrival of
   the requests, so it takes the request-to-grant path for a short one and recovers area on it
@@ -235,9 +244,12 @@ Timing
   grant ``dl_spm_port_gnt`` (the OR over the banks, written as NOR, NAND and OR of groups of
   three). Inside the arbiter the next state is read back from ``gnt_o`` (the category of the
   granted port, the pointer mask past it), so that the grant lies on the arbiter's longest
-  paths and is built for delay. ``gnt_o`` drives the port alone; the scratchpad's own uses of
-  the grant (response valid, wait counters, reservations, counters) take an OR of their own,
-  and the crossbar takes the granted port's index.
+  paths and is built for delay; the category is read from the class decode (the grant implies
+  the request), so the request vectors carry no load of it. ``gnt_o`` drives the port alone;
+  the scratchpad's own uses of the grant (response valid, wait counters, reservations,
+  counters) take an OR of their own, the crossbar takes the granted port's index, and a bank's
+  access valid comes from its requests (the arbiter grants exactly when the bank is not busy
+  and has a request).
 
   Measured with ``make synth-dl_spm`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns,
   unplaced netlist; requests in at 650 ps, ``gnt_o`` required by 1350 ps, the other inputs at
@@ -259,6 +271,35 @@ Timing
   rework of the arbiter (one class table per set of present classes, round-robin instances,
   the crossbar on the one-hot grant) the target gave -343.4 ps. The miss is listed in *Known
   issues*.
+
+  The figures above were measured again on 2026-12-19 on the unchanged RTL (``make
+  SYN_THREADS=1 synth-dl_spm``, 15 minutes on the loaded machine: the same -151.3 ps, 78,225
+  cells). Then, with the registered level-2-due flag, the predecoded bank select and the cancel
+  through one AND-OR off the write-row registers (first attempt, ``make SYN_THREADS=1
+  synth-dl_spm``, 59 minutes on the loaded machine): 76,347 cells, 61,993 um2, 3,819
+  flip-flops; worst setup slack -222.8 ps, total -2,148.0 ps, 12 failing endpoints of 7,246,
+  all ``gnt_o``: ``req_i`` (``addr[3]``, a bank bit) -> ``gnt_o`` through 20 cells (input
+  buffer, inverter, the kept low-half predecode, a buffer, the AND of the bank's request, then
+  in the arbiter OR4, BUFx3, OA222, AND4, AO32, NOR2, AO31, AND3, a buffer, AO32, OR2, a
+  buffer, and the OR over the banks). The predecode left the decode as deep as before (abc had
+  already built it in two halves), and the arbiter came out about 70 ps slower than in the run
+  above: the mapper, which sees no port budget, rebuilt its gates differently. Input to register
+  +473.1 ps, register to output +61.3 ps, register to register +756.3 ps. ``urgent_limit_i`` no
+  longer reaches ``gnt_o`` (OpenSTA on that netlist: no path from it to an output; before, one
+  at -119.5 ps); it reaches only the 16 level-2-due flops (+1,332.7 ps). The cancel: from
+  ``cancel_i`` (at the 30 % budget) to registers and macros 320 endpoints before (worst the
+  176 write-row flops, +1,292.3 ps; the write events +1,326.5 ps; the macros' write enables
+  +1,333.3 ps), 144 after (worst the write events, +1,411.3 ps; write enables +1,442.0 ps):
+  119 ps shorter. Second attempt, the same RTL with the arbiter's category of the granted port
+  read from the class decode (so the request vectors carry no load of the next state) and the
+  bank's access valid from its requests (so the grant carries none of it) (``make
+  BUILD=build/s2 SYN_THREADS=1 synth-dl_spm``, 43 minutes): 76,844 cells, 61,999.8 um2, 3,819
+  flip-flops; worst -193.4 ps, total -1,836.1 ps, 12 failing endpoints of 7,246, all
+  ``gnt_o`` (``req_i``, a bank bit, -> ``gnt_o``, 20 cells: input buffer, inverter, predecode,
+  buffer, the bank's AND, then in the arbiter BUFx3, INVx2, OR5, OAI21, OR5, OA211, AND5, AO31,
+  BUFx6f, BUFx2, AND2, OR4, and the OR over the banks); input to register +476.4 ps, register
+  to output +10.4 ps, register to register +678.8 ps. Both attempts are worse than the -151.3
+  ps before them; the row in *Implementation*, Results, is the second (the RTL as it stands).
 
 Access types (``dl_data_req_t`` fields)
 

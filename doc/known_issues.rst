@@ -280,7 +280,8 @@ Sign-off steps not run
 * ``make synth-dl_recovery`` with the software reload's rules (*Rapid recovery unit*, What was
   run): +392.8 ps worst setup slack, no failing endpoint; the *Implementation* document's
   Results table still gives the unit's run before that change (+396.0 ps).
-* ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -151.3 ps)
+* ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -193.4 ps on
+  the RTL as it stands, -151.3 ps before the registered level-2-due flag)
   and the cluster have negative setup slack (above); the cluster was timed three times, the
   third time with the grant-loop changes but before this landing's unit changes; hold at the
   fast corner and the reset recovery and removal checks belong to ``make pnr``, which has not
@@ -305,12 +306,17 @@ Weaknesses
   are shared across banks, so the maximum wait is per port, not per bank.
 * Scratchpad crossbar: a bank without a grant presents port 0's address and data to its RAM
   with the chip enable low (the multiplexer is driven by the granted port's index, 0 without a
-  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
-  reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
-  limit must act in the cycle it is written; it is a quasi-static register of cluster control.
-  In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). A registered limit that
-  acts one cycle after it is written would take it off the path; the scratchpad's reference
-  model and scoreboard apply the limit in the cycle it changes, so they would change with it.
+  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i`` acts
+  one cycle after it is written: each bank's level-2-due flag is a register set from the run
+  counter's next value and the old limit (*Interconnect*, Per-bank arbiter, step 3), so the
+  limit no longer reaches ``gnt_o`` (OpenSTA on the netlist of ``make synth-dl_spm``: no path
+  from it to an output, before one at -119.5 ps). The scratchpad's reference models follow the
+  same rule on another branch that had not landed when this change was made; the six
+  scratchpad unit tests (``make test`` of ``spm_random`` .. ``spm_counters``) pass on this RTL
+  against the models that apply the limit in the cycle it changes, so none of them changes the
+  limit in a cycle where the two rules differ; with the other branch's models they passed as
+  well (on this RTL before its last two changes: the arbiter's category read from the class
+  decode and the bank's access valid from its requests).
 * Synthesis of the grant loop: the mapper (abc) sees no port budget and maps every path against
   the longest one of the unit, so on the scratchpad and the data router it recovers area on
   the request-to-grant path and builds wide ORs as chains of four- and five-input OR cells.
@@ -318,9 +324,33 @@ Weaknesses
   router's scratchpad request gate (``dl_spm_range_gate``) are therefore kept as modules of
   their own in synthesis (``keep_hierarchy``), the last two written in groups of three inputs;
   the figures depend on that. The data router's request valid meets its budget by 10.6 ps before
-  placement; ``dl_spm`` still misses by 151.3 ps: on its worst path the bank decode of the
+  placement; ``dl_spm`` still misses by 151.3 ps (its best figure, ``make synth-dl_spm``; the
+  RTL before the registered level-2-due flag): on its worst path the bank decode of the
   address with its buffers takes about 190 ps ahead of the arbiters, the OR over the banks
-  about 150 ps.
+  about 150 ps. Two further attempts did not shorten it (*Interconnect*, Timing): with the
+  registered flag, a bank select predecoded in two halves on kept nets and the cancel off the
+  write-row registers, -222.8 ps (the decode as deep as before, the arbiter mapped about 70 ps
+  slower); with, in addition, the arbiter's state read from the class decode and the bank's access
+  valid from its requests, -193.4 ps (``make synth-dl_spm``; the RTL as it stands). What remains is the mapper: abc maps each kept module against the
+  clock period with no arrival or required times, so it sizes and buffers the request-to-grant
+  path for area (five buffers on the worst path of the first run). A mapping with the port
+  budgets (a delay target per kept module) or a bank select decoded in the requesters' request
+  registers (a new field of the request, a port change of every requester) are the next
+  steps.
+* Cluster timing classes of the third run outside the grant loop, worked on unit by unit and
+  not yet timed at the cluster (OpenSTA on the unit netlists before and after, inputs at the
+  30 % budget): the pair's data cancel into the banks' write registers (-54.2 ps): the write
+  rows off the cancel and the cancel through one AND-OR, 119 ps shorter in ``dl_spm``; a core's
+  fetch request into the L0's refill registers (-50.5 ps): the request valid's worst path into
+  a register 119 ps shorter, the tag flops and the request tags' lines (the kill 84 ps shorter)
+  no longer behind the request; the R crossing into the L0's refill state (-40.2 ps): 34 ps
+  shorter into the request-tag state, but the response's path into the line-buffer state
+  through the lookup's answer 100 ps longer in that netlist, so this class may still miss;
+  the align stage (-79.3 ps): the offer's path into the space flag and read position 223 and
+  273 ps shorter (*Interconnect*, Timing; *Instruction cache*, Late inputs in the cluster;
+  *Core front end*, AL). The core's data cancel output (``dl_core_lsu``) was not changed: the
+  class starts at a core's debug-mode register and reaches the cancel through the redundancy
+  unit's full check.
 * Slave port: the register path takes about five core cycles per word.
 * Work queues (design review): urgent (class 0) queues have strict priority, so a backlogged
   urgent queue holds back every other class for as long as it stays non-empty (as specified;
