@@ -127,6 +127,27 @@ SLVERR/DECERR on uncached loads and stores become      top_faults, top_faults_bm
 precise access faults; a refill error on executed
 code is an instruction access fault, on code only
 fetched no fault
+Core exceptions at the top level (architecture,        top_traps, top_traps_bm (every core;
+Errors and Address map; core document, Load/store      mcause, mepc, mtval and the unchanged
+unit): loads, stores, AMOs and LR/SC to address-map    destination checked by the program,
+holes are access faults; AMO and LR/SC to a            every trap compared with Spike: the
+peripheral register and to the fabric are answered     addresses lie outside Spike's
+with an error by the data router (no AXI access);      memories, and for the scratchpad
+misaligned lw, lh, sw, sh, AMO, LR and SC in the own   fetches Spike's reference build
+and another region of the scratchpad, the              locks a PMP entry without execute
+peripherals, the fabric and a hole are misaligned      over the scratchpad in a routine
+exceptions; PMP-denied scratchpad accesses and a       left out of the comparison; the
+machine CSR read in U mode, ecall from U; unimp, a     fabric addresses of the AMOs see no
+write to mhartid and ebreak in M; fetches from a       AXI burst)
+peripheral register, a hole and the scratchpad are
+instruction access faults
+FIXED and WRAP host bursts, reads and writes, into     top_host_holes, top_host_holes_bm
+every kind of hole of the slave window (past the       (responses typed from the fabric slave
+scratchpad and the peripheral range, pages 0x11 and    port document, Burst decode, and
+0x80, a page without a target, the alias page):        compared with the cluster model by the
+DECERR before the burst-type error; the same bursts    scoreboard; the scratchpad words under
+into the scratchpad and a register page: SLVERR, no    the SLVERR bursts read back unchanged)
+access
 Code rewritten in fabric memory by another agent       top_fencei, top_fencei_bm
 runs after fence.i
 Every core reads peripheral registers through its      top_periph, top_periph_bm (all cores at

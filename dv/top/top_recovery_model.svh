@@ -136,6 +136,10 @@ class top_recovery_model;
     for (int i = 0; i < dl_recovery_model_events(handle, int'(g)); i++) begin
       out.events.push_back(int'(dl_recovery_model_event(handle, int'(g), i)));
     end
+    // functional coverage of the recovery unit (top_coverage, cg_rec_*)
+    top_coverage::sample_recovery(g, in.mode, flags, in.outstanding, out.state,
+                                  dl_recovery_model_group_state(handle, int'(g), 1'b0) & 7, r,
+                                  out.events);
   endfunction
 
   function void upset_words(int unsigned g, int corrected, int uncorrectable);

@@ -83,6 +83,9 @@ package top_tb_pkg;
   `include "top_test_split_lock.svh"
   `include "top_test_rec_software.svh"
   `include "top_test_rec_defer_exit.svh"
+  // exceptions and slave-port error responses for the functional coverage (tests_cov.mk)
+  `include "top_test_traps.svh"
+  `include "top_test_host_holes.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -349,6 +352,16 @@ package top_tb_pkg;
       end
       "rec_defer_exit": begin
         top_test_rec_defer_exit t;
+        t = new(tc);
+        test = t;
+      end
+      "traps": begin
+        top_test_traps t;
+        t = new(tc);
+        test = t;
+      end
+      "host_holes": begin
+        top_test_host_holes t;
         t = new(tc);
         test = t;
       end
