@@ -20,3 +20,10 @@ $(eval $(call top_test,traps_bm,1,+test=traps +seed=302,traps))
 # bursts into the scratchpad and a register page: SLVERR. While the cores run top_prog.S.
 $(eval $(call top_test,host_holes,0,+test=host_holes +seed=303))
 $(eval $(call top_test,host_holes_bm,1,+test=host_holes +seed=304))
+
+# top_debug_cov: debug module cases the other debug tests leave out (resume requests to a
+# nonexistent hart and to a helper, register commands with write = 1 that write nothing, both
+# triggers with every match kind and off, haltreq with resumereq for a halted pair), then the
+# group round of top_debug_group_pair; the debug program set of tests_debug.mk.
+$(eval $(call top_test,debug_cov,0,+test=debug_cov +group=pair +seed=305,debug))
+$(eval $(call top_test,debug_cov_bm,1,+test=debug_cov +group=pair +seed=306,debug))

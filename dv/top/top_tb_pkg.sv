@@ -86,6 +86,7 @@ package top_tb_pkg;
   // exceptions and slave-port error responses for the functional coverage (tests_cov.mk)
   `include "top_test_traps.svh"
   `include "top_test_host_holes.svh"
+  `include "top_test_debug_cov.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -362,6 +363,11 @@ package top_tb_pkg;
       end
       "host_holes": begin
         top_test_host_holes t;
+        t = new(tc);
+        test = t;
+      end
+      "debug_cov": begin
+        top_test_debug_cov t;
         t = new(tc);
         test = t;
       end
