@@ -352,11 +352,17 @@ dmactive = 0 before the first activation and after it is    top_debug_inactive (
 cleared with a hart halted: registers hold their reset      expected to fail (Known
 values (version, authenticated, datacount, havereset        issues)
 kept), writes ignored
+Resume requests to a nonexistent hart and to a helper       top_debug_cov (and _bm), with
+change nothing; register commands with write = 1 that       pair 0 (and the last pair)
+write nothing (transfer = 0; aarsize 3 and postexec:        formed as in
+cmderr 2; f0: cmderr 3); both triggers with execute,        top_debug_group_pair, whose
+store and load matches on an unused address, then off,      group round follows
+read back; haltreq with resumereq for a halted pair
 ==========================================================  ===============================
 
 Not covered: ebreak in U mode (dcsr.ebreaku), dcsr.stepie, triggers with action 0, a command's
-capture of hartsel (a register command ends before a second APB access arrives), and coverage
-of the debug module's lines (no covergroup yet).
+capture of hartsel (a register command ends before a second APB access arrives). The debug
+module's functional coverage is the ``cg_debug_*`` covergroups (Coverage, Cover points).
 Rapid recovery and split-lock
 -----------------------------
 
@@ -864,8 +870,76 @@ the top-level runs their ``build/cov/top/run/<test>/coverage.dat``); ``verilator
   is not 0.
 * A unit is a folder of ``rtl/``; test bench code (``dv/``) does not count.
 * Cover points: every bin of every covergroup of the benches, today the top-level bench's
-  ``top_coverage`` (``cg_host``, ``cg_core_access``, ``cg_fault``; *Top level* above); a bin is
-  hit when its merged count is not 0.
+  ``top_coverage`` (*Cover points* below); a bin is hit when its merged count is not 0.
+
+*Cover points* (``top_coverage``): the covergroups, what samples them, their bins after the
+exclusions (excluded in brackets) and the tests that hit them. The debug module's are decoded
+from every completed APB access; the recovery unit's come from every step of the recovery
+controller model, which the recovery tracker compares with the unit's ports in the same cycle,
+and, for the lock sequence, from the redundancy unit's boundary.
+
+====================  =====================================  ========  ======================
+covergroup            samples                                bins      hit by
+====================  =====================================  ========  ======================
+``cg_host``           every host burst at its end:           38 (2)    top_host, top_regs,
+                      direction, burst type, length, size,             top_wq*; FIXED and
+                      window region, worst response                    WRAP into holes:
+                                                                       top_host_holes
+``cg_core_access``    every committed or trapped load,       46 (1)    every top_* run;
+                      store, AMO and LR/SC: core, kind,                holes, AMO and LR/SC
+                      region, faulted                                  outside the
+                                                                       scratchpad, faulting
+                                                                       scratchpad accesses:
+                                                                       top_traps
+``cg_fault``          every trap: cause and the region of    41 (18)   top_traps, top_faults,
+                      the address (the PC for instruction              top_periph
+                      faults)
+``cg_debug_cmd``      each started abstract command: type    5         top_debug_regs,
+                      (register, memory, memory with a bad             top_debug_mem
+                      size, quick access, other)
+``cg_debug_cmderr``   every cmderr read with busy = 0        6         top_debug_regs,
+                                                                       top_debug_mem,
+                                                                       top_debug_busy
+``cg_debug_reg``      each register command at its end:      24        top_debug_regs,
+                      class (GPR, CSR, above the GPRs,                 top_debug_group_*;
+                      transfer = 0, bad size, postexec),               write = 1 forms:
+                      direction, cmderr                                top_debug_cov
+``cg_debug_mem``      each memory command at its end: size,  34 (1)    top_debug_mem,
+                      direction, region of data1,                      top_debug_map
+                      postincrement, cmderr
+``cg_debug_run``      halt, resume, step, haltreq with       19        top_debug_run,
+                      resumereq, by the selected hart:                 top_debug_step,
+                      independent, main core of a pair or              top_debug_group_*,
+                      of a triple                                      top_debug_cov
+``cg_debug_absent``   halt and resume requests to a helper   8         top_debug_group_*,
+                      and to a nonexistent hart                        top_debug_run,
+                                                                       top_debug_cov
+``cg_debug_cause``    dcsr.cause of every dcsr read          4         top_debug_halt,
+                                                                       top_debug_step,
+                                                                       top_debug_trigger,
+                                                                       top_debug_ebreak
+``cg_debug_trigger``  every tdata1 write: trigger, match     14        top_debug_trigger,
+                      (execute, store, load, off)                      top_debug_watch,
+                                                                       top_debug_cov
+``cg_rec_trigger``    each sequence start: trigger kind      19 (4)    rec_* tests
+                      and phase (first, restart in the
+                      restore beats, restart while the log
+                      replays)
+``cg_rec_words``      correctable and uncorrectable backup   8         rec_*backup* tests,
+                      words found, by mode                             top_debug_held
+``cg_rec_state``      every state entered                    7         rec_* tests
+``cg_rec_held``       the state a held group came from       5         rec_pair_backup2_bm,
+                                                                       rec_restart_limit_bm,
+                                                                       rec_held_split_bm
+``cg_rec_drain``      each drain: nothing outstanding, an    11        rec_* tests; parked
+                      outstanding access, a parked                     reads: rec_wq_pop,
+                      blocking read withdrawn; by mode                 rec_wq_pop_triple_bm
+``cg_rec_triple``     outvoted member held alone, majority   2         rec_triple_* tests
+                      quiesced
+``cg_rec_lock``       lock sequence of started cores:        11        sl_mode_switch_*
+                      members restored, aborted without a
+                      restore, split again; pair or triple
+====================  =====================================  ========  ======================
 
 *Exclusions* are the rules of ``dv/coverage/exclusions``, one a line: a file pattern with a
 line, a range, ``*`` or a pattern of the source text, or ``bin`` with a pattern of
@@ -874,10 +948,13 @@ point, fails the target. The rules today: the behavioural models of the RAM macr
 (``rtl/common/tech``);
 constant functions evaluated only at elaboration (``dl_core_mul``, ``dl_hmr_splitlock``,
 ``dl_fabric_mst``'s ``qos_in_reset``); the default arm of the recovery controller's case over
-every state of a reset state register; four groups of covergroup bins that cannot occur (an
+every state of a reset state register; seven groups of covergroup bins that cannot occur (an
 instruction-address-misaligned exception, which RV32IMAC cannot raise; an illegal instruction,
 ebreak or ecall at a PC outside the fabric region, where no code runs; a FIXED or WRAP host
-burst answered OKAY; a completed core access to a hole).
+burst answered OKAY; a completed core access to a hole; an abstract memory access to a hole
+without cmderr 5; a RESYNC that restarts a sequence, since RESYNC triggers only in RecIdle
+while the log does not replay; a replay fault as a first trigger or in the restore beats, since
+a replay fault exists only while the log replays).
 
 *Pass and fail.* The thresholds are the specification's: 90 % of lines, 90 % of branches, every
 cover point. A figure below its threshold is reported MISSED; the target still passes when
