@@ -246,11 +246,18 @@ Sign-off steps not run
   cores 0, 2 and 4). Neither was analysed. Figures of that run: lines 98.9 % (6,512 of 6,583)
   and branches 98.0 % (2,796 of 2,852) of ``rtl/`` (the specification's 90 % met); cover
   points missed (``coverage_cover_points``): 82 of 125 of the top-level covergroups' bins hit,
-  21 excluded as impossible (reasons in ``dv/coverage/exclusions``). No top-level test makes a
-  core access to an address-map hole, a misaligned access, an AMO or LR/SC to the peripherals
-  or the fabric, or executes an illegal instruction or an ebreak (the core's own tests do,
-  without a covergroup); no host burst of type FIXED or WRAP goes to a hole; no instruction
-  fetch faults outside the fabric region. Verilator 5.052 never counts an ``if`` arm that ends
+  21 excluded as impossible (reasons in ``dv/coverage/exclusions``). Since that run the
+  top-level tests ``top_traps`` and ``top_host_holes`` hit the 43 missing bins (125 of 125), and
+  the covergroups of the debug module and the recovery unit add 177 bins: 292 of 302 bins hit,
+  26 excluded (*Test plan*, Coverage, *Cover points of the top-level tests*: measured on the
+  runs of ``make test``'s top-level benches, every board-mgmt top-level test and nine
+  flow-offload ones, not by a ``make coverage`` run, which was not completed for this change).
+  Still missed, for want of a test (10 bins, listed there): haltreq with resumereq for a
+  triple; the recovery unit's software reload state and a group held from the software path
+  (the software-path tests are expected failures, which leave no data); a lock sequence
+  aborted by an uncorrectable word (unit benches only); a second mismatch of a pair or of two
+  triple members while the log replays, one triple member differing in the restore beats.
+  Verilator 5.052 never counts an ``if`` arm that ends
   in a ``return`` (seen on a small case here): such arms of functions and their lines count as
   missed (``dl_fabric_mst``'s ID functions among them), so the figures are lower bounds.
 * The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) has run them all and passes (28

@@ -258,7 +258,8 @@ popped while the group exists                          of the group tests: no di
                                                        bundle, the helper commits the main
                                                        core's stream)
 Top-level functional coverage (host access kinds and   every top_* run; every bin checked by
-responses, core access targets, fault kinds)           ``make coverage`` (Coverage, below)
+responses, core access targets, fault kinds, debug     ``make coverage`` (Coverage, Cover
+commands and run control, recovery sequences)          points, below)
 =====================================================  ========================================
 
 Debug module (top level)
@@ -987,6 +988,47 @@ total             6490 / 6548 (99.1 %)    92        2800 / 2850 (98.2 %)    37
 Cover points: 82 of the 125 bins hit (65.6 %), 21 more excluded as impossible: MISSED, listed
 in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2 %, met.
 
+*Cover points of the top-level tests* (``top_traps``, ``top_host_holes`` and ``top_debug_cov``
+added, with the debug and recovery covergroups; not a ``make coverage`` run). The functional
+coverage does not depend on the line instrumentation: the top-level bench of ``make test`` is
+built with ``--coverage-user`` and every run writes its bins (``build/top/run/<test>/
+coverage.dat``, merged by ``make cov_top``). ``make coverage COV_TESTS=<the 154 top-level
+tests>`` was started for this change and stopped before its instrumented benches were built
+(the shared machine at a load average of 40 to 66), so the figures are from the runs of ``make
+test``'s benches: every board-mgmt top-level test (71 runs; the four expected failures among
+them, ``top_sl_barrier_dma_bm``, ``top_rec_software_bm``, ``top_rec_software_defer_bm`` and
+``top_rec_defer_exit_bm``, leave no data, as in ``make coverage``) and nine flow-offload runs
+(``top_smoke``, ``top_traps``, ``top_host_holes``, ``top_rec_wq_pop``,
+``top_sl_mode_switch_pair``, ``top_rec_second_fault``, ``top_rec_replay_fault``,
+``top_rec_triple_pipe``, ``top_rec_pair_pipe``), merged with the exclusions of
+``dv/coverage/exclusions``:
+
+* the three covergroups of before (``cg_host``, ``cg_core_access``, ``cg_fault``): 82 of 125 bins
+  hit by the tests of before (the figure of the full run above), 125 of 125 with the new tests;
+* all covergroups: 239 of 302 bins hit by the tests of before, 292 of 302 with the new
+  tests (26 excluded); the debug and recovery covergroups alone: 167 of 177 (157 with the
+  tests of before).
+
+Bins still missed (no test reaches them; none is impossible by the specification):
+
+* ``cg_debug_run.x_op_hart.halt_and_resume_x_triple``: haltreq with resumereq for a halted
+  triple (``top_debug_cov`` forms pairs);
+* ``cg_rec_state.cp_entered.sw_reload``, ``cg_rec_held.cp_from.sw_wait`` and ``sw_reload``: the
+  software re-synchronization reaches RecSwReload only in ``top_rec_software(_bm)`` and
+  ``top_rec_software_defer(_bm)``, expected failures that leave no data; no test makes two
+  members of a triple differ during the software path;
+* ``cg_rec_lock.cp_outcome.aborted`` and its two crosses: a lock sequence that finds an
+  uncorrectable word (``sync_fail``) is tested by the unit benches (``recovery_directed``,
+  ``hmr_splitlock``), not at the top level;
+* ``cg_rec_trigger.x_trigger_phase``: ``dual_mismatch_x_restart_replay`` and
+  ``triple_nomajority_x_restart_replay`` (a second mismatch while the log replays, of a pair,
+  of two members of a triple) and ``triple_outvote_x_restart_restore`` (one member of a triple
+  differing in the restore beats).
+
+``top_debug_cov`` ran at board-mgmt only (``top_debug_cov_bm`` passes); its flow-offload run
+needs the rebuilt bench and was not run. ``make cov_top`` on the same runs: 292 of 328 bins
+(exclusions not applied).
+
 *Where the misses are* (``build/cov/coverage_report.txt`` lists every one):
 
 * ``dl_fabric_mst`` (18 lines, 9 arms): the arms of its ID functions, which run on every
@@ -999,11 +1041,10 @@ in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2
   selectors that a configuration lacks (parameter-dependent code), an asynchronous debug halt
   in the cycle of a trigger exception, reads of ``tdata3``: missing tests, and parameter
   branches not present in either configuration.
-* Covergroup bins (43 missed): no top-level test makes a core access to an address-map hole, a
-  misaligned access, or an AMO or LR/SC to the peripherals or the fabric; none executes an
-  illegal instruction or an ebreak, faults a fetch outside the fabric region, or sends a FIXED
-  or WRAP burst to a hole. The core's unit tests cover most of these, but only the top-level
-  bench has covergroups: missing tests at the top level.
+* Covergroup bins (43 missed in that run): core accesses to address-map holes, misaligned
+  accesses, AMO and LR/SC to the peripherals and the fabric, illegal instructions and ebreak,
+  fetches outside the fabric region, FIXED and WRAP bursts into holes. ``top_traps`` and
+  ``top_host_holes`` now hit every one of them (*Cover points of the top-level tests*, above).
 
 *Run time.* ``make -j2 coverage`` on the shared machine (load average about 20 on 8 cores
 throughout):
