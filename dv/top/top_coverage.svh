@@ -29,7 +29,7 @@
 //                   uncorrectable backup words found by the check by mode (cg_rec_words), every
 //                   state entered (cg_rec_state) and the state a held group came from
 //                   (cg_rec_held), each drain by what it waited for (nothing, an outstanding
-//                   access, a parked blocking read withdrawn: dl_unit_if's park and withdraw of
+//                   access, a parked blocking read withdrawn: top_unit_if's park and withdraw of
 //                   the main slot; cg_rec_drain) and the outvoted member held alone and the
 //                   quiesced majority (cg_rec_triple); the split-lock lock sequence from the
 //                   redundancy unit's boundary (cg_rec_lock: a group of started cores formed,
