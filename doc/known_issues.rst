@@ -250,7 +250,7 @@ Sign-off steps not run
   top-level tests ``top_traps`` and ``top_host_holes`` hit the 43 missing bins (125 of 125), and
   the covergroups of the debug module and the recovery unit add 177 bins: 292 of 302 bins hit,
   26 excluded (*Test plan*, Coverage, *Cover points of the top-level tests*: measured on the
-  runs of ``make test``'s top-level benches, every board-mgmt top-level test and nine
+  runs of ``make test``'s top-level benches, every board-mgmt top-level test and ten
   flow-offload ones, not by a ``make coverage`` run, which was not completed for this change).
   Still missed, for want of a test (10 bins, listed there): haltreq with resumereq for a
   triple; the recovery unit's software reload state and a group held from the software path

@@ -997,8 +997,8 @@ tests>`` was started for this change and stopped before its instrumented benches
 (the shared machine at a load average of 40 to 66), so the figures are from the runs of ``make
 test``'s benches: every board-mgmt top-level test (71 runs; the four expected failures among
 them, ``top_sl_barrier_dma_bm``, ``top_rec_software_bm``, ``top_rec_software_defer_bm`` and
-``top_rec_defer_exit_bm``, leave no data, as in ``make coverage``) and nine flow-offload runs
-(``top_smoke``, ``top_traps``, ``top_host_holes``, ``top_rec_wq_pop``,
+``top_rec_defer_exit_bm``, leave no data, as in ``make coverage``) and ten flow-offload runs
+(``top_smoke``, ``top_traps``, ``top_host_holes``, ``top_debug_cov``, ``top_rec_wq_pop``,
 ``top_sl_mode_switch_pair``, ``top_rec_second_fault``, ``top_rec_replay_fault``,
 ``top_rec_triple_pipe``, ``top_rec_pair_pipe``), merged with the exclusions of
 ``dv/coverage/exclusions``:
@@ -1025,9 +1025,7 @@ Bins still missed (no test reaches them; none is impossible by the specification
   of two members of a triple) and ``triple_outvote_x_restart_restore`` (one member of a triple
   differing in the restore beats).
 
-``top_debug_cov`` ran at board-mgmt only (``top_debug_cov_bm`` passes); its flow-offload run
-needs the rebuilt bench and was not run. ``make cov_top`` on the same runs: 292 of 328 bins
-(exclusions not applied).
+``make cov_top`` on the same runs: 292 of 328 bins (exclusions not applied).
 
 *Where the misses are* (``build/cov/coverage_report.txt`` lists every one):
 
