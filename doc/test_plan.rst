@@ -995,7 +995,7 @@ built with ``--coverage-user`` and every run writes its bins (``build/top/run/<t
 coverage.dat``, merged by ``make cov_top``). ``make coverage COV_TESTS=<the 154 top-level
 tests>`` was started for this change and stopped before its instrumented benches were built
 (the shared machine at a load average of 40 to 66), so the figures are from the runs of ``make
-test``'s benches: every board-mgmt top-level test (71 runs; the four expected failures among
+test``'s benches: every board-mgmt top-level test (72 runs; the four expected failures among
 them, ``top_sl_barrier_dma_bm``, ``top_rec_software_bm``, ``top_rec_software_defer_bm`` and
 ``top_rec_defer_exit_bm``, leave no data, as in ``make coverage``) and ten flow-offload runs
 (``top_smoke``, ``top_traps``, ``top_host_holes``, ``top_debug_cov``, ``top_rec_wq_pop``,
