@@ -127,6 +127,27 @@ SLVERR/DECERR on uncached loads and stores become      top_faults, top_faults_bm
 precise access faults; a refill error on executed
 code is an instruction access fault, on code only
 fetched no fault
+Core exceptions at the top level (architecture,        top_traps, top_traps_bm (every core;
+Errors and Address map; core document, Load/store      mcause, mepc, mtval and the unchanged
+unit): loads, stores, AMOs and LR/SC to address-map    destination checked by the program,
+holes are access faults; AMO and LR/SC to a            every trap compared with Spike: the
+peripheral register and to the fabric are answered     addresses lie outside Spike's
+with an error by the data router (no AXI access);      memories, and for the scratchpad
+misaligned lw, lh, sw, sh, AMO, LR and SC in the own   fetches Spike's reference build
+and another region of the scratchpad, the              locks a PMP entry without execute
+peripherals, the fabric and a hole are misaligned      over the scratchpad in a routine
+exceptions; PMP-denied scratchpad accesses and a       left out of the comparison; the
+machine CSR read in U mode, ecall from U; unimp, a     fabric addresses of the AMOs see no
+write to mhartid and ebreak in M; fetches from a       AXI burst)
+peripheral register, a hole and the scratchpad are
+instruction access faults
+FIXED and WRAP host bursts, reads and writes, into     top_host_holes, top_host_holes_bm
+every kind of hole of the slave window (past the       (responses typed from the fabric slave
+scratchpad and the peripheral range, pages 0x11 and    port document, Burst decode, and
+0x80, a page without a target, the alias page):        compared with the cluster model by the
+DECERR before the burst-type error; the same bursts    scoreboard; the scratchpad words under
+into the scratchpad and a register page: SLVERR, no    the SLVERR bursts read back unchanged)
+access
 Code rewritten in fabric memory by another agent       top_fencei, top_fencei_bm
 runs after fence.i
 Every core reads peripheral registers through its      top_periph, top_periph_bm (all cores at
@@ -237,7 +258,8 @@ popped while the group exists                          of the group tests: no di
                                                        bundle, the helper commits the main
                                                        core's stream)
 Top-level functional coverage (host access kinds and   every top_* run; every bin checked by
-responses, core access targets, fault kinds)           ``make coverage`` (Coverage, below)
+responses, core access targets, fault kinds, debug     ``make coverage`` (Coverage, Cover
+commands and run control, recovery sequences)          points, below)
 =====================================================  ========================================
 
 Debug module (top level)
@@ -331,11 +353,17 @@ dmactive = 0 before the first activation and after it is    top_debug_inactive (
 cleared with a hart halted: registers hold their reset      expected to fail (Known
 values (version, authenticated, datacount, havereset        issues)
 kept), writes ignored
+Resume requests to a nonexistent hart and to a helper       top_debug_cov (and _bm), with
+change nothing; register commands with write = 1 that       pair 0 (and the last pair)
+write nothing (transfer = 0; aarsize 3 and postexec:        formed as in
+cmderr 2; f0: cmderr 3); both triggers with execute,        top_debug_group_pair, whose
+store and load matches on an unused address, then off,      group round follows
+read back; haltreq with resumereq for a halted pair
 ==========================================================  ===============================
 
 Not covered: ebreak in U mode (dcsr.ebreaku), dcsr.stepie, triggers with action 0, a command's
-capture of hartsel (a register command ends before a second APB access arrives), and coverage
-of the debug module's lines (no covergroup yet).
+capture of hartsel (a register command ends before a second APB access arrives). The debug
+module's functional coverage is the ``cg_debug_*`` covergroups (Coverage, Cover points).
 Rapid recovery and split-lock
 -----------------------------
 
@@ -874,8 +902,76 @@ mutant runs do, *Mutation testing*); ``make coverage`` after it fails.
   is not 0.
 * A unit is a folder of ``rtl/``; test bench code (``dv/``) does not count.
 * Cover points: every bin of every covergroup of the benches, today the top-level bench's
-  ``top_coverage`` (``cg_host``, ``cg_core_access``, ``cg_fault``; *Top level* above); a bin is
-  hit when its merged count is not 0.
+  ``top_coverage`` (*Cover points* below); a bin is hit when its merged count is not 0.
+
+*Cover points* (``top_coverage``): the covergroups, what samples them, their bins after the
+exclusions (excluded in brackets) and the tests that hit them. The debug module's are decoded
+from every completed APB access; the recovery unit's come from every step of the recovery
+controller model, which the recovery tracker compares with the unit's ports in the same cycle,
+and, for the lock sequence, from the redundancy unit's boundary.
+
+====================  =====================================  ========  ======================
+covergroup            samples                                bins      hit by
+====================  =====================================  ========  ======================
+``cg_host``           every host burst at its end:           38 (2)    top_host, top_regs,
+                      direction, burst type, length, size,             top_wq*; FIXED and
+                      window region, worst response                    WRAP into holes:
+                                                                       top_host_holes
+``cg_core_access``    every committed or trapped load,       46 (1)    every top_* run;
+                      store, AMO and LR/SC: core, kind,                holes, AMO and LR/SC
+                      region, faulted                                  outside the
+                                                                       scratchpad, faulting
+                                                                       scratchpad accesses:
+                                                                       top_traps
+``cg_fault``          every trap: cause and the region of    41 (18)   top_traps, top_faults,
+                      the address (the PC for instruction              top_periph
+                      faults)
+``cg_debug_cmd``      each started abstract command: type    5         top_debug_regs,
+                      (register, memory, memory with a bad             top_debug_mem
+                      size, quick access, other)
+``cg_debug_cmderr``   every cmderr read with busy = 0        6         top_debug_regs,
+                                                                       top_debug_mem,
+                                                                       top_debug_busy
+``cg_debug_reg``      each register command at its end:      24        top_debug_regs,
+                      class (GPR, CSR, above the GPRs,                 top_debug_group_*;
+                      transfer = 0, bad size, postexec),               write = 1 forms:
+                      direction, cmderr                                top_debug_cov
+``cg_debug_mem``      each memory command at its end: size,  34 (1)    top_debug_mem,
+                      direction, region of data1,                      top_debug_map
+                      postincrement, cmderr
+``cg_debug_run``      halt, resume, step, haltreq with       19        top_debug_run,
+                      resumereq, by the selected hart:                 top_debug_step,
+                      independent, main core of a pair or              top_debug_group_*,
+                      of a triple                                      top_debug_cov
+``cg_debug_absent``   halt and resume requests to a helper   8         top_debug_group_*,
+                      and to a nonexistent hart                        top_debug_run,
+                                                                       top_debug_cov
+``cg_debug_cause``    dcsr.cause of every dcsr read          4         top_debug_halt,
+                                                                       top_debug_step,
+                                                                       top_debug_trigger,
+                                                                       top_debug_ebreak
+``cg_debug_trigger``  every tdata1 write: trigger, match     14        top_debug_trigger,
+                      (execute, store, load, off)                      top_debug_watch,
+                                                                       top_debug_cov
+``cg_rec_trigger``    each sequence start: trigger kind      19 (4)    rec_* tests
+                      and phase (first, restart in the
+                      restore beats, restart while the log
+                      replays)
+``cg_rec_words``      correctable and uncorrectable backup   8         rec_*backup* tests,
+                      words found, by mode                             top_debug_held
+``cg_rec_state``      every state entered                    7         rec_* tests
+``cg_rec_held``       the state a held group came from       5         rec_pair_backup2_bm,
+                                                                       rec_restart_limit_bm,
+                                                                       rec_held_split_bm
+``cg_rec_drain``      each drain: nothing outstanding, an    11        rec_* tests; parked
+                      outstanding access, a parked                     reads: rec_wq_pop,
+                      blocking read withdrawn; by mode                 rec_wq_pop_triple_bm
+``cg_rec_triple``     outvoted member held alone, majority   2         rec_triple_* tests
+                      quiesced
+``cg_rec_lock``       lock sequence of started cores:        11        sl_mode_switch_*
+                      members restored, aborted without a
+                      restore, split again; pair or triple
+====================  =====================================  ========  ======================
 
 *Exclusions* are the rules of ``dv/coverage/exclusions``, one a line: a file pattern with a
 line, a range, ``*`` or a pattern of the source text, or ``bin`` with a pattern of
@@ -884,10 +980,13 @@ point, fails the target. The rules today: the behavioural models of the RAM macr
 (``rtl/common/tech``);
 constant functions evaluated only at elaboration (``dl_core_mul``, ``dl_hmr_splitlock``,
 ``dl_fabric_mst``'s ``qos_in_reset``); the default arm of the recovery controller's case over
-every state of a reset state register; four groups of covergroup bins that cannot occur (an
+every state of a reset state register; seven groups of covergroup bins that cannot occur (an
 instruction-address-misaligned exception, which RV32IMAC cannot raise; an illegal instruction,
 ebreak or ecall at a PC outside the fabric region, where no code runs; a FIXED or WRAP host
-burst answered OKAY; a completed core access to a hole).
+burst answered OKAY; a completed core access to a hole; an abstract memory access to a hole
+without cmderr 5; a RESYNC that restarts a sequence, since RESYNC triggers only in RecIdle
+while the log does not replay; a replay fault as a first trigger or in the restore beats, since
+a replay fault exists only while the log replays).
 
 *Pass and fail.* The thresholds are the specification's: 90 % of lines, 90 % of branches, every
 cover point. A figure below its threshold is reported MISSED; the target still passes when
@@ -922,6 +1021,45 @@ total             6490 / 6548 (99.1 %)    92        2800 / 2850 (98.2 %)    37
 Cover points: 82 of the 125 bins hit (65.6 %), 21 more excluded as impossible: MISSED, listed
 in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2 %, met.
 
+*Cover points of the top-level tests* (``top_traps``, ``top_host_holes`` and ``top_debug_cov``
+added, with the debug and recovery covergroups; not a ``make coverage`` run). The functional
+coverage does not depend on the line instrumentation: the top-level bench of ``make test`` is
+built with ``--coverage-user`` and every run writes its bins (``build/top/run/<test>/
+coverage.dat``, merged by ``make cov_top``). ``make coverage COV_TESTS=<the 154 top-level
+tests>`` was started for this change and stopped before its instrumented benches were built
+(the shared machine at a load average of 40 to 66), so the figures are from the runs of ``make
+test``'s benches: every board-mgmt top-level test (72 runs; the four expected failures among
+them, ``top_sl_barrier_dma_bm``, ``top_rec_software_bm``, ``top_rec_software_defer_bm`` and
+``top_rec_defer_exit_bm``, leave no data, as in ``make coverage``) and ten flow-offload runs
+(``top_smoke``, ``top_traps``, ``top_host_holes``, ``top_debug_cov``, ``top_rec_wq_pop``,
+``top_sl_mode_switch_pair``, ``top_rec_second_fault``, ``top_rec_replay_fault``,
+``top_rec_triple_pipe``, ``top_rec_pair_pipe``), merged with the exclusions of
+``dv/coverage/exclusions``:
+
+* the three covergroups of before (``cg_host``, ``cg_core_access``, ``cg_fault``): 82 of 125 bins
+  hit by the tests of before (the figure of the full run above), 125 of 125 with the new tests;
+* all covergroups: 239 of 302 bins hit by the tests of before, 292 of 302 with the new
+  tests (26 excluded); the debug and recovery covergroups alone: 167 of 177 (157 with the
+  tests of before).
+
+Bins still missed (no test reaches them; none is impossible by the specification):
+
+* ``cg_debug_run.x_op_hart.halt_and_resume_x_triple``: haltreq with resumereq for a halted
+  triple (``top_debug_cov`` forms pairs);
+* ``cg_rec_state.cp_entered.sw_reload``, ``cg_rec_held.cp_from.sw_wait`` and ``sw_reload``: the
+  software re-synchronization reaches RecSwReload only in ``top_rec_software(_bm)`` and
+  ``top_rec_software_defer(_bm)``, expected failures that leave no data; no test makes two
+  members of a triple differ during the software path;
+* ``cg_rec_lock.cp_outcome.aborted`` and its two crosses: a lock sequence that finds an
+  uncorrectable word (``sync_fail``) is tested by the unit benches (``recovery_directed``,
+  ``hmr_splitlock``), not at the top level;
+* ``cg_rec_trigger.x_trigger_phase``: ``dual_mismatch_x_restart_replay`` and
+  ``triple_nomajority_x_restart_replay`` (a second mismatch while the log replays, of a pair,
+  of two members of a triple) and ``triple_outvote_x_restart_restore`` (one member of a triple
+  differing in the restore beats).
+
+``make cov_top`` on the same runs: 292 of 328 bins (exclusions not applied).
+
 *Where the misses are* (``build/cov/coverage_report.txt`` lists every one):
 
 * ``dl_fabric_mst`` (18 lines, 9 arms): the arms of its ID functions, which run on every
@@ -934,11 +1072,10 @@ in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2
   selectors that a configuration lacks (parameter-dependent code), an asynchronous debug halt
   in the cycle of a trigger exception, reads of ``tdata3``: missing tests, and parameter
   branches not present in either configuration.
-* Covergroup bins (43 missed): no top-level test makes a core access to an address-map hole, a
-  misaligned access, or an AMO or LR/SC to the peripherals or the fabric; none executes an
-  illegal instruction or an ebreak, faults a fetch outside the fabric region, or sends a FIXED
-  or WRAP burst to a hole. The core's unit tests cover most of these, but only the top-level
-  bench has covergroups: missing tests at the top level.
+* Covergroup bins (43 missed in that run): core accesses to address-map holes, misaligned
+  accesses, AMO and LR/SC to the peripherals and the fabric, illegal instructions and ebreak,
+  fetches outside the fabric region, FIXED and WRAP bursts into holes. ``top_traps`` and
+  ``top_host_holes`` now hit every one of them (*Cover points of the top-level tests*, above).
 
 *Run time.* The figures below are those of the earlier method, in which ``make coverage`` ran
 every test a second time on its own instrumented benches; that second run is gone (the tests
