@@ -82,3 +82,10 @@ export CORE_UTILIZATION     = $(if $(DL_CORE_UTIL),$(DL_CORE_UTIL),40)
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
+# No buffers on the ports: a unit's ports are internal boundaries that the cluster joins to its
+# neighbours' gates, not pins; the SDC's driving cell and load stand for those neighbours, and a
+# port buffer would add two gate delays to a path whose budget is set between neighbours (the
+# scratchpad grant loop's, for one).
+export DONT_BUFFER_PORTS    = 1
+# Per-corner slack and unrouted nets of the routed design for make pnr's check.
+export POST_FINAL_REPORT_TCL = $(DL_ROOT)/syn/pnr_report.tcl

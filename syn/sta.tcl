@@ -150,7 +150,9 @@ set end   [pin_name [get_property $worst endpoint]]
 set levels [logic_levels $worst]
 
 set out [open $report w]
-puts $out "Synthesis and timing of $unit (top $top, Preset 0, flow-offload)"
+set preset [expr {[info exists ::env(SYN_PRESET)] ? $::env(SYN_PRESET) : 0}]
+puts $out "Synthesis and timing of $unit (top $top, Preset $preset,\
+  [expr {$preset == 1 ? {board-mgmt} : {flow-offload}}])"
 set abc [expr {[info exists ::env(SYN_ABC)] ? $::env(SYN_ABC) : "flow default"}]
 puts $out "Netlist: flow synthesis, Yosys read_slang, abc ($abc) at the slow corner"
 puts $out "Timing: OpenSTA, ASAP7 RVT slow corner (SS), ideal clocks, no wires, data pins only"

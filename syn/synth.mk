@@ -8,6 +8,8 @@
 #                       netlist or report section, a flip-flop without a clock and negative
 #                       setup slack
 #   make sta-<unit>     the timing step alone, on the netlist of an earlier synth-<unit>
+#   make synth-bm-<unit> the same at Preset 1 (board-mgmt), in $(BUILD)/syn-bm/<unit>/; make synth
+#                       SYN_PRESET=1 runs every unit so (make synth-bm)
 #   make synth          every unit top of the main configuration, one after the other; fails if
 #                       any unit fails
 #   make pnr            layout of the board-mgmt configuration (see below); not part of synth
@@ -17,7 +19,9 @@
 
 FLOW_HOME   ?= /opt/orfs/flow
 STA         ?= sta
-SYN_BUILD   := $(BUILD)/syn
+# Preset of make synth and synth-<unit>: 0 flow-offload, 1 board-mgmt (own build folder).
+SYN_PRESET  ?= 0
+SYN_BUILD   := $(BUILD)/syn$(if $(filter 1,$(SYN_PRESET)),-bm)
 PNR_BUILD   := $(BUILD)/pnr
 # Threads for the flow's OpenROAD steps: the machine is shared.
 SYN_THREADS ?= 2
@@ -54,7 +58,13 @@ syn_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=$(SYN_T
   DL_UNIT=$1 DL_PRESET=$2 DL_SOURCES="$(call syn_sources,$1)" \
   DL_ABC_PERIOD=$(call syn_abc_period,$1) ABC_AREA=$(call syn_abc_area,$1) $4
 
-.PHONY: synth pnr
+.PHONY: synth synth-bm pnr
+
+synth-bm:
+	@$(MAKE) --no-print-directory synth SYN_PRESET=1
+
+synth-bm-%: FORCE
+	@$(MAKE) --no-print-directory synth-$* SYN_PRESET=1
 
 synth:
 	@[ -n "$(strip $(SYN_UNITS))" ] || { echo "synth: no unit in SYN_UNITS"; exit 1; }
@@ -71,7 +81,7 @@ synth:
 synth-%: FORCE
 	@rm -rf $(SYN_BUILD)/$* && mkdir -p $(SYN_BUILD)/$*
 	@echo "synth $*: flow synthesis (log $(SYN_BUILD)/$*/synth.log)"
-	@$(call syn_flow,$*,0,$(SYN_BUILD)/$*/flow,synth) > $(SYN_BUILD)/$*/synth.log 2>&1 \
+	@$(call syn_flow,$*,$(SYN_PRESET),$(SYN_BUILD)/$*/flow,synth) > $(SYN_BUILD)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/$*/synth.log; echo "synth $*: FAIL (flow synthesis)"; exit 1; }
 	@$(call syn_sta,$*)
 
@@ -84,7 +94,7 @@ syn_sta = rm -f $(SYN_BUILD)/$1/summary.txt $(SYN_BUILD)/$1/report.txt; \
   rc=0; SYN_UNIT=$1 SYN_TOP=$1_lint SYN_DIR=$(SYN_BUILD)/$1 \
   SYN_FLOW_DIR=$(SYN_BUILD)/$1/flow/results/asap7/$1/base \
   SYN_STAT=$(SYN_BUILD)/$1/flow/reports/asap7/$1/base/synth_stat.txt \
-  SYN_SDC=syn/constraints.sdc FLOW_HOME=$(FLOW_HOME) \
+  SYN_SDC=syn/constraints.sdc FLOW_HOME=$(FLOW_HOME) SYN_PRESET=$(SYN_PRESET) \
   SYN_ABC="$(call syn_abc_text,$1)" \
   $(STA) -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/$1/sta.log 2>&1 || rc=$$?; \
   if [ -f $(SYN_BUILD)/$1/summary.txt ] && [ -s $(SYN_BUILD)/$1/report.txt ]; then \
@@ -104,25 +114,46 @@ PNR_UNITS ?= $(filter-out dl_core_frontend dl_core_alu,$(SYN_UNITS))
 
 pnr:
 	@[ -n "$(strip $(PNR_UNITS))" ] || { echo "pnr: no unit in PNR_UNITS"; exit 1; }
-	@for u in $(PNR_UNITS); do \
-	  echo "pnr $$u: log $(PNR_BUILD)/$$u/pnr.log"; mkdir -p $(PNR_BUILD)/$$u; \
-	  $(MAKE) --no-print-directory pnr-$$u > $(PNR_BUILD)/$$u/pnr.log 2>&1 \
-	    || { echo "pnr $$u: FAIL"; exit 1; }; \
-	done; echo "pnr: $(words $(PNR_UNITS)) unit tops done"
+	@fail=0; for u in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$u || fail=1; \
+	done; [ $$fail = 0 ] && echo "pnr: $(words $(PNR_UNITS)) unit tops routed and met timing" \
+	  || { echo "pnr: FAIL"; exit 1; }
 
-# After the flow's last step: the flow's metrics of the routed design (worst setup and hold
-# slack over the WC and BC corners, detailed-route DRC violations); a missing metric fails.
-PNR_METRICS = $(PNR_BUILD)/$1/logs/asap7/$1/base
+# The flow to finish (log $(PNR_BUILD)/<unit>/flow.log; a rerun continues from the flow's last
+# result, rm -rf the folder for a fresh one), then syn/pnr_check.py on its reports: worst setup
+# and hold slack at WC and BC (written by the flow hook syn/pnr_report.tcl), unrouted nets,
+# router DRC violations, cells, area, utilization; one line, also in summary.txt.
 pnr-%: FORCE
-	$(call syn_flow,$*,1,$(PNR_BUILD)/$*,finish)
-	@python3 -c 'import json,sys; \
-	  m = {}; [m.update(json.load(open(f))) for f in sys.argv[2:]]; \
-	  need = ["finish__timing__setup__ws", "finish__timing__hold__ws", \
-	          "detailedroute__route__drc_errors"]; \
-	  miss = [k for k in need if k not in m]; \
-	  miss and sys.exit("pnr %s: FAIL: metrics missing: %s" % (sys.argv[1], miss)); \
-	  ok = m[need[0]] >= 0 and m[need[1]] >= 0 and m[need[2]] == 0; \
-	  print("pnr %s: setup WS %s, hold WS %s, DRC violations %s %s" % (sys.argv[1], \
-	        m[need[0]], m[need[1]], m[need[2]], "OK" if ok else "FAIL")); \
-	  sys.exit(0 if ok else 1)' $* $(call PNR_METRICS,$*)/5_2_route.json \
-	  $(call PNR_METRICS,$*)/6_report.json
+	@mkdir -p $(PNR_BUILD)/$*; echo "pnr $*: flow (log $(PNR_BUILD)/$*/flow.log)"; \
+	  start=$$(date +%s); \
+	  $(call syn_flow,$*,1,$(PNR_BUILD)/$*,finish) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	  || { tail -20 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: FAIL (flow)"; exit 1; }; \
+	  python3 syn/pnr_check.py $* $(PNR_BUILD)/$* $$(( $$(date +%s) - start ))
+
+# ---------------------------------------------------------------------------------------------
+# gate-x: the board-mgmt cluster netlist of an earlier make synth-bm-dl_cluster, started from X
+# in Icarus with the platform's RVT cell models, its empty.v and the macros' models
+# (dv/gate/tb_gate_x.v); passes when every control output is known from the last reset cycle
+# on. gate_ports.sv (Verilator) writes the port widths and control bit positions it needs.
+# ---------------------------------------------------------------------------------------------
+
+GATE_BUILD   := $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/syn-bm/dl_cluster/flow/results/asap7/dl_cluster/base/1_2_yosys.v
+GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+IVERILOG     ?= iverilog
+
+.PHONY: gate-x
+gate-x:
+	@[ -f $(GATE_NETLIST) ] || { echo "gate-x: FAIL: no netlist $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	@$(VERILATOR) --binary -Wno-lint -Wno-style -Irtl/include --Mdir $(GATE_BUILD)/ports \
+	  --top-module gate_ports -f rtl/pkg/pkg.f dv/gate/gate_ports.sv -o Vgate_ports \
+	  > $(GATE_BUILD)/ports.log 2>&1 && $(GATE_BUILD)/ports/Vgate_ports | grep '^`define' \
+	  > $(GATE_BUILD)/gate_ports.vh
+	@$(IVERILOG) -g2012 -I$(GATE_BUILD) -s tb_gate_x -o $(GATE_BUILD)/tb_gate_x.vvp \
+	  dv/gate/tb_gate_x.v $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
+	  $(wildcard rtl/common/tech/*.sv) $(GATE_NETLIST) > $(GATE_BUILD)/iverilog.log 2>&1 \
+	  || { tail -20 $(GATE_BUILD)/iverilog.log; echo "gate-x: FAIL (compile)"; exit 1; }
+	@vvp -n $(GATE_BUILD)/tb_gate_x.vvp > $(GATE_BUILD)/gate-x.log 2>&1; \
+	  grep -E 'PASS|FAIL|unknown' $(GATE_BUILD)/gate-x.log | head -12; \
+	  grep -q '^PASS' $(GATE_BUILD)/gate-x.log
