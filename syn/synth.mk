@@ -109,8 +109,10 @@ syn_sta = rm -f $(SYN_BUILD)/$1/summary.txt $(SYN_BUILD)/$1/report.txt; \
 # background, on a copy of main. PNR_UNITS lists the unit tops to lay out.
 # ---------------------------------------------------------------------------------------------
 
-# dl_core_frontend and dl_core_alu are parts of dl_core: laid out once, inside it.
-PNR_UNITS ?= $(filter-out dl_core_frontend dl_core_alu,$(SYN_UNITS))
+# SYN_UNITS without dl_core_frontend and dl_core_alu, parts of dl_core laid out once inside it;
+# smallest first by board-mgmt cells (the last six by their flow-offload cells).
+PNR_UNITS ?= dl_data_router dl_cluster_ctrl dl_debug dl_periph_xbar dl_wq dl_fabric_slv \
+             dl_event dl_l0 dl_fabric_mst dl_spm dl_hmr dl_l1 dl_recovery dl_dma dl_core
 
 pnr:
 	@[ -n "$(strip $(PNR_UNITS))" ] || { echo "pnr: no unit in PNR_UNITS"; exit 1; }
