@@ -206,14 +206,47 @@ Running it
   failed). It is not part of ``make test``, ``make lint`` or ``make elab``. The whole list takes
   about an hour on this machine (per-unit times under *Results*).
 
-``make pnr``
+``make synth-bm-<unit>``, ``make synth-bm``
+  The same recipe as ``make synth-<unit>`` and ``make synth`` at ``Preset = 1`` (board-mgmt),
+  in ``$(BUILD)/syn-bm/<unit>/`` (``SYN_PRESET=1`` of ``make synth``, which is all the targets
+  set); the report's first line names the preset. Results under *Board-mgmt synthesis*.
+
+``make pnr``, ``make pnr-<unit>``
   The stock flow to ``finish`` on the board-mgmt configuration (``Preset = 1``), unit by unit
-  from the same ``syn/config.mk`` and SDC, in ``$(BUILD)/pnr/<unit>/``; then it reads the flow's
-  metrics of the routed design and fails on negative worst setup or hold slack or on any
-  detailed-route DRC violation, or when a metric is missing. Run one layout at a time, in the
-  background, on a copy of main. ``PNR_UNITS`` is ``SYN_UNITS`` without ``dl_core_frontend``
-  and ``dl_core_alu``, which are laid out once, inside ``dl_core``. ``make pnr`` has not been
-  run yet (see *Results*).
+  from the same ``syn/config.mk`` and SDC, in ``$(BUILD)/pnr/<unit>/`` (flow log
+  ``flow.log``); the flow's own synthesis runs at the start. At the end of the flow's final
+  report (routed design, extracted parasitics, propagated clocks) the hook
+  ``syn/pnr_report.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack at
+  each corner of ``CORNERS = WC BC`` and the number of signal nets of two or more pins without
+  a routed wire into ``6_pnr_check.rpt``. ``syn/pnr_check.py`` then reads that report, the
+  router's DRC count (``5_2_route.json``) and the cell count, area and utilization
+  (``6_report.json``), prints one line (also ``summary.txt``) and fails on a missing or
+  unparsed figure, on negative setup or hold slack at either corner, on an unrouted net and on
+  any router DRC violation. ``make pnr`` runs ``make pnr-<unit>`` for every unit of
+  ``PNR_UNITS`` (``SYN_UNITS`` without ``dl_core_frontend`` and ``dl_core_alu``, which are laid
+  out once, inside ``dl_core``; smallest first) and fails if any fails. A second run continues
+  from the flow's last result; remove the folder for a fresh one. Run one layout at a time, in
+  the background. Results under *Layout*.
+
+  Flow settings of the layout (``syn/config.mk``): core utilization 40 %, aspect ratio 1,
+  2 um core margin, placement density 0.60, 2 um halo around each macro, and
+  ``DONT_BUFFER_PORTS = 1``. Reason for the last: a unit's ports are internal boundaries that
+  the cluster joins straight to its neighbours' gates; the SDC's driving cell and load stand
+  for those neighbours. The flow's default port buffers (one at each input and output) added
+  54 ps to the data router's request valid in a first run, on a path whose budget (150 ps,
+  *Path budgets of the scratchpad grant loop*) is set between the neighbours' gates.
+
+``make gate-x``
+  The start from X of the synthesized board-mgmt cluster (the netlist of an earlier
+  ``make synth-bm-dl_cluster``, ``GATE_NETLIST``) in Icarus: ``dv/gate/tb_gate_x.v`` with the
+  platform's ``*RVT*.v`` cell models and its ``empty.v``, and the memory macros' models
+  (``rtl/common/tech``). ``dv/gate/gate_ports.sv`` (run by Verilator) writes the port widths
+  and the control bits' positions for the bench, which Icarus compiles without the
+  SystemVerilog package. Every flip-flop and memory starts unknown, reset is held for 8 core
+  cycles from time 0 with every input idle, then released; the fault valid and code, the host
+  interrupt, the AXI slave's readys and response valids, the AXI master's valids and response
+  readys and the APB ready and error must be known on every clk_core edge from the last reset
+  cycle to 64 cycles after. Results under *Gate-level checks*.
 
 Results
 -------
@@ -465,14 +498,14 @@ What was not run
 - The cluster top with the latest scratchpad, data-router, L1, redundancy-unit and recovery
   changes: ``make synth-dl_cluster`` ran three times, the third before these (*The cluster as
   one design*, Third run).
-- ``make pnr`` (layout of the board-mgmt configuration): not run. So there is no routed
-  netlist, no timing with wires and a clock tree, no hold check, and no router DRC check.
-- Hold at the fast corner: not run (no hold check is meaningful before clock-tree synthesis;
-  it belongs to ``make pnr``).
+- ``make pnr`` (layout of the board-mgmt configuration): run on few units only (*Layout*).
+- Hold at the fast corner: only in those layouts (no hold check is meaningful before
+  clock-tree synthesis).
 - Recovery and removal checks at the asynchronous reset pins: switched off before placement.
 - The gate-level simulation of a synthesized netlist (one top-level test, and the start from X
-  in Icarus): not run.
-- The board-mgmt configuration (``Preset = 1``): not synthesized.
+  in Icarus): not run (*Gate-level checks*).
+- The board-mgmt configuration (``Preset = 1``): the unit tops of *Board-mgmt synthesis* only;
+  the cluster's board-mgmt synthesis was stopped (*Gate-level checks*).
 
 The cluster as one design
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -639,3 +672,151 @@ Limits of these figures
 - The memory macros have one Liberty view at typical conditions, used at the slow corner too.
 - The timing step of ``dl_hmr`` takes about 7.5 minutes: the worst path per kind searches from
   and to every port of a unit with many thousand ports.
+
+Board-mgmt synthesis
+--------------------
+
+``make synth-bm-<unit>`` (the recipe of ``make synth-<unit>`` at ``Preset = 1``, board-mgmt;
+``make SYN_THREADS=2 synth-bm-<unit>``, one unit after the other, smallest first, in
+``build/syn-bm/<unit>/``), 2026-12-19, on a machine shared with seven engineers and a cluster
+synthesis (load average 20 to 47 on 8 processors), so the times are those of a loaded machine
+(``dl_l0``: 7 min 48 s here against 1 min 7 s at flow-offload on a quieter one;
+``dl_fabric_mst`` 26 min 52 s against 3 min 39 s). Slow corner, before placement, the same SDC
+as flow-offload. Slack is the worst setup slack; "failing" the
+endpoints with negative slack out of all timed endpoints.
+
+====================  ======  ========  =====  =================  ========  =======  ========  =====
+unit top              cells   area um2  flops  macros             slack ps  failing  P0 cells  time
+====================  ======  ========  =====  =================  ========  =======  ========  =====
+``dl_data_router``    560     72        80     none               -0.9      1/332    562       1:22
+``dl_cluster_ctrl``   1,870   248       298    none               +925.3    0/794    2,412     1:27
+``dl_core_alu``       2,048   216       0      none               +169.0    0/32     2,048     1:38
+``dl_debug``          3,193   449       565    none               +745.5    0/1117   3,509     1:43
+``dl_periph_xbar``    6,670   803       300    none               +354.6    0/1074   10,423    6:23
+``dl_wq``             6,975   1,031     1,315  none               +954.0    0/1841   15,413    12:36
+``dl_fabric_slv``     12,637  1,733     2,285  none               +122.8    0/2772   12,704    3:59
+``dl_event``          12,870  1,718     1,608  none               +851.4    0/2970   21,437    5:07
+``dl_core_frontend``  15,929  1,954     1,774  none               +661.6    0/2505   31,396    9:08
+``dl_l0``             17,463  2,501     3,135  none               +550.5    0/3304   11,754    7:48
+``dl_fabric_mst``     22,726  3,002     3,180  none               +193.8    0/4589   45,680    26:52
+``dl_l1``             12,464  2,366     2,009  2 fakeram7_128x64  +530.5    0/2551   75,906    2:04
+``dl_spm``            12,748  2,823     851    4 fakeram7_256x32  +50.3     0/1727   78,225    5:38
+====================  ======  ========  =====  =================  ========  =======  ========  =====
+
+"P0 cells" is the unit's flow-offload row of *Results*; "time" the wall-clock time of the
+target in minutes and seconds. Every unit that ran meets timing but ``dl_data_router``:
+-0.9 ps from ``core_req_i`` (an address bit, in at 500 ps) through the scratchpad range gate to
+``spm_req_valid_o`` (due at 650 ps), 3 levels, the same path that has +10.6 ps at flow-offload
+(*Critical paths*).
+
+``dl_l0`` and ``dl_wq`` have no macro at board-mgmt: the L0's 256 B data array (2,048 bits),
+the work queues' descriptors and, in the DMA, each channel's 32 x 64 reorder buffer are at or
+under the RAM wrappers' limit of 4,096 bits (*Common cells*, dl_ram_1p and dl_ram_1r1w), so
+they are flops; that is why ``dl_l0`` has more cells here (3,135 flops) than at flow-offload
+(1,649 flops and a ``fakeram7_128x64``).
+
+Not synthesized at board-mgmt before the deadline (the queue was still running): ``dl_hmr``, ``dl_core``, ``dl_recovery`` and ``dl_dma``.
+Their sizes at board-mgmt were estimated from the elaborated design instead (Yosys
+``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset = 1``;
+storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis
+run by hand, not a make target):
+
+- ``dl_core``: 8,143 storage bits. The CSR unit holds 2,523 of them: mcycle, minstret and the
+  eight HPM counters are 64 bits each (640 bits), and beside each the sums V + 1 and V + 2
+  (V + 1 to V + 4 for minstret) are kept in registers (1,408 bits), with 53 adders of 63 or 64
+  bits to build them, for timing. Next: the register file 992 bits (31 x 32), EX 768, LSU 695,
+  issue 676, align stage 584, BTB 504, return stack 258, BHT 256.
+- ``dl_dma`` (one channel): 8,806 storage bits: the channel's reorder buffer 2,048 (32 x 64,
+  flops under the 4,096-bit limit), its W FIFO 1,460, the register target 1,050, the
+  descriptor FIFO 736, the scratchpad port engine's operation and read-data FIFOs 1,148
+  (two ports), the row generators' FIFOs 572.
+- ``dl_recovery`` (one backup set): 5,633 storage bits, of which the backup set 4,928 (the
+  register-file, PC and CSR words with their check bits, 50 CSR encoders and 16 check
+  decoders) and the replay log 569.
+
+Layout
+------
+
+Plan. The requirements' layout is of the board-mgmt configuration, whole or, past 40,000 cells,
+unit by unit from one configuration and one SDC, a repeated unit once. The unit tops
+synthesized at board-mgmt (*Board-mgmt synthesis*) add up to 84,964 cells (without the parts of
+the core timed alone) before the core, the DMA, the recovery unit, the scratchpad, the L1 and
+the redundancy unit, so ``make pnr`` lays out unit by unit: every unit top of ``SYN_UNITS`` once
+(the three cores are one ``dl_core``, the three L0s one ``dl_l0``), smallest first, with the
+one ``syn/config.mk`` and ``syn/constraints.sdc`` (clk_core 2500 ps, clk_fabric 2000 ps,
+delays on every port, the grant-loop budgets where a unit has those ports). The tool notes
+give about 30,000 cells routed in an hour on this machine and 18 GB for 60,000 cells; with the
+board-mgmt figures every unit synthesized so far is under 23,000 cells, so each is one run.
+The core, the DMA and the recovery unit were not synthesized at board-mgmt; from their storage
+(above) and their flow-offload cells per storage bit, each is likely past 30,000 cells, and
+what would make them smaller is listed in *Known issues*.
+
+Runs, one layout at a time (``make SYN_THREADS=2 pnr-<unit>``, ``BUILD=build``), on
+2026-12-19, on the machine loaded as above (a detailed-route process of two threads got about
+a fifth of a processor). Each line is the check's (``syn/pnr_check.py``): cells are standard
+cells with tap cells, without fill; utilization of the core area; slack per corner from the
+flow hook's report.
+
+``dl_data_router``, first run, with the flow's default port buffers (before
+``DONT_BUFFER_PORTS``)
+  ``pnr dl_data_router: 961 cells, 0 macros, 98.2 um2, utilization 57.0 %, WC setup -38.5
+  hold +119.2 ps, BC setup +33.8 hold +53.9 ps, unrouted nets 0, DRC violations 0 ... FAIL``.
+  The flow took about 25 minutes (16:28 to 16:53 UTC, detailed route 157 violations after its
+  first pass, none after the second); the check was then run on a rerun of the flow's final
+  report (3 minutes), after a fix to the hook, which had first reported the worst path of the
+  first path group instead of the worst of all. The setup miss at WC is the request valid
+  from ``core_req_i`` through the input buffer (27 ps), the range gate and the output buffer
+  (27 ps) to ``spm_req_valid_o``, at 690.6 ps against its 650 ps budget; after clock-tree
+  synthesis the resizer had brought it from -54.7 ps to -40.6 ps. 448 of the cells are the
+  resizer's buffers, most of them the port buffers. This run led to ``DONT_BUFFER_PORTS``
+  (*Running it*); the unit was not laid out again before the deadline.
+
+``dl_cluster_ctrl``, with ``DONT_BUFFER_PORTS``: passes
+  ``pnr dl_cluster_ctrl: 2275 cells, 0 macros, 263.9 um2, utilization 43.2 %, WC setup +947.5
+  hold +103.9 ps, BC setup +975.9 hold +47.1 ps, unrouted nets 0, DRC violations 0, 68 min
+  OK``. 1,870 cells out of synthesis; the rest are tap cells, tie cells, the clock tree and 38
+  repair buffers. The flow's own times (``flow.log``): 65.5 minutes in all, of which the
+  detailed route 39.8 minutes (DRC violations 556, 50, 15 and 0 after its four passes) and the
+  floorplan step 8.5 minutes; at most 1.6 GB resident (the detailed route). Worst
+  setup path at WC: ``rsp_ready_i`` -> ``req_ready_o`` as before placement (+925.3 ps there).
+
+Gate-level checks
+-----------------
+
+Both requirements' checks on the synthesized board-mgmt netlist, one top-level test and the
+start from X in Icarus, need the cluster's netlist at ``Preset = 1``. Neither has run.
+
+``make SYN_THREADS=2 SYN_ABC_AREA_UNITS="dl_l1 dl_cluster" synth-bm-dl_cluster`` (the
+cluster's hierarchical synthesis of ``syn/config.mk`` at board-mgmt) ran from 16:29 to 17:04
+UTC on 2026-12-19, 35 minutes (8 min 43 s of processor time: the loaded machine gave it a
+quarter of a processor), at most 1.5 GB resident, and was still in Yosys's coarse
+passes (before abc's mapping) when it was stopped: the machine's available memory had fallen
+to 13 MB, taken by the other engineers' builds and a flow-offload cluster synthesis, and this
+run was the one that could be given up. The flow-offload runs of the same target took 1 h 13
+min and 1 h 14 min of synthesis with one thread (*The cluster as one design*), so it was not
+started again before the deadline.
+
+What is built for the start from X (``make gate-x``, *Running it*): ``dv/gate/gate_ports.sv``
+runs under Verilator and gives the board-mgmt port widths (slave request 227 bits, response
+84; master request 231, response 88; APB request 74, response 34; 64 interrupt lines; one group
+slot with a 4-bit fault code) and the control bits' positions; the platform's ``*RVT*.v``
+models, ``empty.v`` and the macro models compile in Icarus 13 (checked with a unit's netlist,
+``dl_data_router``'s at board-mgmt, as a compile check only; Icarus warns that the flip-flops'
+``ifnone`` edge paths of the specify blocks are not supported, which leaves delays only).
+``dv/gate/tb_gate_x.v`` has run only against a stand-in written by hand for the
+purpose (a ``dl_cluster_lint`` with the same ports whose slave ``aw_ready`` comes from a flop
+that reset sets to X or to 0, the other outputs 0): it failed with the X, naming the bit, and
+passed with the 0. It has not run on a netlist.
+
+What one top-level test on the netlist needs: the top-level bench (``dv/top/tb_top.sv``)
+instantiates ``dl_cluster`` with its struct ports and reads internal signals that a netlist
+does not keep under those names (each core's gated clock and commit trace for the comparison
+with Spike, the fault-injection interface, the unit probes). A netlist test needs a module
+``dl_cluster`` that wraps the netlist's ``dl_cluster_lint`` (the struct ports cast to its
+vectors), a build of the bench without the trace monitor, the injection interface and the
+probes, and a test that checks at the ports only (host accesses through the slave port and the
+APB port against the C++ cluster model, for example a work-queue push and pop, or a program
+whose result the host reads from the scratchpad); the bench uses DPI and Verilator, so the cells
+go in as Verilog models that Verilator accepts (the flow notes: Yosys reads the Liberty files
+with ``read_liberty -ignore_miss_func``, maps and flattens the netlist and writes it). None of
+this is built.

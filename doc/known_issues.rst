@@ -230,8 +230,40 @@ sustained                                       level each core has one pop outs
 Sign-off steps not run
 ----------------------
 
-* ``make pnr`` (layout of the board-mgmt configuration) has not been run; no routed netlist
-  exists, so the gate-level test and the start-from-X check in Icarus have not been run either.
+* ``make pnr`` (layout of the board-mgmt configuration, unit by unit; *Implementation*,
+  Layout) has not run over all units. Laid out (``make pnr-<unit>``, one layout at a time on the shared machine,
+  whose load average was 30 to 57 on 8 processors): ``dl_cluster_ctrl`` passes (every net
+  routed, no router DRC violation, WC setup +947.5 and hold +103.9 ps, BC +975.9 and +47.1 ps;
+  68 minutes for 2,275 cells); ``dl_data_router``, first run with the flow's default port
+  buffers, misses setup at WC by 38.5 ps (its request valid against the grant-loop budget,
+  54 ps of it in the two port buffers, which unit layouts now leave out, ``DONT_BUFFER_PORTS``;
+  routed, no DRC violation, hold met) ; a second run without them was not finished. Not laid out: the other thirteen unit tops
+  (``dl_debug``, ``dl_periph_xbar``, ``dl_wq``, ``dl_fabric_slv``, ``dl_event``, ``dl_l0``,
+  ``dl_fabric_mst``, ``dl_spm``, ``dl_hmr``, ``dl_l1``, ``dl_recovery``, ``dl_dma``,
+  ``dl_core``), so the board-mgmt layout is not signed off. ``dl_core``, ``dl_dma`` and
+  ``dl_recovery`` are likely past the 30,000 cells of one run (sizes below).
+* The gate-level checks of the synthesized board-mgmt netlist (one top-level test, the start
+  from X in Icarus) have not run: the cluster's board-mgmt synthesis (``make
+  synth-bm-dl_cluster``) was stopped after 35 minutes, still in Yosys's coarse passes, when the
+  shared machine ran out of memory, and was not started again before the deadline. The start
+  from X is built (``make gate-x``, ``dv/gate/``) and checked only against a hand-written
+  stand-in; a top-level test on a netlist needs a wrapper, a bench build without the internal
+  probes and a port-only test (*Implementation*, Gate-level checks); none is built.
+* Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
+  on thirteen unit tops; ``dl_hmr``, ``dl_core``, ``dl_recovery`` and ``dl_dma`` were not run before the deadline. ``dl_data_router`` misses
+  by 0.9 ps (the scratchpad range gate against the grant-loop budget).
+* Unit size at board-mgmt (estimated from the elaborated design, not synthesized): in
+  ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM counters
+  (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
+  adders of 63 or 64 bits, for timing; a board-mgmt configuration with fewer HPM counters, or
+  sums built from a narrow low part and a carry into the high part, would shrink it. Arrays of
+  at most 4,096 bits are flops by the RAM wrappers' rule, so at board-mgmt the DMA channel's
+  reorder buffer (32 x 64), the L0's data (256 B, which makes ``dl_l0`` larger at board-mgmt
+  than at flow-offload: 17,463 cells against 11,754) and the work queues' descriptors are
+  flops; a lower limit for the board-mgmt configuration, or a 32-word 64-bit macro geometry,
+  would put them in macros. The DMA's W FIFO (1,460 bits) and descriptor FIFO (736 bits) and
+  the recovery unit's backup set (4,928 bits, with 50 encoders and 16 check decoders) are
+  flops too. No unit RTL was changed for this.
 * Coverage (``make coverage``, *Test plan*, Coverage) is built but not run by CI: in the CI
   rehearsal of this landing on an idle machine its instrumented run of every test (342 tests,
   751 s wall clock, 5,722 s of processor time) failed six tests that pass in ``make test``, so
@@ -264,8 +296,8 @@ Sign-off steps not run
 * ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -151.3 ps)
   and the cluster have negative setup slack (above); the cluster was timed three times, the
   third time with the grant-loop changes but before this landing's unit changes; hold at the
-  fast corner and the reset recovery and removal checks belong to ``make pnr``, which has not
-  been run.
+  fast corner and the reset recovery and removal checks belong to ``make pnr``, which has run
+  on few units only (above).
 * ``make formal`` (*Formal proofs*) passes its 42 tasks and runs in CI. The urgent-wait
   bound of the bank arbiter is proved with one urgent requester only; the weighted shares are
   not proved.
