@@ -701,6 +701,7 @@ unit top              cells   area um2  flops  macros             slack ps  fail
 ``dl_fabric_mst``     22,726  3,002     3,180  none               +193.8    0/4589   45,680    26:52
 ``dl_l1``             12,464  2,366     2,009  2 fakeram7_128x64  +530.5    0/2551   75,906    2:04
 ``dl_spm``            12,748  2,823     851    4 fakeram7_256x32  +50.3     0/1727   78,225    5:38
+``dl_recovery``       51,152  6,587     5,629  none               +485.8    0/11040  153,715   12:58
 ====================  ======  ========  =====  =================  ========  =======  ========  =====
 
 "P0 cells" is the unit's flow-offload row of *Results*; "time" the wall-clock time of the
@@ -715,11 +716,11 @@ under the RAM wrappers' limit of 4,096 bits (*Common cells*, dl_ram_1p and dl_ra
 they are flops; that is why ``dl_l0`` has more cells here (3,135 flops) than at flow-offload
 (1,649 flops and a ``fakeram7_128x64``).
 
-Not synthesized at board-mgmt before the deadline (the queue was still running): ``dl_hmr``, ``dl_core``, ``dl_recovery`` and ``dl_dma``.
-Their sizes at board-mgmt were estimated from the elaborated design instead (Yosys
-``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset = 1``;
-storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis
-run by hand, not a make target):
+Not synthesized at board-mgmt before the deadline (the queue was still running): ``dl_hmr``,
+``dl_core`` and ``dl_dma``. The storage of the three largest units at board-mgmt was read from the
+elaborated design (Yosys ``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width``
+at ``Preset = 1``; storage bits are flip-flop bits plus the arrays that synthesis turns into flops;
+an analysis run by hand, not a make target):
 
 - ``dl_core``: 8,143 storage bits. The CSR unit holds 2,523 of them: mcycle, minstret and the
   eight HPM counters are 64 bits each (640 bits), and beside each the sums V + 1 and V + 2
@@ -737,19 +738,20 @@ run by hand, not a make target):
 Layout
 ------
 
-Plan. The requirements' layout is of the board-mgmt configuration, whole or, past 40,000 cells,
-unit by unit from one configuration and one SDC, a repeated unit once. The unit tops
-synthesized at board-mgmt (*Board-mgmt synthesis*) add up to 84,964 cells (without the parts of
-the core timed alone) before the core, the DMA, the recovery unit, the scratchpad, the L1 and
-the redundancy unit, so ``make pnr`` lays out unit by unit: every unit top of ``SYN_UNITS`` once
-(the three cores are one ``dl_core``, the three L0s one ``dl_l0``), smallest first, with the
-one ``syn/config.mk`` and ``syn/constraints.sdc`` (clk_core 2500 ps, clk_fabric 2000 ps,
-delays on every port, the grant-loop budgets where a unit has those ports). The tool notes
-give about 30,000 cells routed in an hour on this machine and 18 GB for 60,000 cells; with the
-board-mgmt figures every unit synthesized so far is under 23,000 cells, so each is one run.
-The core, the DMA and the recovery unit were not synthesized at board-mgmt; from their storage
-(above) and their flow-offload cells per storage bit, each is likely past 30,000 cells, and
-what would make them smaller is listed in *Known issues*.
+Plan. The requirements' layout is of the board-mgmt configuration, whole or, past 40,000 cells, unit
+by unit from one configuration and one SDC, a repeated unit once. The unit tops synthesized at
+board-mgmt (*Board-mgmt synthesis*) add up to 84,964 cells (without the parts of the core timed
+alone) before the core, the DMA, the recovery unit, the scratchpad, the L1 and the redundancy unit,
+so ``make pnr`` lays out unit by unit: every unit top of ``SYN_UNITS`` once (the three cores are one
+``dl_core``, the three L0s one ``dl_l0``), smallest first, with the one ``syn/config.mk`` and
+``syn/constraints.sdc`` (clk_core 2500 ps, clk_fabric 2000 ps, delays on every port, the grant-loop
+budgets where a unit has those ports). The tool notes give about 30,000 cells routed in an hour on
+this machine and 18 GB for 60,000 cells; with the board-mgmt figures every unit synthesized but one
+is under 23,000 cells, so each of those is one run. ``dl_recovery`` is 51,152 cells at board-mgmt,
+past one run's 30,000 (its one backup set of 4,928 bits in flops with its encoders and check
+decoders, above); the core and the DMA were not synthesized at board-mgmt; from their storage
+(above) and their flow-offload cells per storage bit, each is likely past 30,000 cells too. What
+would make them smaller is listed in *Known issues*; no unit RTL was changed.
 
 Runs, one layout at a time (``make SYN_THREADS=2 pnr-<unit>``, ``BUILD=build``), on
 2026-12-19, on the machine loaded as above (a detailed-route process of two threads got about
@@ -769,7 +771,7 @@ flow hook's report.
   (27 ps) to ``spm_req_valid_o``, at 690.6 ps against its 650 ps budget; after clock-tree
   synthesis the resizer had brought it from -54.7 ps to -40.6 ps. 448 of the cells are the
   resizer's buffers, most of them the port buffers. This run led to ``DONT_BUFFER_PORTS``
-  (*Running it*); the unit was not laid out again before the deadline.
+  (*Running it*).
 
 ``dl_cluster_ctrl``, with ``DONT_BUFFER_PORTS``: passes
   ``pnr dl_cluster_ctrl: 2275 cells, 0 macros, 263.9 um2, utilization 43.2 %, WC setup +947.5
@@ -779,6 +781,17 @@ flow hook's report.
   detailed route 39.8 minutes (DRC violations 556, 50, 15 and 0 after its four passes) and the
   floorplan step 8.5 minutes; at most 1.6 GB resident (the detailed route). Worst
   setup path at WC: ``rsp_ready_i`` -> ``req_ready_o`` as before placement (+925.3 ps there).
+
+``dl_data_router``, second run, with ``DONT_BUFFER_PORTS``: misses
+  ``pnr dl_data_router: 516 cells, 0 macros, 64.8 um2, utilization 37.6 %, WC setup -9.5
+  hold +118.7 ps, BC setup +55.9 hold +53.6 ps, unrouted nets 0, DRC violations 0, 16 min
+  FAIL`` (the flow 13.7 minutes on the less loaded machine; detailed route 142, 1 and 0
+  violations after its three passes). The miss is the same path, ``core_req_i`` through the
+  range gate to ``spm_req_valid_o``, at 659.5 ps against 650: the unit misses the same budget by
+  0.9 ps before placement (*Board-mgmt synthesis*), and wires and the slow corner's real
+  slews add the rest. Best figure after two attempts: -9.5 ps at WC. The fix belongs in the
+  RTL (the range gate's three levels) or in the budgets that add up along the grant loop
+  (``dl_hmr``'s request out by 500 ps); neither is this work's to change.
 
 Gate-level checks
 -----------------

@@ -231,17 +231,20 @@ Sign-off steps not run
 ----------------------
 
 * ``make pnr`` (layout of the board-mgmt configuration, unit by unit; *Implementation*,
-  Layout) has not run over all units. Laid out (``make pnr-<unit>``, one layout at a time on the shared machine,
-  whose load average was 30 to 57 on 8 processors): ``dl_cluster_ctrl`` passes (every net
-  routed, no router DRC violation, WC setup +947.5 and hold +103.9 ps, BC +975.9 and +47.1 ps;
-  68 minutes for 2,275 cells); ``dl_data_router``, first run with the flow's default port
-  buffers, misses setup at WC by 38.5 ps (its request valid against the grant-loop budget,
-  54 ps of it in the two port buffers, which unit layouts now leave out, ``DONT_BUFFER_PORTS``;
-  routed, no DRC violation, hold met) ; a second run without them was not finished. Not laid out: the other thirteen unit tops
+  Layout) has not run over all units. Laid out (``make pnr-<unit>``, one layout at a time on the
+  shared machine, whose load average was 30 to 57 on 8 processors): ``dl_cluster_ctrl`` passes
+  (every net routed, no router DRC violation, WC setup +947.5 and hold +103.9 ps, BC +975.9 and
+  +47.1 ps; 68 minutes for 2,275 cells); ``dl_data_router``, first run with the flow's default port
+  buffers, misses setup at WC by 38.5 ps (its request valid against the grant-loop budget, 54 ps of
+  it in the two port buffers, which unit layouts now leave out, ``DONT_BUFFER_PORTS``; routed, no
+  DRC violation, hold met); the second run without them misses by 9.5 ps at WC on the same path (its
+  best figure after two attempts; before placement the unit misses the same budget by 0.9 ps),
+  routed, no DRC violation, hold met, 16 minutes. Not laid out: the other thirteen unit tops
   (``dl_debug``, ``dl_periph_xbar``, ``dl_wq``, ``dl_fabric_slv``, ``dl_event``, ``dl_l0``,
-  ``dl_fabric_mst``, ``dl_spm``, ``dl_hmr``, ``dl_l1``, ``dl_recovery``, ``dl_dma``,
-  ``dl_core``), so the board-mgmt layout is not signed off. ``dl_core``, ``dl_dma`` and
-  ``dl_recovery`` are likely past the 30,000 cells of one run (sizes below).
+  ``dl_fabric_mst``, ``dl_spm``, ``dl_hmr``, ``dl_l1``, ``dl_recovery``, ``dl_dma``, ``dl_core``),
+  so the board-mgmt layout is not signed off. ``dl_recovery`` is 51,152 cells at board-mgmt (``make
+  synth-bm-dl_recovery``), past the 30,000 cells of one run; ``dl_core`` and ``dl_dma`` likely are
+  too (sizes below).
 * The gate-level checks of the synthesized board-mgmt netlist (one top-level test, the start
   from X in Icarus) have not run: the cluster's board-mgmt synthesis (``make
   synth-bm-dl_cluster``) was stopped after 35 minutes, still in Yosys's coarse passes, when the
@@ -250,8 +253,8 @@ Sign-off steps not run
   stand-in; a top-level test on a netlist needs a wrapper, a bench build without the internal
   probes and a port-only test (*Implementation*, Gate-level checks); none is built.
 * Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
-  on thirteen unit tops; ``dl_hmr``, ``dl_core``, ``dl_recovery`` and ``dl_dma`` were not run before the deadline. ``dl_data_router`` misses
-  by 0.9 ps (the scratchpad range gate against the grant-loop budget).
+  on fourteen unit tops; ``dl_hmr``, ``dl_core`` and ``dl_dma`` were not run before the deadline.
+  ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate against the grant-loop budget).
 * Unit size at board-mgmt (estimated from the elaborated design, not synthesized): in
   ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM counters
   (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
