@@ -118,8 +118,9 @@ make lint test elab formal mutants
 - `make elab`: Yosys elaboration of every unit at both configurations; fails on a latch (other
   than the clock gate's), a combinational loop, an undriven or a multiply driven net.
 - `make synth`: synthesis and timing of the main configuration's units on ASAP7 (outside CI,
-  `doc/implementation.rst`); `make pnr` (layout of board-mgmt, unit by unit; `make pnr-<unit>` for one) has run on
-  two of its fifteen unit tops (`dl_cluster_ctrl` passes; `dl_data_router` misses setup by 9.5 ps) only, and `make synth-bm-<unit>` synthesizes a unit at board-mgmt.
+  `doc/implementation.rst`); `make synth-bm-<unit>` synthesizes a unit at board-mgmt; `make pnr`
+  (layout of board-mgmt, unit by unit; `make pnr-<unit>` for one) has run on two of its fifteen
+  unit tops only (`dl_cluster_ctrl` passes; `dl_data_router` misses setup by 9.5 ps).
 - `make formal`: SymbiYosys proofs of the FIFO, round-robin arbiter, credit counter and bank
   arbiter (`doc/formal.rst`): 42 tasks in 62 s on one processor.
 - `make coverage` (not in CI yet: its instrumented run fails six tests, `doc/known_issues.rst`):
@@ -166,8 +167,8 @@ targets are the specification's.
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
 (`make synth-<unit>`, `make synth-dl_cluster`); the clock targets (clk_core 400 MHz, clk_fabric
-500 MHz) are not yet met; the layout of board-mgmt has run on two of its fifteen unit tops, one of which passes (`doc/implementation.rst`,
-Layout; `doc/known_issues.rst`). The cluster was
+500 MHz) are not yet met; the layout of board-mgmt has run on two of its fifteen unit tops, one
+of which passes (`doc/implementation.rst`, Layout; `doc/known_issues.rst`). The cluster was
 timed a third time with the grant-loop changes (`doc/implementation.rst`, The cluster as one
 design, Third run), not after the latest unit changes of the table above.
 
