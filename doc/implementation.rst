@@ -702,6 +702,7 @@ unit top              cells   area um2  flops  macros             slack ps  fail
 ``dl_l1``             12,464  2,366     2,009  2 fakeram7_128x64  +530.5    0/2551   75,906    2:04
 ``dl_spm``            12,748  2,823     851    4 fakeram7_256x32  +50.3     0/1727   78,225    5:38
 ``dl_recovery``       51,152  6,587     5,629  none               +485.8    0/11040  153,715   12:58
+``dl_dma``            48,042  6,606     8,642  none               +991.6    0/10228  188,274   5:11
 ====================  ======  ========  =====  =================  ========  =======  ========  =====
 
 "P0 cells" is the unit's flow-offload row of *Results*; "time" the wall-clock time of the
@@ -716,11 +717,11 @@ under the RAM wrappers' limit of 4,096 bits (*Common cells*, dl_ram_1p and dl_ra
 they are flops; that is why ``dl_l0`` has more cells here (3,135 flops) than at flow-offload
 (1,649 flops and a ``fakeram7_128x64``).
 
-Not synthesized at board-mgmt before the deadline (the queue was still running): ``dl_hmr``,
-``dl_core`` and ``dl_dma``. The storage of the three largest units at board-mgmt was read from the
-elaborated design (Yosys ``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width``
-at ``Preset = 1``; storage bits are flip-flop bits plus the arrays that synthesis turns into flops;
-an analysis run by hand, not a make target):
+Not synthesized at board-mgmt before the deadline (the queue was still running): ``dl_hmr`` and
+``dl_core``. The storage of the three largest units at board-mgmt was also read from the elaborated
+design (Yosys ``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset
+= 1``; storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis
+run by hand, not a make target):
 
 - ``dl_core``: 8,143 storage bits. The CSR unit holds 2,523 of them: mcycle, minstret and the
   eight HPM counters are 64 bits each (640 bits), and beside each the sums V + 1 and V + 2
@@ -747,11 +748,12 @@ so ``make pnr`` lays out unit by unit: every unit top of ``SYN_UNITS`` once (the
 ``syn/constraints.sdc`` (clk_core 2500 ps, clk_fabric 2000 ps, delays on every port, the grant-loop
 budgets where a unit has those ports). The tool notes give about 30,000 cells routed in an hour on
 this machine and 18 GB for 60,000 cells; with the board-mgmt figures every unit synthesized but one
-is under 23,000 cells, so each of those is one run. ``dl_recovery`` is 51,152 cells at board-mgmt,
-past one run's 30,000 (its one backup set of 4,928 bits in flops with its encoders and check
-decoders, above); the core and the DMA were not synthesized at board-mgmt; from their storage
-(above) and their flow-offload cells per storage bit, each is likely past 30,000 cells too. What
-would make them smaller is listed in *Known issues*; no unit RTL was changed.
+is under 23,000 cells, so each of those is one run. ``dl_recovery`` (51,152 cells: its one backup
+set of 4,928 bits in flops with its encoders and check decoders) and ``dl_dma`` (48,042 cells: one
+channel, its 32 x 64 reorder buffer and FIFOs in flops) are past one run's 30,000 cells at
+board-mgmt (sizes above); the core was not synthesized at board-mgmt; from its storage (above) and
+its flow-offload cells per storage bit it is likely past 30,000 cells too. What would make them
+smaller is listed in *Known issues*; no unit RTL was changed.
 
 Runs, one layout at a time (``make SYN_THREADS=2 pnr-<unit>``, ``BUILD=build``), on
 2026-12-19, on the machine loaded as above (a detailed-route process of two threads got about
