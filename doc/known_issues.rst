@@ -256,18 +256,16 @@ Sign-off steps not run
   on fifteen unit tops; ``dl_hmr`` and ``dl_core`` were not run before the deadline.
   ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate against the grant-loop budget).
 * Unit size at board-mgmt (storage read from the elaborated design; *Implementation*, Board-mgmt
-  synthesis): in
-  ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM counters
-  (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
-  adders of 63 or 64 bits, for timing; a board-mgmt configuration with fewer HPM counters, or
-  sums built from a narrow low part and a carry into the high part, would shrink it. Arrays of
-  at most 4,096 bits are flops by the RAM wrappers' rule, so at board-mgmt the DMA channel's
-  reorder buffer (32 x 64), the L0's data (256 B, which makes ``dl_l0`` larger at board-mgmt
-  than at flow-offload: 17,463 cells against 11,754) and the work queues' descriptors are
-  flops; a lower limit for the board-mgmt configuration, or a 32-word 64-bit macro geometry,
-  would put them in macros. The DMA's W FIFO (1,460 bits) and descriptor FIFO (736 bits) and
-  the recovery unit's backup set (4,928 bits, with 50 encoders and 16 check decoders) are
-  flops too. No unit RTL was changed for this.
+  synthesis): in ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM
+  counters (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
+  adders of 63 or 64 bits, for timing; a board-mgmt configuration with fewer HPM counters, or sums
+  built from a narrow low part and a carry into the high part, would shrink it. Arrays of at most
+  4,096 bits are flops by the RAM wrappers' rule, so at board-mgmt the DMA channel's reorder buffer
+  (32 x 64), the L0's data (256 B, which makes ``dl_l0`` larger at board-mgmt than at flow-offload:
+  17,463 cells against 11,754) and the work queues' descriptors are flops; a lower limit for the
+  board-mgmt configuration, or a 32-word 64-bit macro geometry, would put them in macros. The DMA's
+  W FIFO (1,460 bits) and descriptor FIFO (736 bits) and the recovery unit's backup set (4,928 bits,
+  with 50 encoders and 16 check decoders) are flops too. No unit RTL was changed for this.
 * Coverage (``make coverage``, *Test plan*, Coverage) is built but not run by CI: in the CI
   rehearsal of this landing on an idle machine its instrumented run of every test (342 tests,
   751 s wall clock, 5,722 s of processor time) failed six tests that pass in ``make test``, so
