@@ -701,6 +701,7 @@ unit top              cells   area um2  flops  macros             slack ps  fail
 ``dl_fabric_mst``     22,726  3,002     3,180  none               +193.8    0/4589   45,680    26:52
 ``dl_l1``             12,464  2,366     2,009  2 fakeram7_128x64  +530.5    0/2551   75,906    2:04
 ``dl_spm``            12,748  2,823     851    4 fakeram7_256x32  +50.3     0/1727   78,225    5:38
+``dl_core``           96,241  11,605    8,008  none               +35.2     0/13070  126,354   28:48
 ``dl_recovery``       51,152  6,587     5,629  none               +485.8    0/11040  153,715   12:58
 ``dl_dma``            48,042  6,606     8,642  none               +991.6    0/10228  188,274   5:11
 ====================  ======  ========  =====  =================  ========  =======  ========  =====
@@ -717,10 +718,10 @@ under the RAM wrappers' limit of 4,096 bits (*Common cells*, dl_ram_1p and dl_ra
 they are flops; that is why ``dl_l0`` has more cells here (3,135 flops) than at flow-offload
 (1,649 flops and a ``fakeram7_128x64``).
 
-Not synthesized at board-mgmt before the deadline (the queue was still running): ``dl_hmr`` and
-``dl_core``. The storage of the three largest units at board-mgmt was also read from the elaborated
-design (Yosys ``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset
-= 1``; storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis
+Not synthesized at board-mgmt before the deadline: ``dl_hmr``.
+The storage of the three largest units at board-mgmt was also read from the elaborated design (Yosys
+``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset = 1``;
+storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis
 run by hand, not a make target):
 
 - ``dl_core``: 8,143 storage bits. The CSR unit holds 2,523 of them: mcycle, minstret and the
@@ -751,8 +752,7 @@ this machine and 18 GB for 60,000 cells; with the board-mgmt figures every unit 
 is under 23,000 cells, so each of those is one run. ``dl_recovery`` (51,152 cells: its one backup
 set of 4,928 bits in flops with its encoders and check decoders) and ``dl_dma`` (48,042 cells: one
 channel, its 32 x 64 reorder buffer and FIFOs in flops) are past one run's 30,000 cells at
-board-mgmt (sizes above); the core was not synthesized at board-mgmt; from its storage (above) and
-its flow-offload cells per storage bit it is likely past 30,000 cells too. What would make them
+board-mgmt (sizes above); so is ``dl_core`` (96,241 cells; its storage above). What would make them
 smaller is listed in *Known issues*; no unit RTL was changed.
 
 Runs, one layout at a time (``make SYN_THREADS=2 pnr-<unit>``, ``BUILD=build``), on

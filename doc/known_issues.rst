@@ -242,9 +242,9 @@ Sign-off steps not run
   routed, no DRC violation, hold met, 16 minutes. Not laid out: the other thirteen unit tops
   (``dl_debug``, ``dl_periph_xbar``, ``dl_wq``, ``dl_fabric_slv``, ``dl_event``, ``dl_l0``,
   ``dl_fabric_mst``, ``dl_spm``, ``dl_hmr``, ``dl_l1``, ``dl_recovery``, ``dl_dma``, ``dl_core``),
-  so the board-mgmt layout is not signed off. ``dl_recovery`` (51,152 cells) and ``dl_dma`` (48,042)
-  are past the 30,000 cells of one run at board-mgmt (``make synth-bm-<unit>``); ``dl_core`` likely
-  is too (sizes below).
+  so the board-mgmt layout is not signed off. ``dl_core`` (96,241 cells), ``dl_recovery`` (51,152)
+  and ``dl_dma`` (48,042) are past the 30,000 cells of one run at board-mgmt (``make
+  synth-bm-<unit>``; what makes them large below).
 * The gate-level checks of the synthesized board-mgmt netlist (one top-level test, the start
   from X in Icarus) have not run: the cluster's board-mgmt synthesis (``make
   synth-bm-dl_cluster``) was stopped after 35 minutes, still in Yosys's coarse passes, when the
@@ -253,8 +253,8 @@ Sign-off steps not run
   stand-in; a top-level test on a netlist needs a wrapper, a bench build without the internal
   probes and a port-only test (*Implementation*, Gate-level checks); none is built.
 * Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
-  on fifteen unit tops; ``dl_hmr`` and ``dl_core`` were not run before the deadline.
-  ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate against the grant-loop budget).
+  on sixteen unit tops; ``dl_hmr`` was not run before the deadline. ``dl_data_router`` misses
+  by 0.9 ps (the scratchpad range gate against the grant-loop budget).
 * Unit size at board-mgmt (storage read from the elaborated design; *Implementation*, Board-mgmt
   synthesis): in ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM
   counters (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
