@@ -748,8 +748,8 @@ so ``make pnr`` lays out unit by unit: every unit top of ``SYN_UNITS`` once (the
 ``dl_core``, the three L0s one ``dl_l0``), smallest first, with the one ``syn/config.mk`` and
 ``syn/constraints.sdc`` (clk_core 2500 ps, clk_fabric 2000 ps, delays on every port, the grant-loop
 budgets where a unit has those ports). The tool notes give about 30,000 cells routed in an hour on
-this machine and 18 GB for 60,000 cells; with the board-mgmt figures every unit synthesized but one
-is under 23,000 cells, so each of those is one run. ``dl_recovery`` (51,152 cells: its one backup
+this machine and 18 GB for 60,000 cells; with the board-mgmt figures every unit synthesized but
+three is under 23,000 cells, so each of those is one run. ``dl_recovery`` (51,152 cells: its one backup
 set of 4,928 bits in flops with its encoders and check decoders) and ``dl_dma`` (48,042 cells: one
 channel, its 32 x 64 reorder buffer and FIFOs in flops) are past one run's 30,000 cells at
 board-mgmt (sizes above); so is ``dl_core`` (96,241 cells; its storage above). What would make them
