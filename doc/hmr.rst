@@ -26,10 +26,16 @@ file                   function
 =====================  =========================================================================
 dl_hmr_pkg             core output and input bundles, register offsets, fault-log entry, group
                        membership functions
-dl_hmr                 top: split-lock state machine, triple and pair per group slot, group
-                       decode, output selection, hold and clear of the cores, started,
-                       returning and outstanding-access state of the cores and slots, fault
-                       events; assertions
+dl_hmr                 top: split-lock state machine, triple and pair per group slot,
+                       registered selects (group decode), mismatch flags, registered compare
+                       flags, fault events; assertions
+dl_hmr_slot_out        slot output stage: per slot the one-hot select of the own core, the
+                       pair's checked or the triple's voted bundle, the registered pass terms,
+                       the request gate, the forced fetch kill and the gating of a cleared
+                       core's slot
+dl_hmr_core_state      per-core state: registered hold and clear, the hold and clear gates with
+                       their membership flops, started, returning, outstanding data accesses of
+                       each slot, the meeting condition, reservation clears
 dl_hmr_triple          one triple: majority voter, OUTVOTED mask, two-member detection, output
                        gating, held state
 dl_hmr_pair            one pair: full check, output gating, held state
@@ -39,8 +45,8 @@ dl_hmr_voter           bitwise majority of three vectors with a mismatch flag pe
 dl_hmr_checker         bitwise compare of two vectors
 dl_hmr_req_gate        data request valid of a main slot from the members' valids and the pass
                        terms (kept as a module of its own in synthesis)
-dl_hmr_hold_gate       hold or clear of a core from its own flop and its groups' flops (kept as
-                       a module of its own in synthesis)
+dl_hmr_hold_gate       hold or clear of a core from its own flops and its groups' flops (kept
+                       as a module of its own in synthesis)
 dl_hmr_regs            register target (page ``PageHmr``): mode requests with overlap
                        rejection, split-lock status, per-ID stack-pointer registers, fault-log
                        access, fault-output clear, interrupt enables
@@ -154,8 +160,10 @@ port                        dir   type                    meaning
 ``core_hold_o``             out   logic [N]               ``hold_i`` of core i: member of a held
                                                           group, of a group that the recovery
                                                           unit holds or that is being locked,
-                                                          or in a clear cycle (flops and one
-                                                          AND-OR; due 200 ps after the edge)
+                                                          a member that the recovery unit holds
+                                                          alone (outvoted), or in a clear cycle
+                                                          (flops and one AND-OR; due 200 ps
+                                                          after the edge)
 ``core_clear_o``            out   logic [N]               ``clear_i`` of core i: one-cycle pulse
                                                           (flops and one AND-OR): recovery
                                                           clear, helper of an exit, returning
@@ -202,6 +210,9 @@ port                        dir   type                    meaning
                                                           arrives 100 ps after the edge)
 ``rec_clear_i``             in    logic [G]               clear every member of slot g (flop;
                                                           only with ``rec_hold_i``, asserted)
+``rec_member_hold_i``       in    logic [N]               hold core i alone: an outvoted triple
+                                                          member (flop; arrives 100 ps after
+                                                          the edge)
 ``rec_busy_i``              in    logic [G]               a sequence of slot g is running
 ``rec_held_i``              in    logic [G]               slot g stays held (uncorrectable word
                                                           of a pair, restart limit)
@@ -289,6 +300,49 @@ apart, the valids' seven inputs map alone in two levels of gates, and each valid
 gate's pin directly. It equals the valid of the selected, gated bundle (asserted), and a
 triple's only while its majority presents a request (asserted).
 
+What acts in the compare's cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The members' compare (a pair's full check, a triple's voter flags) settles late in the cycle: it
+starts at outputs of the cores that are themselves combinational (debug mode, the data cancel,
+``wake``) and ends in OR trees over the whole bundle. Only two things act on it in its own
+cycle:
+
+* the cancel: the gating of the main slot's outputs (*Dual mode*, *Triple mode: two differing
+  members*) and the mismatch outputs to the recovery unit (``group_mismatch_o``,
+  ``core_mismatch_o``, ``group_nomajority_o``, combinational);
+* the hold: the registers that stop the group from the next cycle, each loaded through a few
+  gates behind the compare and with no other load on that path: the held state of the pair or
+  triple (one flop each), the per-core hold flop ``hold_q`` of each member (*Hold and clear*),
+  and the triple's OUTVOTED mask (three flops).
+
+Besides these, the compare is registered as it is (registered compare flags, each a flop behind
+the compare with no logic after it): the split-lock flag ``sl_mismatch_q`` (the group's outputs
+in the cycle before may start a recovery sequence), and the fault log's event stage (the
+events of every source, one cycle). The fault outputs ``fault_valid_o`` and ``fault_code_o`` are
+set in the cycle after the event, as before (two gates behind the event). Every other register
+of the unit (the mode and split-lock state, the registered selects and pass terms, the clears,
+the helper interrupts, the group events, the reservation clears, the started, returning and
+outstanding state, the log's capture registers) is loaded from flops, the register request,
+the recovery unit's inputs and the cores' sleep, wake and request valids only, never from the
+compare of the same cycle. In cycle terms:
+
+* the split-lock state machine decides an exit with the registered flag: an exit request in a
+  cycle whose *previous* cycle's outputs may start a sequence waits in EXIT (case 10);
+* the compare does not count in the cycle in which an exit is applied (case 10, or a pending
+  exit applied, ``exit_o`` of the state machine): no mismatch output, no held state, no
+  OUTVOTED, no fault event, no gating by the check. The main slot's outputs in that cycle are
+  the pair's main bundle (its data request valid as always from both copies) or the triple's
+  vote, as in any matching cycle; the group's protection ends with the cycle before the exit,
+  which is the same as an exit one cycle earlier. (Before this, an exit in a mismatch cycle
+  was not applied in that cycle, which needed the compare in the mode registers' next state.)
+* the pass terms of the slot's request valid no longer hold the held state: the pair's and the
+  triple's pass terms are ANDed with the held flop itself and the sequence hold (all flops), so
+  the slot's request valid is the same in every cycle;
+* the fault log's head, count, overflow flag and the host interrupt from a non-empty log
+  (``IRQ_ENABLE`` bit 1) come one cycle later than before; every entry's stamp is still the
+  cycle of its event, the order of the entries and the fault outputs are unchanged.
+
 Fan-out (``dl_hmr_fanout``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -367,8 +421,8 @@ Hold and clear
 ~~~~~~~~~~~~~~
 
 ``core_hold_o[c]`` of a member ``c`` of the active group in slot ``g`` is the OR of: the group's
-held state, ``rec_hold_i[g]``, the split-lock SYNC state of slot ``g``, and the member's clear
-cycle. ``core_clear_o[c]`` is the OR of ``rec_clear_i[g]`` (members of the active group), the
+held state, ``rec_hold_i[g]``, the split-lock SYNC state of slot ``g``, the member's clear
+cycle, and ``rec_member_hold_i[c]``. ``core_clear_o[c]`` is the OR of ``rec_clear_i[g]`` (members of the active group), the
 clear of the helpers at an exit or an aborted entry, the clear of a returning helper
 (*Split-lock*) and the clear of a held group's split.
 
@@ -385,12 +439,16 @@ until its release (``group_release_i``) or the end of its active mode (a failed 
 split); the decode is asserted equal to the lock one cycle later. The recovery unit's hold and
 clear (flops there, due 100 ps after the edge) are ANDed with membership flops of their own::
 
-    core_hold_o[c]  = hold_q[c]  OR (member of pair p AND rec_hold_i[p])
+    core_hold_o[c]  = hold_q[c]  OR rec_member_hold_i[c]
+                                 OR (member of pair p AND rec_hold_i[p])
                                  OR (member of triple t AND rec_hold_i[t])
     core_clear_o[c] = clear_q[c] OR (member of pair p AND rec_clear_i[p])
                                  OR (member of triple t AND rec_clear_i[t])
 
-Each is one gate module per output and core (``dl_hmr_hold_gate``, an AND-OR), kept as a module
+``rec_member_hold_i[c]`` is the recovery unit's hold of an outvoted triple member held alone
+(*Rapid recovery unit*, Outvoted member; a flop there, due 100 ps after the edge like its group
+hold), so the core's ``hold_i`` is ``core_hold_o`` itself, with no gate after this unit. Each is
+one gate module per output and core (``dl_hmr_hold_gate``, an AND-OR), kept as a module
 of its own in synthesis for the same reason as the request gate. Its membership flops are its
 own (the same membership as ``sel_pair`` and ``sel_triple``, asserted, written so that synthesis
 does not merge them with those flops, which the members of a group share and which drive the
@@ -459,14 +517,18 @@ Fault log (``dl_hmr_fault_log``)
 Event sources are the ``G`` group slots, the mode register (rejected requests) and the ``G``
 recovery sources (``rec_event_valid_i``: ``FaultBackupCorr``, ``FaultBackupUncorr``,
 ``FaultReplay``, ``FaultRecoveryAgain``), in this order: ``2G + 1`` sources. Each source has
-a one-entry capture register, loaded at the end of the cycle of its event with the code, the core
+a one-entry capture register, loaded with the code, the core
 index, the group slot, a flag for more than one flagged core, the flagged members and the cycle
 stamp (a free-running 32-bit cycle counter). A round-robin arbiter (``dl_rr_arb``) moves one
 captured entry per cycle into the log FIFO (``dl_fifo_sync``, ``FaultLogDepth`` entries), offered
 only in a cycle where the FIFO has space, so the arbiter holds no grant. While the FIFO is full
 entries wait in their capture registers; an event of a source whose capture register is still
 occupied is lost and sets the sticky OVERFLOW flag. Software reads the oldest entry in FAULT_HEAD
-and FAULT_STAMP and removes it with a write to FAULT_POP; reading never pops.
+and FAULT_STAMP and removes it with a write to FAULT_POP; reading never pops. The events of
+every source first pass a register stage of one cycle (the registered compare flags of the
+group sources, *What acts in the compare's cycle*), so a capture register is loaded at the end
+of the cycle after its event, with the stamp of the event's cycle; an entry reaches FAULT_HEAD
+three cycles after its event at the earliest.
 
 The log is in time order only while no entry has had to wait. Once the FIFO has been full, the
 waiting capture registers enter it in the arbiter's round-robin order as space frees, not in the
@@ -514,11 +576,15 @@ case   condition                                            effect
                                                             started or not
 10     EN = 0, target active, otherwise                     exit (*Split-lock*): independent from
                                                             the next cycle, helpers cleared, the
-                                                            main core goes on; in a cycle in which
-                                                            the group's outputs differ, exit
+                                                            main core goes on; in a cycle after
+                                                            one in which the group's outputs
+                                                            differed (registered flag), exit
                                                             pending (SL_STATE = EXIT), applied in
                                                             the next cycle if no sequence has
-                                                            started, else as case 7
+                                                            started, else as case 7; in the cycle
+                                                            the exit is applied the compare does
+                                                            not count (*What acts in the
+                                                            compare's cycle*)
 11     EN = 0, target neither active nor pending            accepted, no change
 =====  ===================================================  =======================================
 
@@ -643,17 +709,24 @@ No member leaves the group unsynchronized:
   sequence at once when the main core differs from the vote, whatever the policy (*Rapid
   recovery unit*, Outvoted member), and an exit request that arrives during a sequence waits
   for its release (case 7);
-* an exit request accepted in a cycle in which the group's outputs may start a recovery
-  sequence (``mismatch_i`` of the state machine, late in the cycle: a pair's mismatch; in a
-  triple, two differing members, a newly flagged member, or the main core flagged) is not
-  applied in that cycle, since the recovery unit's sequence starts only in the next one (and a
-  deferred access of the main slot, *Rapid recovery unit*, When the hold starts, would never be
-  answered once the group is split): SL_STATE becomes EXIT, and the exit is applied in the first
-  later cycle with no sequence running, no lock, no request and no such mismatch (an outvoted
-  helper with DEFER_TRIPLE = 1 starts no sequence: the exit follows one cycle later), or else at
-  the release of the sequence, as case 7. A helper held outvoted stays flagged but is not newly
-  flagged, so it does not keep the exit waiting. The mismatch reaches only the state machine's
-  next state, like the request; the mode, SL_STATE and the clears are flops as before.
+* an exit request accepted in the cycle after one in which the group's outputs may start a
+  recovery sequence (``mismatch_i`` of the state machine: ``sl_mismatch_q``, the registered
+  flag of a pair's mismatch; in a triple, two differing members, a newly flagged member, or the
+  main core flagged) is not applied in that cycle, since the recovery unit's sequence may not
+  yet have raised ``rec_busy_i`` (and a deferred access of the main slot, *Rapid recovery
+  unit*, When the hold starts, would never be answered once the group is split): SL_STATE
+  becomes EXIT, and the exit is applied in the first later cycle with no sequence running, no
+  lock, no request and no such registered flag (an outvoted helper with DEFER_TRIPLE = 1 starts
+  no sequence: the exit follows one cycle later), or else at the release of the sequence, as
+  case 7. A helper held outvoted stays flagged but is not newly flagged, so it does not keep the
+  exit waiting;
+* in the cycle in which an exit is applied the compare does not count (``exit_o`` of the state
+  machine, from flops and the register request): the group's outputs leave ungated by the
+  check, as the main core's own, no mismatch output reaches the recovery unit, and nothing is
+  held or logged. The main core goes on from there alone, so a difference that first shows in
+  that cycle is outside the section, as one in the next cycle would be. The state machine's
+  next state never depends on the compare of its own cycle (*What acts in the compare's
+  cycle*).
 
 Software re-synchronization of a triple
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
