@@ -38,6 +38,7 @@ module dl_hmr_lint #(
   // recovery unit
   input  logic                     [GroupSlots-1:0] rec_hold_i,
   input  logic                     [GroupSlots-1:0] rec_clear_i,
+  input  logic                     [  NumCores-1:0] rec_member_hold_i,
   input  logic                     [GroupSlots-1:0] rec_busy_i,
   input  logic                     [GroupSlots-1:0] rec_held_i,
   input  logic                     [GroupSlots-1:0] sync_fail_i,
@@ -80,6 +81,7 @@ module dl_hmr_lint #(
     .sp_write_zero_o,
     .rec_hold_i,
     .rec_clear_i,
+    .rec_member_hold_i,
     .rec_busy_i,
     .rec_held_i,
     .sync_fail_i,

@@ -49,11 +49,16 @@
 #     arbiter and gets the request's budget at the data router's input. The slave port's lanes
 #     reach the arbiter through the debug module's merge: their requests are due by 500 (from
 #     registers, a few gates after a flop), their grants arrive by 1425.
-#     dl_hmr: its hold and clear outputs are the core's hold_i and clear_i, due by the core's
-#     200; the recovery unit's hold and clear, which reach them through one gate, are flops of
-#     dl_recovery and arrive by 100 (clock to output and that flop's fanout). The request and
-#     grant cross dl_hmr inside packed bundle ports that carry slower fields too, so their
-#     through delays (200 and 75) are reported bit by bit by syn/paths_dl_hmr.tcl, not set here.
+#     dl_hmr: its hold and clear outputs are the core's hold_i and clear_i directly (the cluster
+#     adds no gate), due by the core's 200; the recovery unit's hold and clear of a group and
+#     its hold of an outvoted member alone, which reach them through one gate of dl_hmr, are
+#     flops of dl_recovery, due out of it by 100 (clock to output and that flop's fanout) and
+#     arriving at dl_hmr by 100: 100 + one gate of dl_hmr + the core's own gate add up to the
+#     core's 300 for its request. At the cluster top the path is one path inside the design,
+#     timed from the recovery unit's flop to the core's registers (syn/paths_dl_cluster.tcl
+#     names it). The request and grant cross dl_hmr inside packed bundle ports that carry
+#     slower fields too, so their through delays (200 and 75) are reported bit by bit by
+#     syn/paths_dl_hmr.tcl, not set here.
 # No other exception: no false or multicycle path inside a clock domain.
 
 set clk_core_period   2500
@@ -129,8 +134,10 @@ set grant_loop_budgets {
                   out {gnt_o* 1350}}
   dl_fabric_slv  {in  {lane_gnt_i* 1425}
                   out {lane_req_valid_o* 500 lane_req_o* 500}}
-  dl_hmr         {in  {rec_hold_i* 100 rec_clear_i* 100}
+  dl_hmr         {in  {rec_hold_i* 100 rec_clear_i* 100 rec_member_hold_i* 100}
                   out {core_hold_o* 200 core_clear_o* 200}}
+  dl_recovery    {in  {}
+                  out {rec_hold_o* 100 rec_clear_o* 100 rec_member_hold_o* 100}}
 }
 set budget_unit ""
 foreach var {SYN_UNIT DESIGN_NICKNAME} {

@@ -10,7 +10,8 @@
 # from a core's data request to the slot's, at most 75 ps from the slot's grant to the members'.
 # A through delay is the path's arrival at the output less the input's delay. The hold and clear
 # of the cores are reported by their arrival after the clock edge, from this unit's flops and
-# from the recovery unit's inputs (flops there).
+# from the recovery unit's inputs (flops there: its group hold and clear, its hold of an
+# outvoted member alone).
 
 set hmr_out_bits 1840
 set hmr_in_bits 239
@@ -79,7 +80,7 @@ proc hmr_arrival {pe} {
 foreach {name pattern} {"core hold" {core_hold_o[*]} "core clear" {core_clear_o[*]}} {
   foreach {from_name from} [list "flop" [all_registers -clock_pins] \
                               "recovery hold/clear input" \
-                              [get_ports {rec_hold_i[*] rec_clear_i[*]}]] {
+                              [get_ports {rec_hold_i[*] rec_clear_i[*] rec_member_hold_i[*]}]] {
     set pe [lindex [find_timing_paths -path_delay max -from $from -to [get_ports $pattern] \
                       -group_path_count 1] 0]
     if {$pe eq ""} {

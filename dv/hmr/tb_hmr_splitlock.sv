@@ -94,6 +94,7 @@ module tb_hmr_splitlock #(
     .sp_write_zero_o   (sp_write_zero),
     .rec_hold_i        (rec_hold),
     .rec_clear_i       (rec_clear),
+    .rec_member_hold_i ('0),
     .rec_busy_i        (rec_busy),
     .rec_held_i        (rec_held),
     .sync_fail_i       (sync_fail),

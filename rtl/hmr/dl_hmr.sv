@@ -1,17 +1,17 @@
 // dl_hmr: redundancy unit between the cores and their core slots.
 // Groups: pair k = (k, k + N/2), triple k = (k, k + N/3, k + 2N/3); the lowest core is the main
 // core and names the group slot. One split-lock state machine per group slot (dl_hmr_splitlock)
-// holds its mode and forms and splits groups of running cores (entry with helper interrupts, lock,
-// the recovery unit's lock sequence, exit with the helpers cleared). In a group every member
-// receives the main slot's input bundle in the same cycle, bit for bit (so the hart ID is the main
-// core's); helper slots receive an idle bundle. A triple's main slot carries the bitwise majority
-// of the three members and flags one differing core; the group runs on. A pair's main slot
-// carries the main core's bundle: where the two differ, no fetch, flush, kill or debug handshake
-// leaves and a presented data request is cancelled in its grant cycle (late), while the data
-// request valid itself needs only both copies' valids (no compare on the grant loop). A triple with
-// two differing members is gated the same way (late cancel only). Either group is then held until
-// group_release_i or its split (EN written 0), which clears the members for one cycle. Faults go
-// to the log and the group slot's fault output (dl_hmr_fault_log).
+// holds its mode and forms and splits groups of running cores. In a group every member receives
+// the main slot's input bundle in the same cycle, bit for bit (dl_hmr_fanout; the hart ID is the
+// main core's); helper slots receive an idle bundle. A triple's main slot carries the bitwise
+// majority of the members (dl_hmr_triple), a pair's the main core's bundle gated by the full
+// check (dl_hmr_pair): where the copies differ nothing leaves but a data request, cancelled late
+// in its grant cycle; the data request valid itself takes no compare (dl_hmr_slot_out). Only
+// this cancel and the hold of the cores (the held state, the per-core hold flop of
+// dl_hmr_core_state) act on the members' compare in its own cycle; the split-lock exit and the
+// fault log take it registered, and it does not count in the cycle an exit is applied. A group
+// that differs is held until group_release_i or its split. Faults go to the log and the group
+// slot's fault output (dl_hmr_fault_log).
 // Latency: combinational between cores and slots; mode, split-lock, held, started and clear
 // state, helper interrupts, group events, fault outputs and irq_host_o are registered. Register
 // port: valid/ready, response one cycle later. Every datapath select is a flop loaded with the
@@ -64,6 +64,7 @@ module dl_hmr #(
   // from the recovery unit, per group slot
   input  logic                  [GroupSlots-1:0] rec_hold_i,
   input  logic                  [GroupSlots-1:0] rec_clear_i,
+  input  logic                  [  NumCores-1:0] rec_member_hold_i,   // outvoted member alone
   input  logic                  [GroupSlots-1:0] rec_busy_i,
   input  logic                  [GroupSlots-1:0] rec_held_i,
   input  logic                  [GroupSlots-1:0] sync_fail_i,
@@ -105,6 +106,7 @@ module dl_hmr #(
   logic      [GroupSlots-1:0]               aborted_pair;
   logic      [GroupSlots-1:0]               slot_aborted_triple;
   logic      [GroupSlots-1:0]               lock;
+  logic      [GroupSlots-1:0]               sl_exit;  // an exit is applied this cycle
   logic      [GroupSlots-1:0][NumCores-1:0] sl_helper_irq;
   logic      [GroupSlots-1:0][NumCores-1:0] sl_saved;
   logic      [GroupSlots-1:0][NumCores-1:0] sl_pending;
@@ -118,6 +120,7 @@ module dl_hmr #(
   logic      [  NumCores-1:0]               sp_saved;
   logic      [GroupSlots-1:0]               seq_busy;  // recovery or lock sequence
   logic      [GroupSlots-1:0]               sl_mismatch;  // a sequence may start now (late)
+  logic      [GroupSlots-1:0]               sl_mismatch_q;  // ... registered compare flag
   logic      [GroupSlots-1:0]               seq_hold;  // members held by a sequence
   // Next state of the modes, for the registered selects below.
   logic      [  NumPairs-1:0]               pair_en_next;
@@ -145,7 +148,7 @@ module dl_hmr #(
       .pair_started_i  (pair_started[g]),
       .triple_started_i(triple_started_g),
       .held_i          (slot_held[g]),
-      .mismatch_i      (sl_mismatch[g]),
+      .mismatch_i      (sl_mismatch_q[g]),
       .core_meet_i     (core_meet),
       .sp_saved_i      (sp_saved),
       .rec_busy_i      (rec_busy_i[g]),
@@ -161,6 +164,7 @@ module dl_hmr #(
       .aborted_pair_o  (aborted_pair[g]),
       .aborted_triple_o(slot_aborted_triple[g]),
       .lock_o          (lock[g]),
+      .exit_o          (sl_exit[g]),
       .helper_irq_o    (sl_helper_irq[g]),
       .saved_o         (sl_saved[g]),
       .pending_o       (sl_pending[g]),
@@ -177,7 +181,7 @@ module dl_hmr #(
   assign sync_req_o = lock;
 
   // Clears of the cores by this unit (exit, failed lock, returning core, split of a held group),
-  // registered: each in the first cycle of the core's independent mode.
+  // registered in dl_hmr_core_state: each in the first cycle of the core's independent mode.
   logic [  NumCores-1:0] clear_q;
   logic [  NumCores-1:0] clear_d;
 
@@ -258,11 +262,6 @@ module dl_hmr #(
   // The last two drive every bit of a bundle; they are loaded only when a mode changes, which
   // keeps them distinct from the membership flops in synthesis (so the hold does not inherit
   // their buffer trees).
-  localparam int unsigned SelOwn = 0;
-  localparam int unsigned SelPair = 1;
-  localparam int unsigned SelTriple = 2;
-  localparam int unsigned SelIdle = 3;  // slot selects only: a helper's slot is idle
-
   logic [NumCores-1:0]      sel_pair;  // core takes its pair's main slot
   logic [NumCores-1:0]      sel_triple;  // core takes its triple's main slot
   logic [NumCores-1:0]      grouped;
@@ -274,6 +273,7 @@ module dl_hmr #(
   logic [NumCores-1:0][2:0] fan_sel_q;
   logic [NumCores-1:0][3:0] slot_sel_d;
   logic [NumCores-1:0][3:0] slot_sel_q;
+  logic [NumCores-1:0][3:0] slot_sel_next;  // the slot selects of the next cycle
   logic                     mode_change;
 
   // Per slot, the state of the pair and of the triple whose main core it is, zero-extended from
@@ -338,8 +338,9 @@ module dl_hmr #(
   end
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_core_state
-    assign grouped[c] = sel_pair[c] || sel_triple[c];
-    assign helper[c]  = slot_sel_q[c][SelIdle];
+    assign grouped[c]       = sel_pair[c] || sel_triple[c];
+    assign helper[c]        = slot_sel_q[c][SelIdle];
+    assign slot_sel_next[c] = mode_change ? slot_sel_d[c] : slot_sel_q[c];
   end
 
   always_comb begin : proc_group_mode
@@ -410,6 +411,7 @@ module dl_hmr #(
       .seq_hold_i(seq_hold[k]),
       .release_i(group_release_i[k]),
       .outvoted_clear_i((mode_req[k] && mode_req_triple) || group_release_i[k]),
+      .check_i(!sl_exit[k]),
       .out_o(triple_out[k]),
       .req_valid_o(triple_req_valid[k]),
       .flags_o(triple_flags[k]),
@@ -440,6 +442,7 @@ module dl_hmr #(
       .seq_busy_i (seq_busy[k]),
       .seq_hold_i (seq_hold[k]),
       .release_i  (group_release_i[k]),
+      .check_i    (!sl_exit[k]),
       .out_o      (pair_out[k]),
       .mismatch_o (pair_mismatch[k]),
       .req_valid_o(pair_req_valid[k]),
@@ -452,156 +455,29 @@ module dl_hmr #(
   // Slot outputs
   // ---------------------------------------------------------------------------------------------
 
-  localparam int unsigned OutBits = $bits(core_out_t);
-
-  typedef logic [OutBits-1:0] out_vec_t;
-
-  // Per slot, zero-extended as above: the held state (next cycle) of the pair and the triple
-  // whose main slot it is, their gated bundles, the data request valids of their other members
-  // (pair helper; triple members 1 and 2) and the sequence hold of the group slot.
-  logic      [  NumCores-1:0] main_pair_held;
-  logic      [  NumCores-1:0] main_triple_held;
-  logic      [  NumCores-1:0] main_pair_held_next;
-  logic      [  NumCores-1:0] main_triple_held_next;
-  core_out_t [  NumCores-1:0] main_pair_out;
-  core_out_t [  NumCores-1:0] main_triple_out;
-  logic      [  NumCores-1:0] main_pair_helper_valid;
-  logic      [  NumCores-1:0] main_triple_valid1;
-  logic      [  NumCores-1:0] main_triple_valid2;
-  logic      [  NumCores-1:0] main_seq_hold;
-  logic      [  NumPairs-1:0] pair_helper_valid;
-  logic      [NumTriples-1:0] triple_valid1;
-  logic      [NumTriples-1:0] triple_valid2;
-
-  for (genvar k = 0; k < NumPairs; k++) begin : gen_pair_valid
-    assign pair_helper_valid[k] = core_out_i[dl_pkg::dl_pair_member(Cfg, k, 1)].data_req_valid;
-  end
-
-  for (genvar k = 0; k < NumTriples; k++) begin : gen_triple_valid
-    assign triple_valid1[k] = core_out_i[dl_pkg::dl_triple_member(Cfg, k, 1)].data_req_valid;
-    assign triple_valid2[k] = core_out_i[dl_pkg::dl_triple_member(Cfg, k, 2)].data_req_valid;
-  end
-
-  assign main_pair_held         = NumCores'(pair_held);
-  assign main_triple_held       = NumCores'(triple_held);
-  assign main_pair_held_next    = NumCores'(pair_held_next);
-  assign main_triple_held_next  = NumCores'(triple_held_next);
-  assign main_pair_out          = {{(NumCores - NumPairs) * OutBits{1'b0}}, pair_out};
-  assign main_triple_out        = {{(NumCores - NumTriples) * OutBits{1'b0}}, triple_out};
-  assign main_pair_helper_valid = NumCores'(pair_helper_valid);
-  assign main_triple_valid1     = NumCores'(triple_valid1);
-  assign main_triple_valid2     = NumCores'(triple_valid2);
-  assign main_seq_hold          = NumCores'(seq_hold);
-
-  // The slot selects with the flop-held terms of the request valid folded in (this unit's clear
-  // and the group's held state), registered from their next state: the members' request valids
-  // then meet them in the slot's request gate alone. The sequence hold (the recovery unit's flop
-  // and the lock) stays a separate term.
-  logic [NumCores-1:0][3:0] slot_pass_d;
-  logic [NumCores-1:0][3:0] slot_pass_q;
-  logic [NumCores-1:0][3:0] slot_sel_next;
-
-  for (genvar s = 0; s < NumCores; s++) begin : gen_slot_pass
-    assign slot_sel_next[s] = mode_change ? slot_sel_d[s] : slot_sel_q[s];
-    assign slot_pass_d[s][SelOwn] = slot_sel_next[s][SelOwn] && !clear_d[s];
-    assign slot_pass_d[s][SelPair] = slot_sel_next[s][SelPair] && !clear_d[s]
-                                  && !main_pair_held_next[s];
-    assign slot_pass_d[s][SelTriple] = slot_sel_next[s][SelTriple] && !clear_d[s]
-                                    && !main_triple_held_next[s];
-    assign slot_pass_d[s][SelIdle] = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_slot_pass
-    if (!rst_ni) begin
-      for (int s = 0; s < NumCores; s++) begin
-        slot_pass_q[s] <= 4'(1) << SelOwn;
-      end
-    end else begin
-      slot_pass_q <= slot_pass_d;
-    end
-  end
-
-  for (genvar s = 0; s < NumCores; s++) begin : gen_slot_out
-    // One AND-OR of the one-hot registered selects: own core, pair check, triple vote (a
-    // helper's slot selects none and is idle).
-    out_vec_t own_part;
-    out_vec_t pair_part;
-    out_vec_t triple_part;
-    logic     req_valid;
-    logic     pass_pair;  // the pair may present a request: selected, not held, no sequence hold
-    logic     pass_triple;
-
-    assign own_part    = out_vec_t'(core_out_i[s]) & {OutBits{slot_sel_q[s][SelOwn]}};
-    assign pair_part   = out_vec_t'(main_pair_out[s]) & {OutBits{slot_sel_q[s][SelPair]}};
-    assign triple_part = out_vec_t'(main_triple_out[s]) & {OutBits{slot_sel_q[s][SelTriple]}};
-
-    // The data request valid is the head of the grant loop. The hold terms (held state, clear,
-    // sequence hold: all flops; the recovery unit's hold is a flop there) are in the pass terms,
-    // and the pair's AND and the triple's majority of the members' valids meet the pass terms in
-    // one small function of its own (dl_hmr_req_gate), so that a valid crosses two gates. It
-    // equals the selected, gated bundle's valid (asserted).
-    assign pass_pair   = slot_pass_q[s][SelPair] && !main_seq_hold[s];
-    assign pass_triple = slot_pass_q[s][SelTriple] && !main_seq_hold[s];
-
-    dl_hmr_req_gate u_req_gate (
-      .own_valid_i   (core_out_i[s].data_req_valid),
-      .helper_valid_i(main_pair_helper_valid[s]),
-      .member_valid_i({main_triple_valid2[s], main_triple_valid1[s]}),
-      .pass_own_i    (slot_pass_q[s][SelOwn]),
-      .pass_pair_i   (pass_pair),
-      .pass_triple_i (pass_triple),
-      .valid_o       (req_valid)
-    );
-
-    // A forced kill discards every answer the slot's L0 still owes, in the first cycle of a
-    // lock (the members then take the main slot's answers, which only the main core asked for;
-    // a sleeping core's gated clock may even have missed an acceptance), in a recovery clear
-    // and in every clear of an independent core by this unit. The cores are held or cleared in
-    // those cycles, so no fetch request leaves.
-    logic force_kill;
-    if (s < GroupSlots) begin : gen_main_slot
-      assign force_kill = ((rec_clear_i[s] || lock_start[s]) && !helper[s]) || clear_q[s];
-    end else begin : gen_other_slot
-      assign force_kill = clear_q[s];
-    end
-
-    always_comb begin : proc_select
-      slot_out_o[s] = core_out_t'(own_part | pair_part | triple_part);
-      if (force_kill) slot_out_o[s].fetch_kill = 1'b1;
-      // A core cleared by this unit is held in that cycle: nothing it computed leaves.
-      if (clear_q[s]) begin
-        slot_out_o[s].fetch_req_valid = 1'b0;
-        slot_out_o[s].icache_flush    = 1'b0;
-        slot_out_o[s].data_cancel     = 1'b0;
-      end
-      slot_out_o[s].data_req_valid = req_valid;
-    end
-
-`ifndef SYNTHESIS
-    // The folded request valid is the selected bundle's gated valid.
-    logic selected_valid;
-    assign selected_valid = ((core_out_i[s].data_req_valid && slot_sel_q[s][SelOwn])
-                          || (main_pair_out[s].data_req_valid && slot_sel_q[s][SelPair])
-                          || (main_triple_out[s].data_req_valid && slot_sel_q[s][SelTriple]))
-                         && !clear_q[s];
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_out_o[s].data_req_valid == selected_valid)
-    else $error("dl_hmr: slot %0d request valid differs from its selected bundle", s);
-
-    // The registered pass terms equal the select with this unit's clear and the held state.
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_pass_q[s][SelOwn] == (slot_sel_q[s][SelOwn] && !clear_q[s])
-      && slot_pass_q[s][SelPair]
-         == (slot_sel_q[s][SelPair] && !clear_q[s] && !main_pair_held[s])
-      && slot_pass_q[s][SelTriple]
-         == (slot_sel_q[s][SelTriple] && !clear_q[s] && !main_triple_held[s]))
-    else $error("dl_hmr: pass term of slot %0d differs from its select and hold", s);
-`endif
-  end
+  dl_hmr_slot_out #(
+    .Cfg       (Cfg),
+    .core_out_t(core_out_t)
+  ) u_slot_out (
+    .clk_i,
+    .rst_ni,
+    .core_out_i,
+    .pair_out_i     (pair_out),
+    .triple_out_i   (triple_out),
+    .pair_held_i    (pair_held),
+    .triple_held_i  (triple_held),
+    .seq_hold_i     (seq_hold),
+    .rec_clear_i,
+    .lock_start_i   (lock_start),
+    .slot_sel_i     (slot_sel_q),
+    .slot_sel_next_i(slot_sel_next),
+    .clear_i        (clear_q),
+    .clear_next_i   (clear_d),
+    .slot_out_o
+  );
 
   // ---------------------------------------------------------------------------------------------
-  // Mismatch flags, hold, clear, reservation clear
+  // Mismatch flags and the registered compare flag of the split-lock exit
   // ---------------------------------------------------------------------------------------------
 
   always_comb begin : proc_group_mismatch
@@ -632,18 +508,35 @@ module dl_hmr #(
     end
   end
 
+  // The state machines take the flag registered: their next state (the mode, the selects, the
+  // clears) never depends on the compare of its own cycle. An exit request in the cycle after
+  // such outputs waits (the sequence they start may not yet be busy).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_sl_mismatch_q
+    if (!rst_ni) begin
+      sl_mismatch_q <= '0;
+    end else begin
+      sl_mismatch_q <= sl_mismatch;
+    end
+  end
+
   always_comb begin : proc_slot_held
     slot_held = pair_held;
     for (int k = 0; k < NumTriples; k++) slot_held[k] = slot_held[k] || triple_held[k];
   end
 
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-core flags and state: mismatch, held, hold, clear, started, returning, outstanding
+  // ---------------------------------------------------------------------------------------------
+
   logic [NumCores-1:0] core_held;  // member of a held group
-  logic [NumCores-1:0] hold_d;
-  logic [NumCores-1:0] hold_q;  // member of a held or locked group, or cleared by this unit
-  logic [NumCores-1:0] gate_pair_member_q;  // membership flops of the hold and clear gates
-  logic [NumCores-1:0] gate_triple_member_q;
   logic [NumCores-1:0] returning_q;
-  logic [NumCores-1:0] returning_clear;
+  logic [NumCores-1:0] core_sleep;
+  logic [NumCores-1:0] core_wake;
+  logic [NumCores-1:0] core_req_valid;
+  logic [NumCores-1:0] core_fetch_en;
+  logic [NumCores-1:0] slot_gnt;
+  logic [NumCores-1:0] slot_rsp_valid;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_core_flags
     localparam int unsigned TripleIdx = hmr_triple_of(Cfg, c);
@@ -653,184 +546,62 @@ module dl_hmr #(
 
     assign triple_flag = sel_triple[c] && triple_flags[TripleIdx][Member];
 
-    // The hold and clear of the cores are the head of the core's request valid (its last
-    // gate). The terms known a cycle ahead (held state, lock, this unit's clear) are one flop per
-    // core, loaded from the next membership, held state and lock; the recovery unit's hold and
-    // clear (flops there) meet that flop in one gate (dl_hmr_hold_gate), ANDed with membership
-    // flops of the gates' own.
-    logic pair_member_d;
-    logic triple_member_d;
-    logic pair_member_q;
-    logic triple_member_q;
-    logic pair_hold_term;
-    logic pair_clear_term;
-    logic triple_hold_next;  // the triple is held or locked in the next cycle
-
-    assign triple_hold_next = triple_held_next[TripleIdx] || lock_next[TripleIdx];
-
     if (hmr_in_pair(Cfg, c)) begin : gen_in_pair
       localparam int unsigned PairIdx = hmr_pair_of(Cfg, c);
       assign core_mismatch_o[c] = triple_flag || (sel_pair[c] && pair_mismatch[PairIdx]);
       assign core_held[c]       = (sel_pair[c] && pair_held[PairIdx])
                                || (sel_triple[c] && triple_held[TripleIdx]);
-      assign hold_d[c]          = clear_d[c]
-                               || (sel_pair_d[c] && (pair_held_next[PairIdx] || lock_next[PairIdx]))
-                               || (sel_triple_d[c] && triple_hold_next);
-      assign pair_hold_term = rec_hold_i[PairIdx];
-      assign pair_clear_term = rec_clear_i[PairIdx];
     end else begin : gen_no_pair
       assign core_mismatch_o[c] = triple_flag;
       assign core_held[c]       = sel_triple[c] && triple_held[TripleIdx];
-      assign hold_d[c]          = clear_d[c] || (sel_triple_d[c] && triple_hold_next);
-      assign pair_hold_term     = 1'b0;
-      assign pair_clear_term    = 1'b0;
     end
 
-    // The gates' membership flops: the same membership as sel_pair and sel_triple (a core is in
-    // at most one active group), written so that synthesis keeps them apart from those flops,
-    // which the members of a group share and which drive many loads.
-    assign pair_member_d   = sel_pair_d[c] && !sel_triple_d[c];
-    assign triple_member_d = sel_triple_d[c] && !sel_pair_d[c];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_gate_member
-      if (!rst_ni) begin
-        pair_member_q   <= 1'b0;
-        triple_member_q <= 1'b0;
-      end else begin
-        pair_member_q   <= pair_member_d;
-        triple_member_q <= triple_member_d;
-      end
-    end
-
-    assign gate_pair_member_q[c]   = pair_member_q;
-    assign gate_triple_member_q[c] = triple_member_q;
-
-    dl_hmr_hold_gate #(
-      .NumTerms(1)
-    ) u_hold_gate (
-      .base_i         (hold_q[c]),
-      .pair_member_i  (gate_pair_member_q[c]),
-      .triple_member_i(gate_triple_member_q[c]),
-      .pair_term_i    (pair_hold_term),
-      .triple_term_i  (rec_hold_i[TripleIdx]),
-      .y_o            (core_hold_o[c])
-    );
-
-    // The recovery unit clears only while it holds (asserted), so its clear needs no hold term.
-    dl_hmr_hold_gate #(
-      .NumTerms(1)
-    ) u_clear_gate (
-      .base_i         (clear_q[c]),
-      .pair_member_i  (gate_pair_member_q[c]),
-      .triple_member_i(gate_triple_member_q[c]),
-      .pair_term_i    (pair_clear_term),
-      .triple_term_i  (rec_clear_i[TripleIdx]),
-      .y_o            (core_clear_o[c])
-    );
+    assign core_sleep[c]     = core_out_i[c].sleep;
+    assign core_wake[c]      = core_out_i[c].wake;
+    assign core_req_valid[c] = core_out_i[c].data_req_valid;
+    assign core_fetch_en[c]  = core_in_o[c].fetch_enable;
+    assign slot_gnt[c]       = slot_in_i[c].data_gnt;
+    assign slot_rsp_valid[c] = slot_in_i[c].data_rsp_valid;
   end
 
-  // Data accesses of each slot between grant and response; a slot is idle with none outstanding
-  // and no request presented, so that a member that joins or leaves a group receives no data
-  // response to an access it did not send (fetch answers are discarded by a forced kill
-  // instead). A granted request answers in the next cycle at the earliest, so the count never
-  // falls below zero. Neither uses the slot's request valid, which stays a single load on the
-  // grant loop: a slot grants only a presented request (data port protocol, asserted), and the
-  // meeting condition matters only for independent cores (the members of a pending entry and
-  // returning cores), whose slot request valid is their own valid outside a clear.
-  localparam int unsigned OutstandingBits = 3;
-  logic [NumCores-1:0][OutstandingBits-1:0] outstanding_q;
-  logic [NumCores-1:0]                      slot_idle;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_outstanding
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else begin
-      for (int s = 0; s < NumCores; s++) begin
-        outstanding_q[s] <= outstanding_q[s]
-                         + OutstandingBits'(slot_in_i[s].data_gnt)
-                         - OutstandingBits'(slot_in_i[s].data_rsp_valid);
-      end
-    end
-  end
-
-  always_comb begin : proc_meet
-    for (int c = 0; c < NumCores; c++) begin
-      slot_idle[c] = !(core_out_i[c].data_req_valid && !clear_q[c]) && (outstanding_q[c] == '0);
-      core_meet[c] = core_out_i[c].sleep && !core_out_i[c].wake && slot_idle[c];
-    end
-  end
-
-  // A returning core (an aborted entry's saved helper, or an independent core that saved its
-  // state and named it in its SP register) is cleared once it sleeps with its slot idle; it then
-  // boots and its boot code reloads the state.
-  assign sp_saved        = sp_write_o & ~sp_write_zero_o;
-  assign returning_clear = returning_q & core_meet & ~grouped;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_returning
-    if (!rst_ni) begin
-      returning_q <= '0;
-    end else begin
-      returning_q <= (returning_q & ~returning_clear) | sl_returning_any
-                   | (sp_saved & ~grouped & ~pending_any);
-    end
-  end
-
-  // The clear comes in the first cycle of the new (independent) mode, one cycle long; the hold
-  // stays on in that cycle so that nothing the core computed before the clear leaves its slot.
-  // The recovery unit's clear (a flop) passes straight to the members.
-  assign clear_d = sl_clear_any | returning_clear;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_clear
-    if (!rst_ni) begin
-      clear_q <= '0;
-      hold_q  <= '0;
-    end else begin
-      clear_q <= clear_d;
-      hold_q  <= hold_d;
-    end
-  end
-
-  // A core has started once its fetch enable input was 1 since reset or its last clear; from
-  // then on it may fetch, and a mode change joins or parts it only through the split-lock state
-  // machine.
-  logic [NumCores-1:0] started_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_started
-    if (!rst_ni) begin
-      started_q <= '0;
-    end else begin
-      for (int c = 0; c < NumCores; c++) begin
-        started_q[c] <= !core_clear_o[c] && (started_q[c] || core_in_o[c].fetch_enable);
-      end
-    end
-  end
-
-  for (genvar k = 0; k < NumPairs; k++) begin : gen_pair_started
-    localparam int unsigned Member0 = dl_pkg::dl_pair_member(Cfg, k, 0);
-    localparam int unsigned Member1 = dl_pkg::dl_pair_member(Cfg, k, 1);
-    assign pair_started[k] = started_q[Member0] || started_q[Member1];
-  end
-
-  for (genvar k = 0; k < NumTriples; k++) begin : gen_triple_started
-    localparam int unsigned Member0 = dl_pkg::dl_triple_member(Cfg, k, 0);
-    localparam int unsigned Member1 = dl_pkg::dl_triple_member(Cfg, k, 1);
-    localparam int unsigned Member2 = dl_pkg::dl_triple_member(Cfg, k, 2);
-    assign triple_started[k] = started_q[Member0] || started_q[Member1] || started_q[Member2];
-  end
-
-  // Every member's LR/SC reservation is cleared when its group's mode changes and when its group
-  // is released after a sequence; the pulse comes in the next cycle.
-  logic [NumCores-1:0] resv_clear_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_resv_clear
-    if (!rst_ni) begin
-      resv_clear_q <= '0;
-    end else begin
-      resv_clear_q <= sl_resv_clear_any;
-    end
-  end
-
-  assign resv_clear_o = resv_clear_q;
+  dl_hmr_core_state #(
+    .Cfg(Cfg)
+  ) u_core_state (
+    .clk_i,
+    .rst_ni,
+    .sel_pair_i        (sel_pair),
+    .sel_triple_i      (sel_triple),
+    .sel_pair_next_i   (sel_pair_d),
+    .sel_triple_next_i (sel_triple_d),
+    .pair_held_next_i  (pair_held_next),
+    .triple_held_next_i(triple_held_next),
+    .lock_next_i       (lock_next),
+    .rec_hold_i,
+    .rec_clear_i,
+    .rec_member_hold_i,
+    .sl_clear_i        (sl_clear_any),
+    .sl_returning_i    (sl_returning_any),
+    .pending_i         (pending_any),
+    .sl_resv_clear_i   (sl_resv_clear_any),
+    .sp_write_i        (sp_write_o),
+    .sp_write_zero_i   (sp_write_zero_o),
+    .core_sleep_i      (core_sleep),
+    .core_wake_i       (core_wake),
+    .core_req_valid_i  (core_req_valid),
+    .core_fetch_en_i   (core_fetch_en),
+    .slot_gnt_i        (slot_gnt),
+    .slot_rsp_valid_i  (slot_rsp_valid),
+    .core_hold_o,
+    .core_clear_o,
+    .clear_o           (clear_q),
+    .clear_next_o      (clear_d),
+    .returning_o       (returning_q),
+    .core_meet_o       (core_meet),
+    .sp_saved_o        (sp_saved),
+    .pair_started_o    (pair_started),
+    .triple_started_o  (triple_started),
+    .resv_clear_o
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Fault events: a pair's first mismatch before it is held, a triple member's first flag since
@@ -956,7 +727,6 @@ module dl_hmr #(
     .fault_code_o,
     .irq_host_o
   );
-
 `ifndef SYNTHESIS
   // The main slots' forced kills (recovery clear, first cycle of a lock).
   logic [GroupSlots-1:0] kill_forced;
@@ -1089,19 +859,15 @@ module dl_hmr #(
     else $error("dl_hmr: triple %0d left its held state without a clear or a release", k);
   end
 
-  // Every clear comes with the hold, so that nothing from before the clear leaves; the recovery
-  // unit clears a group only while it holds it; the registered hold is the held state and this
-  // unit's clear of the present cycle.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (core_clear_o & ~core_hold_o) == '0)
-  else $error("dl_hmr: core cleared without a hold");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (rec_clear_i & ~rec_hold_i) == '0)
-  else $error("dl_hmr: recovery clear without its hold");
+  // The registered hold is the held state, the lock and this unit's clear of the present cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hold_q == (core_held | lock_hold | clear_q))
+    u_core_state.hold_q == (core_held | lock_hold | clear_q))
   else $error("dl_hmr: registered hold differs from the held state, the lock and the clear");
+
+  // The compare does not count in the cycle an exit is applied.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gate_pair_member_q == sel_pair && gate_triple_member_q == sel_triple)
-  else $error("dl_hmr: membership flops of the hold gates differ from the membership");
+    (sl_exit & (group_mismatch_o | sl_mismatch)) == '0)
+  else $error("dl_hmr: a mismatch counted in the cycle an exit is applied");
 
   // The decoded lock of the next cycle is the lock.
   logic [GroupSlots-1:0] lock_pred_q;
@@ -1115,8 +881,8 @@ module dl_hmr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_pred_q == lock)
   else $error("dl_hmr: decoded next lock differs from the lock");
 
-  // A slot answers only what it granted, and the count does not overflow. A slot grants only a
-  // presented request; an independent core's slot request is its own valid outside a clear.
+  // A slot grants only a presented request (the outstanding count relies on it); an
+  // independent core's slot request is its own valid outside a clear.
   for (genvar s = 0; s < NumCores; s++) begin : gen_assert_outstanding
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_in_i[s].data_gnt |-> slot_out_o[s].data_req_valid)
@@ -1125,17 +891,6 @@ module dl_hmr #(
       !grouped[s] |-> slot_out_o[s].data_req_valid
                       == (core_out_i[s].data_req_valid && !clear_q[s]))
     else $error("dl_hmr: independent slot %0d request differs from its core's", s);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_in_i[s].data_rsp_valid |-> outstanding_q[s] != '0)
-    else $error("dl_hmr: slot %0d response without an outstanding access", s);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_out_o[s].data_req_valid && slot_in_i[s].data_gnt && !slot_in_i[s].data_rsp_valid
-      |-> outstanding_q[s] != '1)
-    else $error("dl_hmr: slot %0d outstanding count overflows", s);
-    // Every clear of an independent core by this unit kills its slot's pending fetch.
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_q[s] |-> slot_out_o[s].fetch_kill && !slot_out_o[s].fetch_req_valid)
-    else $error("dl_hmr: slot %0d cleared without a fetch kill", s);
   end
 
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_assert_group

@@ -1,7 +1,8 @@
 // dl_hmr_fault_log: fault log, fault outputs and host interrupt of the redundancy unit. Sources 0
 // .. GroupSlots-1 are the group slots, source GroupSlots the mode register (rejected requests),
-// sources GroupSlots+1 .. 2 GroupSlots the recovery unit's group slots. Each source has a one-entry
-// capture register, loaded at the end of the event's cycle with the event and a 32-bit cycle stamp;
+// sources GroupSlots+1 .. 2 GroupSlots the recovery unit's group slots. The events pass a register
+// stage (one cycle: the group events come from the members' late compare); each source then has
+// a one-entry capture register, loaded with the event and the 32-bit stamp of the event's cycle;
 // a round-robin arbiter moves one captured entry per cycle into a FIFO of Depth entries, offered
 // only in a cycle where the FIFO has space. While the FIFO is full, entries wait in their capture
 // registers; an event of a source whose capture register stays occupied is lost and sets the sticky
@@ -10,7 +11,7 @@
 // fault_valid_o/fault_code_o per group slot: set from an event of the group slot's source or its
 // recovery source in the cycle after it (the group source's code when both have one), first code
 // kept until fault_out_clear_i (an event in the clearing cycle sets them again). irq_host_o is
-// registered. Latency: event to fault output 1 cycle, to the FIFO head 2 cycles or more.
+// registered. Latency: event to fault output 1 cycle, to the FIFO head 3 cycles or more.
 module dl_hmr_fault_log #(
   parameter  dl_pkg::dl_cfg_t Cfg        = dl_pkg::DlCfgFlowOffload,
   parameter  int unsigned     Depth      = 8,
@@ -67,6 +68,30 @@ module dl_hmr_fault_log #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Event stage: the events of every source one cycle late, so that no capture register loads
+  // from the compare of its own cycle; every source passes it, which keeps the sources' order.
+  // ---------------------------------------------------------------------------------------------
+
+  logic                     [NumSrc-1:0] stage_valid_q;
+  dl_hmr_pkg::fault_event_t [NumSrc-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_stage_valid
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= event_valid_i;
+    end
+  end
+
+  for (genvar s = 0; s < NumSrc; s++) begin : gen_stage
+    always_ff @(posedge clk_i) begin : proc_stage_data
+      if (event_valid_i[s]) begin
+        stage_q[s] <= event_i[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Capture registers and arbitration into the FIFO
   // ---------------------------------------------------------------------------------------------
 
@@ -101,9 +126,9 @@ module dl_hmr_fault_log #(
   // A capture register takes a new event when it is empty or its entry moves to the FIFO now.
   always_comb begin : proc_pend_next
     for (int s = 0; s < NumSrc; s++) begin
-      pend_load[s]    = event_valid_i[s] && (!pend_valid_q[s] || pushed[s]);
-      pend_lost[s]    = event_valid_i[s] && pend_valid_q[s] && !pushed[s];
-      pend_valid_d[s] = event_valid_i[s] || (pend_valid_q[s] && !pushed[s]);
+      pend_load[s]    = stage_valid_q[s] && (!pend_valid_q[s] || pushed[s]);
+      pend_lost[s]    = stage_valid_q[s] && pend_valid_q[s] && !pushed[s];
+      pend_valid_d[s] = stage_valid_q[s] || (pend_valid_q[s] && !pushed[s]);
     end
   end
 
@@ -118,8 +143,9 @@ module dl_hmr_fault_log #(
   for (genvar s = 0; s < NumSrc; s++) begin : gen_pend
     always_ff @(posedge clk_i) begin : proc_pend_data
       if (pend_load[s]) begin
-        pend_q[s].event_info <= event_i[s];
-        pend_q[s].stamp      <= cycle_q;
+        // the stamp of the event's cycle, one before this one
+        pend_q[s].event_info <= stage_q[s];
+        pend_q[s].stamp      <= cycle_q - 32'd1;
       end
     end
   end

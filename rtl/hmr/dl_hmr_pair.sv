@@ -9,7 +9,8 @@
 // request fields takes); a request whose copies differ is cancelled by the full check in its
 // grant cycle, so it has no side effect. A failing full check outside a sequence (seq_busy_i)
 // holds the pair from the next cycle until release_i or until it is no longer active. held_o
-// is a flop of its own (loaded with the next cycle's mode, en_next_i).
+// is a flop of its own (loaded with the next cycle's mode, en_next_i). In a cycle with check_i
+// low (an exit is applied) the check does not count: no gating, mismatch_o low, no held state.
 // Latency: combinational from the members to out_o and req_valid_o; held_o is registered.
 module dl_hmr_pair #(
   parameter type core_out_t = dl_hmr_pkg::core_out_t
@@ -29,6 +30,7 @@ module dl_hmr_pair #(
   input  logic      seq_busy_i,   // recovery or lock sequence running
   input  logic      seq_hold_i,   // members held by a sequence (flop)
   input  logic      release_i,    // the sequence ended: leave the held state
+  input  logic      check_i,      // the full check counts in this cycle (early)
   // outputs
   output core_out_t out_o,        // to the main slot (when active)
   output logic      mismatch_o,   // full check failed (late)
@@ -41,6 +43,7 @@ module dl_hmr_pair #(
 
   typedef logic [OutBits-1:0] out_vec_t;
 
+  logic check_fail;
   logic mismatch;
   logic req_valid;
   logic held_q;
@@ -52,8 +55,10 @@ module dl_hmr_pair #(
   ) u_full_check (
     .in0_i     (out_vec_t'(main_i)),
     .in1_i     (out_vec_t'(helper_i)),
-    .mismatch_o(mismatch)
+    .mismatch_o(check_fail)
   );
+
+  assign mismatch = check_fail && check_i;
 
   logic block_all;  // late: full check, held, or held by a sequence
   logic block_req;  // early: one copy presents no request, held, or held by a sequence

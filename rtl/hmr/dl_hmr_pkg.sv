@@ -55,6 +55,13 @@ package dl_hmr_pkg;
   localparam int unsigned TripleMembers = 3;
   localparam int unsigned MaxFaultLogDepth = 16;
 
+  // Bits of the registered one-hot selects: a core's fan-out source (own slot, pair main, triple
+  // main) and a slot's output (own core, pair, triple, idle for a helper).
+  localparam int unsigned SelOwn = 0;
+  localparam int unsigned SelPair = 1;
+  localparam int unsigned SelTriple = 2;
+  localparam int unsigned SelIdle = 3;
+
   // A fault event as a unit detects it, and the log entry that adds its cycle stamp.
   typedef struct packed {
     dl_pkg::dl_fault_e       code;

@@ -6,9 +6,10 @@
 // (dl_hmr_regs has already rejected overlaps and entries not requested by the main core), locks a
 // pending group once every member sleeps with its slot idle and every helper has saved, ends the
 // lock at group_release_i or aborts it at sync_fail_i, and names the cores to clear, to mark
-// returning and to clear the reservation of. An exit in a cycle in which the group's outputs
-// differ (mismatch_i, late) waits in EXIT: applied in the next cycle unless a recovery sequence
-// has started, else at its release.
+// returning and to clear the reservation of. An exit while mismatch_i is high (dl_hmr's
+// registered flag: the group's outputs of the cycle before may start a recovery sequence) waits
+// in EXIT: applied in the next cycle unless a sequence has started, else at its release.
+// exit_o names the cycle an exit is applied (from flops and the request).
 // Latency: a request or lock in cycle t changes the mode, the state and helper_irq_o from t + 1;
 // clear_o, returning_o and resv_clear_o are combinational in cycle t (dl_hmr registers them);
 // group_event_o is a registered one-cycle pulse.
@@ -32,7 +33,7 @@ module dl_hmr_splitlock #(
   input  logic                                 pair_started_i,    // a member of pair Slot started
   input  logic                                 triple_started_i,
   input  logic                                 held_i,            // active group held (mismatch)
-  input  logic                                 mismatch_i,        // a sequence may start (late)
+  input  logic                                 mismatch_i,        // a sequence may start
   input  logic                  [NumCores-1:0] core_meet_i,       // asleep, no wake, slot idle
   input  logic                  [NumCores-1:0] sp_saved_i,        // core i wrote SP[i] non-zero
   // recovery unit, group slot Slot
@@ -50,6 +51,7 @@ module dl_hmr_splitlock #(
   output logic                                 aborted_pair_o,
   output logic                                 aborted_triple_o,
   output logic                                 lock_o,            // locked: hold, sync request
+  output logic                                 exit_o,            // an exit is applied now
   // per core
   output logic                  [NumCores-1:0] helper_irq_o,
   output logic                  [NumCores-1:0] saved_o,
@@ -319,6 +321,7 @@ module dl_hmr_splitlock #(
   assign aborted_pair_o   = aborted_pair_q;
   assign aborted_triple_o = aborted_triple_q;
   assign lock_o           = lock_q;
+  assign exit_o           = exit_now;
   assign helper_irq_o     = irq_q;
   assign saved_o          = saved_q;
   assign group_event_o    = event_q;

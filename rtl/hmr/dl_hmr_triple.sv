@@ -8,7 +8,8 @@
 // recovery or lock sequence holds it (seq_hold_i, a flop), the data request valid is gated too.
 // During a sequence (seq_busy_i) no flag is new and nothing sets the held state: the members
 // differ until they are restored. held_o is a flop of its own (loaded with the next cycle's mode,
-// en_next_i), so the hold of the cores starts at a flop.
+// en_next_i), so the hold of the cores starts at a flop. With check_i low (an exit is applied)
+// no member is flagged: no gating, no OUTVOTED, no held state.
 // Latency: combinational from the members to out_o and req_valid_o (majority gates only);
 // outvoted_o and held_o are registered.
 module dl_hmr_triple #(
@@ -29,6 +30,7 @@ module dl_hmr_triple #(
   input  logic            seq_hold_i,        // members held by a sequence (flop)
   input  logic            release_i,         // the sequence ended: leave the held state
   input  logic            outvoted_clear_i,  // accepted request or release: clear OUTVOTED
+  input  logic            check_i,           // the vote's flags count in this cycle (early)
   // outputs
   output core_out_t       out_o,             // to the main slot (when active)
   output logic            req_valid_o,       // voted data request valid, ungated
@@ -45,6 +47,7 @@ module dl_hmr_triple #(
   typedef logic [OutBits-1:0] out_vec_t;
 
   out_vec_t       voted;
+  logic     [2:0] differ;
   logic     [2:0] flags;
   logic     [2:0] outvoted_q;
   logic     [2:0] outvoted_new;
@@ -61,8 +64,10 @@ module dl_hmr_triple #(
     .in1_i     (out_vec_t'(member_i[1])),
     .in2_i     (out_vec_t'(member_i[2])),
     .voted_o   (voted),
-    .mismatch_o(flags)
+    .mismatch_o(differ)
   );
+
+  assign flags        = differ & {3{check_i}};
 
   assign outvoted_new = (en_i && !seq_busy_i) ? (flags & ~outvoted_q) : 3'b000;
   assign multi        = (flags[0] && flags[1]) || (flags[0] && flags[2]) || (flags[1] && flags[2]);

@@ -11,4 +11,6 @@ rtl/hmr/dl_hmr_regs.sv
 rtl/hmr/dl_hmr_pair.sv
 rtl/hmr/dl_hmr_triple.sv
 rtl/hmr/dl_hmr_splitlock.sv
+rtl/hmr/dl_hmr_slot_out.sv
+rtl/hmr/dl_hmr_core_state.sv
 rtl/hmr/dl_hmr.sv

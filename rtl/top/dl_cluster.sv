@@ -460,9 +460,10 @@ module dl_cluster #(
     assign wake  = core_out[c].wake;
 
     // The recovery unit holds an outvoted triple member alone (rapid recovery document,
-    // Outvoted member): its majority runs on, and none of its responses reach the member.
+    // Outvoted member): its majority runs on, and none of its responses reach the member. That
+    // hold reaches the core through dl_hmr's hold gate (core_hold).
     logic hold;
-    assign hold = core_hold[c] || rec_member_hold[c];
+    assign hold = core_hold[c];
 
     // The enable comes from dl_hmr: the main slot's enable for every member of a group, so that
     // the members sleep and wake in the same cycle. Hold and clear (registered) open the gate
@@ -679,6 +680,7 @@ module dl_cluster #(
     // release of a recovered or locked group, its fault events
     .rec_hold_i       (rec_hold),
     .rec_clear_i      (rec_clear),
+    .rec_member_hold_i(rec_member_hold),
     .rec_busy_i       (rec_busy),
     .rec_held_i       (rec_held),
     .sync_fail_i      (sync_fail),
