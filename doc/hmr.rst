@@ -329,9 +329,14 @@ compare of the same cycle. In cycle terms:
 
 * the split-lock state machine decides an exit with the registered flag: an exit request in a
   cycle whose *previous* cycle's outputs may start a sequence waits in EXIT (case 10);
-* the compare does not count in the cycle in which an exit is applied (case 10, or a pending
-  exit applied, ``exit_o`` of the state machine): no mismatch output, no held state, no
-  OUTVOTED, no fault event, no gating by the check. The main slot's outputs in that cycle are
+* the compare does not count in the cycle in which an exit is applied outside a sequence's
+  release (case 10, or a pending exit applied with no sequence running: ``exit_o`` of the state
+  machine, from flops and the register request): no mismatch output, no held state, no
+  OUTVOTED, no fault event, no gating by the check. An exit applied in the release cycle of a
+  sequence (case 7) is not exempt: the recovery unit's release depends on that cycle's
+  compare (a new mismatch restarts the sequence instead), so the exemption, which would close
+  a combinational loop through the release, is not taken there, and the compare counts as
+  before. The main slot's outputs in that cycle are
   the pair's main bundle (its data request valid as always from both copies) or the triple's
   vote, as in any matching cycle; the group's protection ends with the cycle before the exit,
   which is the same as an exit one cycle earlier. (Before this, an exit in a mismatch cycle
@@ -720,8 +725,9 @@ No member leaves the group unsynchronized:
   no sequence: the exit follows one cycle later), or else at the release of the sequence, as
   case 7. A helper held outvoted stays flagged but is not newly flagged, so it does not keep the
   exit waiting;
-* in the cycle in which an exit is applied the compare does not count (``exit_o`` of the state
-  machine, from flops and the register request): the group's outputs leave ungated by the
+* in the cycle in which an exit is applied outside a sequence's release the compare does not
+  count (``exit_o`` of the state machine, from flops and the register request; at a release
+  the recovery unit decides on that cycle's compare): the group's outputs leave ungated by the
   check, as the main core's own, no mismatch output reaches the recovery unit, and nothing is
   held or logged. The main core goes on from there alone, so a difference that first shows in
   that cycle is outside the section, as one in the next cycle would be. The state machine's

@@ -1,9 +1,12 @@
 Cluster top level (``dl_cluster``) microarchitecture
 ====================================================
 
-``dl_cluster`` instantiates every unit of the cluster and connects them. It adds no logic on a
-path between two units except the enable of each core's clock gate and the OR of two invalidate
-sources into each L0. This document gives the units and how they connect, the clock and reset
+``dl_cluster`` instantiates every unit of the cluster and connects them; it holds no logic of its
+own. The few terms between units that belong to no unit are two small modules of the top
+(``rtl/top``): ``dl_slot_clock`` (the clock-gate enables of the slots and of the cores) and
+``dl_slot_ctrl`` (the replay masks of the slots' interrupts and halt requests, the withdraw of
+parked reads, the main slots' sleep for the recovery unit, the L0 invalidates, the responses of a
+core that the recovery unit holds alone). This document gives the units and how they connect, the clock and reset
 structure, the tie-offs of the units not built yet and the ports they will drive, and the
 hierarchical names that test benches use. Ports and parameters of the cluster are those of the
 *Integration guide*; the boundaries between the units are those of *Unit interfaces*.
@@ -47,7 +50,13 @@ instance                        count     connections
                                           ``core_in[c]``, ``hold_i`` / ``clear_i`` from
                                           ``core_hold[c]`` / ``core_clear[c]``
 ``gen_slot[c].u_clock_gate``    per core  ``dl_clock_gate`` of the core, enable
-                                          ``core_in[c].clock_en``
+                                          ``core_gate_en[c]`` of ``u_slot_clock``
+``u_slot_clock``                one       ``dl_slot_clock``: ``slot_clock_en`` into ``slot_in``,
+                                          ``core_gate_en`` into the core clock gates
+``u_slot_ctrl``                 one       ``dl_slot_ctrl``: ``rec_slot_irq`` and the halt requests
+                                          into ``slot_in``, ``reg_withdraw``, ``rec_slot_sleep``,
+                                          ``l0_inval`` and ``l0_helper_inval``, the cores'
+                                          response valids
 ``u_hmr``                       one       ``dl_hmr``: ``core_out`` / ``core_in`` on the core side,
                                           ``slot_out`` / ``slot_in`` on the slot side, register
                                           target on page ``PageHmr``, fault outputs, host interrupt,
@@ -107,9 +116,9 @@ Slot *s* drives, besides the answers of its L0 and data router:
 ================================  ==========================================================
 ``clock_en``                      ``slot_clock_en[s]`` = ``(!slot_out[s].sleep &&
                                   !reg_park[s]) || slot_out[s].wake ||
-                                  slot_fetch_busy[s] || reset_clock_run_q``
+                                  fetch_busy[s] || reset_clock_run_q`` (``dl_slot_clock``)
                                   (a flop set by the core reset, cleared one edge after its
-                                  release); ``slot_fetch_busy[s]``
+                                  release); ``fetch_busy[s]``
                                   is the slot's fetch request or kill, or a fetch that the L0
                                   accepted and has not answered (``slot_fetch_pending_q``):
                                   a core that sleeps or parks with its front end still
@@ -138,13 +147,16 @@ Group transitions at the top level:
   group) drives ``dl_spm`` ``resv_clear_i``: the LR/SC reservations of every member are cleared
   by every mode change, the clearing split of a held group included, and by every release.
 * ``core_hold[c]`` and ``core_clear[c]`` (``dl_hmr``, registered) drive ``hold_i`` and ``clear_i``
-  of core *c*. A held group is left only through ``group_release_i`` (the recovery unit's
+  of core *c* directly; the recovery unit's hold of an outvoted member alone
+  (``rec_member_hold``) enters ``dl_hmr``'s hold gate (``rec_member_hold_i``), so no gate sits
+  between ``dl_hmr`` and the core (timing budgets: *Implementation*), and that member's fetch and
+  data response valids are masked in ``dl_slot_ctrl``. A held group is left only through ``group_release_i`` (the recovery unit's
   release, *Rapid recovery unit*) or through its split, which clears every member for one cycle
   (*Redundancy unit*, Leaving the held state).
-* ``core_helper`` (``dl_hmr`` ``core_helper_o``) is registered in ``core_helper_q``;
-  ``l0_helper_inval[c] = core_helper_q[c] && !core_helper[c]`` is high in the first cycle core
+* ``core_helper`` (``dl_hmr`` ``core_helper_o``) is registered in ``dl_slot_ctrl``;
+  ``l0_helper_inval[c]`` (the flop's value and not ``core_helper[c]``) is high in the first cycle core
   *c* is independent again and invalidates slot *c*'s L0 (ORed with cluster control's L1
-  invalidate into ``inval_i``). A fetch accepted in that cycle is looked up after the
+  invalidate into ``l0_inval``, the L0's ``inval_i``). A fetch accepted in that cycle is looked up after the
   invalidate and misses. The helper's L0 missed every fence.i of the group (only the main
   slot's flush leaves), so it must not serve its old lines. Only that L0 is invalidated: the
   L1 was flushed by the group's fence.i, and a request of that L0 still in flight in the L1 is
@@ -211,9 +223,11 @@ Clocks and resets
   ``rst_fabric_n``: asynchronous assert, deassert synchronous to their clock. ``test_mode_i``
   bypasses both.
 * Each core has its own clock gate (``dl_clock_gate``, latch-based) on ``clk_core_i``, enabled by
-  ``core_in[c].clock_en || core_hold[c] || core_clear[c]``; ``test_mode_i`` forces it on. The
-  slot-side enable is ``slot_clock_en[s] = (!slot_out[s].sleep && !reg_park[s]) ||
-  slot_out[s].wake || slot_fetch_busy[s] || reset_clock_run_q``: ``reg_park`` is the OR of the
+  ``core_in[c].clock_en || core_hold[c] || core_clear[c]`` (``dl_slot_clock``); ``test_mode_i``
+  forces it on. The slot-side enable (``dl_slot_clock``, from its fetch-pending and reset
+  flops; the names below are its signals) is ``slot_clock_en[s] = (!slot_out[s].sleep &&
+  !reg_park[s]) || slot_out[s].wake || fetch_busy[s] || reset_clock_run_q``: ``reg_park`` is
+  the OR of the
   blocking register targets' park flags (``dl_wq``'s and ``dl_event``'s), so a core
   whose blocking pop is parked sleeps gated until the pop is answered or withdrawn
   (``reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake``, the recovery unit's term high while

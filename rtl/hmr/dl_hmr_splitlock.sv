@@ -9,7 +9,8 @@
 // returning and to clear the reservation of. An exit while mismatch_i is high (dl_hmr's
 // registered flag: the group's outputs of the cycle before may start a recovery sequence) waits
 // in EXIT: applied in the next cycle unless a sequence has started, else at its release.
-// exit_o names the cycle an exit is applied (from flops and the request).
+// exit_o names the cycle an exit is applied outside a sequence's release (from flops and the
+// request, not from the release).
 // Latency: a request or lock in cycle t changes the mode, the state and helper_irq_o from t + 1;
 // clear_o, returning_o and resv_clear_o are combinational in cycle t (dl_hmr registers them);
 // group_event_o is a registered one-cycle pulse.
@@ -51,7 +52,7 @@ module dl_hmr_splitlock #(
   output logic                                 aborted_pair_o,
   output logic                                 aborted_triple_o,
   output logic                                 lock_o,            // locked: hold, sync request
-  output logic                                 exit_o,            // an exit is applied now
+  output logic                                 exit_o,            // exit applied, no release
   // per core
   output logic                  [NumCores-1:0] helper_irq_o,
   output logic                  [NumCores-1:0] saved_o,
@@ -182,6 +183,7 @@ module dl_hmr_splitlock #(
   logic       lock_fail;
   logic       release_end;  // a sequence of the active group ended
   logic       exit_now;  // exit applied this cycle: helpers cleared, independent next cycle
+  logic       exit_quiet;  // ... outside a sequence's release
 
   assign kind_members = kind_q ? TripleMask : PairMask;
   assign kind_helpers = kind_q ? TripleHelpers : PairHelpers;
@@ -199,10 +201,14 @@ module dl_hmr_splitlock #(
   assign release_end = active && group_release_i && !lock_fail;
   // An exit request in the release cycle of a sequence is applied at once, as a pending one is;
   // a pending exit with no sequence running (none started after its mismatch cycle) is applied.
-  assign exit_now = req_exit || (req_defer && group_release_i)
-                 || (release_end && (state_q == SlExit))
-                 || ((state_q == SlExit) && !rec_busy_i && !lock_q && !req_valid_i
-                     && !mismatch_i);
+  // exit_quiet: the exits outside a sequence's release (a request, a pending exit with no
+  // sequence), which depend on no input of the recovery unit's release: dl_hmr does not count
+  // the compare in their cycle. At a release the recovery unit decides on that cycle's compare.
+  assign exit_quiet = req_exit
+                   || ((state_q == SlExit) && !rec_busy_i && !lock_q && !req_valid_i
+                       && !mismatch_i);
+  assign exit_now = exit_quiet || (req_defer && group_release_i)
+                 || (release_end && (state_q == SlExit));
 
   // ---------------------------------------------------------------------------------------------
   // Next state
@@ -321,7 +327,7 @@ module dl_hmr_splitlock #(
   assign aborted_pair_o   = aborted_pair_q;
   assign aborted_triple_o = aborted_triple_q;
   assign lock_o           = lock_q;
-  assign exit_o           = exit_now;
+  assign exit_o           = exit_quiet;
   assign helper_irq_o     = irq_q;
   assign saved_o          = saved_q;
   assign group_event_o    = event_q;

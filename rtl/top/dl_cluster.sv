@@ -172,8 +172,10 @@ module dl_cluster #(
   // Core interrupts, fetch-port state of the slot clock enables, interrupt and event sources of
   // the other units, host interrupt source (park and withdraw: with the work queues' signals).
   dl_irq_t                   [       NumCores-1:0]                  event_irq;
-  logic                      [       NumCores-1:0]                  slot_fetch_pending_q;
-  logic                      [       NumCores-1:0]                  slot_fetch_busy;
+  logic                      [       NumCores-1:0]                  core_clock_en;
+  logic                      [       NumCores-1:0]                  fan_fetch_rsp_valid;
+  logic                      [       NumCores-1:0]                  fan_data_rsp_valid;
+  logic                      [       NumCores-1:0]                  l0_inval;
   logic                      [Cfg.DmaChannels-1:0]                  dma_event;
   logic                                                             event_irq_host;
 
@@ -207,8 +209,10 @@ module dl_cluster #(
 
   // redundancy-unit state: helpers, reservation clears, group status
   logic                      [       NumCores-1:0]                  core_helper;
-  logic                      [       NumCores-1:0]                  core_helper_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The helper invalidate alone serves the verification environment (the L0 takes l0_inval).
   logic                      [       NumCores-1:0]                  l0_helper_inval;
+  // verilator lint_on UNUSEDSIGNAL
   logic                      [       NumCores-1:0]                  resv_clear;
   // verilator lint_off UNUSEDSIGNAL
   // For the recovery unit and the test benches.
@@ -344,7 +348,6 @@ module dl_cluster #(
   logic                      [     NumRegSrcs-1:0]                  wq_park;
   // verilator lint_off UNUSEDSIGNAL
   // Requesters that are not core slots never park (the vector is indexed like the requesters).
-  logic                      [     NumRegSrcs-1:0]                  reg_park;
   // verilator lint_on UNUSEDSIGNAL
   logic                      [     NumRegSrcs-1:0]                  reg_withdraw;
   logic                      [       NumCores-1:0]                  slot_clock_en;
@@ -358,44 +361,75 @@ module dl_cluster #(
   logic                                                             wq_irq_host;
 
 
-  // Park flags of every blocking target, ORed. A blocking read parked at a register target
-  // closes the slot's clock gate like a sleep; a pending wake opens it and withdraws the read.
-  assign reg_park = event_park | wq_park;
+  // Clock-gate enables of the slots (sleep, park, wake, busy fetch port, reset) and of the cores
+  // (the fanned-out slot enable, opened by hold and clear).
+  logic                      [       NumCores-1:0]                  slot_sleep;
+  logic                      [       NumCores-1:0]                  slot_wake;
+  logic                      [       NumCores-1:0]                  core_gate_en;
 
-  // A slot's fetch port is busy while its core presents a request or a kill, or while the L0
-  // owes it the response of an accepted request (the L0 answers one request at a time): a core
-  // that goes to sleep or parks keeps fetching until its fetch buffer is full, and a gated
-  // clock in such a cycle would lose the acceptance or the response.
-  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_slot_fetch_pending
-    if (!rst_core_n) begin
-      slot_fetch_pending_q <= '0;
-    end else begin
-      slot_fetch_pending_q <= (fetch_req_valid & fetch_req_ready)
-                            | (slot_fetch_pending_q & ~fetch_rsp_valid & ~fetch_kill);
-    end
+  for (genvar c = 0; c < NumCores; c++) begin : gen_slot_sleep
+    assign slot_sleep[c]   = slot_out[c].sleep;
+    assign slot_wake[c]    = slot_out[c].wake;
+    assign core_clock_en[c] = core_in[c].clock_en;
   end
 
-  assign slot_fetch_busy = fetch_req_valid | fetch_kill | slot_fetch_pending_q;
+  dl_slot_clock #(
+    .Cfg(Cfg)
+  ) u_slot_clock (
+    .clk_i            (clk_core_i),
+    .rst_ni           (rst_core_n),
+    .slot_sleep_i     (slot_sleep),
+    .slot_wake_i      (slot_wake),
+    .event_park_i     (event_park),
+    .wq_park_i        (wq_park),
+    .fetch_req_valid_i(fetch_req_valid),
+    .fetch_req_ready_i(fetch_req_ready),
+    .fetch_kill_i     (fetch_kill),
+    .fetch_rsp_valid_i(fetch_rsp_valid),
+    .slot_clock_en_o  (slot_clock_en),
+    .core_clock_en_i  (core_clock_en),
+    .core_hold_i      (core_hold),
+    .core_clear_i     (core_clear),
+    .core_gate_en_o   (core_gate_en)
+  );
 
-  // The slot clock-gate enable is open in reset and in the cycle after it (see the slot-side
-  // inputs below) and while the slot's fetch port is busy; dl_hmr fans the main slot's enable
-  // out to every member of a group. The reset term comes from a flop of its own: the core reset
-  // is the cluster's largest net, and as a data input of the clock gates it would put its whole
-  // buffer tree in front of the gates' enable check.
-  logic reset_clock_run_q;
+  // Replay masks of the slots' interrupts and halt requests, withdraw of parked reads, the main
+  // slots' sleep for the recovery unit, L0 invalidates, responses of a member held alone.
+  logic [NumCores-1:0] core_fetch_rsp_valid;
+  logic [NumCores-1:0] core_data_rsp_valid;
+  logic [NumCores-1:0] slot_halt_req;
 
-  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_reset_clock_run
-    if (!rst_core_n) begin
-      reset_clock_run_q <= 1'b1;
-    end else begin
-      reset_clock_run_q <= 1'b0;
-    end
+  for (genvar c = 0; c < NumCores; c++) begin : gen_core_rsp
+    assign fan_fetch_rsp_valid[c] = core_in[c].fetch_rsp_valid;
+    assign fan_data_rsp_valid[c]  = core_in[c].data_rsp_valid;
   end
 
-  for (genvar c = 0; c < NumCores; c++) begin : gen_slot_clock_en
-    assign slot_clock_en[c] = (!slot_out[c].sleep && !reg_park[c]) || slot_out[c].wake
-                           || slot_fetch_busy[c] || reset_clock_run_q;
-  end
+  dl_slot_ctrl #(
+    .Cfg  (Cfg),
+    .irq_t(dl_irq_t)
+  ) u_slot_ctrl (
+    .clk_i                 (clk_core_i),
+    .rst_ni                (rst_core_n),
+    .irq_mask_i            (rec_irq_mask),
+    .event_irq_i           (event_irq),
+    .halt_req_i            (dbg_halt_req),
+    .slot_irq_o            (rec_slot_irq),
+    .slot_halt_req_o       (slot_halt_req),
+    .slot_sleep_i          (slot_sleep),
+    .slot_wake_i           (slot_wake),
+    .rec_withdraw_i        (rec_withdraw),
+    .withdraw_o            (reg_withdraw),
+    .rec_slot_sleep_o      (rec_slot_sleep),
+    .core_helper_i         (core_helper),
+    .l1_invalidate_i       (ctrl_l1_invalidate),
+    .helper_inval_o        (l0_helper_inval),
+    .l0_inval_o            (l0_inval),
+    .member_hold_i         (rec_member_hold),
+    .fetch_rsp_valid_i     (fan_fetch_rsp_valid),
+    .data_rsp_valid_i      (fan_data_rsp_valid),
+    .core_fetch_rsp_valid_o(core_fetch_rsp_valid),
+    .core_data_rsp_valid_o (core_data_rsp_valid)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Event unit and interrupt controller (pages PageEvent and PageIrqCtrl)
@@ -460,17 +494,16 @@ module dl_cluster #(
     assign wake  = core_out[c].wake;
 
     // The recovery unit holds an outvoted triple member alone (rapid recovery document,
-    // Outvoted member): its majority runs on, and none of its responses reach the member. That
-    // hold reaches the core through dl_hmr's hold gate (core_hold).
+    // Outvoted member): its majority runs on, and none of its responses reach the member
+    // (dl_slot_ctrl). That hold reaches the core through dl_hmr's hold gate (core_hold).
     logic hold;
     assign hold = core_hold[c];
 
     // The enable comes from dl_hmr: the main slot's enable for every member of a group, so that
-    // the members sleep and wake in the same cycle. Hold and clear (registered) open the gate
-    // too: a sleeping core must see the edges of its hold and clear.
+    // the members sleep and wake in the same cycle; hold and clear open it (dl_slot_clock).
     dl_clock_gate u_clock_gate (
       .clk_i    (clk_core_i),
-      .en_i     (core_in[c].clock_en || hold || core_clear[c]),
+      .en_i     (core_gate_en[c]),
       .test_en_i(test_mode_i),
       .clk_o    (clk_gated)
     );
@@ -489,14 +522,14 @@ module dl_cluster #(
       .fetch_req_o        (core_out[c].fetch_req),
       .fetch_req_ready_i  (core_in[c].fetch_req_ready),
       .fetch_kill_o       (core_out[c].fetch_kill),
-      .fetch_rsp_valid_i  (core_in[c].fetch_rsp_valid && !rec_member_hold[c]),
+      .fetch_rsp_valid_i  (core_fetch_rsp_valid[c]),
       .fetch_rsp_i        (core_in[c].fetch_rsp),
       .icache_flush_o     (core_out[c].icache_flush),
       .data_req_valid_o   (core_out[c].data_req_valid),
       .data_req_o         (core_out[c].data_req),
       .data_gnt_i         (core_in[c].data_gnt),
       .data_cancel_o      (core_out[c].data_cancel),
-      .data_rsp_valid_i   (core_in[c].data_rsp_valid && !rec_member_hold[c]),
+      .data_rsp_valid_i   (core_data_rsp_valid[c]),
       .data_rsp_i         (core_in[c].data_rsp),
       .irq_i              (core_in[c].irq),
       .debug_halt_req_i   (core_in[c].debug_halt_req),
@@ -531,7 +564,7 @@ module dl_cluster #(
     assign slot_in[c].boot_addr         = ctrl_boot_addr[c];
     assign slot_in[c].fetch_enable      = ctrl_fetch_enable[c];
     assign slot_in[c].irq               = rec_slot_irq[c];
-    assign slot_in[c].debug_halt_req    = dbg_halt_req[c] && !rec_irq_mask[c];
+    assign slot_in[c].debug_halt_req    = slot_halt_req[c];
     assign slot_in[c].debug_resume_req  = dbg_resume_req[c];
     assign slot_in[c].dbg_reg_req_valid = dbg_reg_req_valid[c];
     assign slot_in[c].dbg_reg_req       = dbg_reg_req[c];
@@ -562,7 +595,7 @@ module dl_cluster #(
       .fetch_rsp_valid_o(fetch_rsp_valid[c]),
       .fetch_rsp_o      (fetch_rsp[c]),
       .flush_i          (icache_flush[c]),
-      .inval_i          (ctrl_l1_invalidate || l0_helper_inval[c]),
+      .inval_i          (l0_inval[c]),
       .l1_req_valid_o   (l1_req_valid[c]),
       .l1_req_o         (l1_req[c]),
       .l1_req_ready_i   (l1_req_ready[c]),
@@ -689,16 +722,7 @@ module dl_cluster #(
     .rec_event_i      (rec_event)
   );
 
-  // A helper's L0 is invalidated in the first cycle its core is independent again.
-  always_ff @(posedge clk_core_i or negedge rst_core_n) begin : proc_helper
-    if (!rst_core_n) begin
-      core_helper_q <= '0;
-    end else begin
-      core_helper_q <= core_helper;
-    end
-  end
-
-  assign l0_helper_inval = core_helper_q & ~core_helper;
+  // A helper's L0 is invalidated in the first cycle its core is independent again (dl_slot_ctrl).
 
   // ---------------------------------------------------------------------------------------------
   // Rapid recovery unit (page PageRecovery): backup sets, replay logs on the main slots' data
@@ -712,19 +736,13 @@ module dl_cluster #(
 
   for (genvar g = 0; g < NumGroupSlots; g++) begin : gen_rec_slot
     assign rec_slot_report[g]   = slot_out[g].backup;
-    assign rec_slot_sleep[g]    = slot_out[g].sleep && !slot_out[g].wake;
     assign rec_grp_req_valid[g] = slot_out[g].data_req_valid;
     assign rec_grp_req[g]       = slot_out[g].data_req;
     assign rec_grp_cancel[g]    = slot_out[g].data_cancel;
   end
 
   // Slot interrupts: the event unit's (helper and software-recovery requests included), all
-  // masked while the main slot's log replays.
-  always_comb begin : proc_rec_slot_irq
-    for (int unsigned c = 0; c < NumCores; c++) begin
-      rec_slot_irq[c] = rec_irq_mask[c] ? '0 : event_irq[c];
-    end
-  end
+  // masked while the main slot's log replays (dl_slot_ctrl).
 
   dl_recovery #(
     .Cfg             (Cfg),
@@ -906,13 +924,7 @@ module dl_cluster #(
   // an enabled interrupt or debug request of the slot's (logical) core is pending; the other
   // requesters never park. In a group the main slot carries the group's accesses, so the group
   // pops, parks and is withdrawn as its main core.
-  for (genvar s = 0; s < NumRegSrcs; s++) begin : gen_withdraw
-    if (s < NumCores) begin : gen_core
-      assign reg_withdraw[s] = rec_withdraw[s] | slot_out[s].wake;
-    end else begin : gen_other
-      assign reg_withdraw[s] = 1'b0;
-    end
-  end
+  // The withdraws come from dl_slot_ctrl.
 
   dl_wq #(
     .Cfg      (Cfg),
@@ -1181,10 +1193,6 @@ module dl_cluster #(
     assign gate_terms = {gen_slot[c].sleep, gen_slot[c].wake, core_in[c].clock_en};
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n) !$isunknown(gate_terms))
     else $error("dl_cluster: core %0d sleep, wake or clock enable unknown out of reset", c);
-    // The L0 answers only a fetch it accepted and has not answered or killed.
-    assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
-                     fetch_rsp_valid[c] |-> slot_fetch_pending_q[c])
-    else $error("dl_cluster: fetch response to slot %0d without a pending fetch", c);
     // A helper's slot is idle: nothing enters its L0 or leaves its data router.
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
                      core_helper[c] |-> !fetch_req_valid[c] && !fetch_kill[c] && !icache_flush[c]
