@@ -837,8 +837,11 @@ voter flags, fault events           compare and OR trees ending in the fault log
 Budgets (``syn/constraints.sdc``, path budgets of the scratchpad grant loop): 200 ps from the
 cores' data request to the slot's, 75 ps from the slot's grant to the members', and
 ``core_hold_o`` and ``core_clear_o`` settled 200 ps after the clock edge, the core's budget for
-its ``hold_i`` and ``clear_i``; the recovery unit's ``rec_hold_i`` and ``rec_clear_i`` (flops
-there) arrive 100 ps after the edge. The hold and clear budgets are output delays of the SDC;
+its ``hold_i`` and ``clear_i``, which they drive with no gate between; the recovery unit's
+``rec_hold_i``, ``rec_clear_i`` and ``rec_member_hold_i`` (flops there) arrive 100 ps after the
+edge, and the recovery unit's run checks them out of it by 100: 100 ps to leave the recovery
+unit, one gate of this unit, and the core's own gate on its request valid add up within the
+core's 300 for its request. The hold and clear budgets are output delays of the SDC;
 the request and grant travel inside bundle ports with slower fields, so they are through delays
 of named bits, reported by ``syn/paths_dl_hmr.tcl``, which the timing step sources (the worst
 path from the named input bits to the named output bits, its arrival less the input delay; for
@@ -924,8 +927,9 @@ Integration in the cluster
 hierarchical names. In short:
 
 * core side: ``core_out[c]`` and ``core_in[c]`` of ``dl_cluster`` are core *c*'s bundles;
-  ``core_hold_o`` and ``core_clear_o`` drive the cores' ``hold_i`` and ``clear_i`` (the hold
-  through one OR with the recovery unit's hold of an outvoted member, a flop there);
+  ``core_hold_o`` and ``core_clear_o`` drive the cores' ``hold_i`` and ``clear_i`` directly;
+  the recovery unit's hold of an outvoted member (``rec_member_hold``, a flop there) enters as
+  ``rec_member_hold_i``;
 * slot side: ``slot_out[s]`` feeds slot *s*'s L0 and data router and the slot's clock-gate
   enable (``clock_en = !sleep || wake`` of ``slot_out[s]``, open in reset); ``slot_in[s]``
   carries the L0's and data router's answers, that enable, the hart ID ``s``, BOOT_ADDR[s] and
@@ -1021,10 +1025,13 @@ leaves a pair unless both copies present one; the same for a triple with two dif
 members, and no data request valid from a held triple; a held group leaves its held state only
 through ``group_release_i`` or with a clear of every member; a clear comes with a hold; helper
 slots are idle and their slots grant nothing; the registered selects equal the decode of the
-present mode and are one-hot; each slot's folded request valid equals its selected bundle's;
+present mode and are one-hot; each slot's folded request valid equals its selected bundle's
+(``dl_hmr_slot_out``, with its pass terms equal to the select without this unit's clear);
 a held flop only while its group is active; while a sequence holds a group (``rec_hold_i`` or the lock) nothing but the
 forced kill leaves its main slot; a slot's response only for an outstanding access, and no
-overflow of the count; a returning core cleared only while independent, asleep and idle.
+overflow of the count; a returning core cleared only while independent, asleep and idle
+(these and the clear-with-hold checks in ``dl_hmr_core_state``); no mismatch output or
+split-lock flag in the cycle an exit is applied outside a release.
 ``dl_hmr_splitlock``: the helper interrupt only in ENTRY and only to an unsaved helper of the
 pending kind; a lock only with every member asleep, saved and idle and the recovery unit idle;
 ENTRY only with the slot's group inactive, SYNC only with the locked group active; never a pair

@@ -431,20 +431,35 @@ Weaknesses
   as the data cancel of every other mismatch does. The fan-out's data grant and the outstanding count rely
   on the data port rule that a slot grants only a presented request (asserted in ``dl_hmr`` and
   ``dl_data_router``).
-* ``rtl/hmr/dl_hmr.sv`` has about 690 lines of logic (assertions, comments and blank lines not
-  counted; 630 before its request and hold gates), past the coding standard's 600: it is to be
-  split, for example into the slot output stage and the per-core state (hold, clear, started,
-  returning, outstanding accesses).
+* Module size: ``dl_hmr`` is split into its top (572 lines of logic, assertions, comments and
+  blank lines not counted; about 700 before), the slot output stage ``dl_hmr_slot_out`` (114)
+  and the per-core state ``dl_hmr_core_state`` (188). ``rtl/top/dl_cluster.sv`` holds no logic
+  of its own any more (its clock-gate enables and slot control terms are ``dl_slot_clock`` and
+  ``dl_slot_ctrl``), but it is still about 1,200 lines of declarations and named connections:
+  the per-core block (core, clock gate, L0, data router) stays in it, because the top-level
+  test bench reaches into it by hierarchical name (``gen_slot[c].u_core`` and others,
+  *Top level*, Hierarchical names).
+* The split-lock exit's own cycle is not checked: so that no mode register depends on the
+  members' compare of its own cycle, the compare does not count in the cycle in which an exit is
+  applied outside a sequence's release (*Redundancy unit*, What acts in the compare's cycle);
+  a difference that first shows in that cycle is not detected, as one a cycle later, after the
+  split, would not be. No test injects an upset into that cycle.
+* The redundancy unit's failing class of the third cluster run (registered selects and group
+  state loaded from the members' compare in the same cycle) is addressed in the RTL (the
+  split-lock state machine and the fault log take the compare registered; only the cancel, the
+  held state, OUTVOTED, the per-core hold flop and the fault outputs act in the compare's
+  cycle), but the cluster has not been timed with it.
 * Unit-level timing budgets: the scratchpad grant loop has arrival budgets that add up along
   it (``syn/constraints.sdc``); every other port keeps 30 % of the cycle, which does not add up
   along a path that crosses several units in one cycle (a core's debug mode through the
   redundancy unit into the recovery unit's counters, for example, -228.1 ps in the second
   cluster run). The class weights and aging threshold, which come from cluster-control
-  registers, are timed as late inputs. ``dl_hmr``'s hold and clear outputs are due by the core's
-  200 ps and take the recovery unit's hold and clear at 100 ps, but ``dl_recovery``'s run keeps
-  the 30 % budget on ``rec_hold_o`` and ``rec_clear_o`` (flops there, nothing checks the 100),
-  and ``dl_cluster`` adds an OR (the recovery unit's hold of an outvoted member) between
-  ``core_hold_o`` and the core's ``hold_i`` that only a cluster run times.
+  registers, are timed as late inputs. The hold path has budgets that add up: ``dl_recovery``'s
+  ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps, ``dl_hmr``
+  taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the core's 200 ps,
+  with the recovery unit's hold of an outvoted member now inside ``dl_hmr``'s hold gate (no OR
+  in ``dl_cluster`` any more). ``dl_recovery`` has not been run against its new budget (its
+  flops drive these outputs through their fanout), and the cluster has not been timed with it.
 * Run time: ``.ci/run`` on a clean clone of this landing's tree, with ``make coverage`` still
   in it, took 2,099 s on this 8-core machine with nothing else running: ``make test`` 659 s for
   342 tests (336 passing, six listed failures; ``make lint`` 573 s, ``make elab`` 625 s and

@@ -120,7 +120,7 @@ Slot *s* drives, besides the answers of its L0 and data router:
                                   (a flop set by the core reset, cleared one edge after its
                                   release); ``fetch_busy[s]``
                                   is the slot's fetch request or kill, or a fetch that the L0
-                                  accepted and has not answered (``slot_fetch_pending_q``):
+                                  accepted and has not answered (``fetch_pending_q``):
                                   a core that sleeps or parks with its front end still
                                   fetching keeps its clock until the fetch buffer is full
 ``hart_id``                       ``s``
@@ -150,7 +150,9 @@ Group transitions at the top level:
   of core *c* directly; the recovery unit's hold of an outvoted member alone
   (``rec_member_hold``) enters ``dl_hmr``'s hold gate (``rec_member_hold_i``), so no gate sits
   between ``dl_hmr`` and the core (timing budgets: *Implementation*), and that member's fetch and
-  data response valids are masked in ``dl_slot_ctrl``. A held group is left only through ``group_release_i`` (the recovery unit's
+  data response valids are masked in ``dl_slot_ctrl``. The debug module's ``core_held_i`` takes
+  the same ``core_hold``; the member hold only ever holds a helper, which the debug module does
+  not count as a running hart either way. A held group is left only through ``group_release_i`` (the recovery unit's
   release, *Rapid recovery unit*) or through its split, which clears every member for one cycle
   (*Redundancy unit*, Leaving the held state).
 * ``core_helper`` (``dl_hmr`` ``core_helper_o``) is registered in ``dl_slot_ctrl``;

@@ -138,11 +138,16 @@ module dl_hmr_core_state #(
     assign gate_triple_member_q[c] = triple_member_q;
 
     // The recovery unit's hold of an outvoted member alone is a flop there, like its group hold.
+    // It joins this unit's flop ahead of the kept gate, so that the group holds, the latest
+    // inputs with the most loads, still cross one gate (AO221) into core_hold_o.
+    logic hold_base;
+
+    assign hold_base = hold_q[c] || rec_member_hold_i[c];
+
     dl_hmr_hold_gate #(
-      .NumBase (2),
       .NumTerms(1)
     ) u_hold_gate (
-      .base_i         ({rec_member_hold_i[c], hold_q[c]}),
+      .base_i         (hold_base),
       .pair_member_i  (gate_pair_member_q[c]),
       .triple_member_i(gate_triple_member_q[c]),
       .pair_term_i    (pair_hold_term),
@@ -152,7 +157,6 @@ module dl_hmr_core_state #(
 
     // The recovery unit clears only while it holds (asserted), so its clear needs no hold term.
     dl_hmr_hold_gate #(
-      .NumBase (1),
       .NumTerms(1)
     ) u_clear_gate (
       .base_i         (clear_q[c]),

@@ -1,9 +1,8 @@
 // dl_hmr_hold_gate: hold or clear of one core of the redundancy unit (the core's hold_i or
-// clear_i). The output is a term of the core's own (base_i: this unit's flop, the recovery unit's
-// hold of the core alone; flops) or a term of the pair or the triple the core is a member of (the
-// recovery unit's hold or clear: flops):
-//   y_o = any base_i  OR  pair_member_i AND any pair_term_i
-//                     OR  triple_member_i AND any triple_term_i
+// clear_i). The output is a term of the core's own (base_i: this unit's flop, ORed outside with
+// the recovery unit's hold of the core alone) or a term of the pair or the triple the core is a
+// member of (the recovery unit's hold or clear: flops):
+//   y_o = base_i  OR  pair_member_i AND any pair_term_i  OR  triple_member_i AND any triple_term_i
 // The member inputs are membership flops, one-hot or zero (asserted in dl_hmr).
 // Timing: the core's budget takes the output 200 ps after the clock edge, as the last gate of
 // its request valid. Kept as a module of its own in synthesis (keep_hierarchy), so that the
@@ -13,10 +12,9 @@
 // Latency: combinational. No handshake.
 (* keep_hierarchy *)
 module dl_hmr_hold_gate #(
-  parameter int unsigned NumBase  = 1,
   parameter int unsigned NumTerms = 1
 ) (
-  input  logic [ NumBase-1:0] base_i,           // the core's own terms
+  input  logic                base_i,           // the core's own term
   input  logic                pair_member_i,    // the core is a member of its active pair
   input  logic                triple_member_i,  // the core is a member of its active triple
   input  logic [NumTerms-1:0] pair_term_i,      // terms of the pair's group slot
@@ -24,11 +22,10 @@ module dl_hmr_hold_gate #(
   output logic                y_o
 );
 
-  if (NumTerms < 1 || NumBase < 1) begin : gen_terms_check
-    $fatal(1, "dl_hmr_hold_gate: NumBase and NumTerms must be at least 1");
+  if (NumTerms < 1) begin : gen_terms_check
+    $fatal(1, "dl_hmr_hold_gate: NumTerms must be at least 1");
   end
 
-  assign y_o = (|base_i) || (pair_member_i && (|pair_term_i))
-            || (triple_member_i && (|triple_term_i));
+  assign y_o = base_i || (pair_member_i && (|pair_term_i)) || (triple_member_i && (|triple_term_i));
 
 endmodule
