@@ -880,6 +880,36 @@ hold 302.1 ps from the lock flop, clear 297.2 ps); then the kept request and hol
 flops, 201.7 ps from ``rec_hold_i``), which left the lock's decode into ``hold_q`` and the
 gates' own membership flops to the present version.
 
+Measured after the split into ``dl_hmr_slot_out`` and ``dl_hmr_core_state``, the registered
+compare flags and the recovery unit's hold of an outvoted member in the hold gate (``make
+SYN_THREADS=1 synth-dl_hmr``, flow-offload, slow corner, no wires, 2026-12-19, report
+``build/syn/dl_hmr/report.txt``): unit slack -9.8 ps, one failing endpoint of 14,194; ps:
+
+=========================================  ======  ======  ==================================
+path                                       budget  before  now
+=========================================  ======  ======  ==================================
+core data request -> slot data request     200     150.5   152.8 (INV, AO21, OAI21, AO22)
+... the request valid alone                200     139.2   139.0 (MAJ, AO22, output buffer)
+slot grant -> members' grant               75      69.2    70.4 (AO221)
+flop -> ``core_hold_o`` (after the edge)   200     149.2   150.6 (hold flop, NAND2, AO221)
+recovery inputs -> ``core_hold_o``         200     171.9   187.7 (``rec_member_hold_i``: INV,
+                                                           NAND2, AO221)
+flop -> ``core_clear_o``                   200     185.3   209.8 (``clear_q`` of core 1, BUF,
+                                                           INV, AO221: over)
+``rec_clear_i`` -> ``core_clear_o``        200     173.5   172.1 (AO221)
+=========================================  ======  ======  ==================================
+
+"Before" is the run above (``BUILD=build-hmr3``). The miss is one core's clear: the mapper put
+the clear gate behind a buffer that it built for the other loads of that core's ``clear_q``
+(the slot's forced kill and gating, the meeting condition); the other cores' clears have 15.2
+to 19.9 ps to spare. The fix, a copy of the clear flop for the gate alone like the gates'
+membership flops, is not built (*Known issues*). A first run of the same target with the
+outvoted member's hold as a third term inside the kept gate missed by -10.9 ps at
+``rec_hold_i`` (AO22 and OR3, 210.9 ps); the OR ahead of the gate keeps a group hold at one
+gate. The registered compare flags leave the request, grant and hold paths as they were; the
+worst input-to-register path is now a register write into a helper interrupt flop (+885.9 ps),
+where it was a core's output through the voters' flags into the fault log (+963.0 ps).
+
 Full-check timing and the backup ordering. The core drives ``backup_o`` from a register (unit
 interfaces, Redundancy and recovery: the report of cycle ``t`` describes the commits of cycle
 ``t - 1``), so the full check starts from flops except the data cancel (PMP check, trap of an
@@ -1121,3 +1151,22 @@ against 450). ``make BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr``: *Timing budg
 (+14.7 ps, no failing endpoint). The zero-extended slot vectors came first, in a change of
 their own that was linted (Verilator and slang, both presets) but not simulated alone; every
 test above ran with them.
+
+After the split into ``dl_hmr_slot_out`` and ``dl_hmr_core_state``, the registered compare
+flags of the split-lock exit and the fault log, the compare's exemption in an exit's cycle and
+the outvoted member's hold in the hold gate (2026-12-19): ``make lint-dl_hmr_lint.0
+lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1 elab-dl_hmr_lint.0
+lint-format lint-verible`` pass (the first cluster lint found a combinational loop through the
+recovery unit's release into the exemption, removed by exempting only exits outside a
+release); ``test_hmr_splitlock``, ``test_hmr_splitlock_bm``, ``test_recovery_exit`` and
+``test_recovery_exit_bm`` pass; at the top level, flow-offload, ``test_top_group_pairs``,
+``test_top_group_triples``, ``test_top_upset_pair``, ``test_top_upset_triple``,
+``test_top_hmr_modes``, ``test_top_sl_mode_switch_triple``, ``test_top_rec_latency_pair``,
+``test_top_rec_latency_triple``, ``test_top_rec_triple_pipe``, ``test_top_debug_group_pair``
+and ``test_top_debug_group_triple`` pass, and at board-mgmt ``test_top_hmr_modes_bm``,
+``test_top_group_triples_bm`` and ``test_top_upset_triple_bm``. ``make perf_top_recovery``:
+dual 24 cycles worst, triple 26 (target 30); ``make perf_top_mode_switch``: independent to
+triple 271 cycles and back 182, to dual 245 and back 159 (targets 450 and 200). ``make
+SYN_THREADS=1 synth-dl_hmr``: -9.8 ps, one failing endpoint (*Timing budget*). Not run: the
+other board-mgmt top-level tests, ``elab-dl_hmr_lint.1``, the cluster's elaboration and the
+cluster synthesis; no test injects an upset into an exit's own cycle.

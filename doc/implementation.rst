@@ -232,7 +232,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  31,396   3,917     3,990   none                  +734.4    0       0/5513
-``dl_hmr``            76,674   7,499     1,101   none                  +14.7     0       0/14117
+``dl_hmr``            76,424   7,513     1,168   none                  -9.8      -9.8    1/14194
 ``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
 ``dl_data_router``    562      72        80      none                  +10.6     0       0/331
@@ -294,8 +294,14 @@ BUILD=build-hmrpath SYN_THREADS=1 synth-<unit>`` (reports ``build-hmrpath/syn/<u
 ``dl_hmr`` and ``dl_fabric_slv`` were run again on 2026-12-19 after the hold and clear budgets of
 ``dl_hmr``, its request and hold gates and the slave port's shared lane stage, by ``make
 BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr`` (synthesis about 27 minutes and timing about
-18.5 minutes on the loaded machine) and ``make BUILD=build-slv SYN_THREADS=1
-synth-dl_fabric_slv`` (about 3 minutes); their rows in the table are those runs. ``dl_spm`` and
+18.5 minutes on the loaded machine, +14.7 ps) and ``make BUILD=build-slv SYN_THREADS=1
+synth-dl_fabric_slv`` (about 3 minutes); the ``dl_fabric_slv`` row is that run. ``dl_hmr``'s
+row is a later run, ``make SYN_THREADS=1 synth-dl_hmr`` on 2026-12-19 (synthesis 20 minutes,
+timing 15.6 minutes, load average near 60 on the shared machine; report
+``build/syn/dl_hmr/report.txt``), after the unit's split into ``dl_hmr_slot_out`` and
+``dl_hmr_core_state``, the registered compare flags of the split-lock exit and the fault log,
+and the recovery unit's hold of an outvoted member in the hold gate (*Redundancy unit*, What
+acts in the compare's cycle). ``dl_spm`` and
 ``dl_data_router`` were run again on 2026-12-19 after their grant-path changes (*Interconnect*,
 Timing), by ``make BUILD=build-spmgnt synth-dl_spm`` (about 15 minutes on the loaded machine)
 and ``make BUILD=build-router synth-dl_data_router`` (under a minute); the same day the
@@ -362,10 +368,21 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   decode), 21 levels.
 
 ``dl_hmr``
-  +14.7 ps, no failing endpoint of 14,117: ``clear_q`` through the core's clear gate to
-  ``core_clear_o`` (INV, AO221), due 200 ps after the edge, 2 levels; next the recovery unit's
-  clear and hold into the same gates (+26.5, +28.1 ps). Input to register +963.0 ps (a core's
-  output through the voters' flags into the fault log). On the scratchpad grant loop
+  -9.8 ps, one failing endpoint of 14,194 (``make SYN_THREADS=1 synth-dl_hmr``, after the split
+  and the registered compare flags): ``clear_q`` of core 1 through a buffer (fanout 10), an
+  inverter and the clear gate (AO221) to ``core_clear_o[1]``, 209.8 ps after the edge against
+  200; the other five cores' clears meet it by 15.2 to 19.9 ps, and the same path was 185.3 ps
+  in the run before (``clear_q`` fanout 6, no buffer): the mapper put the gate behind the buffer
+  it built for the flop's other loads (the slot's forced kill and gating, the meeting
+  condition). Not fixed in this run: the fix is a copy of the clear flop for the gate alone,
+  as the gates' membership flops are (*Known issues*). Next the recovery unit's hold of an
+  outvoted member into the hold gate, +12.3 ps (its OR with the hold flop ahead of the kept
+  gate). A first run with that OR inside the kept gate (same target, report not kept) missed
+  by -10.9 ps, 6 endpoints: ``rec_hold_i`` through an AO22 and an OR3, 210.9 ps; the clear then
+  met at 189.5 ps. Input to register +885.9 ps (a register write into a helper interrupt flop).
+  Before the split (``make BUILD=build-hmr3``): +14.7 ps, ``clear_q`` through the clear gate,
+  2 levels; input to register +963.0 ps (a core's output through the voters' flags into the
+  fault log, a path that now ends at the log's event stage).
   (``syn/paths_dl_hmr.tcl``, in the report; through delays are the arrival at the output less
   the input's delay, hold and clear the arrival after the clock edge):
 
@@ -384,6 +401,12 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   ``rec_clear_i`` -> ``core_clear_o``    200     (input at   194.5       172.5     173.5 (1)
                                                  750)
   =====================================  ======  ==========  ==========  ========  ===========
+
+  After the split and the registered compare flags (``make SYN_THREADS=1 synth-dl_hmr``), ps:
+  request 152.8 (4 levels), its valid 139.0 (3), grant 70.4 (1); hold 150.6 from the hold flop
+  (2), 187.7 from the recovery unit's inputs (3, ``rec_member_hold_i`` through its OR; a group
+  hold crosses the gate alone); clear 209.8 from ``clear_q`` (3, over by 9.8) and 172.1 from
+  ``rec_clear_i`` (1). All budgets as above; ``rec_member_hold_i`` arrives at 100.
 
   ps; levels in parentheses. "Before" is the unit before this work (``make BUILD=build-base
   synth-dl_hmr``, 2026-12-19, the SDC without the hold and clear budgets, where the recovery
@@ -619,9 +642,10 @@ Added along the loop, the misses that remain (151 ps in the arbiter; the data ro
 clear) are well within what the core's spare 424.5 ps absorbs (before these changes the misses
 were 131 ps at the hold, 34 in ``dl_hmr``, 29 in the router and 204 in the arbiter, within a few
 ps of zero). That is an estimate from unit runs without wires; the cluster's third run
-(*The cluster as one design*) timed the RTL before these last changes, and its hold path adds
-``dl_cluster``'s OR with the recovery unit's hold of an outvoted member between ``dl_hmr`` and
-the core.
+(*The cluster as one design*) timed the RTL before these last changes. The recovery unit's hold
+of an outvoted member, which ``dl_cluster`` ORed in after ``dl_hmr``, now enters ``dl_hmr``'s
+hold gate, so the hold path's budgets add up (``dl_recovery`` out by 100, ``dl_hmr`` out by
+200; ``syn/constraints.sdc``).
 
 Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -439,6 +439,12 @@ Weaknesses
   the per-core block (core, clock gate, L0, data router) stays in it, because the top-level
   test bench reaches into it by hierarchical name (``gen_slot[c].u_core`` and others,
   *Top level*, Hierarchical names).
+* ``dl_hmr`` misses its hold and clear budget by 9.8 ps at one core's clear (``make
+  SYN_THREADS=1 synth-dl_hmr``, -9.8 ps, 1 failing endpoint: ``clear_q`` of core 1 through a
+  buffer the mapper built for its other loads, then the clear gate, 209.8 ps against 200; the
+  run before the split met it at 185.3 ps). To be fixed with a copy of the clear flop that
+  drives the clear gate alone, as the gates' membership flops do (*Redundancy unit*, Timing
+  budget).
 * The split-lock exit's own cycle is not checked: so that no mode register depends on the
   members' compare of its own cycle, the compare does not count in the cycle in which an exit is
   applied outside a sequence's release (*Redundancy unit*, What acts in the compare's cycle);
@@ -457,8 +463,8 @@ Weaknesses
   registers, are timed as late inputs. The hold path has budgets that add up: ``dl_recovery``'s
   ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps, ``dl_hmr``
   taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the core's 200 ps,
-  with the recovery unit's hold of an outvoted member now inside ``dl_hmr``'s hold gate (no OR
-  in ``dl_cluster`` any more). ``dl_recovery`` has not been run against its new budget (its
+  with the recovery unit's hold of an outvoted member now in ``dl_hmr``'s hold gate (no OR in
+  ``dl_cluster`` any more; that input meets the 200 ps with 12.3 ps to spare). ``dl_recovery`` has not been run against its new budget (its
   flops drive these outputs through their fanout), and the cluster has not been timed with it.
 * Run time: ``.ci/run`` on a clean clone of this landing's tree, with ``make coverage`` still
   in it, took 2,099 s on this 8-core machine with nothing else running: ``make test`` 659 s for
