@@ -1156,7 +1156,7 @@ After the split into ``dl_hmr_slot_out`` and ``dl_hmr_core_state``, the register
 flags of the split-lock exit and the fault log, the compare's exemption in an exit's cycle and
 the outvoted member's hold in the hold gate (2026-12-19): ``make lint-dl_hmr_lint.0
 lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1 elab-dl_hmr_lint.0
-lint-format lint-verible`` pass (the first cluster lint found a combinational loop through the
+elab-dl_hmr_lint.1 lint-format lint-verible`` pass (the first cluster lint found a combinational loop through the
 recovery unit's release into the exemption, removed by exempting only exits outside a
 release); ``test_hmr_splitlock``, ``test_hmr_splitlock_bm``, ``test_recovery_exit`` and
 ``test_recovery_exit_bm`` pass; at the top level, flow-offload, ``test_top_group_pairs``,
@@ -1168,5 +1168,4 @@ and ``test_top_debug_group_triple`` pass, and at board-mgmt ``test_top_hmr_modes
 dual 24 cycles worst, triple 26 (target 30); ``make perf_top_mode_switch``: independent to
 triple 271 cycles and back 182, to dual 245 and back 159 (targets 450 and 200). ``make
 SYN_THREADS=1 synth-dl_hmr``: -9.8 ps, one failing endpoint (*Timing budget*). Not run: the
-other board-mgmt top-level tests, ``elab-dl_hmr_lint.1``, the cluster's elaboration and the
-cluster synthesis; no test injects an upset into an exit's own cycle.
+other board-mgmt top-level tests and the cluster synthesis; no test injects an upset into an exit's own cycle.
