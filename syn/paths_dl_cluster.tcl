@@ -17,6 +17,10 @@ set named_paths {
     {u_dut/u_hmr/gen_triple\[*\].u_triple.u_voter/*}}
   {"backup report into dl_hmr's checks"
     {u_dut/gen_slot\[*\].u_core/backup_o[*]}}
+  {"core hold through dl_hmr's hold gate (recovery holds too)"
+    {u_dut/u_hmr/core_hold_o[*]}}
+  {"core clear through dl_hmr's clear gate"
+    {u_dut/u_hmr/core_clear_o[*]}}
 }
 
 puts $out ""
