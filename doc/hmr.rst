@@ -1156,7 +1156,7 @@ After the split into ``dl_hmr_slot_out`` and ``dl_hmr_core_state``, the register
 flags of the split-lock exit and the fault log, the compare's exemption in an exit's cycle and
 the outvoted member's hold in the hold gate (2026-12-19): ``make lint-dl_hmr_lint.0
 lint-dl_hmr_lint.1 lint-dl_cluster_lint.0 lint-dl_cluster_lint.1 elab-dl_hmr_lint.0
-elab-dl_hmr_lint.1 lint-format lint-verible`` pass (the first cluster lint found a combinational loop through the
+elab-dl_hmr_lint.1 elab-dl_cluster_lint.0 lint-format lint-verible`` pass (the first cluster lint found a combinational loop through the
 recovery unit's release into the exemption, removed by exempting only exits outside a
 release); ``test_hmr_splitlock``, ``test_hmr_splitlock_bm``, ``test_recovery_exit`` and
 ``test_recovery_exit_bm`` pass; at the top level, flow-offload, ``test_top_group_pairs``,
