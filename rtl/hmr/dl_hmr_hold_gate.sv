@@ -1,6 +1,7 @@
 // dl_hmr_hold_gate: hold or clear of one core of the redundancy unit (the core's hold_i or
-// clear_i). The output is a term of the core's own (base_i, a flop) or a term of the pair or the
-// triple the core is a member of (the lock, the recovery unit's hold or clear: flops):
+// clear_i). The output is a term of the core's own (base_i: this unit's flop, ORed outside with
+// the recovery unit's hold of the core alone) or a term of the pair or the triple the core is a
+// member of (the recovery unit's hold or clear: flops):
 //   y_o = base_i  OR  pair_member_i AND any pair_term_i  OR  triple_member_i AND any triple_term_i
 // The member inputs are membership flops, one-hot or zero (asserted in dl_hmr).
 // Timing: the core's budget takes the output 200 ps after the clock edge, as the last gate of
