@@ -228,12 +228,17 @@ RecoveryCtrl::Outputs RecoveryCtrl::step(const Inputs& in) {
       break;
   }
   // the member-hold flops: cleared by the clear of every member or out of triple mode; set for
-  // a member that differs from the vote while no sequence holds the group and no lock runs
+  // a member that differs from the vote while no sequence holds the group, no lock runs and the
+  // controller is not in SwReload (after the clear that starts it the formerly outvoted member
+  // differs until the software reload has written its registers and CSRs, and it must run the
+  // reload)
   if (in.mode != Mode::kTriple) {
     member_hold_ = 0;
   } else {
     if (out.clear) member_hold_ = 0;
-    if (!out.hold && !in.lock) member_hold_ |= in.member_mismatch & 0x7u;
+    if (!out.hold && !in.lock && out.state != State::kSwReload) {
+      member_hold_ |= in.member_mismatch & 0x7u;
+    }
   }
   return out;
 }

@@ -21,8 +21,11 @@
 // clean check (t + 7, which is also the Clear cycle when nothing is outstanding) or after a
 // second member differs. An outvoted member is held alone (the member hold, a flop per
 // member) from the cycle after a cycle in which the group is a triple, the member differs
-// from the vote, the group is not held and no lock is requested, until the end of a cycle with
-// the clear of every member or a cycle out of triple mode. A trigger in restore beats 3 .. 15
+// from the vote, the group is not held, no lock is requested and the controller is not in
+// SwReload, until the end of a cycle with the clear of every member or a cycle out of triple
+// mode. In SwReload one differing member is expected (the clear that starts it keeps the
+// members' registers and CSRs until the software reload writes them) and starts nothing; two
+// differing members go to Held. A trigger in restore beats 3 .. 15
 // (or while the log replays after a release, which the test bench reports) restarts at Drain
 // from the same frozen set, held at once, up to MaxRestarts times; the next goes to Held. An
 // uncorrectable word found by the check sends a pair, or a triple whose majority was held, to

@@ -40,6 +40,8 @@
 // cycle too (rapid recovery document, WFI during the replay). A restart while the log replays
 // whose trigger is one outvoted member leaves the majority replaying (quiesced, the log not
 // restarted until the next release); nothing is deferred while the log replays.
+// Software re-synchronization: the member hold is not set in RecSwReload (the model), and the
+// main slot's interrupts and debug halt request are masked there (checked here).
 class top_recovery_track;
   localparam int unsigned ReplayEntries = 4;
   localparam int unsigned RestoreBeats = 16;
@@ -438,6 +440,15 @@ class top_recovery_track;
     end
     if (out.quiesce) quiesce_cycles++;
     if (out.member_hold != 3'b000) alone_cycles++;
+    // the main slot's interrupts and debug halt request are masked in RecSwReload (rapid
+    // recovery document, Uncorrectable word: after the reload's clear the members' mstatus.MIE
+    // and mie differ until the reload writes them)
+    if (out.state == 5 &&
+        (inj.slot_in[m0].irq !== '0 || inj.slot_in[m0].debug_halt_req !== 1'b0)) begin
+      rpt.error($sformatf({"cycle %0d: group %0d: interrupt %h or debug halt %b at the main ",
+                           "slot in RecSwReload"}, cyc, group, inj.slot_in[m0].irq,
+                          inj.slot_in[m0].debug_halt_req));
+    end
     // a quiesced majority: nothing new is forwarded, so the router grants nothing
     if (out.quiesce && !replaying && inj.slot_in[m0].data_gnt === 1'b1) begin
       rpt.error($sformatf("cycle %0d: group %0d: a data access granted while quiesced", cyc,
