@@ -520,6 +520,91 @@ with an outvoted member                                helper outvoted in the se
                                                        never held alone; *Known issues*);
                                                        every thread's kept registers and the
                                                        section's result
+A triple held on purpose: two members upset            upset_two, upset_two_bm
+differently in one cycle (redundancy unit, Triple      (``dv/top/tests_lockstep.mk``): a
+mode: two differing members)                           member's output bundle in one data
+                                                       address bit and another member's
+                                                       EX/MEM access address in another bit,
+                                                       requested together and applied in the
+                                                       same cycle (checked); the boundary
+                                                       model's two-member case: the main slot
+                                                       gated like a mismatching pair's in that
+                                                       cycle, held from the next (no request,
+                                                       no commit); one FaultTripleOutvote
+                                                       entry with the lower member, MULTI and
+                                                       MEMBERS = both (compared in the log),
+                                                       fault output and code, host interrupt;
+                                                       the sequence held at once (no
+                                                       quiesce), rollback, HELD and OUTVOTED
+                                                       clear after the release; three per run
+                                                       on random triples, Spike, memory,
+                                                       accesses once
+The same with an uncorrectable backup word: the        upset_two_held, upset_two_held_bm:
+triple stays held; its split                           FaultBackupUncorr, RecHeld (no
+                                                       software path: the majority was held),
+                                                       TRIPLE_MODE HELD and OUTVOTED,
+                                                       GROUP_STATUS and the recovery page
+                                                       read while held; the host's EN = 0 of
+                                                       TRIPLE_MODE[0]: one clear of every
+                                                       member, with the hold, in the cycle
+                                                       after the accepted write; each member's
+                                                       first fetch at its own boot address and
+                                                       its own program to its end against
+                                                       Spike
+Sleep and wake in lockstep: a group at a barrier, in   ls_sleep (triple 0), ls_sleep_pair,
+WFI and in a blocking pop, beside independent cores    ls_sleep_bm (pair 0): top_ls_sleep.S,
+                                                       barrier 0 of every logical core (the
+                                                       group arrives first), WFI ended by the
+                                                       host's MSIP once the core has slept 50
+                                                       cycles, a blocking pop of the core's
+                                                       own queue filled once it has slept 50
+                                                       cycles; the boundary model every cycle
+                                                       (members' gated clocks, inputs and
+                                                       commits equal), the unit models; each
+                                                       core's gated cycles per phase from its
+                                                       report's next PC: the group slept and
+                                                       woke in every phase, every helper
+                                                       exactly as long as its main core;
+                                                       Spike outside the unit part, the
+                                                       descriptors in memory, queues empty
+The release input of the redundancy unit, in a         ls_sleep_upset (triple),
+sleeping group                                         ls_sleep_upset_bm (pair): a helper's
+                                                       output upset once the group has slept
+                                                       50 cycles in each phase; the recovery
+                                                       withdraws the parked read, the program
+                                                       re-issues it (WFI: re-executed); every
+                                                       group_release in the recovery model's
+                                                       release cycle, the reservation clear
+                                                       of every member and the group event in
+                                                       the next cycle and in no other cycle
+                                                       after the boot, HELD and OUTVOTED
+                                                       clear
+Interrupt routing while a group forms and splits       sl_irq_triple, sl_irq_pair,
+through split-lock                                     sl_irq_triple_bm, sl_irq_pair_bm:
+                                                       top_sl_unit.S with sw/boot.S and
+                                                       sw/split_lock.S; lines of target 0 and
+                                                       of helper h pulsed after h's helper
+                                                       interrupt (before the lock) and with
+                                                       the group formed; the group claims its
+                                                       two in its section, h's stay pending
+                                                       while the group exists (IC_PENDING)
+                                                       and h claims them after the split; the
+                                                       interrupt-controller model compares
+                                                       every claim and every slot's inputs;
+                                                       claimed lines, one claim per line,
+                                                       nothing pending or claimed at the end
+A queue pop while a group forms and splits             sl_wq_triple, sl_wq_pair,
+                                                       sl_wq_triple_bm, sl_wq_pair_bm: h
+                                                       parked in a pop of its queue when the
+                                                       entry starts (withdrawn by its helper
+                                                       interrupt, re-issued after the
+                                                       reload); a descriptor for the group
+                                                       pushed in the entry, one for h (kept:
+                                                       QSTATUS occupancy 1) and a second one
+                                                       for the group with the group formed
+                                                       and its pop parked; the work-queue
+                                                       model compares every pop; each
+                                                       descriptor at its core, queues empty
 =====================================================  ========================================
 
 Common cells

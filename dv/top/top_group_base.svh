@@ -62,6 +62,7 @@ class top_group_base extends top_test_base;
     bit          multi;
     longint      cycle;
     int unsigned slack;  // the log's stamp may lie up to this many cycles after cycle
+    logic [2:0]  members;  // triple events: the members flagged in the event's cycle
   } fault_rec_t;
 
   dl_common_tb_pkg::dl_tb_report grpt;
@@ -115,6 +116,8 @@ class top_group_base extends top_test_base;
   // register-bus and fabric requests accepted) and those still waiting for their response
   longint                        acc_left      [MaxCores];
   int                            acc_pending   [MaxCores];
+  // a test that sets it has check_log compare the MEMBERS field of every triple event too
+  bit                            check_members;
 
   function new(top_cfg cfg);
     super.new(cfg);
@@ -132,6 +135,7 @@ class top_group_base extends top_test_base;
     cycles_checked  = 0;
     prev_reg_valid  = '0;
     prev_fab_valid  = '0;
+    check_members   = 1'b0;
     rmodel          = new(MaxSlots);
     top_recovery_track::spm_bytes = cfg.spm_bytes;
     for (int unsigned g = 0; g < MaxSlots; g++) begin
@@ -335,6 +339,7 @@ class top_group_base extends top_test_base;
     r.multi = multi;
     r.cycle = cyc;
     r.slack = 0;
+    r.members = 3'b000;
     events.push_back(r);
     // a rejected mode request is a software error, not a fault of the group
     if (code != CodeReject) begin
@@ -660,6 +665,7 @@ class top_group_base extends top_test_base;
       first = 0;
       for (int m = 2; m >= 0; m--) if (fresh[m]) first = m;
       add_event(CodeTriple, triple_member(k, first), k, two_differ, cyc);
+      events[$].members = flags;
     end
     if (!held_t[k] && !rtrack[k].active) outvoted[k] |= flags;
     // the redundancy unit's own held state: two members differ outside a sequence
@@ -912,6 +918,10 @@ class top_group_base extends top_test_base;
     foreach (want[i]) begin
       hmr_read(HmrFaultHead, head);
       hmr_read(HmrFaultStamp, stamp);
+      if (check_members && want[i].code == CodeTriple) begin
+        grpt.check(head[27:25] === want[i].members, $sformatf(
+                   "log entry %0d: FAULT_HEAD %h, MEMBERS %b expected", i, head, want[i].members));
+      end
       grpt.check(head[31] === 1'b1 && head[3:0] === want[i].code
                  && head[10:8] === 3'(want[i].core) && head[18:16] === 3'(want[i].group)
                  && head[24] === want[i].multi,

@@ -21,7 +21,9 @@
 // request's offset, write flag, byte enables and data), read here from tb_top's cluster
 // instance by hierarchical name, so that a test knows the cycle in which its host write to the
 // page (RESYNC) takes effect: the cycle after the request is accepted. The same view of the
-// redundancy unit's page (hmr_reg_*), for the cycle in which a mode request takes effect.
+// redundancy unit's page (hmr_reg_*), for the cycle in which a mode request takes effect. The
+// redundancy unit's release input (group_release_i, from the recovery unit) and its group event
+// output, per group slot, by hierarchical name as well.
 interface top_inject_if (
     input logic clk_core_i
 );
@@ -107,6 +109,12 @@ interface top_inject_if (
   assign hmr_reg_we     = tb_top.u_dut.u_hmr.reg_req_i.we;
   assign hmr_reg_be     = tb_top.u_dut.u_hmr.reg_req_i.be;
   assign hmr_reg_wdata  = tb_top.u_dut.u_hmr.reg_req_i.wdata;
+
+  // the redundancy unit's release input and its group event, per group slot (observed)
+  logic                  [MaxCores/2-1:0] group_release;
+  logic                  [MaxCores/2-1:0] group_event;
+  assign group_release = (MaxCores / 2)'(tb_top.u_dut.group_release);
+  assign group_event   = (MaxCores / 2)'(tb_top.u_dut.hmr_group_event);
 
   initial begin
     force_req       = '0;

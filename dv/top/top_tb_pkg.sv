@@ -83,6 +83,10 @@ package top_tb_pkg;
   `include "top_test_split_lock.svh"
   `include "top_test_rec_software.svh"
   `include "top_test_rec_defer_exit.svh"
+  // lockstep tests (dv/top/tests_lockstep.mk)
+  `include "top_test_upset_two.svh"
+  `include "top_test_ls_sleep.svh"
+  `include "top_test_sl_unit.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -349,6 +353,22 @@ package top_tb_pkg;
       end
       "rec_defer_exit": begin
         top_test_rec_defer_exit t;
+        t = new(tc);
+        test = t;
+      end
+      // lockstep tests (dv/top/tests_lockstep.mk)
+      "upset_two": begin
+        top_test_upset_two t;
+        t = new(tc);
+        test = t;
+      end
+      "ls_sleep": begin
+        top_test_ls_sleep t;
+        t = new(tc);
+        test = t;
+      end
+      "sl_unit": begin
+        top_test_sl_unit t;
         t = new(tc);
         test = t;
       end

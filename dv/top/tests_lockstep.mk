@@ -1,0 +1,89 @@
+# Top-level tests of lockstep groups at their boundaries: a triple held on purpose (two members
+# differing in one cycle), sleep and wake of a group (barrier, WFI, blocking pop) with the
+# redundancy unit's release input, interrupt routing and queue pops while a group forms and
+# splits through split-lock. Included by dv/top/unit.mk, with its top_test and top_prog_set
+# rules; the rec_work program set is tests_recovery.mk's.
+
+# A triple held on purpose: two members upset differently in one cycle (FaultTripleOutvote with
+# MULTI and MEMBERS, held at once), recovered by rollback; or, with an uncorrectable backup
+# word, held until the host splits it.
+$(eval $(call top_test,upset_two,0,+test=upset_two +seed=301 +rec_kind=triple \
+  +rec_upsets=3,rec_work))
+$(eval $(call top_test,upset_two_bm,1,+test=upset_two +seed=302 +rec_kind=triple \
+  +rec_upsets=3,rec_work))
+$(eval $(call top_test,upset_two_held,0,+test=upset_two +seed=303 +rec_kind=triple \
+  +two_mode=held,rec_work))
+$(eval $(call top_test,upset_two_held_bm,1,+test=upset_two +seed=304 +rec_kind=triple \
+  +two_mode=held,rec_work))
+
+# Sleep and wake in lockstep: top_ls_sleep.S on every core (barrier, WFI, blocking pop; Spike
+# runs the reference build, which skips that part); one group beside independent cores
+# (flow-offload: triple 0 or pair 0; board-mgmt: pair 0, whose triple would leave no other
+# barrier participant); with +ls_upset a helper upset in each phase while the group sleeps,
+# with +ls_debug a debug halt and step of the group asleep in its WFI.
+$(foreach p,0 1,$(call top_prog_set,ls_sleep,$p,$(call top_all,top_ls_sleep.S,$p),, \
+  -DTOP_SPIKE_REF))
+$(eval $(call top_test,ls_sleep,0,+test=ls_sleep +seed=311 +rec_kind=triple +rec_groups=1 \
+  +cycles=400000,ls_sleep))
+$(eval $(call top_test,ls_sleep_pair,0,+test=ls_sleep +seed=312 +rec_kind=pair +rec_groups=1 \
+  +cycles=400000,ls_sleep))
+$(eval $(call top_test,ls_sleep_bm,1,+test=ls_sleep +seed=313 +rec_kind=pair +rec_groups=1 \
+  +cycles=400000,ls_sleep))
+$(eval $(call top_test,ls_sleep_upset,0,+test=ls_sleep +seed=314 +rec_kind=triple \
+  +rec_groups=1 +ls_upset +cycles=400000,ls_sleep))
+$(eval $(call top_test,ls_sleep_upset_bm,1,+test=ls_sleep +seed=315 +rec_kind=pair \
+  +rec_groups=1 +ls_upset +cycles=400000,ls_sleep))
+# a debug halt of the group asleep in its WFI, one step of every member, the resume
+$(eval $(call top_test,ls_sleep_debug,0,+test=ls_sleep +seed=316 +rec_kind=triple \
+  +rec_groups=1 +ls_debug +cycles=400000,ls_sleep))
+$(eval $(call top_test,ls_sleep_debug_bm,1,+test=ls_sleep +seed=317 +rec_kind=pair \
+  +rec_groups=1 +ls_debug +cycles=400000,ls_sleep))
+
+# Interrupt routing and queue pops while a group forms and splits through split-lock:
+# top_sl_unit.S linked with sw/boot.S and sw/split_lock.S (as top_sl_switch.S in
+# tests_recovery.mk); Spike does not run it, its .exp is empty.
+TOP_SLU_DEPS := $(TOP_CASES)/top_sl_unit.S sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h \
+                $(TOP_DV)/sw/top_link.ld
+
+# top_slu_rules <preset>, <core>, <set>, <flags>
+define top_slu_rules
+$(TOP_BUILD)/p$1/$3/core$2.elf: $(TOP_SLU_DEPS)
+	@mkdir -p $$(@D)
+	$(TOP_CC) $(TOP_ARCH) -mno-relax -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments -Isw \
+	  -DCORE_ID=$2 -DNUM_CORES=$(words $(TOP_CORES_$1)) -DSPM_OWN=$(call top_spm_own,$1,$2) \
+	  -DSPM_REGION=$(call top_region,$1) $4 -T $(TOP_DV)/sw/top_link.ld \
+	  -Wl,--defsym=FABRIC_ORIGIN=$(call top_fab,$1,$2) \
+	  -Wl,--defsym=SPM_ORIGIN=$(call top_spm_own,$1,$2) \
+	  -Wl,--defsym=SPM_LENGTH=$(call top_region,$1) $(TOP_CASES)/top_sl_unit.S sw/boot.S \
+	  sw/split_lock.S -o $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.img: $(TOP_BUILD)/p$1/$3/core$2.elf dv/core/scripts/elf2hex.py
+	$(TOP_PYTHON) dv/core/scripts/elf2hex.py $$< $(TOP_BUILD)/p$1/$3/core$2
+	@touch $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.exp: $(TOP_BUILD)/p$1/$3/core$2.elf
+	@: > $$@
+endef
+
+top_slu_set = $(foreach c,$(TOP_CORES_$2),$(eval $(call top_slu_rules,$2,$c,$1,$3)))
+$(foreach p,0 1,$(call top_slu_set,slu_irq_triple,$p,-DSL_TRIPLE=1 -DSL_IRQ))
+$(foreach p,0 1,$(call top_slu_set,slu_irq_pair,$p,-DSL_TRIPLE=0 -DSL_IRQ))
+$(foreach p,0 1,$(call top_slu_set,slu_wq_triple,$p,-DSL_TRIPLE=1 -DSL_WQ))
+$(foreach p,0 1,$(call top_slu_set,slu_wq_pair,$p,-DSL_TRIPLE=0 -DSL_WQ))
+
+$(eval $(call top_test,sl_irq_triple,0,+test=sl_unit +sl_unit=irq +no_spike +seed=321 \
+  +sl_kind=triple,slu_irq_triple))
+$(eval $(call top_test,sl_irq_pair,0,+test=sl_unit +sl_unit=irq +no_spike +seed=322 \
+  +sl_kind=pair,slu_irq_pair))
+$(eval $(call top_test,sl_irq_triple_bm,1,+test=sl_unit +sl_unit=irq +no_spike +seed=323 \
+  +sl_kind=triple,slu_irq_triple))
+$(eval $(call top_test,sl_irq_pair_bm,1,+test=sl_unit +sl_unit=irq +no_spike +seed=324 \
+  +sl_kind=pair,slu_irq_pair))
+$(eval $(call top_test,sl_wq_triple,0,+test=sl_unit +sl_unit=wq +no_spike +seed=325 \
+  +sl_kind=triple,slu_wq_triple))
+$(eval $(call top_test,sl_wq_pair,0,+test=sl_unit +sl_unit=wq +no_spike +seed=326 \
+  +sl_kind=pair,slu_wq_pair))
+$(eval $(call top_test,sl_wq_triple_bm,1,+test=sl_unit +sl_unit=wq +no_spike +seed=327 \
+  +sl_kind=triple,slu_wq_triple))
+$(eval $(call top_test,sl_wq_pair_bm,1,+test=sl_unit +sl_unit=wq +no_spike +seed=328 \
+  +sl_kind=pair,slu_wq_pair))
