@@ -55,9 +55,9 @@ unit                what is not done or is limited
                     ``top_event*`` against the event and interrupt-controller models (*Test
                     plan*, Event unit), all passing at both presets. The parked participants
                     of a barrier wake in the same cycle but their responses leave one per
-                    cycle (*Event unit*, Deviations). No ``mtime`` prescaler. Not tested:
-                    routing while a group forms or splits (the group tests form their pair
-                    before boot), timer and software interrupts against Spike.
+                    cycle (*Event unit*, Deviations). No ``mtime`` prescaler. Routing while a
+                    group forms and splits through split-lock: ``top_sl_irq*``. Not tested:
+                    timer and software interrupts against Spike.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
                     interrupt source 2, event lines into ``dl_event``). Verified at the top
@@ -374,9 +374,20 @@ Weaknesses
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's
   ports (reached by hierarchical references), and its fetches that hit a line under refill are
   few (4 at flow-offload) and counted, not checked. The upset tests force one whole output
-  bundle for a cycle and one register-file bit; sleep and wake in lockstep, debug handshakes
-  and the release input are not exercised, and no top-level test holds a triple on purpose (two
-  differing members), so the boundary model's check of that case has not fired yet.
+  bundle for a cycle and one register-file bit. The boundary model's case of a triple with two
+  differing members fires in ``top_upset_two*`` (two members upset differently in one cycle:
+  MULTI, MEMBERS, the triple held, then rolled back, or held after an uncorrectable word and
+  split; ``dv/top/tests_lockstep.mk``) and in ``top_rec_defer*`` (a second member after an
+  outvoted one). Sleep and wake of a group at a barrier, in WFI and in a blocking pop, the
+  redundancy unit's release input (the members' reservation clears and the group event in the
+  cycle after each release, and in no other cycle) and a debug halt and single step of a group
+  asleep in WFI run in ``top_ls_sleep*``; the gating of the debug handshakes
+  (``dbg_reg_req_ready``, ``dbg_reg_rsp_valid``) in a mismatch or held cycle is still not
+  exercised (no abstract command is in flight at an upset). ``top_upset_two`` applies the
+  second member's upset to its EX/MEM register, which differs at the slot only when that
+  access leaves (in the cycle of the first member's request, as the log's MULTI and MEMBERS
+  show); a difference confined to one cycle's bundle of both members at once is not made (the
+  bench's bundle force takes one mask for all cores).
 * Event unit (design review): withdraw follows the core's ``wake``, which ignores
   ``mstatus.MIE``; a core whose enabled interrupt is pending while ``mstatus.MIE`` is 0 gets the
   retry value from every blocking read at once and cannot arrive at a barrier until it clears
@@ -390,10 +401,13 @@ Weaknesses
   the document's latency is not flagged). The host-interrupt check accepts a level the cluster
   model held in the last four cycles (cluster control's status and output registers lag the
   units' sources by two cycles). The barrier-release figure takes the first fetch request seen
-  after a sleeper's park falls. Not written: interrupt routing and a group popping while the
-  group forms or splits (``top_event_group`` and ``top_wq_group`` form their pair before
-  boot), the helper and software-recovery interrupts and group events (their sources are tied
-  to 0), the DMA event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
+  after a sleeper's park falls. Interrupt routing and queue pops while a group forms and splits
+  at run time through split-lock run in ``top_sl_irq*`` and ``top_sl_wq*``
+  (``dv/top/tests_lockstep.mk``: lines and a queue of the group's logical core and of a helper,
+  raised or pushed in the entry and with the group formed, against the unit models); they use
+  polled claims only (no core takes the external interrupt as a trap while a group forms).
+  Not written: the helper and software-recovery interrupts and group events (their sources
+  are tied to 0), the DMA event lines. ``top_wq_try`` and ``top_wq_room`` are variants without blocking
   pops (and without full queues); they were written while a parked core's clock gating lost
   fetch responses (a core re-executed a barrier read and stored through wrong bases; fixed in
   ``dl_cluster`` since: a core's clock runs while its slot's fetch port is busy).
@@ -486,7 +500,7 @@ Weaknesses
   make, is not produced), lock sequences against the recovery model (the split-lock tests
   run them, but the tracker does not follow them), an abort of a split-lock entry (EN = 0 in
   ENTRY, or an uncorrectable word found by the lock's check), double-bit upsets of register
-  words, a triple with two differing members and an uncorrectable word. The hold of an
+  words. The hold of an
   outvoted triple member alone is checked at the core's hold input and its fetch and data
   response valids (the fan-out check leaves those two valids out for that core), not at its
   clock gate; the quiesce of the majority by the absence of grants to the main slot, not by the

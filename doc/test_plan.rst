@@ -579,6 +579,16 @@ sleeping group                                         ls_sleep_upset_bm (pair):
                                                        the next cycle and in no other cycle
                                                        after the boot, HELD and OUTVOTED
                                                        clear
+Debug halt and single step of a group asleep in WFI    ls_sleep_debug (triple),
+                                                       ls_sleep_debug_bm (pair): once the
+                                                       group has slept 50 cycles in its WFI
+                                                       the debug module halts its hart: every
+                                                       member halted, no commit while halted;
+                                                       a step (dcsr.step) moves every member
+                                                       by one commit and halts it again; the
+                                                       resume, the group asleep again before
+                                                       the host's MSIP; the debug-module
+                                                       model compares every dmstatus read
 Interrupt routing while a group forms and splits       sl_irq_triple, sl_irq_pair,
 through split-lock                                     sl_irq_triple_bm, sl_irq_pair_bm:
                                                        top_sl_unit.S with sw/boot.S and
