@@ -87,6 +87,10 @@ package top_tb_pkg;
   `include "top_test_traps.svh"
   `include "top_test_host_holes.svh"
   `include "top_test_debug_cov.svh"
+  // lockstep tests (dv/top/tests_lockstep.mk)
+  `include "top_test_upset_two.svh"
+  `include "top_test_ls_sleep.svh"
+  `include "top_test_sl_unit.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -368,6 +372,22 @@ package top_tb_pkg;
       end
       "debug_cov": begin
         top_test_debug_cov t;
+        t = new(tc);
+        test = t;
+      end
+      // lockstep tests (dv/top/tests_lockstep.mk)
+      "upset_two": begin
+        top_test_upset_two t;
+        t = new(tc);
+        test = t;
+      end
+      "ls_sleep": begin
+        top_test_ls_sleep t;
+        t = new(tc);
+        test = t;
+      end
+      "sl_unit": begin
+        top_test_sl_unit t;
         t = new(tc);
         test = t;
       end
