@@ -19,6 +19,7 @@ void SpmArbiter::reset() {
   kptr_ = 1;
   run_ = 0;
   busy_ = false;
+  due_ = false;
   for (auto&& p : cptr_) p = 0;
   for (auto&& c : credit_) c = 0;
   decision_ = Decision::kNone;
@@ -35,6 +36,15 @@ int SpmArbiter::round_robin(const std::vector<bool>& set, int ptr) const {
 
 int SpmArbiter::arbitrate(const std::vector<Request>& req,
                           const uint8_t weight[SpmConfig::kMaxClasses], int urgent_limit) {
+  const int grant = decide(req, weight);
+  // 3. the level-2-due flag of the next cycle: the run counter's next value against this
+  // cycle's limit, at every edge (busy and idle cycles included)
+  due_ = run_ >= std::max(urgent_limit, 1);
+  return grant;
+}
+
+int SpmArbiter::decide(const std::vector<Request>& req,
+                       const uint8_t weight[SpmConfig::kMaxClasses]) {
   // 1. urgent and level-2 requesters
   std::vector<bool> urgent(num_ports_, false);
   std::vector<bool> level2(num_ports_, false);
@@ -57,9 +67,8 @@ int SpmArbiter::arbitrate(const std::vector<Request>& req,
     decision_ = Decision::kBusy;
     return -1;
   }
-  // 3. urgent-grant limit
-  const int limit = std::max(urgent_limit, 1);
-  const bool force = any_level2 && run_ >= limit;
+  // 3. urgent-grant limit, through the level-2-due flag registered at the last edge
+  const bool force = any_level2 && due_;
   int grant = -1;
   if (any_urgent && !force) {
     // 4. level 1

@@ -1,9 +1,11 @@
 // SpmArbiter: the two-level arbiter of one scratchpad bank at cycle level, exactly the algorithm
 // of the interconnect document ("Per-bank arbiter"): level 1 strict priority and round robin
 // among urgent requesters, level 2 aging, then weighted round robin over classes with credits
-// and a class pointer; the urgent-grant limit forces a level-2 grant; a read-modify-write grant
-// makes the bank busy (no grant) in the next cycle. arbitrate() is one cycle: it returns the
-// grant and applies the state update of the clock edge.
+// and a class pointer; the urgent-grant limit forces a level-2 grant through the level-2-due
+// flag, a register set at each edge from the run counter's next value and that cycle's limit (so
+// a new limit acts one cycle after it is applied); a read-modify-write grant makes the bank busy
+// (no grant) in the next cycle. arbitrate() is one cycle: it returns the grant and applies the
+// state update of the clock edge.
 #ifndef DL_MODEL_SPM_ARBITER_H
 #define DL_MODEL_SPM_ARBITER_H
 
@@ -38,10 +40,13 @@ class SpmArbiter {
   Decision last_decision() const { return decision_; }
   bool last_forced() const { return forced_; }
   int run() const { return run_; }
+  bool due() const { return due_; }
   int class_pointer() const { return kptr_; }
   int credit(int cls) const { return credit_[cls]; }
 
  private:
+  // Steps 1 to 7 of one cycle without the update of the level-2-due flag.
+  int decide(const std::vector<Request>& req, const uint8_t weight[SpmConfig::kMaxClasses]);
   // First port of the set in the order ptr, ptr+1, .., P-1, 0, .., ptr-1, or -1.
   int round_robin(const std::vector<bool>& set, int ptr) const;
   int next_port(int port) const { return port + 1 == num_ports_ ? 0 : port + 1; }
@@ -56,6 +61,7 @@ class SpmArbiter {
   std::vector<int> credit_;
   int run_ = 0;
   bool busy_ = false;
+  bool due_ = false;  // run >= max(L, 1) at the last edge, with the limit of the cycle before
   Decision decision_ = Decision::kNone;
   bool forced_ = false;
 };

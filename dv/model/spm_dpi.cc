@@ -95,7 +95,7 @@ const char* dl_spm_model_describe_bank(void* handle, int bank) {
   static std::string text;
   const dl_model::SpmArbiter& a = model_of(handle)->arbiter(bank);
   std::ostringstream out;
-  out << "busy " << a.busy() << " run " << a.run() << " kptr " << a.class_pointer() << " credit";
+  out << "busy " << a.busy() << " run " << a.run() << " due " << a.due() << " kptr " << a.class_pointer() << " credit";
   for (int c = 1; c < model_of(handle)->config().num_classes; ++c) out << " " << a.credit(c);
   text = out.str();
   return text.c_str();

@@ -1,6 +1,10 @@
 // spm_ref_model: the SystemVerilog face of the C++ scratchpad model (dv/model, SpmModel) over
 // DPI. One step() per clock cycle with the inputs of that cycle; the grants of the cycle and
-// the responses of the next cycle are then read back per port.
+// the responses of the next cycle are then read back per port. configure() takes the
+// urgent-grant limit and aging threshold of the cycle as the bank sees them: the model keeps
+// the level-2-due flags and the aged flags as registers set at the cycle's edge, so a limit or
+// threshold acts from the cycle after the one in which it is first applied (interconnect
+// document, Per-bank arbiter, step 3 and aged[p]).
 class spm_ref_model;
   spm_cfg cfg;
   chandle handle;

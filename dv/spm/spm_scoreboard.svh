@@ -75,7 +75,9 @@ class spm_scoreboard;
       return;
     end
     check_responses(rec);
-    // the model's cycle
+    // the model's cycle: weights as dl_spm's registered copy holds them (last cycle's inputs);
+    // the limit and threshold of this cycle, which the model's level-2-due and aged flags
+    // register at the edge (they act one cycle later)
     model.configure(weight_seen, rec.urgent_limit, rec.aging_threshold);
     weight_seen = rec.class_weight;
     model.resv_clear(rec.resv_clear & cfg.core_mask());
