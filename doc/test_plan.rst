@@ -207,10 +207,37 @@ Routing with a group formed: pair 0 takes the          top_event_group, top_even
 interrupts of its main core's target with both         (with the redundancy unit's boundary
 members receiving the same inputs; a line and MSIP     model of the group tests)
 addressed to the helper stay pending
-Routing while a group forms or splits; timer and       not yet written (Spike cannot follow
-software interrupts against Spike                      asynchronous interrupts; the unit part
-                                                       of every program is left out of the
-                                                       Spike comparison)
+Routing while a group forms or splits                  not yet written
+Software, timer and external interrupts taken by       top_irq_spike, top_irq_spike_bm (every
+independent cores under the Spike comparison: the      core, nine interrupts each, W and D
+entry before the same instruction as Spike, mcause,    forms of *Interrupts under the Spike
+mepc, the handler and mret compared with Spike's       comparison*, below; the sources'
+commit trace                                           accesses against the unit models, each
+                                                       core's valid claims counted)
+Peripheral register writes from the cores: word,       top_periph_write, top_periph_write_bm
+halfword and byte stores to cluster control            (all cores at once; each store applied
+(BOOT_ADDR, ARB_CTRL, CLASS_WEIGHT, AXQOS_MAP,         to the cluster model, which must answer
+L1_INVAL, a read-only register), the redundancy        it OKAY; the alias page's and the unit
+unit's SP registers, the recovery unit's POLICY and    pages' accesses against the unit
+IRQ_ENABLE, the fabric page's AGE_LIMIT, and the       models; the program's read-backs
+per-core alias page (EV_MASK, MTIMECMP, MSIP,          against the registers document; the
+IC_ENABLE, IC_THRESHOLD, a complete of a line not in   host reads every register at the end,
+service), read back through the alias page and the     each value against the model)
+core's own block of pages 0x3 and 0x4
+The host driver of ``sw/`` on the RTL's register       top_driver, top_driver_bm (the driver
+targets: dl_cluster_init, the argument and state       compiled into every core's program,
+errors, class, weight and arbiter settings, the        core view; checked as
+fault-log routines of a run without faults,            top_periph_write, the pops by the
+dl_wq_config, dl_wq_set_marks, dl_wq_pop (one          work-queue model; values the driver
+descriptor per core pushed by the host),               returns against the registers
+dl_wq_try_pop_queue of an empty queue,                 document). The host-side routines
+dl_wq_occupancy, dl_wq_overflow                        (slave-port view, dl_wq_push, the mode
+                                                       routines) run against the register
+                                                       model of ``dv/sw/driver_check.c`` only
+The dispatcher's one pop per cycle: every core         top_wq_pop (``make perf_wq_pop``: pops
+issuing try-pops back to back into queues filled       per core cycle, and a pop in every
+before boot                                            cycle with a waiting pop, checked);
+                                                       top_wq_pop_bm (two pops per core)
 Work queues: every access to page 0x5 and the alias    every ``top_wq*`` run: the unit monitor
 pop window, park flags, queue events, host interrupt   against the work-queue model, which
 and push responses compared with the model every       predicts every pop's descriptor and
@@ -239,6 +266,41 @@ popped while the group exists                          of the group tests: no di
 Top-level functional coverage (host access kinds and   every top_* run; every bin checked by
 responses, core access targets, fault kinds)           ``make coverage`` (Coverage, below)
 =====================================================  ========================================
+
+Interrupts under the Spike comparison
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Spike runs each core's program alone, without the cluster's devices, and cannot be told when an
+asynchronous interrupt arrived. ``top_irq_spike`` therefore makes the point of every interrupt
+a property of the program, the same on the core and on Spike:
+
+1. With ``mstatus.MIE`` = 0 the program sets the interrupt's bit in ``mie`` and raises the
+   source itself: its own MSIP (software), its own MTIMECMP written 0, a time in the past
+   (timer), its interrupt-controller line 8 + core enabled in its own target (external; the
+   test bench holds the line high from before boot).
+2. W form: ``wfi`` (it returns once the interrupt is pending and enabled in ``mie``, whatever
+   ``mstatus.MIE``), then ``csrsi mstatus, MIE``. D form: ``mstatus.MIE`` set first with the
+   ``mie`` bit clear, the source raised, a delay loop of a fixed instruction count (200
+   iterations, far longer than the sources' latencies of a few cycles in the event-unit
+   document), then ``csrs mie``. In both forms the interrupt is pending before the enabling
+   instruction commits, so it is taken before the next instruction, on the core as on Spike.
+3. The handler (compared) reads ``mcause`` and ``mepc`` and checks them (``mepc`` by the
+   encoding of the instruction after the enabling one), clears the source, clears the
+   interrupt's ``mie`` bit (a source that falls a few cycles after its clear cannot enter
+   again), counts, logs ``mepc`` in the scratchpad and returns with ``mret``.
+
+Neither trace has a record for an interrupt (Spike logs it as an exception line that the
+trace script does not take; the core's trace has no interrupt record), so an interrupt taken
+before another instruction, a missing or an extra interrupt shows as a different instruction
+stream or a different ``mcause`` or ``mepc`` value, and fails the comparison. The accesses to
+the sources are in device routines of fixed size (``tb_unit_begin`` .. ``tb_unit_end``, left
+out of the comparison): in the core build they reach the event unit through the alias page and
+the interrupt controller, and the unit monitor compares them with the unit models; the
+reference build reaches Spike's own devices, on the platform ``top_irq_spike.dts`` (Spike's
+CLINT, a PLIC, and a UART whose transmit-empty interrupt is PLIC source 1, all in holes of the
+cluster's map). The external routine checks the claim (line 8 + core with bit 31 in the
+cluster, source 1 in Spike) and returns only whether it matched. Nine interrupts per core: W
+and D forms of each kind, then W external, W software and D timer again.
 
 Debug module (top level)
 ------------------------

@@ -83,6 +83,10 @@ package top_tb_pkg;
   `include "top_test_split_lock.svh"
   `include "top_test_rec_software.svh"
   `include "top_test_rec_defer_exit.svh"
+  // the cores' own register accesses and interrupt sources (dv/top/tests_periph.mk)
+  `include "top_test_irq_spike.svh"
+  `include "top_test_periph_write.svh"
+  `include "top_test_wq_pop.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -349,6 +353,22 @@ package top_tb_pkg;
       end
       "rec_defer_exit": begin
         top_test_rec_defer_exit t;
+        t = new(tc);
+        test = t;
+      end
+      // the cores' own register accesses and interrupt sources (dv/top/tests_periph.mk)
+      "irq_spike": begin
+        top_test_irq_spike t;
+        t = new(tc);
+        test = t;
+      end
+      "periph_write", "driver": begin
+        top_test_periph_write t;
+        t = new(tc);
+        test = t;
+      end
+      "wq_pop": begin
+        top_test_wq_pop t;
         t = new(tc);
         test = t;
       end
