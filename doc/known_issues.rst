@@ -57,15 +57,18 @@ unit                what is not done or is limited
                     of a barrier wake in the same cycle but their responses leave one per
                     cycle (*Event unit*, Deviations). No ``mtime`` prescaler. Not tested:
                     routing while a group forms or splits (the group tests form their pair
-                    before boot), timer and software interrupts against Spike.
+                    before boot). Software, timer and external interrupts are compared with
+                    Spike by ``top_irq_spike`` at instructions the program fixes (*Test
+                    plan*, Interrupts under the Spike comparison), not at arbitrary times.
 ``dl_wq``           Built and wired (page 0x5, the alias sub-window, the slave port's push
                     page, park into the slot clock gates, withdraw from the slot's wake, host
                     interrupt source 2, event lines into ``dl_event``). Verified at the top
                     level by ``top_wq*`` against the work-queue model, which predicts every
                     pop (*Test plan*, Work queues), all passing at both presets; the rate of
-                    one pop per cycle is not shown at the top level (*Targets missed or not
-                    yet measured*); the driver's work-queue routines (``sw/``) have run
-                    against its register model only (*Weaknesses*, Software).
+                    one pop per cycle is not reached at the top level (*Targets missed or not
+                    yet measured*); the driver's core-side work-queue routines (``sw/``) run
+                    on the RTL in ``top_driver``, the host-side push against its register
+                    model only (*Weaknesses*, Software).
 ``dl_dma``          Built and wired (page 0x6, the fabric master's DMA sources, the DMA word
                     ports, host interrupt source 3). Verified by its unit bench (``dma_*``,
                     both presets, all passing) and at the top level (``top_dma``,
@@ -118,6 +121,23 @@ top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycl
                                 software changes of this landing met); every recovery check
                                 passes (the outvoted helper held, cleared at the exit, the
                                 group split). Same cause as ``top_sl_barrier_dma_bm`` above.
+top_periph_write,               Core 2's halfword store to the upper half of the fabric page's
+top_periph_write_bm             AGE_LIMIT (offset 0x00A, byte enables 1100) is answered with an
+                                error, a store access fault (exit code 0x407), where the fabric
+                                master document (Registers) says that writes honour the byte
+                                enables. ``dl_fabric_mst_regs`` decodes INFO, CTRL and
+                                AGE_LIMIT by the whole byte offset of the request, low two bits
+                                included, while the register bus carries the byte address of a
+                                core's sub-word access (*Unit interfaces*, Register bus:
+                                ``offset`` is a byte offset); the host's narrow writes, which
+                                the slave port sends word-aligned, pass in ``top_regs``. Every
+                                other check passes up to that store (word, halfword and byte
+                                writes of cluster control, the redundancy and recovery pages
+                                and the alias page from the other cores, each against the
+                                cluster model or the unit models, and the host's final read of
+                                every register); the core's exit then leaves its scratchpad
+                                region unwritten, so its memory-image check fails too. A fix in
+                                the RTL: decode on ``offset[11:2]`` (as cluster control does).
 top_rec_software,               The software re-synchronization of a triple does not bring the
 top_rec_software_bm,            outvoted member back by itself (RTL, ``dl_recovery``): the
 top_rec_software_defer,         synchronous clear that starts ``RecSwReload`` keeps the cores' CSR
@@ -218,10 +238,23 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluste
                                                 *Implementation*, Results); the cluster has not
                                                 been re-timed with them. Not signed off: see
                                                 *Sign-off steps not run*.
-Work queues: one pop per core cycle             Not measured at the unit's rate: at the top
-sustained                                       level each core has one pop outstanding and a
-                                                pop loop of about 66 core cycles, so six cores
-                                                pop 0.090 descriptors per core cycle (``make
+Work queues: one pop per core cycle             Missed at the top level: 0.714 pops per core
+sustained                                       cycle with six cores issuing try-pops back to
+                                                back (240 pops in 336 cycles, ``make
+                                                perf_wq_pop``, test top_wq_pop). A core has
+                                                one pop outstanding and a round trip of about
+                                                8.4 cycles through the register crossbar, which
+                                                delivers one request per cycle, so at most one
+                                                pop ever waited at the dispatcher (mean 1.00)
+                                                and the dispatcher popped in each of the 240
+                                                cycles with a waiting pop (longest run of
+                                                consecutive pops: 6). No agent can offer more
+                                                pops (slave-port and debug pops answer without
+                                                side effect), so the rate of one pop per cycle
+                                                is shown only over runs of up to six cycles;
+                                                a unit bench driving the register port at
+                                                full rate is not written. With the blocking pop
+                                                loop of ``top_wq_shares``: 0.090 (``make
                                                 perf_top_wq``). Push: 1.000 beat per core
                                                 cycle (128 beats in 128 cycles, same target),
                                                 met.
@@ -289,9 +322,17 @@ Weaknesses
   grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
   reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
   limit must act in the cycle it is written; it is a quasi-static register of cluster control.
-  In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). A registered limit that
-  acts one cycle after it is written would take it off the path; the scratchpad's reference
-  model and scoreboard apply the limit in the cycle it changes, so they would change with it.
+  In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). The interconnect
+  document now makes the level-2-due flag a register (the limit acts one cycle after it is
+  written) and the scratchpad's reference model follows it; until the RTL does, a limit change
+  while a bank's run count lies between the old and the new limit is predicted one cycle later
+  than this RTL acts (seen with a scratch copy of ``spm_random`` that changes the limit every 20
+  cycles; the registered tests change it three times a run and pass).
+* DMA registers (design review, not run): ``dl_dma_regs`` takes a staging or channel register
+  only when the request's ``offset[1:0]`` is 0, so a core's byte or halfword access to bytes 1
+  to 3 of a staging register would answer err (an access fault), where the DMA document
+  (Registers) says the staging registers honour the byte enables; the same decode as the
+  fabric page's failure (*Failing tests*, ``top_periph_write``). No test makes such an access.
 * Synthesis of the grant loop: the mapper (abc) sees no port budget and maps every path against
   the longest one of the unit, so on the scratchpad and the data router it recovers area on
   the request-to-grant path and builds wide ORs as chains of four- and five-input OR cells.
@@ -358,8 +399,12 @@ Weaknesses
   re-synchronization of a triple whose outvoted member is the main core (the test upsets
   helpers), with a PMP configuration or counting event counters, and of a group that keeps
   ``mstatus.MIE`` = 0 (its majority runs on with one member held until it takes the
-  interrupt). The driver has run only against the register model of ``dv/sw/driver_check.c``,
-  not against the RTL's register targets; ``dl_wq_pop`` re-issues a withdrawn pop at once, so
+  interrupt). The driver's core-view routines run on the RTL's register targets in
+  ``top_driver`` (every core, the driver compiled into its program); its slave-port view
+  (``dl_wq_push``, the host's mode and boot routines) has run only against the register model
+  of ``dv/sw/driver_check.c``, and the split-lock entry through ``dl_cluster_form_pair`` from
+  a core is run by the split-lock tests through ``split_lock.S``, not through the driver;
+  ``dl_wq_pop`` re-issues a withdrawn pop at once, so
   it spins while an enabled interrupt stays pending with ``mstatus.MIE`` = 0 (*Event unit*,
   withdraw, below).
 * The core's data request register is checked against the request of the present EX/MEM
@@ -370,7 +415,11 @@ Weaknesses
   are left out of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad
   region holds 512 bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
-  the cores, not writes, and not the per-core alias page;
+  the cores; ``top_periph_write`` their writes and the per-core alias page (a failing test,
+  *Failing tests*), applied to the cluster model from the cores' commit traces, so a write that
+  the RTL takes but does not commit as a store (none is expected) would not reach the model;
+  core reads of cluster control and the redundancy, recovery and fabric pages are checked by
+  the programs against values typed from the documents, not by the model;
   ``top_shared_miss`` infers which slots a refill serves from a 64-cycle window over the L1's
   ports (reached by hierarchical references), and its fetches that hit a line under refill are
   few (4 at flow-offload) and counted, not checked. The upset tests force one whole output
@@ -383,8 +432,10 @@ Weaknesses
   the source or its ``mie`` bit. A helper's read parked when its group forms is answered with
   the retry value to the helper's idle slot, which no core reads.
 * Event-unit and work-queue top-level tests (``top_event*``, ``top_wq*``): the unit part of
-  every program is outside the Spike comparison (Spike has no device there), so timer, software
-  and external interrupts are checked against the unit models, not against Spike. The unit
+  every program is outside the Spike comparison (Spike has no device there), so their timer,
+  software and external interrupts, which arrive at times the program does not fix, are
+  checked against the unit models, not against Spike; ``top_irq_spike`` compares interrupts
+  raised and allowed at fixed instructions with Spike. The unit
   monitor compares the park flags, interrupt outputs, queue events, host interrupts and push
   responses cycle by cycle, the register responses by value and order (a response later than
   the document's latency is not flagged). The host-interrupt check accepts a level the cluster

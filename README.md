@@ -154,7 +154,7 @@ targets are the specification's.
 | slave port into the scratchpad, write and read | one 64-bit beat per core cycle | 1.000 / 1.000 | `make perf_slave_write`, `make perf_slave_read` |
 | slave port into the work-queue push port (push model) | one 64-bit beat per core cycle | 1.000 | `make perf_slave_push` |
 | cluster: host pushes into the work queues (128-beat burst) | one 64-bit beat per core cycle | 1.000 | `make perf_top_wq` |
-| cluster: work-queue pops by six cores with blocking pops | one pop per cycle (unit) | 0.090 pops per core cycle (bound by the cores' pop loop) | `make perf_top_wq` |
+| cluster: work-queue pops by six cores with try-pops back to back / with blocking pops | one pop per cycle (unit) | 0.714 / 0.090 pops per core cycle (missed: one pop outstanding per core, never more than one waiting at the dispatcher, which popped in every cycle with a pop waiting; `doc/known_issues.rst`) | `make perf_wq_pop` / `make perf_top_wq` |
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
