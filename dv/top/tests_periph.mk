@@ -26,8 +26,8 @@ $(eval $(call top_test,irq_spike_bm,1,+test=irq_spike +seed=112 +cycles=400000,i
 $(foreach p,0 1,$(call top_prog_set,periph_write,$p,$(call top_all,top_periph_write.c,$p), \
   $(TOP_UNIT_CFLAGS_$p),-DTOP_SPIKE_REF))
 $(eval $(call top_test,periph_write,0,+test=periph_write +seed=113 +cycles=400000,periph_write))
-$(eval $(call top_test,periph_write_bm,1,+test=periph_write +seed=114 +cycles=400000, \
-  periph_write))
+$(eval $(call top_test,periph_write_bm,1,+test=periph_write +seed=114 \
+  +cycles=400000,periph_write))
 
 # top_driver: the register driver of sw/ compiled into every core's program (top_driver.c) and
 # run on the cluster's own registers through the core view; checked as top_periph_write, with
@@ -47,8 +47,8 @@ $(eval $(call top_test,driver_bm,1,+test=driver +seed=116 +cycles=400000 +periph
 $(call top_prog_set,wq_pop,0,$(call top_all,top_wq_pop.S,0),-DPOPS_N=40,-DTOP_SPIKE_REF)
 $(call top_prog_set,wq_pop,1,$(call top_all,top_wq_pop.S,1),-DPOPS_N=2,-DTOP_SPIKE_REF)
 $(eval $(call top_test,wq_pop,0,+test=wq_pop +seed=117 +cycles=400000 +pops_per_core=40,wq_pop))
-$(eval $(call top_test,wq_pop_bm,1,+test=wq_pop +seed=118 +cycles=400000 +pops_per_core=2, \
-  wq_pop))
+$(eval $(call top_test,wq_pop_bm,1,+test=wq_pop +seed=118 +cycles=400000 \
+  +pops_per_core=2,wq_pop))
 
 .PHONY: perf_wq_pop
 perf_wq_pop: FORCE
