@@ -324,10 +324,12 @@ Weaknesses
   limit must act in the cycle it is written; it is a quasi-static register of cluster control.
   In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). The interconnect
   document now makes the level-2-due flag a register (the limit acts one cycle after it is
-  written) and the scratchpad's reference model follows it; until the RTL does, a limit change
-  while a bank's run count lies between the old and the new limit is predicted one cycle later
-  than this RTL acts (seen with a scratch copy of ``spm_random`` that changes the limit every 20
-  cycles; the registered tests change it three times a run and pass).
+  written) and the scratchpad's reference model follows it. With the combinational flag above,
+  a limit change while a bank's run count lies between the old and the new limit is predicted
+  one cycle later than the RTL acts: a copy of ``spm_random`` that changes the limit every 20
+  cycles (not registered) fails on that RTL and passes, with the six ``spm_*`` tests, on an RTL
+  with the registered flag (run on a scratch copy); the registered tests change the limit three
+  times a run and pass on both.
 * DMA registers (design review, not run): ``dl_dma_regs`` takes a staging or channel register
   only when the request's ``offset[1:0]`` is 0, so a core's byte or halfword access to bytes 1
   to 3 of a staging register would answer err (an access fault), where the DMA document
