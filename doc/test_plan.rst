@@ -222,8 +222,9 @@ unit's SP registers, the recovery unit's POLICY and    pages' accesses against t
 IRQ_ENABLE, the fabric page's AGE_LIMIT, and the       models; the program's read-backs
 per-core alias page (EV_MASK, MTIMECMP, MSIP,          against the registers document; the
 IC_ENABLE, IC_THRESHOLD, a complete of a line not in   host reads every register at the end,
-service), read back through the alias page and the     each value against the model)
-core's own block of pages 0x3 and 0x4
+service), read back through the alias page and the     each value against the model); both
+core's own block of pages 0x3 and 0x4                  fail on the fabric page's sub-word
+                                                       write (*Known issues*, Failing tests)
 The host driver of ``sw/`` on the RTL's register       top_driver, top_driver_bm (the driver
 targets: dl_cluster_init, the argument and state       compiled into every core's program,
 errors, class, weight and arbiter settings, the        core view; checked as
