@@ -210,10 +210,9 @@ addressed to the helper stay pending
 Routing while a group forms or splits                  not yet written
 Software, timer and external interrupts taken by       top_irq_spike, top_irq_spike_bm (every
 independent cores under the Spike comparison: the      core, nine interrupts each, W and D
-entry before the same instruction as Spike, mcause,    forms of *Interrupts under the Spike
-mepc, the handler and mret compared with Spike's       comparison*, below; the sources'
-commit trace                                           accesses against the unit models, each
-                                                       core's valid claims counted)
+entry before the same instruction as Spike, mcause,    forms, the method below; the sources'
+mepc, the handler and mret compared with Spike's       accesses against the unit models, each
+commit trace                                           core's valid claims counted)
 Peripheral register writes from the cores: word,       top_periph_write, top_periph_write_bm
 halfword and byte stores to cluster control            (all cores at once; each store applied
 (BOOT_ADDR, ARB_CTRL, CLASS_WEIGHT, AXQOS_MAP,         to the cluster model, which must answer
