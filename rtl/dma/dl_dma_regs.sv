@@ -68,6 +68,10 @@ module dl_dma_regs #(
   dl_pkg::dl_reg_req_t req;
   assign req = dl_pkg::dl_reg_req_t'(req_i);
 
+  // A sub-word access addresses its register by the word; its bytes are selected by be.
+  logic [11:0] word_offset;
+  assign word_offset = {req.offset[11:2], 2'b00};
+
   // ---------------------------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------------------------
@@ -82,14 +86,12 @@ module dl_dma_regs #(
   logic              wr0;  // a write with byte 0 enabled
 
   assign accept = req_valid_i && req_ready_o;
-  assign is_info = (req.offset == OffInfo);
-  assign is_staging = (req.offset >= OffSrc) && (req.offset <= OffDstStride) &&
-                      (req.offset[1:0] == 2'b00);
-  assign is_ch      = (req.offset[11:7] == OffChBase[11:7]) && (req.offset[1:0] == 2'b00) &&
-                      (req.offset[4:0] <= ChOffDonePop);
-  assign ch = ChBits'(req.offset[6:ChStrideLog2]);
-  assign ch_off = req.offset[4:0];
-  assign ch_exists = (32'(req.offset[6:ChStrideLog2]) < NumCh);
+  assign is_info = (word_offset == OffInfo);
+  assign is_staging = (word_offset >= OffSrc) && (word_offset <= OffDstStride);
+  assign is_ch = (word_offset[11:7] == OffChBase[11:7]) && (word_offset[4:0] <= ChOffDonePop);
+  assign ch = ChBits'(word_offset[6:ChStrideLog2]);
+  assign ch_off = word_offset[4:0];
+  assign ch_exists = (32'(word_offset[6:ChStrideLog2]) < NumCh);
   assign wr0 = accept && req.we && req.be[0];
 
   // ---------------------------------------------------------------------------------------------
@@ -117,7 +119,7 @@ module dl_dma_regs #(
       if (!rst_ni) begin
         staging_q[s] <= '0;
       end else if (write) begin
-        case (req.offset)
+        case (word_offset)
           OffSrc:  staging_q[s].src <= merge(staging_q[s].src, req.wdata, req.be);
           OffDst:  staging_q[s].dst <= merge(staging_q[s].dst, req.wdata, req.be);
           OffRowBytes: begin
@@ -210,7 +212,7 @@ module dl_dma_regs #(
       rdata[19:16] = 4'(DoneDepth);
       rdata[23:20] = 4'(beat_log2(Cfg));
     end else if (is_staging) begin
-      case (req.offset)
+      case (word_offset)
         OffSrc:       rdata = stage.src;
         OffDst:       rdata = stage.dst;
         OffRowBytes:  rdata = 32'(stage.row_bytes);
@@ -277,7 +279,7 @@ module dl_dma_regs #(
   assign rsp_o       = reg_rsp_t'(rsp_q);
 
   logic unused_req;
-  assign unused_req = ^{req.try_only, req.wdata[31:TagBits]};
+  assign unused_req = ^{req.try_only, req.wdata[31:TagBits], req.offset[1:0]};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -94,6 +94,7 @@ module dl_fabric_mst_regs #(
   logic [           3:0] sel_idx;
   logic [SrcIdxBits-1:0] sel_src;
   logic [           1:0] sel_reg;
+  logic [          11:0] word_offset;
   logic                  hit_src;
   logic                  hit_cls;
   logic                  clear;
@@ -106,13 +107,15 @@ module dl_fabric_mst_regs #(
   assign wmask = {
     {8{reg_req_i.be[3]}}, {8{reg_req_i.be[2]}}, {8{reg_req_i.be[1]}}, {8{reg_req_i.be[0]}}
   };
+  // A sub-word access addresses its register by the word; its bytes are selected by be.
+  assign word_offset = {reg_req_i.offset[11:2], 2'b00};
   assign sel_page = reg_req_i.offset[11:8];
   assign sel_idx = reg_req_i.offset[7:4];
   assign sel_reg = reg_req_i.offset[3:2];
   assign sel_src = sel_idx[SrcIdxBits-1:0];
   assign hit_src = (sel_page == PageSrc) && (int'(sel_idx) < NumSrc);
   assign hit_cls = (sel_page == PageClass) && (int'(sel_idx) < NumClasses) && (sel_reg != 2'd3);
-  assign clear = wr && (reg_req_i.offset == OffCtrl) && reg_req_i.be[0] && reg_req_i.wdata[0];
+  assign clear = wr && (word_offset == OffCtrl) && reg_req_i.be[0] && reg_req_i.wdata[0];
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] wdata, logic [31:0] mask);
     return (old & ~mask) | (wdata & mask);
@@ -131,7 +134,7 @@ module dl_fabric_mst_regs #(
       reg_qos_in_o  <= QosInReset;
       reg_qos_out_o <= '0;
     end else if (wr) begin
-      if (reg_req_i.offset == OffAgeLimit) begin
+      if (word_offset == OffAgeLimit) begin
         age_limit_o <= WaitBits'(merge(32'(age_limit_o), reg_req_i.wdata, wmask));
       end
       for (int unsigned i = 0; i < NumSrc; i++) begin
@@ -268,11 +271,11 @@ module dl_fabric_mst_regs #(
   always_comb begin : read_mux
     rdata = '0;
     rerr  = 1'b0;
-    if (reg_req_i.offset == OffInfo) begin
+    if (word_offset == OffInfo) begin
       rdata = {8'h0, 8'(Cfg.MstDataBits / 8), 5'h0, 3'(NumClasses), 3'h0, 5'(NumSrc)};
-    end else if (reg_req_i.offset == OffCtrl) begin
+    end else if (word_offset == OffCtrl) begin
       rdata = '0;
-    end else if (reg_req_i.offset == OffAgeLimit) begin
+    end else if (word_offset == OffAgeLimit) begin
       rdata = 32'(age_limit_o);
     end else if (hit_src) begin
       case (sel_reg)
