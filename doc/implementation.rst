@@ -273,7 +273,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
 ``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
 ``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
-``dl_recovery``       153,715  20,004    16,800  none                  +396.0    0       0
+``dl_recovery``       152,780  19,864    16,800  none                  +392.8    0       0
 ``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
 ``dl_dma``            188,274  27,939    33,305  8 fakeregfile_128x64  +691.0    0       0/37553
 ``dl_debug``          3,509    483       577     none                  +745.5    0       0/1294
@@ -303,9 +303,11 @@ the dispatch decision into the weighted round-robin state, has 1,349.3 ps. ``dl_
 measured by ``make BUILD=build-rectriple synth-dl_recovery`` on 2026-12-19 (about 12 minutes on
 the shared machine): worst path from the ``group_mode_i``
 port through the restore fan-out's membership select to ``group_release_o``, +488.4 ps (its
-row in the table is a later run of the same recipe with the revised replay, restart and
-outvoted-main-core rules: +396.0 ps, ``group_mode_i`` to ``rtr_cancel_o``, 15 levels; its
-endpoint count was not copied; *Rapid recovery unit*, What was run); worst
+row in the table is the latest run, ``make SYN_THREADS=1 synth-dl_recovery`` with the software
+reload's rules: +392.8 ps, ``group_nomajority_i`` to ``rtr_cancel_o``, register to register
++664.5 ps, no failing endpoint; its endpoint count was not copied; the run before it, with the
+revised replay, restart and outvoted-main-core rules, gave +396.0 ps; *Rapid recovery unit*,
+What was run); worst
 register-to-register path, a check beat through the beat select, a decoder and the count of
 uncorrectable words into UNCORR_COUNT's saturating adder, +699.0 ps (35 levels). Most of its cells
 are the three backup sets (82 words of 39 bits, the report-stage register, 53 encoders and
@@ -564,7 +566,13 @@ The cluster as one design
 
 ``make synth-dl_cluster`` (flow-offload, slow corner, the project SDC: clk_core 2500 ps,
 clk_fabric 2000 ps, delays on every port, the asynchronous clock groups and the crossing
-constraints of the common cells). It has been run three times (the third below, *Third run*);
+constraints of the common cells). It has been run three times to the end (the third below,
+*Third run*); a fourth run, started on 2026-12-19 on the landed tree before the changes of
+*Results* named as later (the hold, clear and compare-flag changes of ``dl_hmr``, the
+scratchpad's registered level-2-due flag, the L0 and align-stage changes), was stopped after
+about 70 minutes in abc's mapping, when the machine's 24 GiB were taken by it and by eight
+test and synthesis builds beside it and the memory pressure stalled every job; it gave no
+figure, and the cluster has not been timed with those changes;
 the second run's RTL is the cluster with every unit wired (work queues, event unit, DMA, debug module, recovery unit and the
 split-lock state machines included) as it stood before the grant-loop changes below, on
 2026-12-19 (``make synth-dl_cluster SYN_ABC_AREA_UNITS="dl_l1 dl_cluster" SYN_THREADS=1`` in a

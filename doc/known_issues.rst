@@ -383,9 +383,6 @@ Sign-off steps not run
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
   top only while the stack is valid; that the branch predictor reads it only then is read from the
   RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
-* ``make synth-dl_recovery`` with the software reload's rules (*Rapid recovery unit*, What was
-  run): +392.8 ps worst setup slack, no failing endpoint; the *Implementation* document's
-  Results table still gives the unit's run before that change (+396.0 ps).
 * ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -193.4 ps on
   the RTL as it stands, -151.3 ps before the registered level-2-due flag)
   and the cluster have negative setup slack (above); the cluster was timed three times, the

@@ -186,7 +186,9 @@ Choices where the documents leave room
 --------------------------------------
 
 * The arbiter configuration inputs take effect in the cycle they are driven (the document's
-  algorithm reads them "in cycle *t*").
+  algorithm reads them "in cycle *t*"), except the urgent-grant limit, which acts through each
+  bank's registered level-2-due flag one cycle after it changes (*Interconnect*, Per-bank
+  arbiter, step 3), and the aging threshold, whose aged flags follow it one cycle later.
 * ``cancel_i`` outside a grant cycle has no effect.
 * A class value ``>= NumClasses`` counts as ``NumClasses - 1`` everywhere, the per-class events
   included.
