@@ -42,11 +42,9 @@ unit                what is not done or is limited
                     recovery tests (test plan, *Rapid recovery and split-lock*) pass, those of
                     a sleep while the log replays, a restart while the log replays by one
                     outvoted member, RESYNC, DEFER_TRIPLE and the split-lock exit of a triple
-                    with an outvoted helper or main core included, except: the software
+                    with an outvoted helper or main core included, and the software
                     re-synchronization of a triple run to its end (``top_rec_software*``, which
-                    also re-issue a deferred access on the software path) fails against the
-                    recovery controller model, which lags the revised member-hold rule (*Failing
-                    tests*). Not exercised at the top level: an exit request in a mismatch
+                    also re-issue a deferred access on the software path). Not exercised at the top level: an exit request in a mismatch
                     cycle (the unit bench ``recovery_exit`` runs it), the replay watchdog.
 ``dl_event``        Built and wired in ``dl_cluster`` (pages 0x3, 0x4, the alias windows, core
                     interrupts, park and withdraw, host source 4, the queue events of
@@ -122,85 +120,6 @@ top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycl
                                 software changes of this landing met); every recovery check
                                 passes (the outvoted helper held, cleared at the exit, the
                                 group split). Same cause as ``top_sl_barrier_dma_bm`` above.
-top_rec_software,               Fail only because the recovery controller model lags the
-top_rec_software_bm,            revised rule of the rapid recovery document (Outvoted member):
-top_rec_software_defer,         the model still sets the member hold in ``RecSwReload``, the RTL
-top_rec_software_defer_bm       no longer does, so the model's hold and "held alone again" checks
-                                fail from the reload's clear on. Cause found and fixed: the clear
-                                that starts ``RecSwReload`` keeps every member's registers and
-                                CSRs, and the
-                                outvoted member never took the interrupt, so it differs from the
-                                vote until the reload has written its state. The RTL held it
-                                again in the first cycle after the clear (now: no member hold in
-                                ``RecSwReload``, and the group's interrupts masked there, since
-                                its ``mstatus.MIE`` and ``mie`` are its own until written). With
-                                that alone (the fix tried before) the member was flagged again
-                                after the release, because ``resync.S``'s store of 0 to SP, which
-                                ends the recovery and clears OUTVOTED, came before ``mepc`` and
-                                ``mstatus``, which only the trap entry's epilogue wrote (the
-                                frame does hold the counters, their selectors and the PMP
-                                registers); ``dl_resync_restore`` now writes both before that
-                                store. Run: all four on the committed tree fail on the model's
-                                checks of the member hold (the model holds the member from the
-                                reload's clear on, the RTL does not: "hold of core 2 is 0, the
-                                model's 1 (state 5, member held alone)" at board-mgmt), and the
-                                checks that then follow; all four with the model's member-hold
-                                rule changed as the document now says (a local build of the bench,
-                                not committed: the model is not the designer's to edit) pass
-                                with 0 errors (Spike's commits, the memory image, TRIPLE_MODE
-                                0x0000_0003 and SP 0 after each reload; the ``_defer`` runs with
-                                two deferred accesses re-issued each). The model's rule to
-                                follow: no member hold set in a cycle whose state is
-                                ``RecSwReload``.
-top_periph_write,               Core 2's halfword store to the upper half of the fabric page's
-top_periph_write_bm             AGE_LIMIT (offset 0x00A, byte enables 1100) is answered with an
-                                error, a store access fault (exit code 0x407), where the fabric
-                                master document (Registers) says that writes honour the byte
-                                enables. ``dl_fabric_mst_regs`` decodes INFO, CTRL and
-                                AGE_LIMIT by the whole byte offset of the request, low two bits
-                                included, while the register bus carries the byte address of a
-                                core's sub-word access (*Unit interfaces*, Register bus:
-                                ``offset`` is a byte offset); the host's narrow writes, which
-                                the slave port sends word-aligned, pass in ``top_regs``. Every
-                                other check passes up to that store (word, halfword and byte
-                                writes of cluster control, the redundancy and recovery pages
-                                and the alias page from the other cores, each against the
-                                cluster model or the unit models, and the host's final read of
-                                every register); the core's exit then leaves its scratchpad
-                                region unwritten, so its memory-image check fails too. A fix in
-                                the RTL: decode on ``offset[11:2]`` (as cluster control does).
-top_rec_software,               The software re-synchronization of a triple does not bring the
-top_rec_software_bm,            outvoted member back by itself (RTL, ``dl_recovery``): the
-top_rec_software_defer,         synchronous clear that starts ``RecSwReload`` keeps the cores' CSR
-top_rec_software_defer_bm       contents (*Unit interfaces*, Core: register file and CSRs are
-                                architectural and are restored), so in the first cycle after it the
-                                held member's backup report (its machine state) differs from the
-                                majority's, and the member hold is set again at the end of that
-                                cycle, since the rule of *Rapid recovery unit*, Outvoted member,
-                                sets it in any cycle in which the member differs and the group is
-                                not held, ``RecSwReload`` included. The member then does not run
-                                the reload; after the reload's end (SP written 0, OUTVOTED cleared)
-                                it still differs, the idle controller outvotes it again
-                                (``FaultTripleOutvote``) and re-synchronizes the triple by
-                                rollback. That contradicts the same document's ``RecSwWait``
-                                paragraph (the member stays held until the clear that starts
-                                ``RecSwReload``; the reload makes the members agree). Each test
-                                fails on exactly that check, once per re-synchronization ("held
-                                alone again after the software reload's clear", 2 of 19,348 checks
-                                at board-mgmt, 2 of 38,296 at flow-offload), and follows the
-                                rollback; every other check passes (the recovery controller model's
-                                hold, clear and state every cycle, Spike's commits and memory
-                                image, every access once, fault log, fault outputs, recovery page).
-                                A fix in the RTL: no member hold set in ``RecSwReload``
-                                (differences there are expected until the reload has written every
-                                CSR, as in the first restore beats), or a clear for the software
-                                reload that also resets the machine CSRs.
-                                The first of these was tried (the member hold not set in
-                                ``RecSwReload``, the model likewise) and not kept: the member then
-                                runs the reload, but after the release a member is flagged in
-                                OUTVOTED again (TRIPLE_MODE reads 0x0004_0003 and 0x0002_0003
-                                where 0x0000_0003 is expected, at both presets), so some state
-                                that the reload does not rewrite still differs; not analysed.
 ==============================  ===============================================================
 
 Targets missed or not yet measured
@@ -348,21 +267,18 @@ Sign-off steps not run
   failed without instrumentation too (seeds 3 to 7 of 1 to 8); the design relies on no initial
   value there. The bench now takes that report back out of its copy; both tests pass on seeds
   1 to 40 uninstrumented (both presets) and built with ``--coverage-line --coverage-user`` on
-  seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). Figures of the last whole instrumented
-  run before these changes (``make coverage``'s own second run of every test): lines 98.9 % (6,512 of 6,583)
-  and branches 98.0 % (2,796 of 2,852) of ``rtl/`` (the specification's 90 % met); cover
-  points missed (``coverage_cover_points``): 82 of 125 of the top-level covergroups' bins hit,
-  21 excluded as impossible (reasons in ``dv/coverage/exclusions``). Since that run the
-  top-level tests ``top_traps`` and ``top_host_holes`` hit the 43 missing bins (125 of 125), and
-  the covergroups of the debug module and the recovery unit add 177 bins: 292 of 302 bins hit,
-  26 excluded (*Test plan*, Coverage, *Cover points of the top-level tests*: measured on the
-  runs of ``make test``'s top-level benches, every board-mgmt top-level test and ten
-  flow-offload ones, not by a ``make coverage`` run, which was not completed for this change).
-  Still missed, for want of a test (10 bins, listed there): haltreq with resumereq for a
-  triple; the recovery unit's software reload state and a group held from the software path
-  (the software-path tests are expected failures, which leave no data); a lock sequence
-  aborted by an uncorrectable word (unit benches only); a second mismatch of a pair or of two
-  triple members while the log replays, one triple member differing in the restore beats.
+  seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). Figures of the CI run of this landing
+  (``.ci/run`` on a clean clone, ``make test`` then ``make coverage``): lines 99.1 % (6,572 of
+  6,632) and branches 98.3 % (2,812 of 2,861) of ``rtl/`` (the specification's 90 % met);
+  cover points missed (``coverage_cover_points``): 293 of 302 bins hit, 26 excluded as
+  impossible (reasons in ``dv/coverage/exclusions``). The new top-level tests ``top_traps`` and
+  ``top_host_holes`` hit the 43 bins of the three older covergroups that the run before missed
+  (82 of 125 then), and the covergroups of the debug module and the recovery unit add 177
+  bins. Still missed, for want of a test (9 bins, listed in *Test plan*, Coverage): haltreq
+  with resumereq for a triple; a group held from the software path (two triple members
+  differing in the software wait or reload); a lock sequence aborted by an uncorrectable word
+  (unit benches only); a second mismatch of a pair or of two triple members while the log
+  replays, one triple member differing in the restore beats.
   Verilator 5.052 never counts an ``if`` arm that ends
   in a ``return`` (seen on a small case here): such arms of functions and their lines count as
   missed (``dl_fabric_mst``'s ID functions among them), so the figures are lower bounds.
@@ -409,33 +325,22 @@ Weaknesses
   are shared across banks, so the maximum wait is per port, not per bank.
 * Scratchpad crossbar: a bank without a grant presents port 0's address and data to its RAM
   with the chip enable low (the multiplexer is driven by the granted port's index, 0 without a
-  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i`` acts
-  one cycle after it is written: each bank's level-2-due flag is a register set from the run
-  counter's next value and the old limit (*Interconnect*, Per-bank arbiter, step 3), so the
-  limit no longer reaches ``gnt_o`` (OpenSTA on the netlist of ``make synth-dl_spm``: no path
-  from it to an output, before one at -119.5 ps). The scratchpad's reference models follow the
-  same rule on another branch that had not landed when this change was made; the six
-  scratchpad unit tests (``make test`` of ``spm_random`` .. ``spm_counters``) pass on this RTL
-  against the models that apply the limit in the cycle it changes, so none of them changes the
-  limit in a cycle where the two rules differ; with the other branch's models they passed as
-  well (on this RTL before its last two changes: the arbiter's category read from the class
-  decode and the bank's access valid from its requests).
-  grant): no access, but the RAM inputs toggle with port 0's requests. ``urgent_limit_i``
-  reaches ``gnt_o`` combinationally (the comparison with each bank's run counter), since the
-  limit must act in the cycle it is written; it is a quasi-static register of cluster control.
-  In the unit run that path misses by 119.5 ps (``make synth-dl_spm``). The interconnect
-  document now makes the level-2-due flag a register (the limit acts one cycle after it is
-  written) and the scratchpad's reference model follows it. With the combinational flag above,
-  a limit change while a bank's run count lies between the old and the new limit is predicted
-  one cycle later than the RTL acts: a copy of ``spm_random`` that changes the limit every 20
-  cycles (not registered) fails on that RTL and passes, with the six ``spm_*`` tests, on an RTL
-  with the registered flag (run on a scratch copy); the registered tests change the limit three
-  times a run and pass on both.
-* DMA registers (design review, not run): ``dl_dma_regs`` takes a staging or channel register
-  only when the request's ``offset[1:0]`` is 0, so a core's byte or halfword access to bytes 1
-  to 3 of a staging register would answer err (an access fault), where the DMA document
-  (Registers) says the staging registers honour the byte enables; the same decode as the
-  fabric page's failure (*Failing tests*, ``top_periph_write``). No test makes such an access.
+  grant): no access, but the RAM inputs toggle with port 0's requests.
+* Scratchpad urgent-grant limit: ``urgent_limit_i`` acts one cycle after it is written: each
+  bank's level-2-due flag is a register set from the run counter's next value and the old
+  limit (*Interconnect*, Per-bank arbiter, step 3), so the limit no longer reaches ``gnt_o``
+  (OpenSTA on the netlist of ``make synth-dl_spm``: no path from it to an output, before one at
+  -119.5 ps). The scratchpad's reference models (the unit bench's and the C++ model) follow the
+  same rule. The registered scratchpad tests change the limit three times a run, too rarely to
+  tell the two rules apart: a copy of ``spm_random`` that changes it every 20 cycles failed on
+  the RTL with the combinational flag and passed on the registered one (run on a scratch copy,
+  not registered as a test).
+* DMA and fabric-master registers: ``dl_dma_regs`` and ``dl_fabric_mst_regs`` decoded their
+  registers by the whole byte offset, so a core's halfword or byte write to bytes 1 to 3 of a
+  register answered err where their documents say writes honour the byte enables; both now
+  decode the word offset, as cluster control does. ``top_periph_write`` makes such writes to
+  the fabric page (it failed before and passes); no test makes them to the DMA page's staging
+  or channel registers.
 * Synthesis of the grant loop: the mapper (abc) sees no port budget and maps every path against
   the longest one of the unit, so on the scratchpad and the data router it recovers area on
   the request-to-grant path and builds wide ORs as chains of four- and five-input OR cells.
@@ -508,8 +413,7 @@ Weaknesses
   against 1.107. Single seeds: the figures move by up to about 15 cycles with the memory
   latencies (above).
 * Software: ``sw/boot.S`` and ``sw/split_lock.S`` run on the RTL in the split-lock tests
-  (``top_sl_*``), ``sw/resync.S`` with ``boot.S``'s reload in ``top_rec_software*`` (which
-  fail against the lagging model, listed above); test ``sw_build`` compiles and links them. The
+  (``top_sl_*``), ``sw/resync.S`` with ``boot.S``'s reload in ``top_rec_software*``; test ``sw_build`` compiles and links them. The
   helper's saved frame
   leaves out the counters, their event selectors and, unless built with ``DL_SPLIT_SAVE_PMP``,
   the PMP registers: a helper whose PMP configuration differs from its main core's comes back
@@ -543,8 +447,7 @@ Weaknesses
   are left out of the Spike comparison; the board-mgmt matmul is 6x6x6 (its own scratchpad
   region holds 512 bytes).
 * Top-level tests: ``top_periph`` covers reads of peripheral registers and register holes from
-  the cores; ``top_periph_write`` their writes and the per-core alias page (a failing test,
-  *Failing tests*), applied to the cluster model from the cores' commit traces, so a write that
+  the cores; ``top_periph_write`` their writes and the per-core alias page, applied to the cluster model from the cores' commit traces, so a write that
   the RTL takes but does not commit as a store (none is expected) would not reach the model;
   core reads of cluster control and the redundancy, recovery and fabric pages are checked by
   the programs against values typed from the documents, not by the model;

@@ -1179,7 +1179,10 @@ Cover points: 82 of the 125 bins hit (65.6 %), 21 more excluded as impossible: M
 in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2 %, met.
 
 *Cover points of the top-level tests* (``top_traps``, ``top_host_holes`` and ``top_debug_cov``
-added, with the debug and recovery covergroups; not a ``make coverage`` run). The functional
+added, with the debug and recovery covergroups). In the CI run of the landed tree (``make
+test`` then ``make coverage``, every test): 293 of 302 bins hit, 26 excluded, the nine bins
+below missed (``cg_rec_state.cp_entered.sw_reload`` hit by the software-path tests, which pass
+there). The figures that follow were taken before, without a ``make coverage`` run. The functional
 coverage does not depend on the line instrumentation: the top-level bench of ``make test`` is
 built with ``--coverage-user`` and every run writes its bins (``build/top/run/<test>/
 coverage.dat``, merged by ``make cov_top``). ``make coverage COV_TESTS=<the 154 top-level
@@ -1203,10 +1206,9 @@ Bins still missed (no test reaches them; none is impossible by the specification
 
 * ``cg_debug_run.x_op_hart.halt_and_resume_x_triple``: haltreq with resumereq for a halted
   triple (``top_debug_cov`` forms pairs);
-* ``cg_rec_state.cp_entered.sw_reload``, ``cg_rec_held.cp_from.sw_wait`` and ``sw_reload``: the
-  software re-synchronization reaches RecSwReload only in ``top_rec_software(_bm)`` and
-  ``top_rec_software_defer(_bm)``, expected failures that leave no data; no test makes two
-  members of a triple differ during the software path;
+* ``cg_rec_held.cp_from.sw_wait`` and ``sw_reload``: no test makes two members of a triple
+  differ during the software path (``cg_rec_state.cp_entered.sw_reload`` is hit by
+  ``top_rec_software*``, which pass since the software reload's rules were fixed);
 * ``cg_rec_lock.cp_outcome.aborted`` and its two crosses: a lock sequence that finds an
   uncorrectable word (``sync_fail``) is tested by the unit benches (``recovery_directed``,
   ``hmr_splitlock``), not at the top level;

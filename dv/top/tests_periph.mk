@@ -55,7 +55,3 @@ perf_wq_pop: FORCE
 	@mkdir -p $(TOP_BUILD)/run/wq_pop
 	@$(MAKE) --no-print-directory test_top_wq_pop > $(TOP_BUILD)/run/wq_pop/perf.log 2>&1; \
 	  rc=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(TOP_BUILD)/run/wq_pop/perf.log; exit $$rc
-
-# Expected failures (doc/known_issues.rst, Failing tests): a core's halfword store to the upper
-# half of the fabric page's AGE_LIMIT answers err.
-XFAIL += top_periph_write top_periph_write_bm

@@ -205,9 +205,6 @@ $(eval $(call top_test,rec_software_defer,0,+test=rec_software +seed=203 +rec_ki
   +rec_upsets=2 +rsw_defer,rec_sw))
 $(eval $(call top_test,rec_software_defer_bm,1,+test=rec_software +seed=204 +rec_kind=triple \
   +rec_upsets=2 +rsw_defer,rec_sw))
-# The recovery controller model still holds the outvoted member alone in the software reload,
-# which the rapid recovery document no longer does (doc/known_issues.rst, Failing tests).
-XFAIL += top_rec_software top_rec_software_bm top_rec_software_defer top_rec_software_defer_bm
 
 # A replay fault: at the release of a recovery whose log holds entries, the first re-executed
 # access of every member gets one address bit inverted (the members agree, the log's compare
