@@ -282,18 +282,14 @@ Sign-off steps not run
   Verilator 5.052 never counts an ``if`` arm that ends
   in a ``return`` (seen on a small case here): such arms of functions and their lines count as
   missed (``dl_fabric_mst``'s ID functions among them), so the figures are lower bounds.
-* The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) has run them all and passes (28
-  killed, 2 proved equivalent, none waived); ``.ci/run`` runs it: 677 s with four mutants at a
-  time on the idle machine (3,695 s of processor time, the longest mutant 293 s). That was
-  before the mutant builds went through ccache (shared compiled objects, the first mutant of
-  each bench building it alone) and without coverage (``COVERAGE=0``). With the changed runner
-  the whole table has not run to its end: on the loaded machine (Weaknesses, run time) m01, m03
-  and m25 were killed by their tests as before, m02 and m04 (a top-level bench build) hit the
-  1,800 s wall-clock limit, and the run was stopped there; its processor time is not measured.
-  ``make mutants MUTANT_IDS="m08 m24 m26"`` (one bench, ``recovery_directed_bm``) passes: all
-  three killed, 487 s of processor time; the first built the bench in 191 s, the two after it
-  took 147 and 149 s with 27 of the 51 compiles from the cache (Verilator's own run and the
-  compiles of its grouped output files, which a mutation changes, remain). The two equivalent
+* The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) runs in CI. In the clean
+  CI run of this landing's tree (Weaknesses, run time) it ran all 30 through ccache with four at
+  a time: 27 killed, 2 proved equivalent, none waived, and m07 not applied: its old text had
+  left ``dl_l0`` with the L0's timing change (the line buffer's completion test moved into the
+  flag ``lfb_done``), so the target failed; the table's row now follows the line there, and
+  ``make mutants MUTANT_IDS="m07 m03"`` on the landed tree kills both (m03's row names the
+  line it moved to when ``dl_hmr`` was split). 1,060 s of
+  wall-clock time, 4,791 s of processor time, the longest mutant 404 s. The two equivalent
   mutants are proved by SymbiYosys miters from reset, not by eqy or mcy as the requirements name
   them: eqy's partitions start from arbitrary register values, where these two mutants differ, and
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
@@ -562,37 +558,34 @@ Weaknesses
   with the recovery unit's hold of an outvoted member now in ``dl_hmr``'s hold gate (no OR in
   ``dl_cluster`` any more; that input meets the 200 ps with 12.3 ps to spare). ``dl_recovery`` has not been run against its new budget (its
   flops drive these outputs through their fanout), and the cluster has not been timed with it.
-* Run time: ``.ci/run`` runs ``make lint test elab coverage formal mutants``; the tests run
-  once, from benches built with coverage, and ``make coverage`` only merges and reports their
-  data. Before this change, a clean run of the landed tree on the idle 8-core machine took
-  2,510 s of wall-clock time and about 15,000 s of processor time without ``make coverage``
-  (user 14,913 s, system 675 s; ``make lint`` 1,081 s, ``make test`` 1,254 s, ``make elab``
-  1,194 s and ``make formal`` 1,204 s of wall-clock time side by side, then ``make mutants``
-  1,256 s), and ``make coverage``'s second, instrumented run of every test took 5,722 s of
-  processor time more: about 7,800 s of wall-clock time on two cores. The run of the changed
-  ``.ci/run`` restricted to two processors has not been made: on the shared 8-core machine
-  (load average 20 to 43, its 24 GiB of memory exhausted for most of the time by eight
-  engineers' builds and a synthesis run), the first top-level bench builds of one ``make
-  test`` had not ended after 70 minutes, and two mutants hit the 1,800 s wall-clock limit. What
-  was measured there (processor time, inflated by that load): ``make -j2 lint`` 133 s and
-  ``make -j2 elab`` 163 s, both passing (load average about 28); each wrapper alone, under a
-  load of 20 to 43: lint of the cluster at flow-offload 85 s and at board-mgmt 35 s, the Verible
-  checks 9 s, the 23 unit wrappers left out 71 s at both presets; elaboration of the cluster at
-  flow-offload 158 s and at board-mgmt 38 s (it dominates; ``syn/elab.tcl``'s own scan of the
-  netlist, now awk and ``select -count``, took little of it: 40 s before and 37 s after at
-  board-mgmt), the unit wrappers left out 84 s; a mutated rebuild of the slave-port bench through ccache 21 s
-  against 57 s for its first build; ``make formal`` 211 s (user 88 s, system 123 s, 3,843 s of
-  wall-clock time); ``make coverage`` on the data of six tests 0.7 s. ``make test`` and ``make
-  mutants`` were not measured to their end on this tree, so whether the whole run meets 9,000 s
-  of processor time and ends within 7,200 s on two cores is not shown. An estimate from the
-  figures above and the earlier ones (the instrumented run of every test 5,722 s, the mutants
-  3,695 s before ccache): about 9,900 s, over the 9,000 s aim unless ccache saves 900 s or more
-  of the mutants' builds, which is not shown either. ``make formal``'s proofs
-  have wall-clock limits of 120 s each (``dv/formal/*.sby``): under this load one of them
-  (``dl_rr_arb`` n4l prove) timed out in its AIGER step before its engine started, so that run
-  of ``make formal`` failed; run alone afterwards the same task passed in 4 s. The changed
-  ``.ci/run`` therefore runs ``make formal`` at normal priority after the tests, with ``make
-  mutants`` beside it at the lowest priority.
+* Run time (misses the aim of at most 9,000 s of processor time, so the run would not end
+  within 7,200 s on a two-core machine): ``.ci/run`` runs ``make lint test elab coverage formal
+  mutants``; the tests run once, from benches built with coverage, and ``make coverage`` only
+  merges and reports their data. A clean run of this landing's tree (``.ci/run`` on a clean
+  clone, 8 processors, an empty HOME; for its first 40 minutes a second run restricted to two
+  of the processors at a lower priority ran beside it and was then stopped, unfinished)
+  took 2,977 s of wall-clock time and 15,310 s of processor time (user 14,665 s, system
+  645 s): ``make test`` 1,750 s and 10,043 s of processor time (373 passed, two listed
+  failures), with ``make lint`` (132 s of processor time) and ``make elab`` (161 s) beside it at
+  the lowest priority; ``make coverage`` 26 s (24 s); ``make formal`` 153 s (152 s; 42 of 42),
+  with ``make mutants`` beside it, 1,060 s (4,791 s; the runner through ccache: 351 of 710
+  compiles hit). Before these changes a clean run took 2,510 s and about 15,000 s of processor
+  time without coverage (``make lint`` 1,081 s, ``make test`` 1,254 s, ``make elab`` 1,194 s
+  and ``make formal`` 1,204 s of wall-clock time side by side, then ``make mutants`` 1,256 s),
+  and coverage's second, instrumented run of every test 5,722 s more: about 20,700 s with
+  coverage against 15,310 s now. Where the time goes: ``make test`` is two thirds of it (the
+  instrumented benches, the flow-offload top-level bench built at ``-O2`` and its long tests:
+  ``top_matmul`` alone about 350 s); the mutants are a third (the top-level benches of the six
+  mutants that use them, built again from their mutated copies). Not done yet: the top-level
+  benches at a lower C++ optimization level (not measured), the mutants' catching tests moved
+  to unit benches where one kills them, and a run restricted to two processors to its end (the
+  one started was stopped for lack of time). Lint and elaboration now check the cluster at
+  both presets and the common cells' wrapper (*Test plan*, Lint and elaboration): 132 s and
+  161 s of processor time, before about 290 s and 370 s with the unit wrappers. ``make
+  formal``'s proofs have wall-clock limits of 120 s each (``dv/formal/*.sby``): on the loaded
+  machine one of them (``dl_rr_arb`` n4l prove) once timed out before its engine started; run
+  alone the same task passed in 4 s, so ``.ci/run`` runs ``make formal`` at normal priority
+  after the tests.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing

@@ -134,13 +134,11 @@ make lint test elab coverage formal mutants
   (layout of board-mgmt, unit by unit; `make pnr-<unit>` for one) has run on two of its fifteen
   unit tops only (`dl_cluster_ctrl` passes; `dl_data_router` misses setup by 9.5 ps).
 
-Run time (`doc/known_issues.rst`, Weaknesses, run time): before the tests ran once, a clean
-`.ci/run` took 2,510 s on an idle 8-core machine and about 15,000 s of processor time without
-coverage, whose second run of every test took 5,722 s more. The changed run, restricted to two
-processors, has not been measured: on the shared machine, loaded by eight engineers and a
-synthesis run, the top-level bench builds of one `make test` did not end within 70 minutes.
-Measured there: `make lint` 133 s and `make elab` 163 s of processor time (the unit wrappers
-they no longer check took 71 s and 84 s), `make formal` 211 s.
+Run time (`doc/known_issues.rst`, Weaknesses, run time): a clean `.ci/run` of this tree on 8
+processors took 2,977 s of wall-clock time and 15,310 s of processor time (`make test` 1,750 s
+and 10,043 s, `make mutants` 1,060 s and 4,791 s, the others under 200 s each), against about
+20,700 s before the tests ran once; on a two-core machine that is more than 7,200 s, so the aim
+of at most 9,000 s of processor time is not met yet.
 
 ## Measured results
 
