@@ -288,7 +288,9 @@ Sign-off steps not run
   left ``dl_l0`` with the L0's timing change (the line buffer's completion test moved into the
   flag ``lfb_done``), so the target failed; the table's row now follows the line there, and
   ``make mutants MUTANT_IDS="m07 m03"`` on the landed tree kills both (m03's row names the
-  line it moved to when ``dl_hmr`` was split). 1,060 s of
+  line it moved to when ``dl_hmr`` was split). m07 on its moved line is killed by ``dl_l0``'s
+  own assertion ``lfb_done_equal``, which compares the flag with the completion test of before,
+  not by the bench's checks; whether those alone would catch it was not run. 1,060 s of
   wall-clock time, 4,791 s of processor time, the longest mutant 404 s. The two equivalent
   mutants are proved by SymbiYosys miters from reset, not by eqy or mcy as the requirements name
   them: eqy's partitions start from arbitrary register values, where these two mutants differ, and
