@@ -588,6 +588,9 @@ Weaknesses
   machine one of them (``dl_rr_arb`` n4l prove) once timed out before its engine started; run
   alone the same task passed in 4 s, so ``.ci/run`` runs ``make formal`` at normal priority
   after the tests.
+* Scripts: ``dv/mutants/mutants.py`` (about 520 lines) and ``syn/sta.tcl`` (about 390) are
+  longer than calling the standard tools needs; ``dv/coverage/cov_report.py`` was cut from 358
+  to 317 lines. Not thinned further yet.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
   read, haltsum0 and dmstatus' halted, running and unavailable bits while dmactive is 0, or
   dmstatus' hart bits within 64 cycles of a hart's change (the register is read a crossing

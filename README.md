@@ -181,6 +181,16 @@ timed a third time with the grant-loop changes (`doc/implementation.rst`, The cl
 design, Third run), not after the latest unit changes of the table above; a fourth run was
 stopped in synthesis for lack of memory on the shared machine and gave no figure.
 
+## Release state
+
+Not release 1.0 yet. Every feature of this release is built and tested, and no known data
+corruption or hang is listed; these sign-off steps are not met (`doc/known_issues.rst`):
+the clock targets (the cluster not timed after the latest changes, `dl_spm` and `dl_hmr`
+missing their unit budgets), `make pnr` of board-mgmt (two of fifteen unit tops laid out, one
+passing), the gate-level checks of the board-mgmt netlist (not run), the CI run's processor
+time on a two-core machine, and the board-mgmt way back of the mode switch in two corner-case
+tests (215 and 201 cycles against 200). The next release's features are not started.
+
 ## Documents
 
 `doc/`: architecture, unit interfaces, each unit's microarchitecture, top level, registers,
