@@ -588,7 +588,7 @@ Weaknesses
   machine one of them (``dl_rr_arb`` n4l prove) once timed out before its engine started; run
   alone the same task passed in 4 s, so ``.ci/run`` runs ``make formal`` at normal priority
   after the tests.
-* Scripts: ``dv/mutants/mutants.py`` (about 520 lines) and ``syn/sta.tcl`` (about 390) are
+* Scripts: ``dv/mutants/mutants.py`` (540 lines) and ``syn/sta.tcl`` (391) are
   longer than calling the standard tools needs; ``dv/coverage/cov_report.py`` was cut from 358
   to 317 lines. Not thinned further yet.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
@@ -597,7 +597,8 @@ Weaknesses
   later than the cores are seen). Not exercised: ebreak in U mode (dcsr.ebreaku),
   dcsr.stepie, triggers with action 0, the capture of hartsel by a command. The first PC
   trigger fires a few records ahead (the loop's PCs repeat), the second thousands of records
-  later. No covergroup samples the debug module yet.
+  later. The debug module's covergroups (*Test plan*, Coverage) miss one bin: haltreq with
+  resumereq for a triple.
 * Top-level recovery tests (test bench, by design review): the replay log's content is inferred
   (the count: accesses the main slot forwarded minus Spike's memory instructions before the
   rollback point; the entries: the requests of the last forwarded, uncancelled accesses), not
