@@ -822,8 +822,7 @@ a fifth of a processor). Each line is the check's (``syn/pnr_check.py``): cells 
 cells with tap cells, without fill; utilization of the core area; slack per corner from the
 flow hook's report.
 
-``dl_data_router``, first run, with the flow's default port buffers (before
-``DONT_BUFFER_PORTS``)
+``dl_data_router``, first run, with the flow's default port buffers (before ``DONT_BUFFER_PORTS``)
   ``pnr dl_data_router: 961 cells, 0 macros, 98.2 um2, utilization 57.0 %, WC setup -38.5
   hold +119.2 ps, BC setup +33.8 hold +53.9 ps, unrouted nets 0, DRC violations 0 ... FAIL``.
   The flow took about 25 minutes (16:28 to 16:53 UTC, detailed route 157 violations after its
