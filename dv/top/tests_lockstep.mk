@@ -42,34 +42,11 @@ $(eval $(call top_test,ls_sleep_debug_bm,1,+test=ls_sleep +seed=317 +rec_kind=pa
 # Interrupt routing and queue pops while a group forms and splits through split-lock:
 # top_sl_unit.S linked with sw/boot.S and sw/split_lock.S (as top_sl_switch.S in
 # tests_recovery.mk); Spike does not run it, its .exp is empty.
-TOP_SLU_DEPS := $(TOP_CASES)/top_sl_unit.S sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h \
-                $(TOP_DV)/sw/top_link.ld
-
-# top_slu_rules <preset>, <core>, <set>, <flags>
-define top_slu_rules
-$(TOP_BUILD)/p$1/$3/core$2.elf: $(TOP_SLU_DEPS)
-	@mkdir -p $$(@D)
-	$(TOP_CC) $(TOP_ARCH) -mno-relax -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments -Isw \
-	  -DCORE_ID=$2 -DNUM_CORES=$(words $(TOP_CORES_$1)) -DSPM_OWN=$(call top_spm_own,$1,$2) \
-	  -DSPM_REGION=$(call top_region,$1) $4 -T $(TOP_DV)/sw/top_link.ld \
-	  -Wl,--defsym=FABRIC_ORIGIN=$(call top_fab,$1,$2) \
-	  -Wl,--defsym=SPM_ORIGIN=$(call top_spm_own,$1,$2) \
-	  -Wl,--defsym=SPM_LENGTH=$(call top_region,$1) $(TOP_CASES)/top_sl_unit.S sw/boot.S \
-	  sw/split_lock.S -o $$@
-
-$(TOP_BUILD)/p$1/$3/core$2.img: $(TOP_BUILD)/p$1/$3/core$2.elf dv/core/scripts/elf2hex.py
-	$(TOP_PYTHON) dv/core/scripts/elf2hex.py $$< $(TOP_BUILD)/p$1/$3/core$2
-	@touch $$@
-
-$(TOP_BUILD)/p$1/$3/core$2.exp: $(TOP_BUILD)/p$1/$3/core$2.elf
-	@: > $$@
-endef
-
-top_slu_set = $(foreach c,$(TOP_CORES_$2),$(eval $(call top_slu_rules,$2,$c,$1,$3)))
-$(foreach p,0 1,$(call top_slu_set,slu_irq_triple,$p,-DSL_TRIPLE=1 -DSL_IRQ))
-$(foreach p,0 1,$(call top_slu_set,slu_irq_pair,$p,-DSL_TRIPLE=0 -DSL_IRQ))
-$(foreach p,0 1,$(call top_slu_set,slu_wq_triple,$p,-DSL_TRIPLE=1 -DSL_WQ))
-$(foreach p,0 1,$(call top_slu_set,slu_wq_pair,$p,-DSL_TRIPLE=0 -DSL_WQ))
+TOP_SLU_SRC := $(TOP_CASES)/top_sl_unit.S
+$(foreach p,0 1,$(call top_sw_prog_set,slu_irq_triple,$p,-DSL_TRIPLE=1 -DSL_IRQ,$(TOP_SLU_SRC)))
+$(foreach p,0 1,$(call top_sw_prog_set,slu_irq_pair,$p,-DSL_TRIPLE=0 -DSL_IRQ,$(TOP_SLU_SRC)))
+$(foreach p,0 1,$(call top_sw_prog_set,slu_wq_triple,$p,-DSL_TRIPLE=1 -DSL_WQ,$(TOP_SLU_SRC)))
+$(foreach p,0 1,$(call top_sw_prog_set,slu_wq_pair,$p,-DSL_TRIPLE=0 -DSL_WQ,$(TOP_SLU_SRC)))
 
 $(eval $(call top_test,sl_irq_triple,0,+test=sl_unit +sl_unit=irq +no_spike +seed=321 \
   +sl_kind=triple,slu_irq_triple))

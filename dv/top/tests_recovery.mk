@@ -102,33 +102,10 @@ $(eval $(call top_test,rec_wq_pop_triple_bm,1,+test=rec_wq_pop +seed=172 +rec_ki
 # start code, and Spike does not run it (the helper interrupt and the redundancy unit's
 # registers are outside Spike's platform): its .exp is empty and the test compares no trace.
 # ---------------------------------------------------------------------------------------------
-TOP_SL_DEPS := $(TOP_CASES)/top_sl_switch.S sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h \
-               $(TOP_DV)/sw/top_link.ld
-
-# top_sl_rules <preset>, <core>, <set>, <flags>
-define top_sl_rules
-$(TOP_BUILD)/p$1/$3/core$2.elf: $(TOP_SL_DEPS)
-	@mkdir -p $$(@D)
-	$(TOP_CC) $(TOP_ARCH) -mno-relax -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments -Isw \
-	  -DCORE_ID=$2 -DNUM_CORES=$(words $(TOP_CORES_$1)) -DSPM_OWN=$(call top_spm_own,$1,$2) \
-	  -DSPM_REGION=$(call top_region,$1) $4 -T $(TOP_DV)/sw/top_link.ld \
-	  -Wl,--defsym=FABRIC_ORIGIN=$(call top_fab,$1,$2) \
-	  -Wl,--defsym=SPM_ORIGIN=$(call top_spm_own,$1,$2) \
-	  -Wl,--defsym=SPM_LENGTH=$(call top_region,$1) $(TOP_CASES)/top_sl_switch.S sw/boot.S \
-	  sw/split_lock.S -o $$@
-
-$(TOP_BUILD)/p$1/$3/core$2.img: $(TOP_BUILD)/p$1/$3/core$2.elf dv/core/scripts/elf2hex.py
-	$(TOP_PYTHON) dv/core/scripts/elf2hex.py $$< $(TOP_BUILD)/p$1/$3/core$2
-	@touch $$@
-
-$(TOP_BUILD)/p$1/$3/core$2.exp: $(TOP_BUILD)/p$1/$3/core$2.elf
-	@: > $$@
-endef
-
-top_sl_set = $(foreach c,$(TOP_CORES_$2),$(eval $(call top_sl_rules,$2,$c,$1,$3)))
-$(foreach p,0 1,$(call top_sl_set,sl_triple,$p,-DSL_TRIPLE=1))
-$(foreach p,0 1,$(call top_sl_set,sl_pair,$p,-DSL_TRIPLE=0))
-$(foreach p,0 1,$(call top_sl_set,sl_barrier,$p,-DSL_TRIPLE=1 -DSL_BARRIER))
+TOP_SL_SRC := $(TOP_CASES)/top_sl_switch.S
+$(foreach p,0 1,$(call top_sw_prog_set,sl_triple,$p,-DSL_TRIPLE=1,$(TOP_SL_SRC)))
+$(foreach p,0 1,$(call top_sw_prog_set,sl_pair,$p,-DSL_TRIPLE=0,$(TOP_SL_SRC)))
+$(foreach p,0 1,$(call top_sw_prog_set,sl_barrier,$p,-DSL_TRIPLE=1 -DSL_BARRIER,$(TOP_SL_SRC)))
 
 $(eval $(call top_test,sl_mode_switch_triple,0,+test=split_lock +no_spike +seed=181 \
   +sl_kind=triple,sl_triple))

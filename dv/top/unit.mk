@@ -257,6 +257,35 @@ $(call top_prog_set,periph,1,$(call top_all,top_periph.S,1),-DTOP_BOARD_MGMT,-DT
 $(eval $(call top_test,periph,0,+test=periph +seed=71,periph))
 $(eval $(call top_test,periph_bm,1,+test=periph +seed=72,periph))
 
+# top_sw_prog_set <set>, <preset>, <flags>, <source>: the programs of a set whose source links
+# with the software's start code (sw/boot.S, sw/split_lock.S) instead of the test start code.
+# Spike does not run them (the helper interrupt and the redundancy unit's registers are outside
+# Spike's platform): each .exp is empty and the test compares no trace.
+TOP_SW_DEPS := sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h $(TOP_DV)/sw/top_link.ld
+
+# top_sw_prog_rules <preset>, <core>, <set>, <flags>, <source>
+define top_sw_prog_rules
+$(TOP_BUILD)/p$1/$3/core$2.elf: $5 $(TOP_SW_DEPS)
+	@mkdir -p $$(@D)
+	$(TOP_CC) $(TOP_ARCH) -mno-relax -nostdlib -nostartfiles -Wl,--no-warn-rwx-segments -Isw \
+	  -DCORE_ID=$2 -DNUM_CORES=$(words $(TOP_CORES_$1)) -DSPM_OWN=$(call top_spm_own,$1,$2) \
+	  -DSPM_REGION=$(call top_region,$1) $4 -T $(TOP_DV)/sw/top_link.ld \
+	  -Wl,--defsym=FABRIC_ORIGIN=$(call top_fab,$1,$2) \
+	  -Wl,--defsym=SPM_ORIGIN=$(call top_spm_own,$1,$2) \
+	  -Wl,--defsym=SPM_LENGTH=$(call top_region,$1) $5 sw/boot.S \
+	  sw/split_lock.S -o $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.img: $(TOP_BUILD)/p$1/$3/core$2.elf dv/core/scripts/elf2hex.py
+	$(TOP_PYTHON) dv/core/scripts/elf2hex.py $$< $(TOP_BUILD)/p$1/$3/core$2
+	@touch $$@
+
+$(TOP_BUILD)/p$1/$3/core$2.exp: $(TOP_BUILD)/p$1/$3/core$2.elf
+	@: > $$@
+endef
+
+top_sw_prog_set = $(foreach c,$(TOP_CORES_$2),$(eval $(call \
+                    top_sw_prog_rules,$2,$c,$1,$3,$4)))
+
 # Top-level tests of the later units, one file per unit (dv/top/tests_<unit>.mk), with the same
 # top_test and top_prog_set rules.
 include $(sort $(wildcard dv/top/tests_*.mk))
