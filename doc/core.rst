@@ -621,3 +621,4 @@ document.
 .. include:: core_frontend.rst
 
 .. include:: core_leaf_units.rst
+.. include:: core_fpu.rst
