@@ -29,9 +29,11 @@ Summary
   on each (*Bursts in flight*, below); up to ``Cfg.DmaBursts`` write bursts in flight, a
   realigning datapath, a QoS class for its scratchpad requests, and a token bucket (its fabric
   source regulator, *QoS class and token bucket*).
-* One descriptor is active per channel at a time; inside it, row generation, burst issue,
-  response handling, realignment and writes run as a pipeline with credits and FIFOs, and every
-  row of a 2D transfer overlaps the others.
+* Up to two descriptors are in flight per channel: the reads of the next descriptor start
+  while the writes of the current one drain (fabric-to-scratchpad descriptors, *Descriptor
+  sequencing and overlap*), with completions in push order and a status of its own for each.
+  Inside a descriptor, row generation, burst issue, response handling, realignment and writes
+  run as a pipeline with credits and FIFOs, and every row of a 2D transfer overlaps the others.
 
 Files and modules
 -----------------
@@ -48,8 +50,11 @@ module                 function
 ``dl_dma``             top: register target, channels, scratchpad port engine, host interrupt
 ``dl_dma_regs``        register target: staging registers per requester, push, channel control,
                        status, completion FIFO head and pop
-``dl_dma_chan``        one channel: descriptor and completion FIFOs, channel state (run, drain,
-                       stop, abort, discard), completion, wiring of its pipeline
+``dl_dma_chan``        one channel: wiring of its descriptor sequencer and pipeline, its AXI
+                       burst source
+``dl_dma_seq``         descriptor sequencer of one channel: descriptor FIFO, replay register,
+                       push credits, the two descriptors in flight, channel state (run, drain,
+                       stop, abort, discard), error attribution, completion FIFO and events
 ``dl_dma_rowgen``      rows of the active descriptor: addresses, region checks, beat counts,
                        shift and strobes of each row
 ``dl_dma_rd``          read side: bursts of each row (16 beats, 4 KiB, row end) against the
@@ -188,12 +193,16 @@ offset              name          access  reset        fields
 0x104 + 0x20 ch     CH_PUSH       WO      0            write: push a descriptor, [15:0] TAG
 0x108 + 0x20 ch     CH_CMD        WO      0            write 1: [0] ABORT, [1] RESTART, [2]
                                                        CLEAR_FLAGS (clears ERROR and PUSH_REFUSED)
-0x10C + 0x20 ch     CH_STATUS     RO      0004_0000    [0] ACTIVE: a descriptor is being
-                                                       transferred or drained; [1] STOPPED; [2]
+0x10C + 0x20 ch     CH_STATUS     RO      0004_0000    [0] ACTIVE: one or two descriptors
+                                                       are being transferred or drained; [1]
+                                                       STOPPED; [2]
                                                        ABORTING; [3] ERROR (sticky): a descriptor
                                                        ended READ_ERROR or WRITE_ERROR; [4]
                                                        PUSH_REFUSED (sticky); [11:8] QUEUED:
-                                                       descriptors in the FIFO; [15:12] DONE_COUNT:
+                                                       descriptors waiting (the FIFO and a
+                                                       rolled-back descriptor, *Descriptor
+                                                       sequencing and overlap*); [15:12]
+                                                       DONE_COUNT:
                                                        completion entries waiting; [19:16]
                                                        CREDITS: pushes that would be accepted now
                                                        (ignoring ABORTING)
@@ -238,33 +247,46 @@ CH_STATUS.DONE_COUNT, read CH_DONE_HEAD and write CH_DONE_POP. The register offs
 Channel states and completion
 -----------------------------
 
+Module ``dl_dma_seq`` (the channel's descriptor sequencer) holds the descriptor FIFO, the replay
+register, the credits, the descriptors in flight, the channel state and the completion FIFO.
+
 ==============  ===============================================================================
 state           behaviour
 ==============  ===============================================================================
-``Idle``        no active descriptor; the head of the descriptor FIFO, if any, is popped into
-                the active registers in the next cycle and the channel enters ``Run``
-``Run``         the pipeline transfers the active descriptor
-``Drain``       issue is stopped (error or abort); the channel waits until nothing of it is
-                outstanding anywhere: no AR or AW waiting for ready, no read burst without its
-                last R beat, no write burst without its B, no scratchpad word in the port
-                engine or waiting for its response
-``Done``        one cycle: the completion entry is written, ``event_o[ch]`` pulses in the next
-                cycle, and every channel FIFO, counter, buffer pointer and the realigner are
-                flushed
-``Stopped``     after a READ_ERROR or WRITE_ERROR: queued descriptors stay; RESTART returns
-                to ``Idle``, ABORT enters ``Discard``
-``Discard``     abort: each descriptor in the FIFO is popped and gets an ABORTED entry, one per
-                cycle (each with its own event pulse), then ``Idle`` and ABORTING clears
+``Idle``        no descriptor in flight; the replay register, else the head of the descriptor
+                FIFO, if any, is loaded into the row generator in the next cycle and the channel
+                enters ``Run``
+``Run``         one or two descriptors in flight (*Descriptor sequencing and overlap*); the
+                current one completes here when its last write is answered, and the channel
+                stays in ``Run`` while the next follows, or returns to ``Idle``
+``Drain``       issue is stopped (error of the current descriptor, or abort); the channel waits
+                until nothing of it is outstanding anywhere: no AR or AW waiting for ready, no
+                read burst without its last R beat, no write burst without its B, no scratchpad
+                word in the port engine or waiting for its response
+``Done``        one cycle: the completion entry of the current descriptor is written,
+                ``event_o[ch]`` pulses in the next cycle; with one descriptor in flight every
+                channel FIFO, counter, buffer pointer and the realigner are flushed
+``DoneNext``    one cycle, only when two descriptors were in flight at ``Done``: after an abort
+                the next descriptor's entry is written (with its own event pulse); after an
+                error of the current descriptor the next one is rolled back (no entry); then the
+                flush
+``Stopped``     after a READ_ERROR or WRITE_ERROR: queued descriptors (and a rolled-back one)
+                stay; RESTART returns to ``Idle``, ABORT enters ``Discard``
+``Discard``     abort: the rolled-back descriptor first, then each descriptor in the FIFO, is
+                removed and gets an ABORTED entry, one per cycle (each with its own event
+                pulse), then ``Idle`` and ABORTING clears
 ==============  ===============================================================================
 
-A descriptor in ``Run`` completes (``Done`` with OK) when the row generator has produced every
-row, every produced row has been realigned to its last destination beat, every destination beat
-has been handed to the write side, every AXI write burst has its B response and every scratchpad
-write has its response. A read or write error, or an illegal row, ends it with that status: on
-an error response issue stops at once and the channel goes through ``Drain``; an illegal row
-stops the row generator and the descriptor completes when the rows before it are done.
-After ``Done`` with an error status the channel enters ``Stopped``; with OK or ABORTED it
-enters ``Idle`` (or ``Discard`` while an abort is pending).
+A descriptor whose rows are all legal completes with OK when its last destination beat has been
+handed to the write side and every write of it has its response: every AXI write burst its B,
+every scratchpad write its response (the write barrier below). Its completion entry is then
+written in that cycle, in ``Run``, without a flush: the pipeline is either empty or holds only
+the next descriptor's work. A descriptor with an illegal row completes when the row generator
+has stopped at that row and the whole pipeline is idle (every row before it realigned,
+written and answered), through ``Done`` with the flush. A read or write error ends the current
+descriptor with that status: issue stops at once and the channel goes through ``Drain`` and
+``Done``. After an error status the channel enters ``Stopped``; after OK or ABORTED it is in
+``Idle`` or ``Run`` (or ``Discard`` while an abort is pending).
 
 Issue points that stop in ``Drain``: new rows, new read bursts (AR or scratchpad read beats),
 buffer read-out into the realigner, new AW, new scratchpad write beats into the port engine.
@@ -276,24 +298,100 @@ response of a descriptor arrives after the channel has moved on**: the flush and
 descriptor come only after every count is zero. Read data of an ended descriptor is never
 written to its destination after its completion entry.
 
-Abort (CH_CMD.ABORT): ABORTING is set; in ``Run`` the channel drains and the active descriptor
-ends ABORTED (READ_ERROR or WRITE_ERROR instead if an error was seen before the drain ended);
-then ``Discard`` gives every queued descriptor ABORTED; in ``Stopped`` or ``Idle`` it goes
-straight to ``Discard``. Pushes are refused while ABORTING. When ABORTING clears, the channel
-is ``Idle``, with empty FIFOs except the completion entries, and reusable. An abort written
-while ABORTING is ignored. Destination bytes of an aborted or failed descriptor are unspecified
-(any subset of the bytes may have been written, each with its correct value).
+Abort (CH_CMD.ABORT): ABORTING is set; in ``Run`` the channel drains and the current descriptor
+ends ABORTED (READ_ERROR or WRITE_ERROR instead if an error of it was seen before the drain
+ended), then a next descriptor in flight ends ABORTED (READ_ERROR if a read error of its own
+was seen, or its REGION error if its row generation had stopped at an illegal row); then
+``Discard`` gives every waiting descriptor ABORTED; in ``Stopped`` or ``Idle`` it goes straight
+to ``Discard``. Every burst in flight is answered before any of these entries is written.
+Pushes are refused while ABORTING. When ABORTING clears, the channel is ``Idle``, with empty
+FIFOs except the completion entries, and reusable. An abort written while ABORTING is ignored.
+Destination bytes of an aborted or failed descriptor are unspecified (any subset of the bytes
+may have been written, each with its correct value), and so are those of a next descriptor
+ended while in flight.
 
-Status precedence inside one descriptor: READ_ERROR or WRITE_ERROR when an error was seen
-before its ``Done``, otherwise ABORTED when an abort was accepted before its ``Done``, otherwise
-OK. Between errors, an error response (R, B or scratchpad ``err``) decides over an illegal row,
-because the row generator runs ahead of the responses of earlier rows; among error responses
-the first decides, and in one cycle a read error comes first. REGION is set only when the
+Status precedence inside one descriptor: READ_ERROR or WRITE_ERROR when an error of it was
+seen before its completion, otherwise ABORTED when an abort was accepted before its completion
+entry, otherwise OK. Between errors, an error response (R, B or scratchpad ``err``) decides
+over an illegal row, because the row generator runs ahead of the responses of earlier rows;
+among error responses the first decides, and in one cycle a read error comes first. REGION is set only when the
 status comes from an illegal row.
 
 Host interrupt: ``irq_host_o`` (registered) is the OR over the channels of ``(IRQ_DONE_EN and
 DONE_COUNT != 0) or (IRQ_ERR_EN and ERROR)``. Cluster control makes it sticky in IRQ_STATUS bit
 ``HostIrqDma``.
+
+Descriptor sequencing and overlap
+---------------------------------
+
+Module ``dl_dma_seq``. A channel has at most two descriptors in flight: the *current* one (the
+oldest: its completion entry is the next to be written) and the *next* one. Each descriptor in
+flight carries a sequence bit, inverted at every load, that travels with its read bursts.
+
+Loading. A descriptor is *loaded* into the row generator (from the replay register if it holds
+one, else from the descriptor FIFO head), and from then on is in flight:
+
+* in ``Idle`` (nothing in flight), when no abort is pending;
+* in ``Run`` with one descriptor in flight (overlap), when all of the following hold: the row
+  generator has produced every row of the current descriptor and all were legal; no error of
+  the current descriptor has been seen; no abort is pending; and both the current and the
+  candidate descriptor are *fabric to scratchpad* (source region fabric, destination region
+  scratchpad, by bit 31 of SRC and DST as in *Descriptor*).
+
+The overlap rule. Other directions run one descriptor at a time: with a fabric destination the
+next descriptor's source could be the current one's destination (a chained copy), and a
+scratchpad source has a round trip of a few cycles only. A fabric-to-scratchpad descriptor
+reads only the fabric and writes only the scratchpad, so the next one's reads never depend on
+the current one's writes, whatever the addresses.
+
+Order. The next descriptor's rows follow the current one's in both row FIFOs, its bursts
+follow in the read side, and the reorder buffer is read out in allocation order, so the
+realigner and the write side see the next descriptor's first beat only after the current one's
+last. The row generator marks the last row of each descriptor whose rows are all legal, and the
+realigner marks that row's last destination beat; every row and beat carries its descriptor's
+sequence bit. *Write completion*: a fabric destination (no overlap) completes when its marked
+beat has been accepted and the write side is empty with no AW raised and no B due. A scratchpad
+destination: the port engine counts each channel's write words inside per sequence bit (the
+bit travels with every word op to its response); the current descriptor completes when its
+marked beat has left the write side into the port engine and its sequence bit's count is zero.
+The completion entry is written in that cycle and the next descriptor becomes the current one;
+if its own writes are complete by then it completes in the next cycle. So completion entries
+are written in push order, each descriptor completes only when its own writes are answered,
+and the write side moves one beat per cycle across the descriptor boundary: the next
+descriptor's writes may enter the port engine while the current one's are still answered.
+
+Errors and their descriptor. An R beat with SLVERR or DECERR is an error of the descriptor
+whose burst it answers: the reorder buffer keeps the sequence bit of every outstanding burst in
+its ID's queue, and an R beat belongs to the oldest burst of its ID. A scratchpad write ``err``
+is an error of the descriptor of its word's sequence bit; a B error and a scratchpad read error
+are the current descriptor's (fabric destinations and scratchpad sources do not overlap). An illegal row belongs to the descriptor in the
+row generator; no descriptor is loaded behind one with an illegal row.
+
+* Error of the current descriptor with a next one in flight: issue stops everywhere and the
+  channel drains; the current one ends with its error (``Done``); the next one (which may have
+  written some of its bytes, each with its correct value) is *rolled back* (``DoneNext``): its
+  descriptor, unchanged, goes into the
+  replay register, ahead of the FIFO, without a completion entry, whatever it saw itself. The
+  channel enters ``Stopped``; RESTART loads the rolled-back descriptor again from its first row;
+  ABORT gives it ABORTED before the FIFO's entries. Software sees what it would see without the
+  overlap: one error entry, the later descriptors still queued.
+* Error of the next descriptor (an R error) while the current one drains: the row generator
+  and the read side stop issuing (every burst of the current descriptor was sent before the
+  next one's first), while the read-out, the realigner and the write side go on, so the current
+  descriptor completes with its own status; the next one is then current with its error, the
+  channel drains, and it ends READ_ERROR (then ``Stopped``).
+* Abort: see *Channel states and completion*; the current descriptor's entry first, then the
+  next one's.
+
+Credits: every descriptor queued, in the replay register, in flight or completed and unread
+holds one credit, so the completion FIFO still cannot overflow.
+
+The 4 KiB split is per row and burst as before: a burst never spans two rows, so never two
+descriptors. The token bucket (the channel's fabric source regulator) sees one stream of AR
+and AW beats from the channel: with the overlap the next descriptor's ARs go out while the
+current one's writes drain, so the channel's AR rate is higher and its bucket empties sooner;
+the regulator's rule (in profile QOS_IN, else QOS_OUT) is unchanged.
+
 
 Pipeline
 --------
@@ -479,13 +577,28 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
   (2.26 before) and 4.00 for 64 beat-aligned rows of 1 KiB. An unaligned destination with a
   beat-aligned source costs only the extra destination beat of each row (one realigner step, 17
   per 16 beats at 256-byte rows).
-* One active descriptor per channel: between two descriptors of one channel the pipeline empties
-  (about ``L`` cycles); the target is one descriptor. Other channels fill such gaps.
+* Descriptors back to back (fabric to scratchpad): the next descriptor's rows and bursts
+  follow the current one's without a gap, so the R channel stays busy across descriptor
+  boundaries as across rows; the write side and the port engine take one beat per cycle across
+  the boundary. A stream of 64 descriptors of 256 bytes (16 beats each at flow-offload) is then
+  limited like a 2D copy of 64 rows of 256 bytes: about ``L + 64 x 16 + 10`` cycles, 3.6 words
+  per core cycle at the unit bench's latency with beat-aligned rows. Before the overlap the
+  pipeline emptied between two descriptors (about ``L + 16 + 10`` cycles per descriptor, about
+  0.5 words per core cycle). The figures of this stream are measured by verification's stream
+  target (*What was run*). Other directions still run one descriptor at a time; other channels
+  fill such gaps.
 
 Other directions (estimates): scratchpad to fabric one beat per cycle while B responses keep
 up with the bursts in flight (the W FIFO holds four beats beyond a burst, so the next AW goes
-before the current burst's W beats have left); scratchpad to scratchpad 0.5 beat per cycle
-(reads and writes share the word ports); fabric to fabric as fabric to scratchpad.
+before the current burst's W beats have left); fabric to fabric as fabric to scratchpad.
+
+Scratchpad to scratchpad: 0.5 beat (two words) copied per core cycle, the limit of the port
+budget. The DMA word ports (``DmaWordPorts``, four at flow-offload, two at board-mgmt) carry one
+32-bit word each per cycle, read or write, so together one beat of port operations per cycle;
+the port engine already takes one beat per cycle (a read beat or a write beat) and keeps every
+word port busy. Copying one beat needs a read beat and a write beat, so one copied beat per
+cycle (a read word port and a write word port per word each cycle) would need twice the DMA
+word ports of the architecture's scratchpad interconnect; it is not built.
 
 Timing
 ------
