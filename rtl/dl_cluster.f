@@ -75,6 +75,7 @@ rtl/dma/dl_dma_rd.sv
 rtl/dma/dl_dma_buf.sv
 rtl/dma/dl_dma_realign.sv
 rtl/dma/dl_dma_wr.sv
+rtl/dma/dl_dma_seq.sv
 rtl/dma/dl_dma_chan.sv
 rtl/dma/dl_dma_spm.sv
 rtl/dma/dl_dma_regs.sv

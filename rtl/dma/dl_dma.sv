@@ -124,25 +124,27 @@ module dl_dma #(
   // Channels
   // ---------------------------------------------------------------------------------------------
 
-  logic [   NumCh-1:0][dl_pkg::ClassBits-1:0] ch_class;
-  logic [   NumCh-1:0]                        wr_valid;
-  logic [   NumCh-1:0][                 31:0] wr_addr;
-  logic [   NumCh-1:0][        BeatBytes-1:0] wr_strb;
-  logic [   NumCh-1:0][         BeatBits-1:0] wr_data;
-  logic [   NumCh-1:0]                        wr_ready;
-  logic [   NumCh-1:0]                        rd_valid;
-  logic [   NumCh-1:0][                 31:0] rd_addr;
-  logic [   NumCh-1:0][         SlotBits-1:0] rd_slot;
-  logic [   NumCh-1:0][          LenBits-1:0] rd_beat;
-  logic [   NumCh-1:0]                        rd_ready;
-  logic [   NumCh-1:0]                        rdata_valid;
-  logic [SlotBits-1:0]                        rdata_slot;
-  logic [ LenBits-1:0]                        rdata_beat;
-  logic [BeatBits-1:0]                        rdata;
-  logic [   NumCh-1:0]                        spm_wr_err;
-  logic [   NumCh-1:0]                        spm_rd_err;
-  logic [   NumCh-1:0]                        spm_idle;
-  logic [   NumCh-1:0]                        ch_irq;
+  logic [   NumCh-1:0][     dl_pkg::ClassBits-1:0] ch_class;
+  logic [   NumCh-1:0]                             wr_valid;
+  logic [   NumCh-1:0][                      31:0] wr_addr;
+  logic [   NumCh-1:0][             BeatBytes-1:0] wr_strb;
+  logic [   NumCh-1:0][              BeatBits-1:0] wr_data;
+  logic [   NumCh-1:0]                             wr_ready;
+  logic [   NumCh-1:0]                             rd_valid;
+  logic [   NumCh-1:0][                      31:0] rd_addr;
+  logic [   NumCh-1:0][              SlotBits-1:0] rd_slot;
+  logic [   NumCh-1:0][               LenBits-1:0] rd_beat;
+  logic [   NumCh-1:0]                             rd_ready;
+  logic [   NumCh-1:0]                             rdata_valid;
+  logic [SlotBits-1:0]                             rdata_slot;
+  logic [ LenBits-1:0]                             rdata_beat;
+  logic [BeatBits-1:0]                             rdata;
+  logic [   NumCh-1:0][2**dl_dma_pkg::SeqBits-1:0] spm_wr_err;
+  logic [   NumCh-1:0][                       1:0] spm_wr_idle;
+  logic [   NumCh-1:0][   dl_dma_pkg::SeqBits-1:0] wr_seq;
+  logic [   NumCh-1:0]                             spm_rd_err;
+  logic [   NumCh-1:0]                             spm_idle;
+  logic [   NumCh-1:0]                             ch_irq;
 
   for (genvar c = 0; c < NumCh; c++) begin : gen_ch
     assign ch_class[c] = ctrl[c].qos_class;
@@ -171,6 +173,7 @@ module dl_dma #(
       .spm_wr_addr_o    (wr_addr[c]),
       .spm_wr_strb_o    (wr_strb[c]),
       .spm_wr_data_o    (wr_data[c]),
+      .spm_wr_seq_o     (wr_seq[c]),
       .spm_wr_ready_i   (wr_ready[c]),
       .spm_rd_valid_o   (rd_valid[c]),
       .spm_rd_addr_o    (rd_addr[c]),
@@ -184,6 +187,7 @@ module dl_dma #(
       .spm_wr_err_i     (spm_wr_err[c]),
       .spm_rd_err_i     (spm_rd_err[c]),
       .spm_idle_i       (spm_idle[c]),
+      .spm_wr_idle_i    (spm_wr_idle[c]),
       .event_o          (event_o[c]),
       .irq_o            (ch_irq[c])
     );
@@ -205,6 +209,7 @@ module dl_dma #(
     .wr_addr_i      (wr_addr),
     .wr_strb_i      (wr_strb),
     .wr_data_i      (wr_data),
+    .wr_seq_i       (wr_seq),
     .wr_ready_o     (wr_ready),
     .rd_valid_i     (rd_valid),
     .rd_addr_i      (rd_addr),
@@ -218,6 +223,7 @@ module dl_dma #(
     .wr_err_o       (spm_wr_err),
     .rd_err_o       (spm_rd_err),
     .idle_o         (spm_idle),
+    .wr_idle_o      (spm_wr_idle),
     .spm_req_valid_o(spm_req_valid_o),
     .spm_req_o      (spm_req_o),
     .spm_gnt_i      (spm_gnt_i),

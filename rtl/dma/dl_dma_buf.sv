@@ -5,7 +5,8 @@
 // scratchpad read beats) belongs to the oldest burst of its ID and is written at that burst's
 // next position, in any order across IDs; a written flag per beat marks it present. The
 // read-out takes the ring in order, one RAM read per cycle while the 4-entry output FIFO has
-// room for it counting the read in flight; every beat read gives one beat of credit back.
+// room for it counting the read in flight; every beat read gives one beat of credit back. Each
+// queued burst keeps its descriptor's sequence number; wr_seq_o is that of the burst written now.
 // Latency: a beat written at edge t can be read in cycle t + 1 and is at the output FIFO's head
 // in cycle t + 3. Handshakes: allocation only within the credit (alloc_free_o beats and
 // alloc_id_ok_o, from registers); writes have no ready (their room is allocated); output
@@ -26,10 +27,12 @@ module dl_dma_buf #(
   output logic [dl_dma_pkg::BufFreeBits-1:0] alloc_free_o,   // free beats
   input  logic                               alloc_valid_i,
   input  logic [    dl_dma_pkg::LenBits-1:0] alloc_len_i,
+  input  logic [    dl_dma_pkg::SeqBits-1:0] alloc_seq_i,
   // read data in
   input  logic                               wr_valid_i,
   input  logic [   dl_dma_pkg::SlotBits-1:0] wr_id_i,
   input  logic [               BeatBits-1:0] wr_data_i,
+  output logic [    dl_dma_pkg::SeqBits-1:0] wr_seq_o,       // sequence number of wr_id_i's burst
   // in-order beats out
   output logic                               out_valid_o,
   output logic [               BeatBits-1:0] out_data_o,
@@ -78,6 +81,7 @@ module dl_dma_buf #(
   // per ID: the bursts outstanding, oldest at the head (two entries: the head index is one bit)
   pos_t [        Ids-1:0][BurstsPerId-1:0]              queue_base_q;
   logic [        Ids-1:0][BurstsPerId-1:0][LenBits-1:0] queue_len_q;
+  logic [        Ids-1:0][BurstsPerId-1:0][SeqBits-1:0] queue_seq_q;
   logic [        Ids-1:0]                               queue_head_q;
   logic [        Ids-1:0][  QueueCntW-1:0]              queue_count_q;
   logic [        Ids-1:0][    LenBits-1:0]              received_q;  // beats of the oldest burst
@@ -104,6 +108,7 @@ module dl_dma_buf #(
   assign head_len = queue_len_q[wr_id][head];
   assign wr_last  = (received_q[wr_id] == head_len);
   assign wr_addr  = ring_add(queue_base_q[wr_id][head], 5'(received_q[wr_id]));
+  assign wr_seq_o = queue_seq_q[wr_id][head];
 
   logic [Ids-1:0] queue_push;
   logic [Ids-1:0] queue_pop;
@@ -152,6 +157,7 @@ module dl_dma_buf #(
     if (alloc_valid_i) begin
       queue_base_q[id_ptr_q][alloc_tail] <= alloc_ptr_q;
       queue_len_q[id_ptr_q][alloc_tail]  <= alloc_len_i;
+      queue_seq_q[id_ptr_q][alloc_tail]  <= alloc_seq_i;
     end
   end
 

@@ -27,6 +27,9 @@ package dl_dma_pkg;
   localparam int unsigned WFifoDepth = 20;  // W beats per channel: a burst and four of the next
   localparam int unsigned AwFifoDepth = 4;
   localparam int unsigned RdRowDepth = 4;  // rows waiting for the read side
+  // Sequence numbers of the descriptors in flight on one channel (at most DescDepth + 1: the
+  // current one and those loaded behind it, which stay in the descriptor FIFO).
+  localparam int unsigned SeqBits = 3;
   localparam logic [3:0] AxCacheDma = 4'b0010;  // normal non-cacheable
 
   // ---------------------------------------------------------------------------------------------
@@ -65,18 +68,23 @@ package dl_dma_pkg;
   // the top bits 0.
   localparam int unsigned OffBits = 4;
 
-  // One row for the read side: beat-aligned source address and its beats.
+  // One row for the read side: beat-aligned source address, its beats, and the sequence number
+  // of its descriptor (counted up at every descriptor loaded into the row generator).
   typedef struct packed {
     logic [31:0]            addr;
     logic [BeatCntBits-1:0] beats;
+    logic [SeqBits-1:0]     seq;
   } rd_row_t;
 
   // One row for the realigner: beat-aligned destination address, source and destination beats,
   // lead (source offset at or below the destination offset: every destination beat takes bytes
   // of the source beat with its own index), shift_m1 = (src offset - dst offset - 1) mod B (the
   // byte shift of the {current, held} window, less one), and the byte offsets of the row's first
-  // and last destination bytes inside their beats.
+  // and last destination bytes inside their beats; the descriptor's sequence number, desc_last
+  // on the last row of a descriptor whose rows are all legal.
   typedef struct packed {
+    logic [SeqBits-1:0]     seq;
+    logic                   desc_last;
     logic [31:0]            dst_addr;
     logic [BeatCntBits-1:0] src_beats;
     logic [BeatCntBits-1:0] dst_beats;
@@ -97,12 +105,13 @@ package dl_dma_pkg;
   // ---------------------------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
-    ChIdle    = 3'd0,
-    ChRun     = 3'd1,
-    ChDrain   = 3'd2,
-    ChDone    = 3'd3,
-    ChStopped = 3'd4,
-    ChDiscard = 3'd5
+    ChIdle     = 3'd0,
+    ChRun      = 3'd1,
+    ChDrain    = 3'd2,
+    ChDone     = 3'd3,
+    ChStopped  = 3'd4,
+    ChDiscard  = 3'd5,
+    ChDoneNext = 3'd6
   } chan_state_e;
 
   // ---------------------------------------------------------------------------------------------

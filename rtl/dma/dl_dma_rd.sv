@@ -5,7 +5,8 @@
 // burst has its place before the burst is sent. A fabric source sends each burst as an AR
 // (local ID = the allocated ID); a scratchpad source offers it beat by beat to the scratchpad
 // port engine (beat address, ID, beat index). Counts the ARs without their last R beat and
-// flags SLVERR / DECERR on any R beat (rd_err_o).
+// flags SLVERR / DECERR on any R beat (rd_err_o). Each allocated burst carries its row's
+// descriptor sequence bit (alloc_seq_o).
 // Latency: a row at the input gives its first burst in the burst register one cycle later.
 // Handshakes: row valid/ready; AR valid/ready (AXI rules: valid and payload held until ready);
 // scratchpad beats valid/ready. stop_i stops new bursts and scratchpad beats, never a raised AR.
@@ -31,6 +32,7 @@ module dl_dma_rd #(
   input logic [dl_dma_pkg::BufFreeBits-1:0] alloc_free_i,
   output logic alloc_valid_o,
   output logic [dl_dma_pkg::LenBits-1:0] alloc_len_o,
+  output logic [dl_dma_pkg::SeqBits-1:0] alloc_seq_o,
   // AXI read address
   output logic ar_valid_o,
   output logic [Cfg.AxiAddrBits-1:0] ar_addr_o,
@@ -69,15 +71,16 @@ module dl_dma_rd #(
   // Current row and burst split
   // ---------------------------------------------------------------------------------------------
 
-  logic            row_q;  // a row is being split
-  logic [    31:0] row_addr_q;
-  logic [CntW-1:0] row_left_q;
-  logic [     4:0] to_page;  // beats to the next 4 KiB boundary, capped at 16
-  logic [     4:0] burst_beats;
-  logic            burst_go;  // a burst is formed this cycle
-  logic            row_last;  // ... and it ends the row
-  logic            burst_free;  // the burst register is free or freed this cycle
-  logic            credit;  // the reorder buffer can take the burst
+  logic               row_q;  // a row is being split
+  logic [       31:0] row_addr_q;
+  logic [   CntW-1:0] row_left_q;
+  logic [SeqBits-1:0] row_seq_q;
+  logic [        4:0] to_page;  // beats to the next 4 KiB boundary, capped at 16
+  logic [        4:0] burst_beats;
+  logic               burst_go;  // a burst is formed this cycle
+  logic               row_last;  // ... and it ends the row
+  logic               burst_free;  // the burst register is free or freed this cycle
+  logic               credit;  // the reorder buffer can take the burst
 
   // The last 16 beats before a 4 KiB boundary have the address bits above the low four beat
   // bits all ones; there the burst stops at the boundary.
@@ -102,6 +105,7 @@ module dl_dma_rd #(
     if (row_ready_o) begin
       row_addr_q <= row_i.addr;
       row_left_q <= row_i.beats;
+      row_seq_q  <= row_i.seq;
     end else if (burst_go) begin
       row_addr_q <= row_addr_q + (32'(burst_beats) << Lb);
       row_left_q <= row_left_q - CntW'(burst_beats);
@@ -154,6 +158,7 @@ module dl_dma_rd #(
 
   assign alloc_valid_o = burst_go;
   assign alloc_len_o   = LenBits'(burst_beats - 5'd1);
+  assign alloc_seq_o   = row_seq_q;
 
   // A raised AR is held until its ready whatever stop_i does (AXI rule).
   assign ar_valid_o    = burst_q && (kind_i == KindFabric);

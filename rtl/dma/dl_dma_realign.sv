@@ -6,7 +6,8 @@
 // every destination beat is a source beat. Strobes are whole except on the row's first beat
 // (bytes from first_off up) and last beat (bytes up to last_off). Each beat carries its address
 // and the burst marks of a fabric destination: on the first beat of a burst its length,
-// min(16, beats to the next 4 KiB boundary, beats left in the row), and last on its last beat.
+// min(16, beats to the next 4 KiB boundary, beats left in the row), and last on its last beat;
+// and the row's descriptor sequence number, with desc_last on the last beat of a desc_last row.
 // Latency: one cycle, from the input beat to the registered output. Handshakes: valid/ready on
 // the input beats and on the output; the row FIFO is popped with the row's last beat. stop_i
 // stops every step; flush_i drops the row in progress and the output.
@@ -18,30 +19,32 @@ module dl_dma_realign #(
   localparam int unsigned     BeatBytes = Cfg.MstDataBits / 8
 ) (
   // clock and reset
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // channel control
-  input  logic                                          stop_i,
-  input  logic                                          flush_i,
+  input logic stop_i,
+  input logic flush_i,
   // rows
-  input  logic                                          row_valid_i,
-  input  dl_dma_pkg::al_row_t                           row_i,
-  output logic                                          row_ready_o,
+  input logic row_valid_i,
+  input dl_dma_pkg::al_row_t row_i,
+  output logic row_ready_o,
   // source beats in order
-  input  logic                                          in_valid_i,
-  input  logic                [           BeatBits-1:0] in_data_i,
-  output logic                                          in_ready_o,
+  input logic in_valid_i,
+  input logic [BeatBits-1:0] in_data_i,
+  output logic in_ready_o,
   // destination beats
-  output logic                                          out_valid_o,
-  output logic                [           BeatBits-1:0] out_data_o,
-  output logic                [          BeatBytes-1:0] out_strb_o,
-  output logic                [                   31:0] out_addr_o,
-  output logic                                          out_first_o,  // first beat of a burst
-  output logic                [dl_dma_pkg::LenBits-1:0] out_len_o,    // its beats - 1 (first beat)
-  output logic                                          out_last_o,   // last beat of a burst
-  input  logic                                          out_ready_i,
+  output logic out_valid_o,
+  output logic [BeatBits-1:0] out_data_o,
+  output logic [BeatBytes-1:0] out_strb_o,
+  output logic [31:0] out_addr_o,
+  output logic out_first_o,  // first beat of a burst
+  output logic [dl_dma_pkg::LenBits-1:0] out_len_o,  // its beats - 1 (first beat)
+  output logic out_last_o,  // last beat of a burst
+  output logic [dl_dma_pkg::SeqBits-1:0] out_seq_o,  // descriptor sequence number
+  output logic out_desc_last_o,  // descriptor's last beat
+  input logic out_ready_i,
   // state
-  output logic                                          idle_o
+  output logic idle_o
 );
 
   import dl_dma_pkg::*;
@@ -138,6 +141,8 @@ module dl_dma_realign #(
   logic               out_first_q;
   logic [LenBits-1:0] out_len_q;
   logic               out_last_q;
+  logic [SeqBits-1:0] out_seq_q;
+  logic               out_desc_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_out_state
     if (!rst_ni) begin
@@ -157,15 +162,19 @@ module dl_dma_realign #(
       out_first_q  <= burst_start;
       out_len_q    <= LenBits'(burst_beats - 5'd1);
       out_last_q   <= burst_start ? (burst_beats == 5'd1) : (burst_left_q == 5'd1);
+      out_seq_q    <= row_i.seq;
+      out_desc_last_q <= row_i.desc_last && (dst_left == CntW'(1));
       burst_left_q <= burst_start ? burst_beats - 5'd1 : burst_left_q - 5'd1;
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_first_o = out_first_q;
-  assign out_len_o   = out_len_q;
-  assign out_last_o  = out_last_q;
-  assign idle_o      = first_q && !out_valid_q;
+  assign out_valid_o     = out_valid_q;
+  assign out_first_o     = out_first_q;
+  assign out_len_o       = out_len_q;
+  assign out_last_o      = out_last_q;
+  assign out_seq_o       = out_seq_q;
+  assign out_desc_last_o = out_desc_last_q;
+  assign idle_o          = first_q && !out_valid_q;
 
   // The upper offset bits are 0 for beats narrower than 16 bytes.
   logic unused_row_bits;

@@ -5,7 +5,10 @@
 // (beat-aligned source address, source beats) and to the realigner's FIFO (destination address,
 // beats of both sides, byte shift, edge offsets). The first illegal row stops it with src_err_o
 // or dst_err_o; done_o rises with the last row or the illegal one. Kinds come from bit 31 of the
-// descriptor's addresses (fabric or scratchpad).
+// descriptor's addresses (fabric or scratchpad). Every row carries the descriptor's sequence bit
+// (start_seq_i), and the last row of a descriptor whose rows are all legal carries desc_last.
+// start_i may load the next descriptor as soon as the previous one's rows are done (legally),
+// while its rows are still in the FIFOs.
 // Latency: a row is on the FIFO outputs the cycle after its push. Handshakes: valid/ready at the
 // two FIFO outputs. flush_i empties everything.
 // Timing: the row's last-byte adder and the region compare feed the FIFO pushes.
@@ -14,28 +17,29 @@ module dl_dma_rowgen #(
   localparam int unsigned     AlRowDepth = Cfg.DmaBursts + 2
 ) (
   // clock and reset
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input  logic                                             clk_i,
+  input  logic                                             rst_ni,
   // channel control: load a descriptor, stop issue, synchronous flush
-  input  logic                   start_i,
-  input  dl_dma_pkg::desc_t      desc_i,
-  input  logic                   stop_i,
-  input  logic                   flush_i,
+  input  logic                                             start_i,
+  input  dl_dma_pkg::desc_t                                desc_i,
+  input  logic                   [dl_dma_pkg::SeqBits-1:0] start_seq_i,
+  input  logic                                             stop_i,
+  input  logic                                             flush_i,
   // descriptor kinds and state
-  output dl_dma_pkg::side_kind_e src_kind_o,
-  output dl_dma_pkg::side_kind_e dst_kind_o,
-  output logic                   done_o,
-  output logic                   src_err_o,
-  output logic                   dst_err_o,
-  output logic                   empty_o,         // both row FIFOs empty
+  output dl_dma_pkg::side_kind_e                           src_kind_o,
+  output dl_dma_pkg::side_kind_e                           dst_kind_o,
+  output logic                                             done_o,
+  output logic                                             src_err_o,
+  output logic                                             dst_err_o,
+  output logic                                             empty_o,         // both row FIFOs empty
   // rows for the read side
-  output logic                   rd_row_valid_o,
-  output dl_dma_pkg::rd_row_t    rd_row_o,
-  input  logic                   rd_row_ready_i,
+  output logic                                             rd_row_valid_o,
+  output dl_dma_pkg::rd_row_t                              rd_row_o,
+  input  logic                                             rd_row_ready_i,
   // rows for the realigner
-  output logic                   al_row_valid_o,
-  output dl_dma_pkg::al_row_t    al_row_o,
-  input  logic                   al_row_ready_i
+  output logic                                             al_row_valid_o,
+  output dl_dma_pkg::al_row_t                              al_row_o,
+  input  logic                                             al_row_ready_i
 );
 
   import dl_dma_pkg::*;
@@ -66,6 +70,7 @@ module dl_dma_rowgen #(
   logic       [            31:0] dst_stride_q;
   logic       [RowBytesBits-1:0] bytes_m1_q;  // ROW_BYTES - 1
   logic       [  RowBytesBits:0] bytes_pb_q;  // ROW_BYTES + B - 1
+  logic       [     SeqBits-1:0] seq_q;
 
   // ---------------------------------------------------------------------------------------------
   // Row computation
@@ -112,7 +117,10 @@ module dl_dma_rowgen #(
     rd_row           = '0;
     rd_row.addr      = {cur_src_q[31:Lb], Lb'(0)};
     rd_row.beats     = CntW'(src_end >> Lb);
+    rd_row.seq       = seq_q;
     al_row           = '0;
+    al_row.seq       = seq_q;
+    al_row.desc_last = (rows_left_q == RowsBits'(1));
     al_row.dst_addr  = {cur_dst_q[31:Lb], Lb'(0)};
     al_row.src_beats = CntW'(src_end >> Lb);
     al_row.dst_beats = CntW'(dst_end >> Lb);
@@ -138,7 +146,10 @@ module dl_dma_rowgen #(
       src_err_q <= 1'b0;
       dst_err_q <= 1'b0;
     end else if (start_i) begin
-      active_q <= 1'b1;
+      active_q  <= 1'b1;
+      done_q    <= 1'b0;
+      src_err_q <= 1'b0;
+      dst_err_q <= 1'b0;
     end else if (row_go) begin
       // The source side is checked first: an illegal source range is a read error.
       if (!src_ok) begin
@@ -164,6 +175,7 @@ module dl_dma_rowgen #(
       dst_stride_q <= desc_i.dst_stride;
       bytes_m1_q   <= desc_i.row_bytes - RowBytesBits'(1);
       bytes_pb_q   <= (RowBytesBits + 1)'(desc_i.row_bytes) + (RowBytesBits + 1)'(B - 1);
+      seq_q        <= start_seq_i;
     end else if (row_push) begin
       cur_src_q   <= cur_src_q + src_stride_q;
       cur_dst_q   <= cur_dst_q + dst_stride_q;
@@ -228,8 +240,11 @@ module dl_dma_rowgen #(
   // ---------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // A descriptor is loaded when none is in the row generator or the previous one's rows are all
+  // produced and legal.
   start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q && !done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> !active_q && !src_err_q && !dst_err_q);
   legal_descriptor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> (desc_i.rows != '0) && (desc_i.row_bytes != '0));

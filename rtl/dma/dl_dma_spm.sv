@@ -7,7 +7,9 @@
 // it on the grant; the grant's channel and kind are registered for the response one cycle later.
 // Read data enters the port's read-data FIFO; when every port and the tag FIFO hold an entry the
 // beat is assembled and delivered to its channel. Responses with err are errors of their
-// channel. Per channel the engine counts its write ops and read beats inside (idle_o).
+// channel. Per channel the engine counts its write ops and read beats inside (idle_o), and the
+// write ops per parity of their descriptor's sequence number (wr_idle_o); write errors carry
+// the sequence number.
 // Latency: a beat accepted at edge t is presented at the ports in cycle t + 1; read data
 // returns to the channel three cycles after the last grant at the earliest. Handshakes: channel
 // beats valid/ready (ready combinational from the arbiter and registered FIFO state); scratchpad
@@ -22,36 +24,39 @@ module dl_dma_spm #(
   localparam int unsigned     BeatBytes = Cfg.MstDataBits / 8
 ) (
   // clock and reset
-  input  logic                                                          clk_i,
-  input  logic                                                          rst_ni,
+  input  logic                                                            clk_i,
+  input  logic                                                            rst_ni,
   // per channel: class, write beats, read beats
-  input  logic     [               NumCh-1:0][   dl_pkg::ClassBits-1:0] class_i,
-  input  logic     [               NumCh-1:0]                           wr_valid_i,
-  input  logic     [               NumCh-1:0][                    31:0] wr_addr_i,
-  input  logic     [               NumCh-1:0][           BeatBytes-1:0] wr_strb_i,
-  input  logic     [               NumCh-1:0][            BeatBits-1:0] wr_data_i,
-  output logic     [               NumCh-1:0]                           wr_ready_o,
-  input  logic     [               NumCh-1:0]                           rd_valid_i,
-  input  logic     [               NumCh-1:0][                    31:0] rd_addr_i,
-  input  logic     [               NumCh-1:0][dl_dma_pkg::SlotBits-1:0] rd_slot_i,
-  input  logic     [               NumCh-1:0][ dl_dma_pkg::LenBits-1:0] rd_beat_i,
-  output logic     [               NumCh-1:0]                           rd_ready_o,
+  input  logic     [               NumCh-1:0][     dl_pkg::ClassBits-1:0] class_i,
+  input  logic     [               NumCh-1:0]                             wr_valid_i,
+  input  logic     [               NumCh-1:0][                      31:0] wr_addr_i,
+  input  logic     [               NumCh-1:0][             BeatBytes-1:0] wr_strb_i,
+  input  logic     [               NumCh-1:0][              BeatBits-1:0] wr_data_i,
+  input  logic     [               NumCh-1:0][   dl_dma_pkg::SeqBits-1:0] wr_seq_i,
+  output logic     [               NumCh-1:0]                             wr_ready_o,
+  input  logic     [               NumCh-1:0]                             rd_valid_i,
+  input  logic     [               NumCh-1:0][                      31:0] rd_addr_i,
+  input  logic     [               NumCh-1:0][  dl_dma_pkg::SlotBits-1:0] rd_slot_i,
+  input  logic     [               NumCh-1:0][   dl_dma_pkg::LenBits-1:0] rd_beat_i,
+  output logic     [               NumCh-1:0]                             rd_ready_o,
   // assembled read beats (valid one-hot per channel, shared payload)
-  output logic     [               NumCh-1:0]                           rdata_valid_o,
-  output logic     [dl_dma_pkg::SlotBits-1:0]                           rdata_slot_o,
-  output logic     [ dl_dma_pkg::LenBits-1:0]                           rdata_beat_o,
-  output logic     [            BeatBits-1:0]                           rdata_o,
-  // per channel: errors and idle
-  output logic     [               NumCh-1:0]                           wr_err_o,
-  output logic     [               NumCh-1:0]                           rd_err_o,
-  output logic     [               NumCh-1:0]                           idle_o,
+  output logic     [               NumCh-1:0]                             rdata_valid_o,
+  output logic     [dl_dma_pkg::SlotBits-1:0]                             rdata_slot_o,
+  output logic     [ dl_dma_pkg::LenBits-1:0]                             rdata_beat_o,
+  output logic     [            BeatBits-1:0]                             rdata_o,
+  // per channel: errors and idle; write errors per sequence number, write idle
+  // per sequence parity
+  output logic     [               NumCh-1:0][2**dl_dma_pkg::SeqBits-1:0] wr_err_o,
+  output logic     [               NumCh-1:0]                             rd_err_o,
+  output logic     [               NumCh-1:0]                             idle_o,
+  output logic     [               NumCh-1:0][                       1:0] wr_idle_o,
   // scratchpad DMA word ports
-  output logic     [               Ports-1:0]                           spm_req_valid_o,
-  output spm_req_t [               Ports-1:0]                           spm_req_o,
-  input  logic     [               Ports-1:0]                           spm_gnt_i,
-  output logic     [               Ports-1:0]                           spm_cancel_o,
-  input  logic     [               Ports-1:0]                           spm_rsp_valid_i,
-  input  spm_rsp_t [               Ports-1:0]                           spm_rsp_i
+  output logic     [               Ports-1:0]                             spm_req_valid_o,
+  output spm_req_t [               Ports-1:0]                             spm_req_o,
+  input  logic     [               Ports-1:0]                             spm_gnt_i,
+  output logic     [               Ports-1:0]                             spm_cancel_o,
+  input  logic     [               Ports-1:0]                             spm_rsp_valid_i,
+  input  spm_rsp_t [               Ports-1:0]                             spm_rsp_i
 );
 
   import dl_dma_pkg::*;
@@ -68,11 +73,13 @@ module dl_dma_spm #(
 
   typedef logic [ChBits-1:0] ch_t;
 
-  // One word op of a port FIFO: the scratchpad request, its channel and kind.
+  // One word op of a port FIFO: the scratchpad request, its channel, kind and (writes) the
+  // sequence number of its descriptor.
   typedef struct packed {
-    spm_req_t req;
-    ch_t      ch;
-    logic     read;
+    spm_req_t           req;
+    ch_t                ch;
+    logic               read;
+    logic [SeqBits-1:0] seq;
   } op_t;
 
   typedef struct packed {
@@ -139,6 +146,7 @@ module dl_dma_spm #(
   logic    [        BeatBytes-1:0] sel_strb;
   logic    [         BeatBits-1:0] sel_data;
   logic    [dl_pkg::ClassBits-1:0] sel_class;
+  logic    [          SeqBits-1:0] sel_seq;
   rd_tag_t                         sel_tag;
 
   always_comb begin : proc_select
@@ -146,6 +154,7 @@ module dl_dma_spm #(
     sel_strb  = '0;
     sel_data  = '0;
     sel_class = '0;
+    sel_seq   = '0;
     sel_tag   = '0;
     for (int unsigned c = 0; c < NumCh; c++) begin
       if (gnt[c]) begin
@@ -153,6 +162,7 @@ module dl_dma_spm #(
         sel_strb |= wr_strb_i[c];
         sel_data |= wr_data_i[c];
         sel_class |= class_i[c];
+        sel_seq |= wr_seq_i[c];
       end
       if (gnt[NumCh+c]) begin
         sel_addr |= rd_addr_i[c];
@@ -169,17 +179,18 @@ module dl_dma_spm #(
   // Port FIFOs and responses
   // ---------------------------------------------------------------------------------------------
 
-  logic [Ports-1:0]       op_push;
-  op_t  [Ports-1:0]       op_in;
-  op_t  [Ports-1:0]       op_head;
-  logic [Ports-1:0]       op_head_valid;
-  logic [Ports-1:0]       rsp_pend_q;
-  ch_t  [Ports-1:0]       rsp_ch_q;
-  logic [Ports-1:0]       rsp_read_q;
-  logic [Ports-1:0]       rdata_ready;
-  logic [Ports-1:0]       rdata_head_valid;
-  logic [Ports-1:0][31:0] rdata_head;
-  logic                   assemble;
+  logic [Ports-1:0]              op_push;
+  op_t  [Ports-1:0]              op_in;
+  op_t  [Ports-1:0]              op_head;
+  logic [Ports-1:0]              op_head_valid;
+  logic [Ports-1:0]              rsp_pend_q;
+  ch_t  [Ports-1:0]              rsp_ch_q;
+  logic [Ports-1:0]              rsp_read_q;
+  logic [Ports-1:0][SeqBits-1:0] rsp_seq_q;
+  logic [Ports-1:0]              rdata_ready;
+  logic [Ports-1:0]              rdata_head_valid;
+  logic [Ports-1:0][       31:0] rdata_head;
+  logic                          assemble;
 
   for (genvar p = 0; p < Ports; p++) begin : gen_port
     logic [$clog2(PortFifoDepth+1)-1:0] op_usage;
@@ -195,6 +206,7 @@ module dl_dma_spm #(
       op_in[p].req.qos_class = sel_class;
       op_in[p].ch            = accept_ch;
       op_in[p].read          = accept_read;
+      op_in[p].seq           = accept_read ? '0 : sel_seq;
     end
 
     assign op_push[p] = accept && (accept_read || (sel_strb[4*p+:4] != '0));
@@ -232,6 +244,7 @@ module dl_dma_spm #(
       if (spm_gnt_i[p]) begin
         rsp_ch_q[p]   <= op_head[p].ch;
         rsp_read_q[p] <= op_head[p].read;
+        rsp_seq_q[p]  <= op_head[p].seq;
       end
     end
 
@@ -299,9 +312,10 @@ module dl_dma_spm #(
   // Per-channel counts and errors
   // ---------------------------------------------------------------------------------------------
 
-  logic [ NumCh-1:0][OpCntW-1:0] ops_q;  // write ops accepted and not yet answered
-  logic [ NumCh-1:0][RdCntW-1:0] rd_beats_q;  // read beats accepted and not yet assembled
-  logic [OpCntW-1:0]             accept_ops;
+  // write ops accepted and not answered, per parity of their sequence number
+  logic [NumCh-1:0][1:0][OpCntW-1:0] ops_q;
+  logic [NumCh-1:0][RdCntW-1:0] rd_beats_q;  // read beats accepted and not yet assembled
+  logic [OpCntW-1:0] accept_ops;
 
   always_comb begin : proc_accept_ops
     accept_ops = '0;
@@ -318,29 +332,41 @@ module dl_dma_spm #(
         if (rsp_read_q[p]) begin
           rd_err_o[rsp_ch_q[p]] = 1'b1;
         end else begin
-          wr_err_o[rsp_ch_q[p]] = 1'b1;
+          wr_err_o[rsp_ch_q[p]][rsp_seq_q[p]] = 1'b1;
         end
       end
     end
   end
 
   for (genvar c = 0; c < NumCh; c++) begin : gen_count
-    logic [OpCntW-1:0] done_ops;
+    logic [1:0][OpCntW-1:0] done_ops;
 
     always_comb begin : proc_done_ops
       done_ops = '0;
       for (int unsigned p = 0; p < Ports; p++) begin
-        done_ops += OpCntW'(rsp_pend_q[p] && !rsp_read_q[p] && (rsp_ch_q[p] == ch_t'(c)));
+        if (rsp_pend_q[p] && !rsp_read_q[p] && (rsp_ch_q[p] == ch_t'(c))) begin
+          done_ops[rsp_seq_q[p][0]] += OpCntW'(1);
+        end
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_count
+    for (genvar q = 0; q < 2; q++) begin : gen_seq
+      always_ff @(posedge clk_i or negedge rst_ni) begin : proc_count
+        if (!rst_ni) begin
+          ops_q[c][q] <= '0;
+        end else begin
+          ops_q[c][q] <= ops_q[c][q] + ((accept && !accept_read && (accept_ch == ch_t'(c)) &&
+                                         (sel_seq[0] == 1'(q))) ? accept_ops : '0) - done_ops[q];
+        end
+      end
+
+      assign wr_idle_o[c][q] = (ops_q[c][q] == '0);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rd_count
       if (!rst_ni) begin
-        ops_q[c]      <= '0;
         rd_beats_q[c] <= '0;
       end else begin
-        ops_q[c] <= ops_q[c] + ((accept && !accept_read && (accept_ch == ch_t'(c))) ?
-                                accept_ops : '0) - done_ops;
         rd_beats_q[c] <= rd_beats_q[c] + RdCntW'(accept_read && (accept_ch == ch_t'(c))) -
                          RdCntW'(rdata_valid_o[c]);
       end

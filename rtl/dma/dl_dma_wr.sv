@@ -3,7 +3,11 @@
 // is sent only when the W FIFO holds every beat of its burst not yet claimed by an earlier AW,
 // and while fewer than DmaBursts write bursts wait for their B, so the W beats of a sent AW
 // follow without a gap; W beats are offered only for sent AWs. SLVERR / DECERR on B is a write
-// error (wr_err_o). Scratchpad destination: beats go into a 2-entry FIFO toward the port engine.
+// error (wr_err_o). Scratchpad destination: beats go into a 2-entry FIFO toward the port engine,
+// with their descriptor's sequence number. desc_done_o: every write of the current descriptor
+// (parity cur_par_i) is answered after its last beat (in_desc_last_i) was taken: for a fabric
+// destination the write side is empty; for a scratchpad one that beat has left for the port
+// engine and the engine holds no write word of that sequence number's parity (spm_wr_idle_i).
 // Latency: a beat is in its FIFO the cycle after it is accepted. Handshakes: input valid/ready
 // (ready from registered FIFO state); AW and W valid/ready with AXI rules; scratchpad beats
 // valid/ready. stop_i stops new AWs and new scratchpad beats, never a raised AW or the W beats of
@@ -30,7 +34,12 @@ module dl_dma_wr #(
   input logic in_first_i,
   input logic [dl_dma_pkg::LenBits-1:0] in_len_i,
   input logic in_last_i,
+  input logic [dl_dma_pkg::SeqBits-1:0] in_seq_i,
+  input logic in_desc_last_i,
   output logic in_ready_o,
+  // completion of the current descriptor's writes
+  input logic cur_par_i,  // parity of the current descriptor's sequence number
+  output logic desc_done_o,
   // AXI write address, data, response
   output logic aw_valid_o,
   output logic [Cfg.AxiAddrBits-1:0] aw_addr_o,
@@ -49,7 +58,9 @@ module dl_dma_wr #(
   output logic [31:0] spm_addr_o,
   output logic [BeatBytes-1:0] spm_strb_o,
   output logic [BeatBits-1:0] spm_data_o,
+  output logic [dl_dma_pkg::SeqBits-1:0] spm_seq_o,
   input logic spm_ready_i,
+  input logic [1:0] spm_wr_idle_i,  // no write word of that sequence parity in the engine
   // state
   output logic idle_o,
   output logic quiet_o  // no AW raised, W owed or B due
@@ -80,6 +91,8 @@ module dl_dma_wr #(
     logic [31:0]          addr;
     logic [BeatBytes-1:0] strb;
     logic [BeatBits-1:0]  data;
+    logic [SeqBits-1:0]   seq;
+    logic                 desc_last;
   } spm_entry_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -97,15 +110,21 @@ module dl_dma_wr #(
   aw_entry_t  aw_in;
   spm_entry_t spm_in;
 
-  assign fab        = (kind_i == KindFabric);
+  assign fab = (kind_i == KindFabric);
   assign in_ready_o = fab ? (w_push_ready && (!in_first_i || aw_push_ready)) : spm_push_ready;
-  assign w_push     = in_valid_i && in_ready_o && fab;
-  assign aw_push    = w_push && in_first_i;
-  assign spm_push   = in_valid_i && in_ready_o && !fab;
+  assign w_push = in_valid_i && in_ready_o && fab;
+  assign aw_push = w_push && in_first_i;
+  assign spm_push = in_valid_i && in_ready_o && !fab;
 
-  assign w_in       = '{data: in_data_i, strb: in_strb_i, last: in_last_i};
-  assign aw_in      = '{addr: {upper_bits_i, in_addr_i[30:0]}, len: in_len_i};
-  assign spm_in     = '{addr: in_addr_i, strb: in_strb_i, data: in_data_i};
+  assign w_in = '{data: in_data_i, strb: in_strb_i, last: in_last_i};
+  assign aw_in = '{addr: {upper_bits_i, in_addr_i[30:0]}, len: in_len_i};
+  assign spm_in = '{
+      addr: in_addr_i,
+      strb: in_strb_i,
+      data: in_data_i,
+      seq: in_seq_i,
+      desc_last: in_desc_last_i
+    };
 
   // ---------------------------------------------------------------------------------------------
   // Fabric: AW FIFO, W FIFO, claimed beats, outstanding bursts
@@ -238,9 +257,54 @@ module dl_dma_wr #(
   assign spm_addr_o  = spm_head.addr;
   assign spm_strb_o  = spm_head.strb;
   assign spm_data_o  = spm_head.data;
+  assign spm_seq_o   = spm_head.seq;
 
   assign quiet_o     = !aw_q && (writes_out_q == '0) && (claimed_q == '0);
   assign idle_o      = quiet_o && (w_usage == '0) && (aw_usage == '0) && (spm_usage == '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion of a descriptor's writes
+  // ---------------------------------------------------------------------------------------------
+
+  // fab_last_q: the last beat of the (only) descriptor in flight is in the W FIFO or sent.
+  // Scratchpad: the port engine counts the words inside by the parity of their descriptor's
+  // sequence number; last_cnt_q[p] counts the descriptors of parity p whose last beat has entered
+  // the engine and which have not completed (updated in the same cycle as the engine's count).
+  // Beats enter in descriptor order, so a nonzero count of the current descriptor's parity means
+  // its last beat has entered; a zero word count of that parity then means all its words are
+  // answered (words of a later descriptor of the same parity only delay it).
+  localparam int unsigned LastCntW = $clog2(DescDepth + 2);
+
+  logic                     fab_last_q;
+  logic [1:0][LastCntW-1:0] last_cnt_q;
+  logic                     spm_hs;
+  logic                     cur_par;
+
+  assign spm_hs = spm_valid_o && spm_ready_i;
+  assign cur_par = cur_par_i;
+  assign desc_done_o = fab ? (fab_last_q && idle_o) :
+                             ((last_cnt_q[cur_par] != '0) && spm_wr_idle_i[cur_par]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_done
+    if (!rst_ni) begin
+      fab_last_q <= 1'b0;
+      last_cnt_q <= '0;
+    end else if (flush_i) begin
+      fab_last_q <= 1'b0;
+      last_cnt_q <= '0;
+    end else begin
+      if (w_push && in_desc_last_i) begin
+        fab_last_q <= 1'b1;
+      end else if (desc_done_o && fab) begin
+        fab_last_q <= 1'b0;
+      end
+      for (int unsigned q = 0; q < 2; q++) begin
+        last_cnt_q[q] <= last_cnt_q[q] +
+                         LastCntW'(spm_hs && spm_head.desc_last && (spm_head.seq[0] == 1'(q))) -
+                         LastCntW'(desc_done_o && !fab && (cur_par == 1'(q)));
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -275,6 +339,12 @@ module dl_dma_wr #(
     32'(unclaimed_q) + 32'(aw_q ? aw_beats : '0) + 32'(claimed_q) == 32'(w_usage));
   writes_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) writes_out_q <= BurstCntW'(Bursts));
+  // A fabric destination never has two descriptors in flight.
+  last_cnt_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(last_cnt_q[0]) + 32'(last_cnt_q[1]) <= DescDepth + 1);
+  one_fabric_descriptor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push && in_desc_last_i |-> !fab_last_q);
   no_flush_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> quiet_o);
 `endif
