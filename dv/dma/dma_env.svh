@@ -75,6 +75,8 @@ class dma_env;
   // functional coverage of the descriptors pushed: source and destination offset in a beat
   bit          align_hit[16][16];
   int unsigned short_descs;
+  int unsigned fast_refused;          // pushes of push_fast refused (ABORTING)
+  dma_desc     staged[logic [3:0]];   // last staged descriptor per requester (push_fast)
   longint      w_first = -1;  // first and last cycle with a W beat on channel 0
   longint      w_last;
 
@@ -231,6 +233,7 @@ class dma_env;
     @(negedge ctrl.clk_i);
     ctrl.rst_n = 1'b0;
     model.reset();
+    staged.delete();
     foreach (inflight[ch]) begin
       foreach (inflight[ch][i]) free_slot(inflight[ch][i]);
       inflight[ch].delete();
@@ -345,6 +348,47 @@ class dma_env;
       if (off + extent > area) off = area - extent;
     end
     return off;
+  endfunction
+
+  // A 1D descriptor of len bytes for a descriptor stream, or null when no destination slot is
+  // free: dir 0 fabric to scratchpad, 1 scratchpad to fabric, 3 scratchpad to scratchpad.
+  // Sources in the lower src_frac_pct percent of the source area (a test keeps the rest for
+  // descriptors of its own); any byte alignment, or with aligned both ends on a boundary of
+  // align bytes.
+  function dma_desc gen_stream_desc(int unsigned ch, int unsigned dir, int unsigned len,
+                                    bit aligned, int unsigned align = 256,
+                                    int unsigned src_frac_pct = 100);
+    dma_desc     d;
+    int          slot;
+    int unsigned src_area;
+    int unsigned dst_area;
+    int unsigned off;
+    d    = new();
+    d.ch = ch;
+    slot = (dir == 1) ? alloc_fab_slot() : alloc_spm_slot();
+    if (slot < 0) return null;
+    d.len        = len;
+    d.rows       = 1;
+    d.src_stride = 0;
+    d.dst_stride = 0;
+    src_area     = ((dir == 0) ? FabSrcBytes : src_part) * src_frac_pct / 100;
+    dst_area     = (dir == 1) ? FabSlotBytes : spm_slot_bytes;
+    off          = aligned ? align * $urandom_range((src_area - len) / align) :
+                             pick_offset(src_area, len);
+    d.src        = ((dir == 0) ? FabSrc : dl_pkg::SpmBase + ch * src_part) + off;
+    off          = aligned ? align * $urandom_range((dst_area - len) / align) :
+                             pick_offset(dst_area, len);
+    if (dir == 1) begin
+      d.dst  = FabDst + slot * FabSlotBytes + off;
+      d.slot = slot;
+      fab_slot_busy[slot] = 1'b1;
+    end else begin
+      d.dst  = dl_pkg::SpmBase + cfg.spm_bytes / 2 + slot * spm_slot_bytes + off;
+      d.slot = 1000 + slot;
+      spm_slot_busy[slot] = 1'b1;
+      own_spm_slot(slot, int'(ch));
+    end
+    return d;
   endfunction
 
   // A new descriptor for ch, or null when no destination slot is free.
@@ -587,6 +631,7 @@ class dma_env;
     src      = chan_src(d.ch);
     d.tag    = next_tag++;
     regs.stage(src, d);
+    staged[src] = d;
     push_lock.get();
     regs.status(src, d.ch, st);
     if (!in_reset && (epoch == my_epoch)) check_status(d.ch, st);
@@ -611,6 +656,62 @@ class dma_env;
       count(d);
     end
     push_lock.put();
+  endtask
+
+  // Push without reading CH_STATUS, for descriptor streams: the caller holds fewer than
+  // DescDepth descriptors of the channel (pushed, entry not yet taken), so the channel has a
+  // credit unless it is ABORTING (DMA document, Registers: CREDITS). Only the staging
+  // registers whose value differs from the requester's last staged one are written (the
+  // staging registers keep their values across a push). pushed_ok: 0 when the push was
+  // refused (the model forgets it, fast_refused counts it).
+  task push_fast(dma_desc d, output bit pushed_ok);
+    bit          err;
+    logic [3:0]  src;
+    int          my_epoch;
+    pushed_ok = 1'b0;
+    if (in_reset) return;
+    my_epoch = epoch;
+    src      = chan_src(d.ch);
+    d.tag    = next_tag++;
+    stage_diff(src, d);
+    push_lock.get();
+    if (in_reset || (epoch != my_epoch)) begin
+      push_lock.put();
+      return;
+    end
+    d.number     = model.push(d.ch, d);
+    d.push_cycle = ctrl.cycle;
+    inflight[d.ch].push_back(d);
+    regs.push(src, d, err);
+    if (in_reset || (epoch != my_epoch)) begin
+      // the reset forgot it with everything else
+    end else if (err) begin
+      model.drop_last(d.ch);
+      void'(inflight[d.ch].pop_back());
+      fast_refused++;
+    end else begin
+      pushed_ok = 1'b1;
+      pushed++;
+      count(d);
+    end
+    push_lock.put();
+  endtask
+
+  // The staging registers of src that differ from what src staged last.
+  task stage_diff(logic [3:0] src, dma_desc d);
+    bit all;
+    all = !staged.exists(src) || regs.last_aborted;
+    if (all || (staged[src].src != d.src)) regs.wr_ok(src, dma_regs::RegSrc, d.src);
+    if (all || (staged[src].dst != d.dst)) regs.wr_ok(src, dma_regs::RegDst, d.dst);
+    if (all || (staged[src].len != d.len)) regs.wr_ok(src, dma_regs::RegRowBytes, 32'(d.len));
+    if (all || (staged[src].rows != d.rows)) regs.wr_ok(src, dma_regs::RegRows, 32'(d.rows));
+    if (all || (staged[src].src_stride != d.src_stride)) begin
+      regs.wr_ok(src, dma_regs::RegSrcStride, 32'(d.src_stride));
+    end
+    if (all || (staged[src].dst_stride != d.dst_stride)) begin
+      regs.wr_ok(src, dma_regs::RegDstStride, 32'(d.dst_stride));
+    end
+    staged[src] = d;
   endtask
 
   // The model learns the abort before the write is sent, so that an ABORTED entry taken by the

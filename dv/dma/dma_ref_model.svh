@@ -44,6 +44,12 @@ class dma_ref_model;
     return dl_dma_model_pending(handle, int'(ch));
   endfunction
 
+  // The completion entries the model allows for the channel's pending descriptor index (0:
+  // the oldest), one bit 2 * status + REGION each.
+  function int expected_mask(int unsigned ch, int index);
+    return dl_dma_model_expected_mask(handle, int'(ch), index);
+  endfunction
+
   function int completed(int status);
     return dl_dma_model_completed(handle, status);
   endfunction

@@ -4,7 +4,10 @@
 // (rsp_ready_pct). Checks the target's side (DMA document, Registers): the response valid the
 // cycle after acceptance, held stable until taken, src echoed, never without a request, ready
 // low while a response waits; an access that gets no response within the time-out is an
-// error. A reset ends the access in flight (returned with err and the flag aborted).
+// error. A reset ends the access in flight (returned with err and the flag aborted). With
+// back_to_back an access that follows the previous one at once presents its request in the
+// cycle after that response (two cycles per access when nothing stalls), as a core's stores
+// would; otherwise one idle cycle lies between accesses.
 class dma_reg_driver extends dma_reg_access;
   virtual dma_reg_if vif;
   dl_common_tb_pkg::dl_tb_report rpt;
@@ -16,6 +19,7 @@ class dma_reg_driver extends dma_reg_access;
   logic [3:0]  cur_src;
   logic [3:0]  be = 4'hF;         // byte enables of the following writes (tests of be)
   realtime     taken_time = -1;  // the falling edge at which the last response was taken
+  bit          back_to_back;     // no idle cycle after a response taken at this falling edge
 
   function new(virtual dma_reg_if vif, dl_common_tb_pkg::dl_tb_report rpt);
     super.new();
@@ -55,7 +59,7 @@ class dma_reg_driver extends dma_reg_access;
     aborted = 1'b0;
     err     = 1'b1;
     rdata   = '0;
-    @(negedge vif.clk_i);
+    if (!back_to_back || (taken_time != $time)) @(negedge vif.clk_i);
     r          = dl_pkg::dl_reg_req_t'({$urandom, $urandom});
     r.offset   = offset;
     r.we       = we;

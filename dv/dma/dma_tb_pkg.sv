@@ -27,6 +27,9 @@ package dma_tb_pkg;
   `include "dma_test_perf.svh"
   `include "dma_test_regs.svh"
   `include "dma_test_urgent.svh"
+  `include "dma_test_stream.svh"
+  `include "dma_test_stream_perf.svh"
+  `include "dma_test_overlap_err.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic dma_run(dma_env env);
@@ -56,6 +59,21 @@ package dma_tb_pkg;
         dma_test_urgent u;
         u = new(env.cfg.test);
         t = u;
+      end
+      "stream", "stream_abort": begin
+        dma_test_stream s;
+        s = new(env.cfg.test);
+        t = s;
+      end
+      "stream_perf": begin
+        dma_test_stream_perf s;
+        s = new(env.cfg.test);
+        t = s;
+      end
+      "overlap_err": begin
+        dma_test_overlap_err o;
+        o = new(env.cfg.test);
+        t = o;
       end
       default: begin
         $display("FAIL: unknown test %s", env.cfg.test);
@@ -94,6 +112,21 @@ package dma_tb_pkg;
         dma_test_urgent u;
         u = new(cfg.test);
         t = u;
+      end
+      "stream", "stream_abort": begin
+        dma_test_stream s;
+        s = new(cfg.test);
+        t = s;
+      end
+      "stream_perf": begin
+        dma_test_stream_perf s;
+        s = new(cfg.test);
+        t = s;
+      end
+      "overlap_err": begin
+        dma_test_overlap_err o;
+        o = new(cfg.test);
+        t = o;
       end
       default: t = new(cfg.test);
     endcase

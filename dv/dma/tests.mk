@@ -3,7 +3,8 @@
 # driver on the DMA page) and the C++ DMA model of dv/model/ over DPI. One Verilator build per
 # preset in $(BUILD)/dma_dv/p<Preset>/, shared by the tests (a lock per binary); each test is a
 # run with its own plusargs and fixed seed. `make perf_dma_unit` prints the unit-level
-# throughput figures of both presets (the requirement's figure is `make perf_top_dma`).
+# throughput figures of both presets (the requirement's figure is `make perf_top_dma`), `make
+# perf_dma_stream` those of a stream of short descriptors on one channel.
 
 DMA_DV       := dv/dma
 DMA_DV_BUILD := $(BUILD)/dma_dv
@@ -30,7 +31,8 @@ $(DMA_DV_BUILD)/p%/Vtb_dma: $(DMA_DV_DEPS)
 # test name: preset, plusargs (descriptors over all channels, a fixed seed each)
 DMA_DV_TESTS := random random_bm small small_bm twod twod_bm bp bp_bm errors errors_bm \
                 abort abort_bm reset reset_bm chaos chaos_bm regs regs_bm perf perf_bm urgent \
-                tails tails_bm
+                tails tails_bm stream stream_bm stream_abort stream_abort_bm overlap_err \
+                overlap_err_bm stream_perf stream_perf_bm
 DMA_P_random       := 0
 DMA_ARGS_random    := +test=random +seed=801 +descs=1500
 DMA_P_random_bm    := 1
@@ -78,6 +80,24 @@ DMA_ARGS_perf_bm   := +test=perf +seed=818
 # two channels of different classes: flow-offload only
 DMA_P_urgent       := 0
 DMA_ARGS_urgent    := +test=urgent +seed=821
+# streams of back-to-back 1D descriptors of 256 bytes (64 per channel), the same with an abort
+# per channel, an error in the second of two overlapping descriptors, the stream's throughput
+DMA_P_stream              := 0
+DMA_ARGS_stream           := +test=stream +seed=824
+DMA_P_stream_bm           := 1
+DMA_ARGS_stream_bm        := +test=stream +seed=825
+DMA_P_stream_abort        := 0
+DMA_ARGS_stream_abort     := +test=stream_abort +seed=826
+DMA_P_stream_abort_bm     := 1
+DMA_ARGS_stream_abort_bm  := +test=stream_abort +seed=827
+DMA_P_overlap_err         := 0
+DMA_ARGS_overlap_err      := +test=overlap_err +seed=828
+DMA_P_overlap_err_bm      := 1
+DMA_ARGS_overlap_err_bm   := +test=overlap_err +seed=829
+DMA_P_stream_perf         := 0
+DMA_ARGS_stream_perf      := +test=stream_perf +seed=830
+DMA_P_stream_perf_bm      := 1
+DMA_ARGS_stream_perf_bm   := +test=stream_perf +seed=831
 
 TESTS += $(addprefix dma_,$(DMA_DV_TESTS))
 
@@ -94,9 +114,17 @@ endef
 $(foreach t,$(DMA_DV_TESTS),$(eval $(call dma_test_rule,$t)))
 
 # Unit-level throughput of both presets: the FIGURE lines and the verdict.
-.PHONY: perf_dma_unit
+.PHONY: perf_dma_unit perf_dma_stream
 perf_dma_unit: FORCE
 	@mkdir -p $(DMA_DV_BUILD); rc=0; for t in perf perf_bm; do \
+	  $(MAKE) --no-print-directory test_dma_$$t > $(DMA_DV_BUILD)/perf_$$t.log 2>&1 || rc=1; \
+	  grep -E '^(FIGURE|PASS|FAIL)' $(DMA_DV_BUILD)/perf_$$t.log || rc=1; \
+	done; exit $$rc
+
+# Throughput of a stream of 64 descriptors of 256 bytes on one channel, both presets, in words
+# per core cycle: the FIGURE lines and the verdict.
+perf_dma_stream: FORCE
+	@mkdir -p $(DMA_DV_BUILD); rc=0; for t in stream_perf stream_perf_bm; do \
 	  $(MAKE) --no-print-directory test_dma_$$t > $(DMA_DV_BUILD)/perf_$$t.log 2>&1 || rc=1; \
 	  grep -E '^(FIGURE|PASS|FAIL)' $(DMA_DV_BUILD)/perf_$$t.log || rc=1; \
 	done; exit $$rc
