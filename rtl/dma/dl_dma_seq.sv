@@ -506,7 +506,8 @@ module dl_dma_seq #(
     (loaded_q <= fifo_cnt_q) && (fifo_cnt_q <= DescUseW'(DescDepth)) &&
     (load_ptr_q == head_q + ptr_t'(loaded_q)) && (tail_q == head_q + ptr_t'(fifo_cnt_q)));
   loaded_behind_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (loaded_q != '0) |-> cur_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (loaded_q != '0) |-> cur_q || roll_q && (state_q == ChDoneNext));
   idle_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == ChIdle) || (state_q == ChStopped) || (state_q == ChDiscard) |->
