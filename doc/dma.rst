@@ -29,9 +29,10 @@ Summary
   on each (*Bursts in flight*, below); up to ``Cfg.DmaBursts`` write bursts in flight, a
   realigning datapath, a QoS class for its scratchpad requests, and a token bucket (its fabric
   source regulator, *QoS class and token bucket*).
-* Up to two descriptors are in flight per channel: the reads of the next descriptor start
-  while the writes of the current one drain (fabric-to-scratchpad descriptors, *Descriptor
-  sequencing and overlap*), with completions in push order and a status of its own for each.
+* Up to five descriptors are in flight per channel (the current one and up to four loaded
+  behind it): the reads of later descriptors start while the writes of the current one drain
+  (fabric-to-scratchpad descriptors, *Descriptor sequencing and overlap*), with completions in
+  push order and a status of its own for each.
   Inside a descriptor, row generation, burst issue, response handling, realignment and writes
   run as a pipeline with credits and FIFOs, and every row of a 2D transfer overlaps the others.
 
@@ -52,9 +53,10 @@ module                 function
                        status, completion FIFO head and pop
 ``dl_dma_chan``        one channel: wiring of its descriptor sequencer and pipeline, its AXI
                        burst source
-``dl_dma_seq``         descriptor sequencer of one channel: descriptor FIFO, replay register,
-                       push credits, the two descriptors in flight, channel state (run, drain,
-                       stop, abort, discard), error attribution, completion FIFO and events
+``dl_dma_seq``         descriptor sequencer of one channel: descriptor FIFO (queued and loaded
+                       descriptors), push credits, the descriptors in flight and their sequence
+                       numbers, channel state (run, drain, stop, abort, discard), error
+                       attribution, completion FIFO and events
 ``dl_dma_rowgen``      rows of the active descriptor: addresses, region checks, beat counts,
                        shift and strobes of each row
 ``dl_dma_rd``          read side: bursts of each row (16 beats, 4 KiB, row end) against the
@@ -193,16 +195,17 @@ offset              name          access  reset        fields
 0x104 + 0x20 ch     CH_PUSH       WO      0            write: push a descriptor, [15:0] TAG
 0x108 + 0x20 ch     CH_CMD        WO      0            write 1: [0] ABORT, [1] RESTART, [2]
                                                        CLEAR_FLAGS (clears ERROR and PUSH_REFUSED)
-0x10C + 0x20 ch     CH_STATUS     RO      0004_0000    [0] ACTIVE: one or two descriptors
-                                                       are being transferred or drained; [1]
+0x10C + 0x20 ch     CH_STATUS     RO      0004_0000    [0] ACTIVE: a current descriptor is
+                                                       being transferred or drained (others
+                                                       may be loaded behind it); [1]
                                                        STOPPED; [2]
                                                        ABORTING; [3] ERROR (sticky): a descriptor
                                                        ended READ_ERROR or WRITE_ERROR; [4]
                                                        PUSH_REFUSED (sticky); [11:8] QUEUED:
-                                                       descriptors waiting (the FIFO and a
-                                                       rolled-back descriptor, *Descriptor
-                                                       sequencing and overlap*); [15:12]
-                                                       DONE_COUNT:
+                                                       descriptors in the FIFO (queued, or
+                                                       loaded behind the current one:
+                                                       *Descriptor sequencing and overlap*);
+                                                       [15:12] DONE_COUNT:
                                                        completion entries waiting; [19:16]
                                                        CREDITS: pushes that would be accepted now
                                                        (ignoring ABORTING)
@@ -247,41 +250,41 @@ CH_STATUS.DONE_COUNT, read CH_DONE_HEAD and write CH_DONE_POP. The register offs
 Channel states and completion
 -----------------------------
 
-Module ``dl_dma_seq`` (the channel's descriptor sequencer) holds the descriptor FIFO, the replay
-register, the credits, the descriptors in flight, the channel state and the completion FIFO.
+Module ``dl_dma_seq`` (the channel's descriptor sequencer) holds the descriptor FIFO, the
+credits, the descriptors in flight, the channel state and the completion FIFO.
 
 ==============  ===============================================================================
 state           behaviour
 ==============  ===============================================================================
-``Idle``        no descriptor in flight; the replay register, else the head of the descriptor
-                FIFO, if any, is loaded into the row generator in the next cycle and the channel
+``Idle``        no descriptor in flight; the oldest descriptor of the FIFO, if any, is loaded
+                into the row generator in the next cycle as the current one and the channel
                 enters ``Run``
-``Run``         one or two descriptors in flight (*Descriptor sequencing and overlap*); the
-                current one completes here when its last write is answered, and the channel
-                stays in ``Run`` while the next follows, or returns to ``Idle``
+``Run``         the current descriptor and up to four loaded ones in flight (*Descriptor
+                sequencing and overlap*); the current one completes here when its writes are
+                answered, and the channel stays in ``Run`` while a loaded one follows, or
+                returns to ``Idle``
 ``Drain``       issue is stopped (error of the current descriptor, or abort); the channel waits
                 until nothing of it is outstanding anywhere: no AR or AW waiting for ready, no
                 read burst without its last R beat, no write burst without its B, no scratchpad
                 word in the port engine or waiting for its response
 ``Done``        one cycle: the completion entry of the current descriptor is written,
-                ``event_o[ch]`` pulses in the next cycle; with one descriptor in flight every
+                ``event_o[ch]`` pulses in the next cycle; with nothing loaded behind it every
                 channel FIFO, counter, buffer pointer and the realigner are flushed
-``DoneNext``    one cycle, only when two descriptors were in flight at ``Done``: after an abort
-                the next descriptor's entry is written (with its own event pulse); after an
-                error of the current descriptor the next one is rolled back (no entry); then the
-                flush
-``Stopped``     after a READ_ERROR or WRITE_ERROR: queued descriptors (and a rolled-back one)
+``DoneNext``    only when descriptors were loaded behind the current one at ``Done``: after an
+                abort one entry per loaded descriptor, one per cycle (each with its own event
+                pulse); after an error of the current descriptor they are all rolled back in one
+                cycle (no entries); then the flush
+``Stopped``     after a READ_ERROR or WRITE_ERROR: queued descriptors (and rolled-back ones)
                 stay; RESTART returns to ``Idle``, ABORT enters ``Discard``
-``Discard``     abort: the rolled-back descriptor first, then each descriptor in the FIFO, is
-                removed and gets an ABORTED entry, one per cycle (each with its own event
-                pulse), then ``Idle`` and ABORTING clears
+``Discard``     abort: each descriptor in the FIFO is removed and gets an ABORTED entry, one
+                per cycle (each with its own event pulse), then ``Idle`` and ABORTING clears
 ==============  ===============================================================================
 
 A descriptor whose rows are all legal completes with OK when its last destination beat has been
 handed to the write side and every write of it has its response: every AXI write burst its B,
-every scratchpad write its response (the write barrier below). Its completion entry is then
+every scratchpad write its response (*Write completion*, below). Its completion entry is then
 written in that cycle, in ``Run``, without a flush: the pipeline is either empty or holds only
-the next descriptor's work. A descriptor with an illegal row completes when the row generator
+the work of the descriptors loaded behind it. A descriptor with an illegal row completes when the row generator
 has stopped at that row and the whole pipeline is idle (every row before it realigned,
 written and answered), through ``Done`` with the flush. A read or write error ends the current
 descriptor with that status: issue stops at once and the channel goes through ``Drain`` and
@@ -300,15 +303,15 @@ written to its destination after its completion entry.
 
 Abort (CH_CMD.ABORT): ABORTING is set; in ``Run`` the channel drains and the current descriptor
 ends ABORTED (READ_ERROR or WRITE_ERROR instead if an error of it was seen before the drain
-ended), then a next descriptor in flight ends ABORTED (READ_ERROR if a read error of its own
-was seen, or its REGION error if its row generation had stopped at an illegal row); then
+ended), then each loaded descriptor in order ends ABORTED (a loaded descriptor is still in the
+descriptor FIFO, so it ends like every queued one, whatever it saw itself); then
 ``Discard`` gives every waiting descriptor ABORTED; in ``Stopped`` or ``Idle`` it goes straight
 to ``Discard``. Every burst in flight is answered before any of these entries is written.
 Pushes are refused while ABORTING. When ABORTING clears, the channel is ``Idle``, with empty
 FIFOs except the completion entries, and reusable. An abort written while ABORTING is ignored.
 Destination bytes of an aborted or failed descriptor are unspecified (any subset of the bytes
-may have been written, each with its correct value), and so are those of a next descriptor
-ended while in flight.
+may have been written, each with its correct value), and so are those of a loaded descriptor
+ended or rolled back while in flight.
 
 Status precedence inside one descriptor: READ_ERROR or WRITE_ERROR when an error of it was
 seen before its completion, otherwise ABORTED when an abort was accepted before its completion
@@ -324,74 +327,84 @@ DONE_COUNT != 0) or (IRQ_ERR_EN and ERROR)``. Cluster control makes it sticky in
 Descriptor sequencing and overlap
 ---------------------------------
 
-Module ``dl_dma_seq``. A channel has at most two descriptors in flight: the *current* one (the
-oldest: its completion entry is the next to be written) and the *next* one. Each descriptor in
-flight carries a sequence bit, inverted at every load, that travels with its read bursts.
+Module ``dl_dma_seq``. The channel's *current* descriptor is the oldest one in flight: its
+completion entry is the next to be written. Behind it, further descriptors may be *loaded* into
+the row generator before it completes; a loaded descriptor stays in the descriptor FIFO (and
+counts in QUEUED) until it becomes the current one. So at most ``DescDepth + 1`` = 5
+descriptors are in flight per channel: the current one and up to ``DescDepth`` loaded ones.
+Every descriptor in flight has a *sequence number* (``SeqBits = 3`` bits, counted up at every
+load, so unique among those in flight) that travels with its rows, read bursts, destination
+beats and scratchpad write words.
 
-Loading. A descriptor is *loaded* into the row generator (from the replay register if it holds
-one, else from the descriptor FIFO head), and from then on is in flight:
+Loading. The descriptor FIFO's oldest entry not yet loaded is loaded:
 
-* in ``Idle`` (nothing in flight), when no abort is pending;
-* in ``Run`` with one descriptor in flight (overlap), when all of the following hold: the row
-  generator has produced every row of the current descriptor and all were legal; no error of
-  the current descriptor has been seen; no abort is pending; and both the current and the
-  candidate descriptor are *fabric to scratchpad* (source region fabric, destination region
-  scratchpad, by bit 31 of SRC and DST as in *Descriptor*).
+* in ``Idle`` (nothing in flight), when no abort is pending: it becomes the current one and
+  leaves the FIFO;
+* in ``Run`` (overlap), when all of the following hold: the row generator has produced every
+  row of the newest descriptor in flight and all were legal; no error of any descriptor in
+  flight has been seen; no abort is pending; and both the newest descriptor in flight and the
+  candidate are *fabric to scratchpad* (source region fabric, destination region scratchpad, by
+  bit 31 of SRC and DST as in *Descriptor*). Then every descriptor in flight is fabric to
+  scratchpad.
 
-The overlap rule. Other directions run one descriptor at a time: with a fabric destination the
-next descriptor's source could be the current one's destination (a chained copy), and a
+The overlap rule. Other directions run one descriptor at a time: with a fabric destination a
+later descriptor's source could be an earlier one's destination (a chained copy), and a
 scratchpad source has a round trip of a few cycles only. A fabric-to-scratchpad descriptor
-reads only the fabric and writes only the scratchpad, so the next one's reads never depend on
-the current one's writes, whatever the addresses.
+reads only the fabric and writes only the scratchpad, so a later one's reads never depend on an
+earlier one's writes, whatever the addresses.
 
-Order. The next descriptor's rows follow the current one's in both row FIFOs, its bursts
-follow in the read side, and the reorder buffer is read out in allocation order, so the
-realigner and the write side see the next descriptor's first beat only after the current one's
-last. The row generator marks the last row of each descriptor whose rows are all legal, and the
-realigner marks that row's last destination beat; every row and beat carries its descriptor's
-sequence bit. *Write completion*: a fabric destination (no overlap) completes when its marked
-beat has been accepted and the write side is empty with no AW raised and no B due. A scratchpad
-destination: the port engine counts each channel's write words inside per sequence bit (the
-bit travels with every word op to its response); the current descriptor completes when its
-marked beat has left the write side into the port engine and its sequence bit's count is zero.
-The completion entry is written in that cycle and the next descriptor becomes the current one;
-if its own writes are complete by then it completes in the next cycle. So completion entries
-are written in push order, each descriptor completes only when its own writes are answered,
-and the write side moves one beat per cycle across the descriptor boundary: the next
-descriptor's writes may enter the port engine while the current one's are still answered.
+Order. Each descriptor's rows follow the previous one's in both row FIFOs, its bursts follow in
+the read side, and the reorder buffer is read out in allocation order, so the realigner and the
+write side see a descriptor's first beat only after the previous one's last. The row generator
+marks the last row of each descriptor whose rows are all legal, and the realigner marks that
+row's last destination beat. *Write completion*: a fabric destination (never overlapped)
+completes when its marked beat has been accepted and the write side is empty with no AW raised
+and no B due. A scratchpad destination: the port engine counts each channel's write words
+inside by the parity of their sequence number (the number travels with every word op to its
+response); the write side counts, per parity, the descriptors whose marked beat has entered the
+port engine. The current descriptor completes when that count of its parity is not zero and the
+engine holds no write word of that parity. Beats enter the engine in descriptor order, so its
+marked beat has entered; words of a later descriptor of the same parity can only delay its
+completion, never advance it. The completion entry is written in that cycle and the oldest
+loaded descriptor becomes the current one; if its own writes are complete by then it completes
+in the next cycle. So completion entries are written in push order, each descriptor completes
+only when its own writes are answered, and the write side moves one beat per cycle across
+descriptor boundaries: a later descriptor's writes may enter the port engine while the current
+one's are still answered.
 
-Errors and their descriptor. An R beat with SLVERR or DECERR is an error of the descriptor
-whose burst it answers: the reorder buffer keeps the sequence bit of every outstanding burst in
+Errors and their descriptor. An R beat with SLVERR or DECERR is an error of the descriptor whose
+burst it answers: the reorder buffer keeps the sequence number of every outstanding burst in
 its ID's queue, and an R beat belongs to the oldest burst of its ID. A scratchpad write ``err``
-is an error of the descriptor of its word's sequence bit; a B error and a scratchpad read error
-are the current descriptor's (fabric destinations and scratchpad sources do not overlap). An illegal row belongs to the descriptor in the
-row generator; no descriptor is loaded behind one with an illegal row.
+is an error of its word's descriptor (the engine reports write errors by sequence number); a B
+error and a scratchpad read error are the current descriptor's (fabric destinations and
+scratchpad sources do not overlap). An illegal row belongs to the descriptor in the row
+generator (the newest in flight); nothing is loaded behind one with an illegal row.
 
-* Error of the current descriptor with a next one in flight: issue stops everywhere and the
-  channel drains; the current one ends with its error (``Done``); the next one (which may have
-  written some of its bytes, each with its correct value) is *rolled back* (``DoneNext``): its
-  descriptor, unchanged, goes into the
-  replay register, ahead of the FIFO, without a completion entry, whatever it saw itself. The
-  channel enters ``Stopped``; RESTART loads the rolled-back descriptor again from its first row;
-  ABORT gives it ABORTED before the FIFO's entries. Software sees what it would see without the
-  overlap: one error entry, the later descriptors still queued.
-* Error of the next descriptor (an R error) while the current one drains: the row generator
-  and the read side stop issuing (every burst of the current descriptor was sent before the
-  next one's first), while the read-out, the realigner and the write side go on, so the current
-  descriptor completes with its own status; the next one is then current with its error, the
-  channel drains, and it ends READ_ERROR (then ``Stopped``).
-* Abort: see *Channel states and completion*; the current descriptor's entry first, then the
-  next one's.
+* An error of a loaded descriptor (not the current one): the row generator and the read side
+  stop issuing (every burst of the descriptors before it was sent before its own first), while
+  the read-out, the realigner and the write side go on, so the descriptors before it complete
+  with their own status. When it becomes the current one, the channel drains as below.
+* An error of the current descriptor: issue stops everywhere and the channel drains (``Drain``);
+  the current descriptor ends with its error (``Done``); the loaded descriptors behind it (which
+  may have written some of their bytes, each with its correct value) are *rolled back*
+  (``DoneNext``, one cycle): they return to the queued part of the descriptor FIFO, unchanged
+  and in order, without completion entries, whatever they saw themselves. The channel enters
+  ``Stopped``; RESTART loads them again, each from its first row; ABORT gives them ABORTED with
+  the rest of the FIFO. Software sees what it would see without the overlap: one error entry,
+  the later descriptors still queued.
+* Abort: the channel drains; the current descriptor's entry first (its error, else ABORTED),
+  then one ABORTED entry per loaded descriptor in order (``DoneNext``, one per cycle, whatever
+  it saw itself: it is still in the descriptor FIFO); then ``Discard`` for the queued ones.
 
-Credits: every descriptor queued, in the replay register, in flight or completed and unread
-holds one credit, so the completion FIFO still cannot overflow.
+Credits: every descriptor in the FIFO (queued or loaded), the current one and every completed
+but unread one holds one credit, as before, so the completion FIFO still cannot overflow; the
+register view (QUEUED, CREDITS, refused pushes) is the same as with one descriptor active.
 
 The 4 KiB split is per row and burst as before: a burst never spans two rows, so never two
 descriptors. The token bucket (the channel's fabric source regulator) sees one stream of AR
-and AW beats from the channel: with the overlap the next descriptor's ARs go out while the
+and AW beats from the channel: with the overlap the loaded descriptors' ARs go out while the
 current one's writes drain, so the channel's AR rate is higher and its bucket empties sooner;
 the regulator's rule (in profile QOS_IN, else QOS_OUT) is unchanged.
-
 
 Pipeline
 --------
@@ -577,16 +590,24 @@ Arithmetic, flow-offload, clk_core 2.5 ns, clk_fabric 2.0 ns:
   (2.26 before) and 4.00 for 64 beat-aligned rows of 1 KiB. An unaligned destination with a
   beat-aligned source costs only the extra destination beat of each row (one realigner step, 17
   per 16 beats at 256-byte rows).
-* Descriptors back to back (fabric to scratchpad): the next descriptor's rows and bursts
-  follow the current one's without a gap, so the R channel stays busy across descriptor
-  boundaries as across rows; the write side and the port engine take one beat per cycle across
-  the boundary. A stream of 64 descriptors of 256 bytes (16 beats each at flow-offload) is then
-  limited like a 2D copy of 64 rows of 256 bytes: about ``L + 64 x 16 + 10`` cycles, 3.6 words
-  per core cycle at the unit bench's latency with beat-aligned rows. Before the overlap the
-  pipeline emptied between two descriptors (about ``L + 16 + 10`` cycles per descriptor, about
-  0.5 words per core cycle). The figures of this stream are measured by verification's stream
-  target (*What was run*). Other directions still run one descriptor at a time; other channels
-  fill such gaps.
+* Descriptors back to back (fabric to scratchpad): a loaded descriptor's rows and bursts follow
+  the previous one's without a gap, so the R channel stays busy across descriptor boundaries as
+  across rows while enough descriptors are in flight; the write side and the port engine take
+  one beat per cycle across the boundary. The descriptors in flight are bounded by the
+  descriptor FIFO: the current one and up to ``DescDepth`` = 4 loaded ones, and software can
+  keep at most ``DescDepth`` descriptors pushed ahead of the entries it has read. With
+  256-byte descriptors (16 beats at flow-offload) four descriptors hold 64 beats of reads,
+  fewer than the about ``L + 12`` beats that cover the memory round trip (*Performance*, credit
+  arithmetic above), so such a stream is limited to about ``4 x 16 / (L + 16 + c)`` beats per
+  cycle, ``c`` being the few cycles from a completion entry to the next push: about 2 words per
+  core cycle at the unit bench's latency (``L`` = 96). Before the overlap the pipeline emptied
+  between two descriptors (about ``L + 16 + 10`` cycles per descriptor, about 0.5 words per
+  core cycle). Measured (``make perf_dma_stream``, ``dma_stream_perf``: 64 descriptors of 256
+  bytes on one channel, memory latency 96 core cycles, software keeping ``DescDepth``
+  descriptors pushed ahead), see *What was run*. A deeper descriptor FIFO (eight entries, the
+  completion FIFO's depth) would let eight 256-byte descriptors cover the round trip; it is not
+  built, since it changes the register view (INFO, CREDITS). Other directions still run one
+  descriptor at a time; other channels fill such gaps.
 
 Other directions (estimates): scratchpad to fabric one beat per cycle while B responses keep
 up with the bursts in flight (the W FIFO holds four beats beyond a burst, so the next AW goes

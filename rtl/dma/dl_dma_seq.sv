@@ -203,8 +203,7 @@ module dl_dma_seq #(
   assign head_tag        = ring_q[head_q].tag;
   assign newest          = (loaded_q == '0);
 
-  // Status of the descriptor ended in Done (the current one) or DoneNext (the oldest loaded one,
-  // after an abort): an error of it first, then an illegal row (only the row generator's
+  // Status of the current descriptor ended in Done: an error of it first, then an illegal row (only the row generator's
   // descriptor can have one), then an abort. An error response decides over an illegal row: the
   // row generator runs ahead of the responses of the rows before it.
   always_comb begin : proc_entry_status
@@ -323,9 +322,10 @@ module dl_dma_seq #(
         done_entry.tag    = cur_tag_q;
       end
       ChDoneNext: begin
+        // A loaded descriptor is still in the descriptor FIFO: an abort ends it ABORTED like
+        // every queued one.
         done_push         = next_entry;
-        done_entry.status = entry_status;
-        done_entry.region = entry_region;
+        done_entry.status = StatusAborted;
         done_entry.tag    = cur_tag_q;
       end
       ChDiscard: begin
