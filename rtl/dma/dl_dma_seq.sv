@@ -203,9 +203,10 @@ module dl_dma_seq #(
   assign head_tag        = ring_q[head_q].tag;
   assign newest          = (loaded_q == '0);
 
-  // Status of the current descriptor ended in Done: an error of it first, then an illegal row (only the row generator's
-  // descriptor can have one), then an abort. An error response decides over an illegal row: the
-  // row generator runs ahead of the responses of the rows before it.
+  // Status of the current descriptor ended in Done: an error of it first, then an illegal row
+  // (only the row generator's descriptor, the newest, can have one), then an abort. An error
+  // response decides over an illegal row: the row generator runs ahead of the responses of the
+  // rows before it.
   always_comb begin : proc_entry_status
     seq_t s;
     s            = cur_seq_q;
@@ -437,6 +438,17 @@ module dl_dma_seq #(
   // word's; B and scratchpad read errors can only be the current one's (fabric destinations and
   // scratchpad sources never overlap). The first error of a descriptor decides its status; in
   // one cycle a read error comes first. A sequence number's flags are cleared when it is loaded.
+  logic [Seqs-1:0] rd_err_seq;  // a read error of that sequence number in this cycle
+  logic [Seqs-1:0] wr_err_seq;
+
+  always_comb begin : proc_error_seq
+    for (int unsigned i = 0; i < Seqs; i++) begin
+      rd_err_seq[i] = (r_err_i && (r_err_seq_i == seq_t'(i))) ||
+                      (spm_rd_err_i && (cur_seq_q == seq_t'(i)));
+      wr_err_seq[i] = spm_wr_err_i[i] || (b_err_i && (cur_seq_q == seq_t'(i)));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_errors
     if (!rst_ni) begin
       err_q       <= '0;
@@ -446,16 +458,12 @@ module dl_dma_seq #(
       err_write_q <= '0;
     end else begin
       for (int unsigned i = 0; i < Seqs; i++) begin
-        logic rd;
-        logic wr;
-        rd = (r_err_i && (r_err_seq_i == seq_t'(i))) || (spm_rd_err_i && (cur_seq_q == seq_t'(i)));
-        wr = spm_wr_err_i[i] || (b_err_i && (cur_seq_q == seq_t'(i)));
         if (load && (seq_ptr_q == seq_t'(i))) begin
           err_q[i]       <= 1'b0;
           err_write_q[i] <= 1'b0;
-        end else if (in_flight_state && !err_q[i] && (rd || wr)) begin
+        end else if (in_flight_state && !err_q[i] && (rd_err_seq[i] || wr_err_seq[i])) begin
           err_q[i]       <= 1'b1;
-          err_write_q[i] <= !rd;
+          err_write_q[i] <= !rd_err_seq[i];
         end
       end
     end
