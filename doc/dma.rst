@@ -634,7 +634,14 @@ row generator's ``addr + N - 1`` adder followed by the region compare (one 32-bi
 equality compare into the row FIFO), and the realigner's byte multiplexer (16:1 per byte, from
 the output FIFO of the buffer and the ``hold`` register).
 
-Measured with ``make synth-dl_dma`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns, unplaced
+The descriptor sequencing adds these paths: an R beat's ID selects its burst's sequence number
+(the ID queue's head, beside the ring position) and sets that descriptor's error flag (an
+input-to-register path of a multiplexer and a 3-bit compare); the write side's completion
+(from registered counts) writes the completion entry and loads the next descriptor through a
+4-to-1 descriptor multiplexer into the row generator's registers.
+
+Before the descriptor sequencing (several descriptors in flight) was added, measured with
+``make synth-dl_dma`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns, unplaced
 netlist, the port budgets of the implementation document), after the read credit was counted in
 beats: 188,274 cells, 27,939 um2 (12,180 um2 sequential), 33,305 flip-flops, 8
 ``fakeregfile_128x64`` (the four reorder buffers), worst setup slack +691.0 ps, no failing
@@ -657,7 +664,14 @@ out only once written, never written twice before it is read; B only with a writ
 outstanding; scratchpad requests stable until granted, responses exactly one cycle after a
 grant; the port engine's read data FIFOs and tag FIFO never overflow and their
 heads agree; credit counters never under- or overflow; the completion FIFO is never pushed when
-full; one-hot arbiter grants; no state other than ``Idle`` takes a new descriptor.
+full; one-hot arbiter grants. Descriptor sequencing: every descriptor held (FIFO, current,
+completed and unread) holds one credit; the ring pointers agree with the FIFO and loaded
+counts; a loaded descriptor has a current one in front of it (apart from the rollback cycle);
+no descriptor is loaded behind another unless both are fabric to scratchpad and the row
+generator has produced the other's rows legally; the row generator takes a descriptor only
+when it holds none or its rows are all produced and legal; the write side's counts of
+descriptors whose last beat has entered the port engine stay within the descriptors in
+flight, and a fabric destination never has two.
 
 Verification hooks
 ------------------

@@ -77,6 +77,7 @@ module dl_dma_chan #(
   logic                             stop_back;
   logic                             flush;
   logic       [        SeqBits-1:0] cur_seq;
+  logic                             hold_later;
   logic                             desc_done;
   logic       [        SeqBits-1:0] alloc_seq;
   logic       [        SeqBits-1:0] buf_wr_seq;
@@ -227,6 +228,8 @@ module dl_dma_chan #(
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .stop_i         (stop_back),
+    .hold_later_i   (hold_later),
+    .cur_seq_i      (cur_seq),
     .flush_i        (flush),
     .row_valid_i    (al_row_valid),
     .row_i          (al_row),
@@ -357,6 +360,7 @@ module dl_dma_chan #(
     .spm_rd_err_i    (spm_rd_err_i),
     .b_err_i         (axi_wr_err),
     .spm_wr_err_i    (spm_wr_err_i),
+    .hold_later_o    (hold_later),
     .stop_front_o    (stop_front),
     .stop_back_o     (stop_back),
     .flush_o         (flush),
@@ -369,8 +373,7 @@ module dl_dma_chan #(
   logic unused_rsp;
   assign unused_rsp = ^{fab_rsp_i.r.user, fab_rsp_i.r.resp[0], fab_rsp_i.b.id,
                         fab_rsp_i.b.resp[0], fab_rsp_i.b.user,
-                        fab_rsp_i.r.id[dl_pkg::FabSrcIdBits-1:SlotBits], spm_rdata_beat_i,
-                        cur_seq[SeqBits-1:1]};
+                        fab_rsp_i.r.id[dl_pkg::FabSrcIdBits-1:SlotBits], spm_rdata_beat_i};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

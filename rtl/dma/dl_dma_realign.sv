@@ -9,7 +9,8 @@
 // min(16, beats to the next 4 KiB boundary, beats left in the row), and last on its last beat;
 // and the row's descriptor sequence number, with desc_last on the last beat of a desc_last row.
 // Latency: one cycle, from the input beat to the registered output. Handshakes: valid/ready on
-// the input beats and on the output; the row FIFO is popped with the row's last beat. stop_i
+// the input beats and on the output; the row FIFO is popped with the row's last beat. hold_later_i
+// stops the rows of descriptors after the current one (cur_seq_i); stop_i
 // stops every step; flush_i drops the row in progress and the output.
 // Timing: the byte multiplexer (B to 1 per byte) sits between the input FIFO head and the output
 // register.
@@ -23,6 +24,9 @@ module dl_dma_realign #(
   input logic rst_ni,
   // channel control
   input logic stop_i,
+  // hold the rows of descriptors other than the current one (an error of a later one is seen)
+  input logic hold_later_i,
+  input logic [dl_dma_pkg::SeqBits-1:0] cur_seq_i,
   input logic flush_i,
   // rows
   input logic row_valid_i,
@@ -76,16 +80,17 @@ module dl_dma_realign #(
   logic                row_end;
 
   // At a row's first step the counters come from the row itself.
-  assign src_left    = first_q ? row_i.src_beats : src_left_q;
-  assign dst_left    = first_q ? row_i.dst_beats : dst_left_q;
-  assign addr        = first_q ? row_i.dst_addr : addr_q;
-  assign need_in     = (src_left != '0);
-  assign emit        = !(first_q && !row_i.lead);
-  assign out_space   = !out_valid_o || out_ready_i;
-  assign step        = row_valid_i && (!need_in || in_valid_i) && out_space && !stop_i;
-  assign row_end     = step && emit && (dst_left == CntW'(1));
+  assign src_left = first_q ? row_i.src_beats : src_left_q;
+  assign dst_left = first_q ? row_i.dst_beats : dst_left_q;
+  assign addr = first_q ? row_i.dst_addr : addr_q;
+  assign need_in = (src_left != '0);
+  assign emit = !(first_q && !row_i.lead);
+  assign out_space = !out_valid_o || out_ready_i;
+  assign step        = row_valid_i && (!need_in || in_valid_i) && out_space && !stop_i &&
+                       !(hold_later_i && (row_i.seq != cur_seq_i));
+  assign row_end = step && emit && (dst_left == CntW'(1));
   assign row_ready_o = row_end;
-  assign in_ready_o  = step && need_in;
+  assign in_ready_o = step && need_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_row_state
     if (!rst_ni) begin

@@ -49,6 +49,7 @@ module dl_dma_seq #(
   // pipeline control
   output logic stop_front_o,  // no new rows and read bursts
   output logic stop_back_o,  // no read-out, realignment, new writes
+  output logic hold_later_o,  // the realigner takes rows of the current descriptor only
   output logic flush_o,
   // completion event, interrupt request of this channel
   output logic event_o,
@@ -306,6 +307,9 @@ module dl_dma_seq #(
                          (next_entry && (loaded_q == '0));
   assign stop_back_o = (state_q != ChRun) || cur_err || aborting_q;
   assign stop_front_o = stop_back_o || any_err;
+  // After an error of a loaded descriptor only the current one's rows are realigned and
+  // written, so no byte of a failed read reaches a destination.
+  assign hold_later_o = any_err;
 
   always_comb begin : proc_done_entry
     done_push  = 1'b0;
