@@ -284,12 +284,12 @@ A descriptor whose rows are all legal completes with OK when its last destinatio
 handed to the write side and every write of it has its response: every AXI write burst its B,
 every scratchpad write its response (*Write completion*, below). Its completion entry is then
 written in that cycle, in ``Run``, without a flush: the pipeline is either empty or holds only
-the work of the descriptors loaded behind it. A descriptor with an illegal row completes when the row generator
-has stopped at that row and the whole pipeline is idle (every row before it realigned,
-written and answered), through ``Done`` with the flush. A read or write error ends the current
-descriptor with that status: issue stops at once and the channel goes through ``Drain`` and
-``Done``. After an error status the channel enters ``Stopped``; after OK or ABORTED it is in
-``Idle`` or ``Run`` (or ``Discard`` while an abort is pending).
+the work of the descriptors loaded behind it. A descriptor with an illegal row completes when
+the row generator has stopped at that row and the whole pipeline is idle (every row before it
+realigned, written and answered), through ``Done`` with the flush. A read or write error ends
+the current descriptor with that status: issue stops at once and the channel goes through
+``Drain`` and ``Done``. After an error status the channel enters ``Stopped``; after OK or
+ABORTED it is in ``Idle`` or ``Run`` (or ``Discard`` while an abort is pending).
 
 Issue points that stop in ``Drain``: new rows, new read bursts (AR or scratchpad read beats),
 buffer read-out into the realigner, new AW, new scratchpad write beats into the port engine.
@@ -313,12 +313,12 @@ Destination bytes of an aborted or failed descriptor are unspecified (any subset
 may have been written, each with its correct value), and so are those of a loaded descriptor
 ended or rolled back while in flight.
 
-Status precedence inside one descriptor: READ_ERROR or WRITE_ERROR when an error of it was
-seen before its completion, otherwise ABORTED when an abort was accepted before its completion
-entry, otherwise OK. Between errors, an error response (R, B or scratchpad ``err``) decides
-over an illegal row, because the row generator runs ahead of the responses of earlier rows;
-among error responses the first decides, and in one cycle a read error comes first. REGION is set only when the
-status comes from an illegal row.
+Status precedence inside one descriptor: READ_ERROR or WRITE_ERROR when an error of it was seen
+before its completion, otherwise ABORTED when an abort was accepted before its completion entry,
+otherwise OK. Between errors, an error response (R, B or scratchpad ``err``) decides over an
+illegal row, because the row generator runs ahead of the responses of earlier rows; among error
+responses the first decides, and in one cycle a read error comes first. REGION is set only when
+the status comes from an illegal row.
 
 Host interrupt: ``irq_host_o`` (registered) is the OR over the channels of ``(IRQ_DONE_EN and
 DONE_COUNT != 0) or (IRQ_ERR_EN and ERROR)``. Cluster control makes it sticky in IRQ_STATUS bit
@@ -382,8 +382,11 @@ generator (the newest in flight); nothing is loaded behind one with an illegal r
 
 * An error of a loaded descriptor (not the current one): the row generator and the read side
   stop issuing (every burst of the descriptors before it was sent before its own first), while
-  the read-out, the realigner and the write side go on, so the descriptors before it complete
-  with their own status. When it becomes the current one, the channel drains as below.
+  the read-out, the realigner and the write side go on for the current descriptor only (the
+  realigner takes no row of a later sequence number; the error flag is set the cycle after the
+  R beat, before that beat can reach the realigner), so the descriptors before it complete
+  with their own status and no byte of a failed read is written. When it becomes the current
+  one, the channel drains as below.
 * An error of the current descriptor: issue stops everywhere and the channel drains (``Drain``);
   the current descriptor ends with its error (``Done``); the loaded descriptors behind it (which
   may have written some of their bytes, each with its correct value) are *rolled back*
@@ -723,3 +726,30 @@ beats and per ID; the top-level tests ``top_dma``, ``top_dma_abort``, ``top_dma_
 ``top_dma_event``, ``top_dma_perf`` and their ``_bm``, and ``top_dma_perf_unaligned`` passed;
 ``make perf_top_dma`` and ``make perf_dma_unit`` gave the figures of *Performance*; ``make
 synth-dl_dma``: see *Timing*.
+
+After the descriptor sequencing (up to five descriptors in flight, ``dl_dma_seq``), on the
+design branch, 2026-12-19: ``make lint-dl_dma_lint.0 lint-dl_dma_lint.1``, ``elab-dl_dma_lint.0
+elab-dl_dma_lint.1`` and ``lint-dl_cluster_lint.0 lint-dl_cluster_lint.1`` clean; Verible's
+format and style lint of ``rtl/dma`` clean. Every unit test of ``dv/dma/tests.mk`` passed at
+both presets (``make test_dma_<name>`` for ``random``, ``small``, ``twod``, ``bp``,
+``errors``, ``abort``, ``reset``, ``chaos``, ``regs``, ``perf``, ``tails`` and their ``_bm``,
+``urgent``, and verification's new ``stream``, ``stream_abort``, ``overlap_err``,
+``stream_perf`` and their ``_bm``). ``make perf_dma_unit``: unchanged, 4.00 (64 beat-aligned
+rows of 1 KiB), 3.77 (256 rows of 256 bytes from an unaligned source) and 3.97 (scratchpad to
+fabric) words per cycle at flow-offload. ``make perf_dma_stream`` (64 descriptors of 256 bytes
+on channel 0, memory latency 96 core cycles, from the first to the last destination write),
+before the change (the same tests on the former RTL) and after it:
+
+================================  ===================  ===================
+stream                            flow-offload         board-mgmt
+================================  ===================  ===================
+fabric to scratchpad              0.52 -> 1.96         0.46 -> 0.57
+scratchpad to scratchpad          1.61 -> 1.65         0.89 -> 0.90
+scratchpad to fabric              0.45 -> 0.46         0.41 -> 0.41
+mixed directions, any alignment   0.65 -> 0.67         0.35 -> 0.37
+================================  ===================  ===================
+
+(words per core cycle). The fabric-to-scratchpad stream is limited by the descriptor FIFO at
+flow-offload (*Performance*, "Descriptors back to back") and by the read capacity of two bursts
+at board-mgmt (32 beats, one 256-byte descriptor); the other directions run one descriptor at a
+time. ``make synth-dl_dma`` was not rerun for this change (*Timing* gives the former figures).
