@@ -1,10 +1,11 @@
-// dl_dma_seq: descriptor sequencer of one DMA channel. Descriptor FIFO (pushed by the register
-// target), replay register, push credits, completion FIFO, the channel state (Idle, Run, Drain,
-// Done, DoneNext, Stopped, Discard: DMA document, Channel states and completion) and the two
-// descriptors in flight (current and next: DMA document, Descriptor sequencing and overlap).
-// Loads descriptors into the row generator with a sequence bit, attributes read and write
-// errors to their descriptor by that bit, writes one completion entry per descriptor in push
-// order, and stops, drains and flushes the channel's pipeline.
+// dl_dma_seq: descriptor sequencer of one DMA channel. Descriptor FIFO (a ring pushed by the
+// register target, holding the queued descriptors and those loaded behind the current one), push
+// credits, completion FIFO, the channel state (Idle, Run, Drain, Done, DoneNext, Stopped,
+// Discard: DMA document, Channel states and completion) and the descriptors in flight (DMA
+// document, Descriptor sequencing and overlap). Loads descriptors into the row generator with a
+// sequence number, attributes read and write errors to their descriptor by that number, writes
+// one completion entry per descriptor in push order, rolls loaded descriptors back after an
+// error of the current one, and stops, drains and flushes the channel's pipeline.
 // Latency: a descriptor pushed at edge t can be loaded at edge t + 2; a completion entry is
 // written in the cycle the write side reports the descriptor's writes answered (or in Done),
 // its event pulse one cycle later. Handshakes: push and commands are single-cycle pulses (push
