@@ -752,4 +752,9 @@ mixed directions, any alignment   0.65 -> 0.67         0.35 -> 0.37
 (words per core cycle). The fabric-to-scratchpad stream is limited by the descriptor FIFO at
 flow-offload (*Performance*, "Descriptors back to back") and by the read capacity of two bursts
 at board-mgmt (32 beats, one 256-byte descriptor); the other directions run one descriptor at a
-time. ``make synth-dl_dma`` was not rerun for this change (*Timing* gives the former figures).
+time. At the top level (the cluster's bench, this branch): ``make test_top_dma_bm``,
+``test_top_dma_abort_bm``, ``test_top_dma_reset_bm``, ``test_top_dma_event_bm`` and
+``test_top_dma_perf_bm`` passed; ``make perf_top_dma`` passed with 3.901 words per core cycle
+(``top_dma_perf``) and 3.842 (``top_dma_perf_unaligned``), as before the change, against the
+target of 3.5. The flow-offload top-level tests other than these two were not run for this
+change.
