@@ -643,6 +643,17 @@ input-to-register path of a multiplexer and a 3-bit compare); the write side's c
 (from registered counts) writes the completion entry and loads the next descriptor through a
 4-to-1 descriptor multiplexer into the row generator's registers.
 
+Measured with ``make synth-dl_dma`` after the descriptor sequencing (flow-offload, ASAP7 slow
+corner, clk_core 2.5 ns, unplaced netlist): 193,179 cells, 28,592 um2 (12,434 um2 sequential),
+33,997 flip-flops, 8 ``fakeregfile_128x64``, worst setup slack +665.5 ps, no failing endpoint.
+The worst path is still an R beat (``fab_rsp_i``, input to register, 23 levels) into the RAM
+wrapper's bypass register; register to output +1231.1 ps (a W FIFO pointer to ``fab_req_o``);
+register to register +1133.7 ps, from a channel's current sequence number into the port
+engine's write-word counts (the write side's completion and the next descriptor's sequence).
+The sequencing costs about 4,900 cells and 700 flip-flops (mostly the per-descriptor error
+flags, the sequence numbers on the row, burst, beat and word paths and the engine's counts per
+parity).
+
 Before the descriptor sequencing (several descriptors in flight) was added, measured with
 ``make synth-dl_dma`` (flow-offload, ASAP7 slow corner, clk_core 2.5 ns, unplaced
 netlist, the port budgets of the implementation document), after the read credit was counted in
@@ -757,4 +768,4 @@ time. At the top level (the cluster's bench, this branch): ``make test_top_dma_b
 ``test_top_dma_perf_bm`` passed; ``make perf_top_dma`` passed with 3.901 words per core cycle
 (``top_dma_perf``) and 3.842 (``top_dma_perf_unaligned``), as before the change, against the
 target of 3.5. The flow-offload top-level tests other than these two were not run for this
-change.
+change. ``make SYN_THREADS=1 synth-dl_dma``: see *Timing*.
