@@ -77,10 +77,20 @@ YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT   ?= verible-verilog-lint
 
+VCXX_SINGLE ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0
 VFLAGS    := --assert --x-initial unique --x-assign unique --timing --timescale 1ns/1ps \
              -Wno-lint -Wno-style -Irtl/include -j 2 \
-             -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS OPT_SLOW=-O0
-VOPT_FAST := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+             -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+             $(VCXX_SINGLE)
+VOPT_FAST := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
+             -MAKEFLAGS VM_PARALLEL_BUILDS=1
+# Verilator's C++ compiles go through ccache where it is on PATH (OBJCACHE, read by Verilator's
+# make files), with one cache in the build folder: every bench compiles the same run-time
+# library (verilated.cpp and its companions, 20 s of processor time at -O0), which then
+# compiles once per set of flags instead of once per bench.
+OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
 VRUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Coverage instrumentation (COVERAGE=1). -Wno-UNOPTFLAT: the coverage counters make some
 # combinational signals look like loops at the variable level (a performance warning only).
@@ -92,12 +102,21 @@ VRUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # (the last plusarg counts).
 COVERAGE  ?= 1
 COV_DAT   := $(abspath $(BUILD))/cov/dat
-COV_VFLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT
+# The report reads the points of rtl/ and the covergroup bins only (dv/coverage/cov_report.py),
+# so the benches' own code (dv/) carries no line or branch counter: COV_TB_OFF, a Verilator
+# configuration file that this Makefile writes into the build folder when it is missing, turns
+# them off there; the covergroups of dv/ keep their bins (user coverage is not affected).
+COV_TB_OFF   := $(abspath $(BUILD))/vlt/coverage_tb_off.vlt
+COV_VFLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT $(COV_TB_OFF)
 COV_RUNFLAGS := +verilator+coverage+file+`mkdir -p $(COV_DAT) && mktemp -p $(COV_DAT) \
                 --suffix=.dat $(or $(firstword $(MAKECMDGOALS)),run).XXXXXX`
 ifeq ($(COVERAGE),1)
 VFLAGS    += $(COV_VFLAGS)
 VRUNFLAGS += $(COV_RUNFLAGS)
+# Written once, through a rename, so that a parallel make never reads it half written.
+$(if $(wildcard $(COV_TB_OFF)),,$(shell mkdir -p $(dir $(COV_TB_OFF)) && \
+  printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "*/dv/*"\n' \
+  > $(COV_TB_OFF).$$$$ && mv -f $(COV_TB_OFF).$$$$ $(COV_TB_OFF)))
 endif
 export BUILD VERILATOR VFLAGS VOPT_FAST VRUNFLAGS COVERAGE
 # Yosys's abc can hang with a long TMPDIR.

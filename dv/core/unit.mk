@@ -33,11 +33,13 @@ CORE_TB_SRCS := $(wildcard dv/core/tb/*.sv dv/core/tb/*.svh dv/core/tb/*.f dv/co
                   dv/common/*.svh)
 CORE_RTL_SRCS = $(shell sed -n 's/^\([^-+ ][^ ]*\.svh\{0,1\}\)$$/\1/p' $(CORE_RTL_F) 2>/dev/null)
 
+# Built at VOPT_FAST: its tests run programs of thousands of instructions (core_matmul took 82 s
+# of processor time at -O0 and 10 s at -O2, the build 48 s more at -O2).
 $(CORE_SIM): $(CORE_TB_SRCS) $(CORE_RTL_SRCS) $(wildcard $(CORE_RTL_F)) dv/core/unit.mk
 	@[ -f $(CORE_RTL_F) ] || { echo "FAIL: $(CORE_RTL_F) missing: no dl_core to test"; exit 1; }
 	@mkdir -p $(CORE_SIM_DIR)
-	$(VERILATOR) $(VFLAGS) --binary --quiet-stats --Mdir $(CORE_SIM_DIR) --top-module dl_core_tb \
-	  --output-split 20000 --output-split-cfuncs 500 \
+	$(VERILATOR) $(VFLAGS) $(VOPT_FAST) --binary --quiet-stats --Mdir $(CORE_SIM_DIR) \
+	  --top-module dl_core_tb --output-split 20000 --output-split-cfuncs 500 \
 	  $(CORE_PKG_F) -f $(CORE_RTL_F) -f dv/core/tb/tb.f -GPreset=0 -o Vdl_core_tb
 
 # Programs: assembly or C from dv/tests/cases/core/, random streams generated here.

@@ -76,10 +76,11 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
                dv/assertions/dl_axi_master_checker.sv rtl/dl_cluster.f $(TOP_MODEL) \
                $(wildcard dv/model/*.h)
 
-# TOP_VL_JOBS: the largest build, which every top-level test waits for, in four parts compiled
-# in parallel (Verilator's default is one part per build job of VFLAGS), as many at a time as
-# there are processors up to four (each compile of a part takes a gigabyte or more).
-TOP_VL_JOBS := --build-jobs $(shell n=$$(nproc); echo $$((n < 4 ? n : 4))) --output-groups 4
+# The largest build, which every top-level test waits for: its code in four parts
+# (--output-groups 4, fixed, so that what is compiled does not depend on the machine),
+# compiled in parallel, as many at a time as there are processors up to four (TOP_VL_JOBS;
+# each compile of a part takes a gigabyte or more).
+TOP_VL_JOBS := --build-jobs $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
@@ -89,7 +90,8 @@ $(TOP_BUILD)/p%/sim/Vtb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT -Wno-MULTIDRIVEN --coverage-user --binary --quiet-stats \
 	  --Mdir $(@D) \
-	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 -GPreset=$* \
+	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 --output-groups 4 \
+	  -GPreset=$* \
 	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model $(VOPT_FAST) $(TOP_VL_JOBS) \
 	  $(TOP_MODEL) -o Vtb_top
 
