@@ -9,15 +9,27 @@
 #   VFLAGS     Verilator flags for test builds: assertions on, random initial state, timing,
 #              default time unit 1 ns, rtl/include on the include path, two build jobs; lint
 #              warnings off (lint is `make lint`), other warnings fatal; the C++ compiled without
-#              optimization: a unit bench runs for a second or less and takes minutes to compile
-#              optimized (dl_recovery's bench: 191 s of processor time at Verilator's -Os, 47 s at
-#              -O0, and its run 0.01 s against 0.05 s)
+#              optimization and in one translation unit (VCXX_SINGLE: Verilator's make files
+#              otherwise compile a bench past 20,000 statements in several parts over a
+#              precompiled header; the core bench took 43 s of processor time that way and 29 s
+#              in one part). Most unit benches run for seconds and compile for tens of seconds;
+#              `VCXX_SINGLE=` on the command line restores the parts (a ccache user such as the
+#              mutant runs then recompiles only the parts that changed)
 #   VOPT_FAST  Verilator flags, after VFLAGS, of a bench whose run time matters (C++ models, long
 #              runs): the code that runs every cycle, the C++ models and Verilator's run-time
-#              library at -O2, the code that runs once (construction, initial values) at -O0
+#              library at -O2, the code that runs once (construction, initial values) at -O0,
+#              in parts. Measured per bench as build plus the runs of its tests: the core bench
+#              (dv/core/unit.mk) and flow-offload's slave-port bench (dv/slave/unit.mk) gain,
+#              the other unit benches do not; the top-level benches use -O1 (TOP_VOPT_<P> in
+#              dv/top/unit.mk)
+#   OBJCACHE   the compiler cache in front of Verilator's C++ compiles: ccache when on PATH,
+#              with its cache in $(BUILD)/ccache (CCACHE_DIR), so that the run-time library
+#              that every bench compiles (20 s of processor time at -O0, 31 s at -O2) compiles
+#              once per set of flags
 #   VRUNFLAGS  run-time flags of a Verilator model: random reset values, fixed seed (SEED)
 #   COVERAGE   1 (default): every test bench is built with Verilator's line, branch and user
-#              coverage (COV_VFLAGS, added to VFLAGS) and every run of a model writes its own
+#              coverage of rtl/ and the user coverage (covergroups) of dv/ (COV_VFLAGS, added to
+#              VFLAGS) and every run of a model writes its own
 #              data file into $(BUILD)/cov/dat (COV_RUNFLAGS, added to VRUNFLAGS), so that the
 #              tests run once, instrumented, and `make coverage` merges and reports what `make
 #              test` left (dv/coverage/unit.mk); 0: plain builds (the mutant runs)

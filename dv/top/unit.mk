@@ -81,6 +81,16 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
 # compiled in parallel, as many at a time as there are processors up to four (TOP_VL_JOBS;
 # each compile of a part takes a gigabyte or more).
 TOP_VL_JOBS := --build-jobs $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
+# TOP_VOPT_<P>: the C++ optimization of Preset P's bench, in place of VOPT_FAST (-O2), measured
+# on copies of one verilated bench (flow-offload's and board-mgmt's), each compiled at -O2, -O1
+# and -O0 with the code that runs once at -O0: board-mgmt's code that runs every cycle, the C++
+# models and the run-time library took 518 s of processor time at -O2, 344 s at -O1 and 189 s
+# at -O0 (the code that runs once 96 s more), and the test bench's classes alone, whose
+# coroutines are the hardest part for the compiler, 262 s, 157 s and 59 s; its longest tests
+# ran about 3 % slower at -O1 than at -O2, so -O1 costs least over the build and the runs.
+TOP_VOPT_0 := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+              -MAKEFLAGS VM_PARALLEL_BUILDS=1
+TOP_VOPT_1 := $(TOP_VOPT_0)
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
@@ -92,7 +102,7 @@ $(TOP_BUILD)/p%/sim/Vtb_top: $(TOP_DEPS)
 	  --Mdir $(@D) \
 	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 --output-groups 4 \
 	  -GPreset=$* \
-	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model $(VOPT_FAST) $(TOP_VL_JOBS) \
+	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model $(TOP_VOPT_$*) $(TOP_VL_JOBS) \
 	  $(TOP_MODEL) -o Vtb_top
 
 # Programs. A program set is a folder $(TOP_BUILD)/p<P>/<set>/ with one program per core: its
