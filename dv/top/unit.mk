@@ -81,13 +81,17 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
 # compiled in parallel, as many at a time as there are processors up to four (TOP_VL_JOBS;
 # each compile of a part takes a gigabyte or more).
 TOP_VL_JOBS := --build-jobs $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
-# TOP_VOPT_<P>: the C++ optimization of Preset P's bench, in place of VOPT_FAST (-O2), measured
-# on copies of one verilated bench (flow-offload's and board-mgmt's), each compiled at -O2, -O1
-# and -O0 with the code that runs once at -O0: board-mgmt's code that runs every cycle, the C++
-# models and the run-time library took 518 s of processor time at -O2, 344 s at -O1 and 189 s
-# at -O0 (the code that runs once 96 s more), and the test bench's classes alone, whose
-# coroutines are the hardest part for the compiler, 262 s, 157 s and 59 s; its longest tests
-# ran about 3 % slower at -O1 than at -O2, so -O1 costs least over the build and the runs.
+# TOP_VOPT_<P>: the C++ optimization of Preset P's bench, in place of VOPT_FAST (-O2). A copy of
+# board-mgmt's verilated bench compiled at -O2, -O1 and -O0 (the code that runs once at -O0
+# each time): the code that runs every cycle, the C++ models and the run-time library took
+# 518 s of processor time at -O2, 344 s at -O1 and 189 s at -O0 (the code that runs once 96 s
+# more); the test bench's classes alone, whose coroutines are the hardest part for the
+# compiler, 262 s, 157 s and 59 s. Its five longest tests took 190 s at -O2 and 200 s at -O1
+# (six runs each, within the spread of repeated runs); -O0 runs several times slower (the core
+# bench eight times). In `make test`, with the test bench's coverage counters off as well
+# (Makefile, COV_TB_OFF), the builds took 655 s (flow-offload) and 470 s (board-mgmt) at -O1,
+# against 925 s and 651 s at -O2 without that, and the top-level tests 3,392 s and 949 s
+# against 3,560 s and 998 s (top_matmul 269 s against 302 s).
 TOP_VOPT_0 := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
               -MAKEFLAGS VM_PARALLEL_BUILDS=1
 TOP_VOPT_1 := $(TOP_VOPT_0)
