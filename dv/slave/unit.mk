@@ -24,8 +24,8 @@ SLAVE_PORT_DEPS := $(SLAVE_AGENT_DEPS) $(wildcard rtl/fabric/dl_fabric_slv*.sv \
 SLAVE_PAGES_0 := 511
 SLAVE_PAGES_1 := 49151
 
-# Flow-offload's port bench at VOPT_FAST: its fourteen tests run 220 s of processor time at -O0
-# and about 40 s at -O2, for 120 s more of build (board-mgmt's four run 20 s: -O0).
+# Flow-offload's port bench at VOPT_FAST: in `make test` its fourteen tests took 225 s of
+# processor time at -O0 and 50 s at -O2, its build 84 s more (board-mgmt's four run 20 s: -O0).
 SLAVE_VOPT_0 := $(VOPT_FAST)
 $(SLAVE_DV_BASE)/port_p%/Vtb_slave_port: $(SLAVE_PORT_DEPS)
 	@mkdir -p $(@D)
