@@ -9,15 +9,27 @@
 #   VFLAGS     Verilator flags for test builds: assertions on, random initial state, timing,
 #              default time unit 1 ns, rtl/include on the include path, two build jobs; lint
 #              warnings off (lint is `make lint`), other warnings fatal; the C++ compiled without
-#              optimization: a unit bench runs for a second or less and takes minutes to compile
-#              optimized (dl_recovery's bench: 191 s of processor time at Verilator's -Os, 47 s at
-#              -O0, and its run 0.01 s against 0.05 s)
+#              optimization and in one translation unit (VCXX_SINGLE: Verilator's make files
+#              otherwise compile a bench past 20,000 statements in several parts over a
+#              precompiled header; the core bench took 43 s of processor time that way and 29 s
+#              in one part). Most unit benches run for seconds and compile for tens of seconds;
+#              `VCXX_SINGLE=` on the command line restores the parts (a ccache user such as the
+#              mutant runs then recompiles only the parts that changed)
 #   VOPT_FAST  Verilator flags, after VFLAGS, of a bench whose run time matters (C++ models, long
 #              runs): the code that runs every cycle, the C++ models and Verilator's run-time
-#              library at -O2, the code that runs once (construction, initial values) at -O0
+#              library at -O2, the code that runs once (construction, initial values) at -O0,
+#              in parts. Measured per bench as build plus the runs of its tests: the core bench
+#              (dv/core/unit.mk) and flow-offload's slave-port bench (dv/slave/unit.mk) gain,
+#              the other unit benches do not; the top-level benches use -O1 (TOP_VOPT_<P> in
+#              dv/top/unit.mk)
+#   OBJCACHE   the compiler cache in front of Verilator's C++ compiles: ccache when on PATH,
+#              with its cache in $(BUILD)/ccache (CCACHE_DIR), so that the run-time library
+#              that every bench compiles (20 s of processor time at -O0, 31 s at -O2) compiles
+#              once per set of flags
 #   VRUNFLAGS  run-time flags of a Verilator model: random reset values, fixed seed (SEED)
 #   COVERAGE   1 (default): every test bench is built with Verilator's line, branch and user
-#              coverage (COV_VFLAGS, added to VFLAGS) and every run of a model writes its own
+#              coverage of rtl/ and the user coverage (covergroups) of dv/ (COV_VFLAGS, added to
+#              VFLAGS) and every run of a model writes its own
 #              data file into $(BUILD)/cov/dat (COV_RUNFLAGS, added to VRUNFLAGS), so that the
 #              tests run once, instrumented, and `make coverage` merges and reports what `make
 #              test` left (dv/coverage/unit.mk); 0: plain builds (the mutant runs)
@@ -77,10 +89,20 @@ YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT   ?= verible-verilog-lint
 
+VCXX_SINGLE ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0
 VFLAGS    := --assert --x-initial unique --x-assign unique --timing --timescale 1ns/1ps \
              -Wno-lint -Wno-style -Irtl/include -j 2 \
-             -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS OPT_SLOW=-O0
-VOPT_FAST := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+             -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+             $(VCXX_SINGLE)
+VOPT_FAST := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
+             -MAKEFLAGS VM_PARALLEL_BUILDS=1
+# Verilator's C++ compiles go through ccache where it is on PATH (OBJCACHE, read by Verilator's
+# make files), with one cache in the build folder: every bench compiles the same run-time
+# library (verilated.cpp and its companions, 20 s of processor time at -O0), which then
+# compiles once per set of flags instead of once per bench.
+OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
 VRUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Coverage instrumentation (COVERAGE=1). -Wno-UNOPTFLAT: the coverage counters make some
 # combinational signals look like loops at the variable level (a performance warning only).
@@ -92,12 +114,21 @@ VRUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # (the last plusarg counts).
 COVERAGE  ?= 1
 COV_DAT   := $(abspath $(BUILD))/cov/dat
-COV_VFLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT
+# The report reads the points of rtl/ and the covergroup bins only (dv/coverage/cov_report.py),
+# so the benches' own code (dv/) carries no line or branch counter: COV_TB_OFF, a Verilator
+# configuration file that this Makefile writes into the build folder when it is missing, turns
+# them off there; the covergroups of dv/ keep their bins (user coverage is not affected).
+COV_TB_OFF   := $(abspath $(BUILD))/vlt/coverage_tb_off.vlt
+COV_VFLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT $(COV_TB_OFF)
 COV_RUNFLAGS := +verilator+coverage+file+`mkdir -p $(COV_DAT) && mktemp -p $(COV_DAT) \
                 --suffix=.dat $(or $(firstword $(MAKECMDGOALS)),run).XXXXXX`
 ifeq ($(COVERAGE),1)
 VFLAGS    += $(COV_VFLAGS)
 VRUNFLAGS += $(COV_RUNFLAGS)
+# Written once, through a rename, so that a parallel make never reads it half written.
+$(if $(wildcard $(COV_TB_OFF)),,$(shell mkdir -p $(dir $(COV_TB_OFF)) && \
+  printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "*/dv/*"\n' \
+  > $(COV_TB_OFF).$$$$ && mv -f $(COV_TB_OFF).$$$$ $(COV_TB_OFF)))
 endif
 export BUILD VERILATOR VFLAGS VOPT_FAST VRUNFLAGS COVERAGE
 # Yosys's abc can hang with a long TMPDIR.

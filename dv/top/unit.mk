@@ -76,10 +76,25 @@ TOP_DEPS    := $(shell sed -n 's/^\([^-+/][^ ]*\.svh\{0,1\}\)$$/\1/p' rtl/dl_clu
                dv/assertions/dl_axi_master_checker.sv rtl/dl_cluster.f $(TOP_MODEL) \
                $(wildcard dv/model/*.h)
 
-# TOP_VL_JOBS: the largest build, which every top-level test waits for, in four parts compiled
-# in parallel (Verilator's default is one part per build job of VFLAGS), as many at a time as
-# there are processors up to four (each compile of a part takes a gigabyte or more).
-TOP_VL_JOBS := --build-jobs $(shell n=$$(nproc); echo $$((n < 4 ? n : 4))) --output-groups 4
+# The largest build, which every top-level test waits for: its code in four parts
+# (--output-groups 4, fixed, so that what is compiled does not depend on the machine),
+# compiled in parallel, as many at a time as there are processors up to four (TOP_VL_JOBS;
+# each compile of a part takes a gigabyte or more).
+TOP_VL_JOBS := --build-jobs $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
+# TOP_VOPT_<P>: the C++ optimization of Preset P's bench, in place of VOPT_FAST (-O2). A copy of
+# board-mgmt's verilated bench compiled at -O2, -O1 and -O0 (the code that runs once at -O0
+# each time): the code that runs every cycle, the C++ models and the run-time library took
+# 518 s of processor time at -O2, 344 s at -O1 and 189 s at -O0 (the code that runs once 96 s
+# more); the test bench's classes alone, whose coroutines are the hardest part for the
+# compiler, 262 s, 157 s and 59 s. Its five longest tests took 190 s at -O2 and 200 s at -O1
+# (six runs each, within the spread of repeated runs); -O0 runs several times slower (the core
+# bench eight times). In `make test`, with the test bench's coverage counters off as well
+# (Makefile, COV_TB_OFF), the builds took 655 s (flow-offload) and 470 s (board-mgmt) at -O1,
+# against 925 s and 651 s at -O2 without that, and the top-level tests 3,392 s and 949 s
+# against 3,560 s and 998 s (top_matmul 269 s against 302 s).
+TOP_VOPT_0 := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+              -MAKEFLAGS VM_PARALLEL_BUILDS=1
+TOP_VOPT_1 := $(TOP_VOPT_0)
 # -Wno-UNOPTFLAT: the upset tests force the cores' output bundles (core_out), and Verilator does
 # not split a forced struct, so the grant-to-cancel path through dl_hmr looks like a loop at
 # the struct level; there is none at the bit level (a performance warning only).
@@ -89,8 +104,9 @@ $(TOP_BUILD)/p%/sim/Vtb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Wno-UNOPTFLAT -Wno-MULTIDRIVEN --coverage-user --binary --quiet-stats \
 	  --Mdir $(@D) \
-	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 -GPreset=$* \
-	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model $(VOPT_FAST) $(TOP_VL_JOBS) \
+	  --top-module tb_top --output-split 20000 --output-split-cfuncs 500 --output-groups 4 \
+	  -GPreset=$* \
+	  -f rtl/dl_cluster.f $(TOP_TB_SRCS) -CFLAGS -I$(CURDIR)/dv/model $(TOP_VOPT_$*) $(TOP_VL_JOBS) \
 	  $(TOP_MODEL) -o Vtb_top
 
 # Programs. A program set is a folder $(TOP_BUILD)/p<P>/<set>/ with one program per core: its
