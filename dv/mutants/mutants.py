@@ -15,6 +15,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -218,6 +219,9 @@ def draw(seed, k):
 
 CRASH = re.compile(r"Segmentation fault|Bus error|Illegal instruction|Floating point exception|"
                    r"\bKilled\b|Error 13[2-9]\b|Error 1[45][0-9]\b")
+# A failed check of a test bench's report (dl_tb_report.error: "[<time>] <name>: ERROR: ..."),
+# which makes the run's verdict FAIL: the runner stops the test there.
+FAILED_CHECK = re.compile(r"^\[\d+\] [^\n]*?: ERROR: [^\n]*\n", re.M)
 KILL = re.compile(r"^(\[\d+\] )?(FAIL\b|.*: ERROR: |%Error: |%Fatal: |.*\bwatchdog: )", re.M)
 
 
@@ -274,18 +278,32 @@ def reads_file(build, path):
     return False
 
 
-def run_counted(cmd, cwd, env, log, timeout):
+def run_counted(cmd, cwd, env, log, timeout, stop=None):
     """Runs cmd under timeout (which stops its whole process group), output to log: exit code,
-    whether the wall-clock limit stopped it, and the processor time of it and of everything it
-    ran (wait4)."""
+    whether the wall-clock limit stopped it, the processor time of it and of everything it ran
+    (wait4), and the first line of the log that matches stop (a regular expression), at which
+    the command is stopped (None: it ran to its end)."""
     start = time.time()
+    stopped = None
     with open(log, "w", encoding="utf-8") as out:
         proc = subprocess.Popen(["timeout", "-k", "10", str(timeout)] + cmd, cwd=cwd, stdout=out,
                                 stderr=subprocess.STDOUT, env=env)
-        _, status, usage = os.wait4(proc.pid, 0)
+        with open(log, encoding="utf-8", errors="replace") as f:
+            text = ""
+            while True:
+                pid, status, usage = os.wait4(proc.pid, 0 if stop is None else os.WNOHANG)
+                if pid:
+                    break
+                time.sleep(0.5)
+                text += f.read()
+                m = stop.search(text) if stopped is None else None
+                if m:
+                    stopped = m.group(0).strip()
+                    # timeout passes the signal on to the command's whole process group
+                    os.kill(proc.pid, signal.SIGTERM)
     proc.returncode = os.waitstatus_to_exitcode(status)
     timed_out = proc.returncode in (124, 137) and time.time() - start >= timeout
-    return proc.returncode, timed_out, usage.ru_utime + usage.ru_stime
+    return proc.returncode, timed_out, usage.ru_utime + usage.ru_stime, stopped
 
 
 def ccache_env(build):
@@ -325,7 +343,7 @@ def run_one(row, src, build, timeout, progs, acct):
     # plain builds (no coverage counters): a mutant needs the test's verdict only
     cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
            "COVERAGE=0", f"test_{row['test']}"]
-    rc, timed_out, used = run_counted(cmd, None, env, log, timeout)
+    rc, timed_out, used, stopped = run_counted(cmd, None, env, log, timeout, FAILED_CHECK)
     acct["cpu"] += used
     with open(log, encoding="utf-8", errors="replace") as f:
         text = f.read()
@@ -340,6 +358,8 @@ def run_one(row, src, build, timeout, progs, acct):
         return mid, "ERROR", "build error", elapsed
     if not reads_file(obuild, row["file"]):
         return mid, "ERROR", f"no build of the test read {row['file']}", elapsed
+    if stopped:
+        return mid, "KILLED", f"stopped at a failed check: {stopped}"[:100], elapsed
     if CRASH.search(text):
         return mid, "ERROR", "the run crashed", elapsed
     passed = re.search(r"^PASS\b", text, re.M) is not None
@@ -373,7 +393,7 @@ def prove(row, src, work, timeout, acct):
     base = os.path.join(src, "dv", "mutants", row["proof"])
     for ext in (".sby", ".sv"):
         shutil.copy2(base + ext, proof)
-    rc, timed_out, used = run_counted(["sby", "-f", row["proof"] + ".sby"], proof, None,
+    rc, timed_out, used, _ = run_counted(["sby", "-f", row["proof"] + ".sby"], proof, None,
                                       os.path.join(work, "proof.log"), timeout)
     acct["cpu"] += used
     if timed_out:
@@ -383,6 +403,15 @@ def prove(row, src, work, timeout, acct):
     if rc == 0 and done and done.group(1) == "PASS":
         return "PROVED", f"test passed; proved equivalent ({row['proof']}.sby)"
     return "ERROR", f"test passed; proof {done.group(1) if done else 'did not finish'}"
+
+
+def bench_of(src, test):
+    """The simulator binary that test_<test> runs (its path in make -n's recipe under a
+    placeholder build folder), or the test's name where the recipe names none."""
+    dry = subprocess.run(["make", "-n", "--no-print-directory", "-C", src, "BUILD=/mutant-build",
+                          f"test_{test}"], capture_output=True, text=True, check=False)
+    m = re.search(r"(?:^|&&|\s)(/mutant-build/\S*/V\w+) +\+", dry.stdout, re.M)
+    return m.group(1) if m else test
 
 
 def build_programs(src, build, tests):
@@ -398,7 +427,7 @@ def build_programs(src, build, tests):
         targets += lines[0].split("--no-print-directory", 1)[1].split()
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     log = os.path.join(build, "programs.log")
-    rc, timed_out, cpu = run_counted(["make", "--no-print-directory", "-C", src,
+    rc, timed_out, cpu, _ = run_counted(["make", "--no-print-directory", "-C", src,
                                       f"BUILD={progs}", "-j2"] + sorted(set(targets)), None, env,
                                      log, 1800)
     if rc != 0 or timed_out:
@@ -421,13 +450,14 @@ def run(table, build, jobs, timeout):
     prepare(os.getcwd(), src)
     top = [r["test"] for r in rows if r["test"].startswith("top_")]
     progs, progs_cpu = build_programs(src, build, top) if top else (None, 0.0)
-    # the top-level benches take longest to build: they start first
-    # Mutants whose tests share a bench (a top-level preset, or one unit test) form a group: the
-    # first one builds it and fills ccache, the others start when it has ended, so that they
+    # Mutants whose tests run one bench (the same simulator binary, from make -n) form a group:
+    # the first one builds it and fills ccache, the others start when it has ended, so that they
     # recompile only what their mutation changed. The first of each group starts first, the
     # top-level ones before the others (their benches take longest to build).
+    benches = {t: bench_of(src, t) for t in sorted({r["test"] for r in rows})}
+
     def bench(test):
-        return f"top_p{int(test.endswith('_bm'))}" if test.startswith("top_") else test
+        return benches[test]
     groups = {}
     for r in sorted(rows, key=lambda r: int(r["id"][1:])):
         groups.setdefault(bench(r["test"]), []).append(r)
@@ -506,14 +536,49 @@ def check(table):
     return 1 if bad else 0
 
 
+# A build whose generated C++ is at least this large compiles file by file (the mutants of its
+# bench then recompile only the files their mutation changed); a smaller one as one file.
+SPLIT_BUILD_BYTES = 4 << 20
+
+
 def verilator(args):
+    """Verilator for a mutant's build. A --binary build runs in two steps, so that its objects
+    suit ccache: Verilator writes the C++ without grouping it (--output-groups 0, not one group
+    per build job), then its make compiles it file by file (VM_PARALLEL_BUILDS=1) or, where the
+    C++ is small, as one file. The exit status of each step is recorded for the runner."""
     real = os.environ.get("MUTANT_VERILATOR", "verilator")
-    rc = subprocess.run([real] + args, check=False).returncode
     status = os.environ.get("MUTANT_STATUS")
-    if status:
-        with open(status, "a", encoding="utf-8") as f:
-            f.write(f"{rc}\n")
-    return rc
+
+    def record(rc):
+        if status:
+            with open(status, "a", encoding="utf-8") as f:
+                f.write(f"{rc}\n")
+        return rc
+
+    if "--binary" not in args:
+        return record(subprocess.run([real] + args, check=False).returncode)
+
+    def value(*names, default=None):
+        found = default
+        for k, a in enumerate(args[:-1]):
+            if a in names:
+                found = args[k + 1]
+        return found
+
+    makeflags = [args[k + 1] for k, a in enumerate(args[:-1]) if a == "-MAKEFLAGS"]
+    generate = [a for a in args if a not in ("--binary", "--build")]
+    generate += ["--cc", "--exe", "--main", "--timing", "--output-groups", "0"]
+    rc = record(subprocess.run([real] + generate, check=False).returncode)
+    if rc:
+        return rc
+    mdir = value("--Mdir", default="obj_dir")
+    prefix = value("--prefix", default="V" + value("--top-module", default=""))
+    jobs = value("-j", "--build-jobs", default="1")
+    size = sum(os.path.getsize(os.path.join(mdir, n)) for n in os.listdir(mdir)
+               if n.endswith(".cpp"))
+    split = int(size >= SPLIT_BUILD_BYTES)
+    make = ["make", "-C", mdir, "-f", f"{prefix}.mk", f"-j{jobs}"] + makeflags
+    return record(subprocess.run(make + [f"VM_PARALLEL_BUILDS={split}"], check=False).returncode)
 
 
 def main(argv):
