@@ -316,7 +316,7 @@ def ccache_env(build):
             "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 
 
-def run_one(row, src, build, timeout, progs, acct):
+def run_one(row, src, build, timeout, progs, acct, shared=False):
     mid = row["id"]
     work = os.path.abspath(os.path.join(build, mid))
     tree = os.path.join(work, "tree")
@@ -336,10 +336,12 @@ def run_one(row, src, build, timeout, progs, acct):
     status = os.path.join(work, "verilator.status")
     if os.path.exists(status):
         os.remove(status)
-    env = dict(os.environ, MUTANT_STATUS=status, **ccache_env(build))
+    env = dict(os.environ, MUTANT_STATUS=status, MUTANT_SHARED=str(int(shared)),
+               **ccache_env(build))
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "VFLAGS", "VRUNFLAGS", "COVERAGE"):
         env.pop(name, None)
-    vl = f"{sys.executable} {os.path.abspath(__file__)} verilator"
+    # the snapshot's runner, as every other file of the run
+    vl = f"{sys.executable} {os.path.join(src, 'dv', 'mutants', 'mutants.py')} verilator"
     # plain builds (no coverage counters): a mutant needs the test's verdict only
     cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
            "COVERAGE=0", f"test_{row['test']}"]
@@ -473,7 +475,8 @@ def run(table, build, jobs, timeout):
         if row is not groups[b][0]:
             built[b].wait()
         try:
-            return run_one(row, src, build, timeout, progs, acct) + (acct["cpu"],)
+            return run_one(row, src, build, timeout, progs, acct,
+                           len(groups[b]) > 1) + (acct["cpu"],)
         finally:
             built[b].set()
 
@@ -536,16 +539,19 @@ def check(table):
     return 1 if bad else 0
 
 
-# A build whose generated C++ is at least this large compiles file by file (the mutants of its
-# bench then recompile only the files their mutation changed); a smaller one as one file.
-SPLIT_BUILD_BYTES = 4 << 20
+# A bench that several mutants build and whose generated C++ files are this large on average
+# compiles file by file: its later mutants then recompile only the files their mutation changed,
+# and each file's compile outweighs the fixed cost of a compile (about a second at -O0, the
+# headers). Any other bench compiles as one file, which costs less than many.
+SPLIT_MEAN_BYTES = 512 << 10
 
 
 def verilator(args):
     """Verilator for a mutant's build. A --binary build runs in two steps, so that its objects
     suit ccache: Verilator writes the C++ without grouping it (--output-groups 0, not one group
-    per build job), then its make compiles it file by file (VM_PARALLEL_BUILDS=1) or, where the
-    C++ is small, as one file. The exit status of each step is recorded for the runner."""
+    per build job), then its make compiles it file by file (VM_PARALLEL_BUILDS=1) where other
+    mutants build the same bench (MUTANT_SHARED) and its files are large, else as one file. The
+    exit status of each step is recorded for the runner."""
     real = os.environ.get("MUTANT_VERILATOR", "verilator")
     status = os.environ.get("MUTANT_STATUS")
 
@@ -574,9 +580,9 @@ def verilator(args):
     mdir = value("--Mdir", default="obj_dir")
     prefix = value("--prefix", default="V" + value("--top-module", default=""))
     jobs = value("-j", "--build-jobs", default="1")
-    size = sum(os.path.getsize(os.path.join(mdir, n)) for n in os.listdir(mdir)
-               if n.endswith(".cpp"))
-    split = int(size >= SPLIT_BUILD_BYTES)
+    sizes = [os.path.getsize(os.path.join(mdir, n)) for n in os.listdir(mdir) if n.endswith(".cpp")]
+    split = int(os.environ.get("MUTANT_SHARED") == "1"
+                and sum(sizes) >= SPLIT_MEAN_BYTES * max(1, len(sizes)))
     make = ["make", "-C", mdir, "-f", f"{prefix}.mk", f"-j{jobs}"] + makeflags
     return record(subprocess.run(make + [f"VM_PARALLEL_BUILDS={split}"], check=False).returncode)
 
