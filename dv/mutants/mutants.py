@@ -343,8 +343,9 @@ def run_one(row, src, build, timeout, progs, acct, shared=False):
     # the snapshot's runner, as every other file of the run
     vl = f"{sys.executable} {os.path.join(src, 'dv', 'mutants', 'mutants.py')} verilator"
     # plain builds (no coverage counters): a mutant needs the test's verdict only
-    cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
-           "COVERAGE=0", f"test_{row['test']}"]
+    # stdout line-buffered (stdbuf), so that a failed check reaches the log when it is printed
+    cmd = ["stdbuf", "-oL", "make", "--no-print-directory", "-C", tree, f"BUILD={obuild}",
+           f"VERILATOR={vl}", "COVERAGE=0", f"test_{row['test']}"]
     rc, timed_out, used, stopped = run_counted(cmd, None, env, log, timeout, FAILED_CHECK)
     acct["cpu"] += used
     with open(log, encoding="utf-8", errors="replace") as f:
