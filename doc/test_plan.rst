@@ -889,26 +889,88 @@ The faults. One per line, of the kinds a designer makes: an inverted condition, 
 an off-by-one or wrong constant, a wrong index or signal, a missing term, a wrong next state or
 reset value. The old text is found exactly once in its file (``make mutants-check`` checks it
 after an edit of the RTL). Each names the test that must catch it, in the smallest configuration
-that has the line: the unit's bench at board-mgmt where the bench takes a preset, a board-mgmt
-(``_bm``) top-level test where no unit bench has the line.
+that has the line: the unit's bench at board-mgmt where the bench takes a preset. Six rows had
+only the board-mgmt top-level bench, which each of them built again from its mutated copy
+(m04, m09, m18 and m23 in the debug module, m10 in the event page, m22 in the work-queue
+store); each now names a unit bench that holds the module, written for these rows from the
+unit's specification with its own checks, and was run against it (*Unit benches of the
+mutation rows*, below). The table's note column says which test killed them before.
+
+*Unit benches of the mutation rows.* Each is one Verilator build at board-mgmt and a test of
+``make test`` too (``dv/<bench>/unit.mk``); each run takes seconds.
+
+* ``debug_unit_bm`` (``dv/debug_unit``, ``tb_debug_unit``): ``dl_debug`` alone. The APB agent
+  (``dv/agents/apb``) on ``clk_fabric``; models of the harts (halted a few cycles after a halt
+  request, running a few cycles after a resume request; the debug register port ready at
+  random and answering in one to four cycles: GPRs, four CSRs, err for any other register or a
+  hart that is not halted) and of the bus master's three targets (scratchpad with its response
+  the cycle after the grant, register bus, fabric; error answers on some pages and fabric
+  addresses), from the debug module document and the unit interfaces. Every register read is
+  compared with the debug module's model (``dv/model/dl_debug_model.svh``, the top-level debug
+  tests' model) over a view that keeps the bench's own expectation of every hart register and
+  memory byte; every register or memory write that a command ends with is compared with what
+  reached the models. Steps: the registers out of reset, inactive and active, an APB hole; per
+  hart havereset, halt, register writes and reads (x0 included), every command error
+  (unsupported size, postexec, command type, no such register, a running hart), transfer = 0
+  and resume; the busy rules with a command held by the register port; memory commands of
+  every size on the three paths with postincrement, misaligned addresses, holes and error
+  answers; a helper (unavailable) and a held hart; dmactive = 0; then 60 random operations.
+  Not exercised: single step and triggers (the core's side), reset under traffic.
+* ``event_unit_bm`` (``dv/event_unit``, ``tb_event_unit``): ``dl_event``'s event page. One
+  access at a time from a random requester (core slots with ``try_only``, the slave path, the
+  debug module), on the page and, for core slots, through the alias window, against a register
+  model written from the event unit document (Registers; Register access pipeline: byte
+  enables, err for offsets without a register, read-only writes ignored, write-only reads 0;
+  Event buffers and masks; Host event buffer): every offset of the page's first 1 KiB, the
+  host mask, buffer and clear, triggers into cores and the host, masks, buffers, clears,
+  non-blocking EV_WAIT, MSIP, MTIMECMP, barrier masks; random pulses of the DMA, queue and
+  group event lines. When the unit is quiet the interrupt outputs are compared: the host's,
+  each core's event and software bits, and the timer bit where MTIMECMP is 0 or all ones.
+  Not exercised: blocking reads (park, withdraw, barrier arrivals), mtime's value, the
+  interrupt controller's page.
+* ``wq_unit_bm`` (``dv/wq_unit``, ``tb_wq_unit``): ``dl_wq``. One operation at a time: a
+  register access from a random requester, on the page or through the alias sub-window, or a
+  push; against a model written from the work-queue dispatcher document: registers and their
+  error offsets, pushes stored and dropped (full, disabled, absent queue) with their
+  responses, try-pops (dispatch and directed, a core's own block and another requester's empty
+  answer, POP_HI and POP_STATUS), watermark crossings and their sticky flags, overflow, flush,
+  counter clear, the event pulses counted per queue and the host interrupt when quiet. A
+  dispatch pop may take any eligible queue of the lowest class present: descriptors are unique,
+  so the answer names its queue, which must be one of those (the weighted round-robin order is
+  not predicted). Not exercised: blocking pops, park and withdraw.
 
 The runner (``dv/mutants/mutants.py``, ``dv/mutants/unit.mk``): a snapshot of ``rtl/``,
 ``dv/``, ``sw/``, ``lint/`` and the Makefile; for each mutant a copy of it, the change applied
 by exact text (a target failure if the old text is not found exactly once), and the test run by
 its own make in the copy with its own ``BUILD``, with plain benches (``COVERAGE=0``: no
 coverage counters, otherwise the benches of ``make test``). Shared between mutants: the
-unmutated programs of the
-top-level tests (ELF, images and Spike's traces, which do not depend on the RTL), built once,
-and the compiled objects: every C++ compile goes through ccache (Verilator's ``OBJCACHE``),
-with one cache in ``$(BUILD)/mutants/ccache`` and paths taken relative to the mutants' folder,
-so that a mutant recompiles only the files of Verilator's output that its mutation changed and
-reuses the run-time library and the C++ models. The mutants whose tests share a bench (a
-top-level preset, or one unit test) form a group: the first builds the bench alone and fills
-the cache, the others start when it has ended. Verilator runs through the script, which
-records its exit status. The verdicts:
+unmutated programs of the top-level tests (ELF, images and Spike's traces, which do not depend
+on the RTL), built once where a row names a top-level test (none does now), and the compiled
+objects: every C++ compile goes through ccache (Verilator's ``OBJCACHE``), with one cache in
+``$(BUILD)/mutants/ccache`` and paths taken relative to the mutants' folder, so that a mutant
+recompiles only the files of Verilator's output that its mutation changed and reuses the
+run-time library and the C++ models. The mutants whose tests run one simulator binary (found
+in the test's recipe by ``make -n``; ``fabric_mst_regs_bm`` and
+``fabric_mst_counters_clear_bm`` run one bench, for instance) form a group: the first builds
+the bench alone and fills the cache, the others start when it has ended.
+
+Verilator runs through the script, which records its exit status and builds in two steps:
+Verilator writes the C++ without grouping it (``--output-groups 0``; by default it
+concatenates its files into one group per build job, so that a change in one file recompiles
+a whole group: in the recovery unit's bench, 22 files and 33 MB of C++, m24's mutation
+changes one file of 0.4 MB, whose group of 10 MB was compiled again), then the bench's make compiles it file by file
+(``VM_PARALLEL_BUILDS=1``) where several mutants build the bench and its files average 512 KiB
+or more (the recovery unit's bench), and as one file otherwise: for a bench of many small
+files a compile per file costs more than the later mutants save (m15's mutant, whose bench is
+the core's with 83 files and 6.8 MB of C++: 143 s of processor time built file by file, 65 s
+with Verilator's two groups; one compile of the whole C++ took 34 s). A test is stopped at its
+bench's first failed check: the line ``[<time>] <name>: ERROR: ...`` that ``dl_tb_report``
+prints for a check that fails, after which the run's verdict can only be FAIL (m27's test went
+on to its watchdog, 800,000 cycles later). The verdicts:
 
 * KILLED: the test failed by its own checks, an assertion or its watchdog (a ``FAIL`` or
-  ``ERROR`` line, or a simulator error, after a successful build).
+  ``ERROR`` line, or a simulator error, after a successful build), or the runner stopped it at
+  its first failed check (the verdict line names it).
 * SURVIVED: the test passed.
 * PROVED: the test passed, and the table names a proof (below) that shows the mutant equivalent.
 * WAIVED: survived, with a reason in the table (at most two).
@@ -927,13 +989,61 @@ every output compared in every cycle, abc pdr. eqy cannot prove these: its parti
 from arbitrary register values, and these mutants differ only in states that reset never
 reaches. Each miter was checked to fail on a mutant of the same module that is not equivalent.
 
-Results (``make mutants``, all 30 mutants, ``JOBS=2`` on the shared 8-core machine under a load
-of about 20): 28 killed, 2 proved equivalent, none waived, none survived; the target passes.
-2,356 s wall clock and 4,295 s of processor time (the six top-level mutants 366 to 481 s each,
-most of it their board-mgmt test bench builds; the others 12 to 246 s, m20 with its proof the
-longest). In the CI rehearsal of the merged tree on the idle machine (``make mutants JOBS=4``,
-as ``.ci/run`` runs it): 28 killed, 2 proved, 677 s wall clock, 3,695 s of processor time, the
-longest mutant 293 s.
+Results. ``bash -c 'time make JOBS=2 mutants'`` on a cold cache (``build/mutants`` removed
+first, the ccache folder with it), on the shared 8-processor machine under a load of about 18
+from the other work on it: 28 killed, 2 proved equivalent, none waived, none survived; the
+target passes. 601 s of wall-clock time and 1,307 s of processor time (bash's ``time``: user
+1,218 s, system 89 s; the runner's own count 1,298 s), the longest mutant m20 (173 s, its test
+and its proof); ccache 144 hits and 110 misses. Before the changes described above
+(the unit benches of the six top-level rows, the grouping by binary, the two-step
+builds, the stop at the first failed check, m20's proof after scorr), the same command on the
+24 rows that already named unit benches, with the runner as it was, took 1,476 s of
+wall-clock time and 1,715 s of processor time (the runner's count 1,712 s); the six rows that
+built the board-mgmt top-level bench were not run again: in the CI run of the merged tree they
+took about 3,080 s of its 4,791 s of processor time (by difference from the 1,712 s), 366 to
+481 s of wall-clock time each in an earlier run (2,356 s wall clock and 4,295 s of processor
+time for all 30, ``JOBS=2``). A run between (before the output was line-buffered and m20's
+proof changed) took 1,555 s. Processor time here moves with the machine's load: m20's proof
+took 234 s and 427 s of processor time in two runs of the same input before it was changed,
+and m24 and m26 (the recovery unit's bench, compiled file by file) took 27 s each in that run
+and 145 s and 126 s in the last, not explained yet. Per row, processor seconds of the runner's
+count (before: the run of the 24 rows; after: the last run; verdict from: the runner's stop at
+a failed check, an assertion's stop, the test's end, the proof):
+
+====  ============================  ==============  ======  =====  ==================
+id    test before                   test now        before  after  verdict from
+====  ============================  ==============  ======  =====  ==================
+m01   pkg_cfg_valid                                 17      19     first failed check
+m02   fabric_mst_regs_bm                            69      44     first failed check
+m03   hmr_splitlock_bm                              37      16     assertion
+m04   top_debug_regs_bm             debug_unit_bm   -       11     first failed check
+m05   slave_router_bm                               38      21     assertion
+m06   slave_random_bm                               46      19     first failed check
+m07   icache_random_bm                              19      20     assertion
+m08   recovery_directed_bm                          157     167    first failed check
+m09   top_debug_regs_bm             debug_unit_bm   -       10     first failed check
+m10   top_regs_bm                   event_unit_bm   -       10     first failed check
+m11   slave_cctrl_bm                                44      19     first failed check
+m12   slave_random_bm                               114     17     first failed check
+m13   common_cdc_handshake                          12      7      first failed check
+m14   dma_random_bm                                 120     92     first failed check
+m15   core_debug_step                               65      38     proved
+m16   icache_random_bm                              17      19     first failed check
+m17   spm_hammer                                    107     83     assertion
+m18   top_debug_halt_bm             debug_unit_bm   -       10     first failed check
+m19   core_leaf_decoder                             26      21     end of test
+m20   core_clear                                    300     173    proved
+m21   dma_abort_bm                                  37      63     first failed check
+m22   top_wq_bm                     wq_unit_bm      -       7      first failed check
+m23   top_debug_regs_bm             debug_unit_bm   -       9      first failed check
+m24   recovery_directed_bm                          143     145    assertion
+m25   common_rr_arb                                 6       6      assertion
+m26   recovery_directed_bm                          54      126    first failed check
+m27   core_debug                                    202     67     first failed check
+m28   core_frontend_pred_bm                         9       10     first failed check
+m29   icache_random_bm                              19      22     first failed check
+m30   fabric_mst_counters_clear_bm                  55      28     first failed check
+====  ============================  ==============  ======  =====  ==================
 
 ====  ========  ==============================  ====  ============================  ======
 id    class     file (in rtl/)                  line  test                          result
@@ -941,13 +1051,13 @@ id    class     file (in rtl/)                  line  test                      
 m01   datapath  pkg/dl_pkg.sv                   280   pkg_cfg_valid                 KILLED
 m02   datapath  fabric/dl_fabric_mst_regs.sv    114   fabric_mst_regs_bm            KILLED
 m03   control   hmr/dl_hmr.sv                   319   hmr_splitlock_bm              KILLED
-m04   control   debug/dl_debug_cmd.sv           170   top_debug_regs_bm             KILLED
+m04   control   debug/dl_debug_cmd.sv           170   debug_unit_bm                 KILLED
 m05   datapath  interconnect/dl_data_router.sv  95    slave_router_bm               KILLED
 m06   datapath  fabric/dl_fabric_slv_lane.sv    68    slave_random_bm               KILLED
 m07   control   icache/dl_l0.sv                 599   icache_random_bm              KILLED
 m08   control   recovery/dl_recovery_ctrl.sv    328   recovery_directed_bm          KILLED
-m09   control   debug/dl_debug_cmd.sv           216   top_debug_regs_bm             KILLED
-m10   datapath  event/dl_event_page.sv          165   top_regs_bm                   KILLED
+m09   control   debug/dl_debug_cmd.sv           216   debug_unit_bm                 KILLED
+m10   datapath  event/dl_event_page.sv          165   event_unit_bm                 KILLED
 m11   datapath  top/dl_cluster_ctrl.sv          255   slave_cctrl_bm                KILLED
 m12   datapath  fabric/dl_fabric_slv_wr.sv      215   slave_random_bm               KILLED
 m13   control   common/dl_cdc_handshake.sv      134   common_cdc_handshake          KILLED
@@ -955,12 +1065,12 @@ m14   control   dma/dl_dma_spm.sv               220   dma_random_bm             
 m15   datapath  core/dl_core_debug.sv           159   core_debug_step               PROVED
 m16   datapath  icache/dl_l0.sv                 270   icache_random_bm              KILLED
 m17   datapath  interconnect/dl_spm_arb.sv      153   spm_hammer                    KILLED
-m18   datapath  debug/dl_debug_regs.sv          128   top_debug_halt_bm             KILLED
+m18   datapath  debug/dl_debug_regs.sv          128   debug_unit_bm                 KILLED
 m19   control   core/dl_core_decoder.sv         222   core_leaf_decoder             KILLED
 m20   datapath  core/dl_core_ras.sv             126   core_clear                    PROVED
 m21   control   dma/dl_dma_rd.sv                133   dma_abort_bm                  KILLED
-m22   datapath  wq/dl_wq_store.sv               291   top_wq_bm                     KILLED
-m23   datapath  debug/dl_debug_cmd.sv           94    top_debug_regs_bm             KILLED
+m22   datapath  wq/dl_wq_store.sv               291   wq_unit_bm                    KILLED
+m23   datapath  debug/dl_debug_cmd.sv           94    debug_unit_bm                 KILLED
 m24   datapath  recovery/dl_recovery_replay.sv  270   recovery_directed_bm          KILLED
 m25   control   common/dl_rr_arb.sv             108   common_rr_arb                 KILLED
 m26   control   recovery/dl_recovery_ctrl.sv    238   recovery_directed_bm          KILLED
@@ -971,14 +1081,25 @@ m30   control   fabric/dl_fabric_mst_regs.sv    180   fabric_mst_counters_clear_
 ====  ========  ==============================  ====  ============================  ======
 
 
-The core bench's debug and clear tests (m15, m20, m27) run at flow-offload, the only preset of
-that bench; ``spm_hammer`` runs both presets, as registered; every other unit test named is a
-board-mgmt run where its bench takes a preset. Kills are by the tests' own
-checks (scoreboards, models, the register walks), by assertions
-(m03 ``dl_hmr``, m05 ``dl_data_router``, m17 ``dl_spm_arb``, m24 ``dl_recovery_replay``, m25
-``dl_rr_arb``) and by a test's time limit (m27: the core never halted). What earlier runs found,
-and what was done, is in the table's note column:
+The core bench's debug and clear tests (m15, m20, m27) run at flow-offload: ``dl_core_tb``
+has no other preset, and the extended core bench (``core2``), which builds board-mgmt too,
+has its debug tests at flow-offload only, so no board-mgmt test reaches these lines (a
+board-mgmt debug test of the core is not written). ``spm_hammer`` runs both presets, as
+registered; every other unit test named is a board-mgmt run where its bench takes a preset.
+Kills are by the tests' own checks (scoreboards, models, the register walks; m27's "core did
+not halt", 200,000 cycles after the halt request), by assertions (m03 ``dl_hmr``, m05
+``dl_data_router``, m17 ``dl_spm_arb``, m24 ``dl_recovery_replay``, m25 ``dl_rr_arb``) and, in
+earlier runs, by a test's time limit (m27, before the runner stopped tests at their first failed
+check). What earlier runs found, and what was done, is in the table's note column:
 
+* m04, m09, m18 and m23 (debug module), m10 (event page) and m22 (work-queue store) were killed by
+  board-mgmt top-level tests (``top_debug_regs_bm``, ``top_debug_halt_bm``, ``top_regs_bm``,
+  ``top_wq_bm``), each mutant building the top-level bench again (366 to 481 s of wall-clock time
+  each in the recorded run above). The unit benches ``debug_unit_bm``, ``event_unit_bm`` and
+  ``wq_unit_bm`` were written for them from the units' specifications and were run against each;
+  each kills its rows (m04 and m09: a command ends without running, cmderr 0 where the model expects
+  4; m18: a resume never acknowledged; m23: a register read performed as a write; m10: EV_HOST_MASK
+  reads the host buffer; m22: QSTATUS.HIGH reads the LOW flag), so the rows name them now.
 * m01 (a term dropped from ``dl_cfg_valid``) survived every test, since no test gave the check a
   configuration outside the specification: the new test ``pkg_cfg_valid`` (``dv/pkg``) calls it
   at run time for both presets and for each preset with one figure that the specification fixes
@@ -996,7 +1117,11 @@ and what was done, is in the table's note column:
   pointer is only the offset of a circular buffer. ``m15_equiv`` proves the whole of
   ``dl_core_debug`` equal to its mutant from reset in under a second; ``m20_equiv`` proves
   ``dl_core_ras`` equal to its mutant as the branch predictor sees it (``valid_o`` always,
-  ``top_o`` while ``valid_o`` is high) in three and a half minutes.
+  ``top_o`` while ``valid_o`` is high), abc pdr after ABC's sequential signal correspondence
+  (``scorr``, which merges the registers that both copies hold equal by induction) and ``dc2``:
+  151 s of processor time alone on the loaded machine, where abc pdr alone took 427 s (234 s in
+  another run); the miter still fails, in 2 s, on a mutant of ``dl_core_ras`` that is not
+  equivalent (a clear that leaves the count at 1).
 
 Mutants in files that changed while the table was made: m02 and m30
 (``dl_fabric_mst_regs.sv``), m03 (``dl_hmr.sv``), m05 (``dl_data_router.sv``), m06 and m12
