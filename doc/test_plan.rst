@@ -958,8 +958,8 @@ Verilator runs through the script, which records its exit status and builds in t
 Verilator writes the C++ without grouping it (``--output-groups 0``; by default it
 concatenates its files into one group per build job, so that a change in one file recompiles
 a whole group: in the recovery unit's bench, 22 files and 33 MB of C++, m24's mutation
-changes one file of 0.4 MB, whose group of 10 MB was compiled again), then the bench's make compiles it file by file
-(``VM_PARALLEL_BUILDS=1``) where several mutants build the bench and its files average 512 KiB
+changes one file of 0.4 MB, whose group of 10 MB was compiled again), then the bench's make
+compiles it file by file (``VM_PARALLEL_BUILDS=1``) where several mutants build the bench and its files average 512 KiB
 or more (the recovery unit's bench), and as one file otherwise: for a bench of many small
 files a compile per file costs more than the later mutants save (m15's mutant, whose bench is
 the core's with 83 files and 6.8 MB of C++: 143 s of processor time built file by file, 65 s
