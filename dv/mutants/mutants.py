@@ -6,8 +6,9 @@
                                  the first K control and the first K datapath lines, in draw order
   mutants.py run TABLE BUILD J   apply each mutant to a copy of the tree, run its test, decide
   mutants.py check TABLE         every old text found exactly once in the tree
-  mutants.py verilator ARGS...   Verilator, recording its exit status for the runner (the copy's
-                                 VERILATOR), so that a build error is told from a failing run
+  mutants.py verilator ARGS...   Verilator for a mutant's build (the copy's VERILATOR): a
+                                 --binary build in two steps that suit ccache; records the exit
+                                 status, so that a build error is told from a failing run
 
 The rule of the candidates and of the classes is in the header of dv/mutants/mutants.tsv.
 """
