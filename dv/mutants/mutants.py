@@ -556,6 +556,9 @@ def verilator(args):
     exit status of each step is recorded for the runner."""
     real = os.environ.get("MUTANT_VERILATOR", "verilator")
     status = os.environ.get("MUTANT_STATUS")
+    # the build without the test's line buffering (stdbuf's preload)
+    for name in ("LD_PRELOAD", "_STDBUF_O", "_STDBUF_E", "_STDBUF_I"):
+        os.environ.pop(name, None)
 
     def record(rc):
         if status:
@@ -586,7 +589,12 @@ def verilator(args):
     split = int(os.environ.get("MUTANT_SHARED") == "1"
                 and sum(sizes) >= SPLIT_MEAN_BYTES * max(1, len(sizes)))
     make = ["make", "-C", mdir, "-f", f"{prefix}.mk", f"-j{jobs}"] + makeflags
-    return record(subprocess.run(make + [f"VM_PARALLEL_BUILDS={split}"], check=False).returncode)
+    # file by file without Verilator's precompiled header: a compile that includes it misses
+    # ccache in the second build of a bench even where its own file is unchanged (seen on the
+    # recovery unit's bench: 12 misses for 3 changed files)
+    nopch = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="] if split else []
+    return record(subprocess.run(make + [f"VM_PARALLEL_BUILDS={split}"] + nopch,
+                                 check=False).returncode)
 
 
 def main(argv):
