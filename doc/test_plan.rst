@@ -958,16 +958,18 @@ Verilator runs through the script, which records its exit status and builds in t
 writes the C++ without grouping it (``--output-groups 0``; by default it concatenates its files into
 one group per build job, so that a change in one file recompiles a whole group: in the recovery
 unit's bench, 22 files and 33 MB of C++, m24's mutation changes one file of 0.4 MB, whose group of
-10 MB was compiled again), then the bench's make compiles it file by file (``VM_PARALLEL_BUILDS=1``)
-where several mutants build the bench and its files average 512 KiB or more (the recovery unit's
-bench), and as one file otherwise: for a bench of many small files a compile per file costs more
-than the later mutants save (m15's mutant, whose bench is the core's with 83 files and 6.8 MB of
-C++: 143 s of processor time built file by file, 65 s with Verilator's two groups; one compile of
-the whole C++ took 34 s). A test is stopped at its bench's first failed check: the line
-``[<time>] <name>: ERROR: ...`` that ``dl_tb_report`` prints for a check that fails, after which the
-run's verdict can only be FAIL (m27's test went on to its watchdog, 800,000 cycles later); the
-test's output is line-buffered (``stdbuf -oL``), so that the line reaches the runner when it is
-printed. The verdicts:
+10 MB was compiled again), then the bench's make compiles it file by file
+(``VM_PARALLEL_BUILDS=1``), without Verilator's precompiled header, where several mutants build the
+bench and its files average 512 KiB or more (the recovery unit's bench; with the precompiled header
+a compile that included it missed ccache in the bench's second build although its own file had not
+changed: m26 took 148 s, without it 24 s), and as one file otherwise: for a bench of many small
+files a compile per file costs more than the later mutants save (m15's mutant, whose bench is the
+core's with 83 files and 6.8 MB of C++: 143 s of processor time built file by file, 65 s with
+Verilator's two groups; one compile of the whole C++ took 34 s). A test is stopped at its bench's
+first failed check: the line ``[<time>] <name>: ERROR: ...`` that ``dl_tb_report`` prints for a
+check that fails, after which the run's verdict can only be FAIL (m27's test went on to its
+watchdog, 800,000 cycles later); the test's output is line-buffered (``stdbuf -oL``), so that the
+line reaches the runner when it is printed. The verdicts:
 
 * KILLED: the test failed by its own checks, an assertion or its watchdog (a ``FAIL`` or
   ``ERROR`` line, or a simulator error, after a successful build), or the runner stopped it at
