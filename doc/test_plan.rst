@@ -995,9 +995,9 @@ reaches. Each miter was checked to fail on a mutant of the same module that is n
 Results. ``bash -c 'time make JOBS=2 mutants'`` on a cold cache (``build/mutants`` removed
 first, the ccache folder with it), on the shared 8-processor machine under a load of about 18
 from the other work on it: 28 killed, 2 proved equivalent, none waived, none survived; the
-target passes. 601 s of wall-clock time and 1,307 s of processor time (bash's ``time``: user
-1,218 s, system 89 s; the runner's own count 1,298 s), the longest mutant m20 (173 s, its test
-and its proof); ccache 144 hits and 110 misses. Before the changes described above
+target passes. 462 s of wall-clock time and 990 s of processor time (bash's ``time``: user
+921 s, system 69 s; the runner's own count 982 s), the longest mutant m20 (159 s of
+wall-clock time); ccache 158 hits and 96 misses. Before the changes described above
 (the unit benches of the six top-level rows, the grouping by binary, the two-step
 builds, the stop at the first failed check, m20's proof after scorr), the same command on the
 24 rows that already named unit benches, with the runner as it was, took 1,476 s of
@@ -1005,47 +1005,47 @@ wall-clock time and 1,715 s of processor time (the runner's count 1,712 s); the 
 built the board-mgmt top-level bench were not run again: in the CI run of the merged tree they
 took about 3,080 s of its 4,791 s of processor time (by difference from the 1,712 s), 366 to
 481 s of wall-clock time each in an earlier run (2,356 s wall clock and 4,295 s of processor
-time for all 30, ``JOBS=2``). A run between (before the output was line-buffered and m20's
-proof changed) took 1,555 s. Processor time here moves with the machine's load: m20's proof
-took 234 s and 427 s of processor time in two runs of the same input before it was changed,
-and m24 and m26 (the recovery unit's bench, compiled file by file) took 27 s each in that run
-and 145 s and 126 s in the last, not explained yet. Per row, processor seconds of the runner's
+time for all 30, ``JOBS=2``). Runs between: 1,555 s (before the output was line-buffered and
+m20's proof changed) and 1,307 s (before the file-by-file builds left out the precompiled
+header; m24 and m26 then took 145 s and 126 s). Processor time here moves with the machine's
+load: m20's proof took 234 s and 427 s of processor time in two runs of the same input before
+it was changed. Per row, processor seconds of the runner's
 count (before: the run of the 24 rows; after: the last run; verdict from: the runner's stop at
 a failed check, an assertion's stop, the test's end, the proof):
 
 ====  ============================  ==============  ======  =====  ==================
 id    test before                   test now        before  after  verdict from
 ====  ============================  ==============  ======  =====  ==================
-m01   pkg_cfg_valid                                 17      19     first failed check
-m02   fabric_mst_regs_bm                            69      44     first failed check
-m03   hmr_splitlock_bm                              37      16     assertion
-m04   top_debug_regs_bm             debug_unit_bm   -       11     first failed check
-m05   slave_router_bm                               38      21     assertion
-m06   slave_random_bm                               46      19     first failed check
-m07   icache_random_bm                              19      20     assertion
-m08   recovery_directed_bm                          157     167    first failed check
+m01   pkg_cfg_valid                                 17      16     first failed check
+m02   fabric_mst_regs_bm                            69      38     first failed check
+m03   hmr_splitlock_bm                              37      14     assertion
+m04   top_debug_regs_bm             debug_unit_bm   -       9      first failed check
+m05   slave_router_bm                               38      18     assertion
+m06   slave_random_bm                               46      15     first failed check
+m07   icache_random_bm                              19      16     assertion
+m08   recovery_directed_bm                          157     174    first failed check
 m09   top_debug_regs_bm             debug_unit_bm   -       10     first failed check
 m10   top_regs_bm                   event_unit_bm   -       10     first failed check
-m11   slave_cctrl_bm                                44      19     first failed check
-m12   slave_random_bm                               114     17     first failed check
+m11   slave_cctrl_bm                                44      17     first failed check
+m12   slave_random_bm                               114     14     first failed check
 m13   common_cdc_handshake                          12      7      first failed check
-m14   dma_random_bm                                 120     92     first failed check
-m15   core_debug_step                               65      38     proved
-m16   icache_random_bm                              17      19     first failed check
-m17   spm_hammer                                    107     83     assertion
-m18   top_debug_halt_bm             debug_unit_bm   -       10     first failed check
-m19   core_leaf_decoder                             26      21     end of test
-m20   core_clear                                    300     173    proved
-m21   dma_abort_bm                                  37      63     first failed check
+m14   dma_random_bm                                 120     80     first failed check
+m15   core_debug_step                               65      33     proved
+m16   icache_random_bm                              17      17     first failed check
+m17   spm_hammer                                    107     76     assertion
+m18   top_debug_halt_bm             debug_unit_bm   -       9      first failed check
+m19   core_leaf_decoder                             26      22     end of test
+m20   core_clear                                    300     158    proved
+m21   dma_abort_bm                                  37      48     first failed check
 m22   top_wq_bm                     wq_unit_bm      -       7      first failed check
 m23   top_debug_regs_bm             debug_unit_bm   -       9      first failed check
-m24   recovery_directed_bm                          143     145    assertion
-m25   common_rr_arb                                 6       6      assertion
-m26   recovery_directed_bm                          54      126    first failed check
-m27   core_debug                                    202     67     first failed check
+m24   recovery_directed_bm                          143     23     assertion
+m25   common_rr_arb                                 6       5      assertion
+m26   recovery_directed_bm                          54      24     first failed check
+m27   core_debug                                    202     57     first failed check
 m28   core_frontend_pred_bm                         9       10     first failed check
-m29   icache_random_bm                              19      22     first failed check
-m30   fabric_mst_counters_clear_bm                  55      28     first failed check
+m29   icache_random_bm                              19      17     first failed check
+m30   fabric_mst_counters_clear_bm                  55      29     first failed check
 ====  ============================  ==============  ======  =====  ==================
 
 ====  ========  ==============================  ====  ============================  ======
