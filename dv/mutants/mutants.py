@@ -6,8 +6,9 @@
                                  the first K control and the first K datapath lines, in draw order
   mutants.py run TABLE BUILD J   apply each mutant to a copy of the tree, run its test, decide
   mutants.py check TABLE         every old text found exactly once in the tree
-  mutants.py verilator ARGS...   Verilator, recording its exit status for the runner (the copy's
-                                 VERILATOR), so that a build error is told from a failing run
+  mutants.py verilator ARGS...   Verilator for a mutant's build (the copy's VERILATOR): a
+                                 --binary build in two steps that suit ccache; records the exit
+                                 status, so that a build error is told from a failing run
 
 The rule of the candidates and of the classes is in the header of dv/mutants/mutants.tsv.
 """
@@ -15,6 +16,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -218,6 +220,9 @@ def draw(seed, k):
 
 CRASH = re.compile(r"Segmentation fault|Bus error|Illegal instruction|Floating point exception|"
                    r"\bKilled\b|Error 13[2-9]\b|Error 1[45][0-9]\b")
+# A failed check of a test bench's report (dl_tb_report.error: "[<time>] <name>: ERROR: ..."),
+# which makes the run's verdict FAIL: the runner stops the test there.
+FAILED_CHECK = re.compile(r"^\[\d+\] [^\n]*?: ERROR: [^\n]*\n", re.M)
 KILL = re.compile(r"^(\[\d+\] )?(FAIL\b|.*: ERROR: |%Error: |%Fatal: |.*\bwatchdog: )", re.M)
 
 
@@ -274,18 +279,32 @@ def reads_file(build, path):
     return False
 
 
-def run_counted(cmd, cwd, env, log, timeout):
+def run_counted(cmd, cwd, env, log, timeout, stop=None):
     """Runs cmd under timeout (which stops its whole process group), output to log: exit code,
-    whether the wall-clock limit stopped it, and the processor time of it and of everything it
-    ran (wait4)."""
+    whether the wall-clock limit stopped it, the processor time of it and of everything it ran
+    (wait4), and the first line of the log that matches stop (a regular expression), at which
+    the command is stopped (None: it ran to its end)."""
     start = time.time()
+    stopped = None
     with open(log, "w", encoding="utf-8") as out:
         proc = subprocess.Popen(["timeout", "-k", "10", str(timeout)] + cmd, cwd=cwd, stdout=out,
                                 stderr=subprocess.STDOUT, env=env)
-        _, status, usage = os.wait4(proc.pid, 0)
+        with open(log, encoding="utf-8", errors="replace") as f:
+            text = ""
+            while True:
+                pid, status, usage = os.wait4(proc.pid, 0 if stop is None else os.WNOHANG)
+                if pid:
+                    break
+                time.sleep(0.5)
+                text += f.read()
+                m = stop.search(text) if stopped is None else None
+                if m:
+                    stopped = m.group(0).strip()
+                    # timeout passes the signal on to the command's whole process group
+                    os.kill(proc.pid, signal.SIGTERM)
     proc.returncode = os.waitstatus_to_exitcode(status)
     timed_out = proc.returncode in (124, 137) and time.time() - start >= timeout
-    return proc.returncode, timed_out, usage.ru_utime + usage.ru_stime
+    return proc.returncode, timed_out, usage.ru_utime + usage.ru_stime, stopped
 
 
 def ccache_env(build):
@@ -298,7 +317,7 @@ def ccache_env(build):
             "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 
 
-def run_one(row, src, build, timeout, progs, acct):
+def run_one(row, src, build, timeout, progs, acct, shared=False):
     mid = row["id"]
     work = os.path.abspath(os.path.join(build, mid))
     tree = os.path.join(work, "tree")
@@ -318,14 +337,17 @@ def run_one(row, src, build, timeout, progs, acct):
     status = os.path.join(work, "verilator.status")
     if os.path.exists(status):
         os.remove(status)
-    env = dict(os.environ, MUTANT_STATUS=status, **ccache_env(build))
+    env = dict(os.environ, MUTANT_STATUS=status, MUTANT_SHARED=str(int(shared)),
+               **ccache_env(build))
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "VFLAGS", "VRUNFLAGS", "COVERAGE"):
         env.pop(name, None)
-    vl = f"{sys.executable} {os.path.abspath(__file__)} verilator"
+    # the snapshot's runner, as every other file of the run
+    vl = f"{sys.executable} {os.path.join(src, 'dv', 'mutants', 'mutants.py')} verilator"
     # plain builds (no coverage counters): a mutant needs the test's verdict only
-    cmd = ["make", "--no-print-directory", "-C", tree, f"BUILD={obuild}", f"VERILATOR={vl}",
-           "COVERAGE=0", f"test_{row['test']}"]
-    rc, timed_out, used = run_counted(cmd, None, env, log, timeout)
+    # stdout line-buffered (stdbuf), so that a failed check reaches the log when it is printed
+    cmd = ["stdbuf", "-oL", "make", "--no-print-directory", "-C", tree, f"BUILD={obuild}",
+           f"VERILATOR={vl}", "COVERAGE=0", f"test_{row['test']}"]
+    rc, timed_out, used, stopped = run_counted(cmd, None, env, log, timeout, FAILED_CHECK)
     acct["cpu"] += used
     with open(log, encoding="utf-8", errors="replace") as f:
         text = f.read()
@@ -340,6 +362,8 @@ def run_one(row, src, build, timeout, progs, acct):
         return mid, "ERROR", "build error", elapsed
     if not reads_file(obuild, row["file"]):
         return mid, "ERROR", f"no build of the test read {row['file']}", elapsed
+    if stopped:
+        return mid, "KILLED", f"stopped at a failed check: {stopped}"[:100], elapsed
     if CRASH.search(text):
         return mid, "ERROR", "the run crashed", elapsed
     passed = re.search(r"^PASS\b", text, re.M) is not None
@@ -373,7 +397,7 @@ def prove(row, src, work, timeout, acct):
     base = os.path.join(src, "dv", "mutants", row["proof"])
     for ext in (".sby", ".sv"):
         shutil.copy2(base + ext, proof)
-    rc, timed_out, used = run_counted(["sby", "-f", row["proof"] + ".sby"], proof, None,
+    rc, timed_out, used, _ = run_counted(["sby", "-f", row["proof"] + ".sby"], proof, None,
                                       os.path.join(work, "proof.log"), timeout)
     acct["cpu"] += used
     if timed_out:
@@ -383,6 +407,15 @@ def prove(row, src, work, timeout, acct):
     if rc == 0 and done and done.group(1) == "PASS":
         return "PROVED", f"test passed; proved equivalent ({row['proof']}.sby)"
     return "ERROR", f"test passed; proof {done.group(1) if done else 'did not finish'}"
+
+
+def bench_of(src, test):
+    """The simulator binary that test_<test> runs (its path in make -n's recipe under a
+    placeholder build folder), or the test's name where the recipe names none."""
+    dry = subprocess.run(["make", "-n", "--no-print-directory", "-C", src, "BUILD=/mutant-build",
+                          f"test_{test}"], capture_output=True, text=True, check=False)
+    m = re.search(r"(?:^|&&|\s)(/mutant-build/\S*/V\w+) +\+", dry.stdout, re.M)
+    return m.group(1) if m else test
 
 
 def build_programs(src, build, tests):
@@ -398,7 +431,7 @@ def build_programs(src, build, tests):
         targets += lines[0].split("--no-print-directory", 1)[1].split()
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     log = os.path.join(build, "programs.log")
-    rc, timed_out, cpu = run_counted(["make", "--no-print-directory", "-C", src,
+    rc, timed_out, cpu, _ = run_counted(["make", "--no-print-directory", "-C", src,
                                       f"BUILD={progs}", "-j2"] + sorted(set(targets)), None, env,
                                      log, 1800)
     if rc != 0 or timed_out:
@@ -421,13 +454,14 @@ def run(table, build, jobs, timeout):
     prepare(os.getcwd(), src)
     top = [r["test"] for r in rows if r["test"].startswith("top_")]
     progs, progs_cpu = build_programs(src, build, top) if top else (None, 0.0)
-    # the top-level benches take longest to build: they start first
-    # Mutants whose tests share a bench (a top-level preset, or one unit test) form a group: the
-    # first one builds it and fills ccache, the others start when it has ended, so that they
+    # Mutants whose tests run one bench (the same simulator binary, from make -n) form a group:
+    # the first one builds it and fills ccache, the others start when it has ended, so that they
     # recompile only what their mutation changed. The first of each group starts first, the
     # top-level ones before the others (their benches take longest to build).
+    benches = {t: bench_of(src, t) for t in sorted({r["test"] for r in rows})}
+
     def bench(test):
-        return f"top_p{int(test.endswith('_bm'))}" if test.startswith("top_") else test
+        return benches[test]
     groups = {}
     for r in sorted(rows, key=lambda r: int(r["id"][1:])):
         groups.setdefault(bench(r["test"]), []).append(r)
@@ -443,7 +477,8 @@ def run(table, build, jobs, timeout):
         if row is not groups[b][0]:
             built[b].wait()
         try:
-            return run_one(row, src, build, timeout, progs, acct) + (acct["cpu"],)
+            return run_one(row, src, build, timeout, progs, acct,
+                           len(groups[b]) > 1) + (acct["cpu"],)
         finally:
             built[b].set()
 
@@ -506,14 +541,60 @@ def check(table):
     return 1 if bad else 0
 
 
+# A bench that several mutants build and whose generated C++ files are this large on average
+# compiles file by file: its later mutants then recompile only the files their mutation changed,
+# and each file's compile outweighs the fixed cost of a compile (about a second at -O0, the
+# headers). Any other bench compiles as one file, which costs less than many.
+SPLIT_MEAN_BYTES = 512 << 10
+
+
 def verilator(args):
+    """Verilator for a mutant's build. A --binary build runs in two steps, so that its objects
+    suit ccache: Verilator writes the C++ without grouping it (--output-groups 0, not one group
+    per build job), then its make compiles it file by file (VM_PARALLEL_BUILDS=1) where other
+    mutants build the same bench (MUTANT_SHARED) and its files are large, else as one file. The
+    exit status of each step is recorded for the runner."""
     real = os.environ.get("MUTANT_VERILATOR", "verilator")
-    rc = subprocess.run([real] + args, check=False).returncode
     status = os.environ.get("MUTANT_STATUS")
-    if status:
-        with open(status, "a", encoding="utf-8") as f:
-            f.write(f"{rc}\n")
-    return rc
+    # the build without the test's line buffering (stdbuf's preload)
+    for name in ("LD_PRELOAD", "_STDBUF_O", "_STDBUF_E", "_STDBUF_I"):
+        os.environ.pop(name, None)
+
+    def record(rc):
+        if status:
+            with open(status, "a", encoding="utf-8") as f:
+                f.write(f"{rc}\n")
+        return rc
+
+    if "--binary" not in args:
+        return record(subprocess.run([real] + args, check=False).returncode)
+
+    def value(*names, default=None):
+        found = default
+        for k, a in enumerate(args[:-1]):
+            if a in names:
+                found = args[k + 1]
+        return found
+
+    makeflags = [args[k + 1] for k, a in enumerate(args[:-1]) if a == "-MAKEFLAGS"]
+    generate = [a for a in args if a not in ("--binary", "--build")]
+    generate += ["--cc", "--exe", "--main", "--timing", "--output-groups", "0"]
+    rc = record(subprocess.run([real] + generate, check=False).returncode)
+    if rc:
+        return rc
+    mdir = value("--Mdir", default="obj_dir")
+    prefix = value("--prefix", default="V" + value("--top-module", default=""))
+    jobs = value("-j", "--build-jobs", default="1")
+    sizes = [os.path.getsize(os.path.join(mdir, n)) for n in os.listdir(mdir) if n.endswith(".cpp")]
+    split = int(os.environ.get("MUTANT_SHARED") == "1"
+                and sum(sizes) >= SPLIT_MEAN_BYTES * max(1, len(sizes)))
+    make = ["make", "-C", mdir, "-f", f"{prefix}.mk", f"-j{jobs}"] + makeflags
+    # file by file without Verilator's precompiled header: a compile that includes it misses
+    # ccache in the second build of a bench even where its own file is unchanged (seen on the
+    # recovery unit's bench: 12 misses for 3 changed files)
+    nopch = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="] if split else []
+    return record(subprocess.run(make + [f"VM_PARALLEL_BUILDS={split}"] + nopch,
+                                 check=False).returncode)
 
 
 def main(argv):
