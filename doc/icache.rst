@@ -3,9 +3,10 @@ Instruction cache
 
 The instruction cache has two levels: a private ``dl_l0`` per core slot and one shared ``dl_l1``.
 Lines are 32 bytes (four 64-bit *blocks*) at both levels. The L1 refills through the fabric's
-burst-source port, one AXI read burst per line. This document is the specification of both
-modules, of the L0/L1 port between them, and of their behaviour on kills, invalidates and errors.
-It is written for the implementation and for the unit test benches.
+burst-source port, critical beat first: one AXI INCR read burst per line when the missed block
+is in the line's first beat, else two on the same ID (*Refill*). This document is the
+specification of both modules, of the L0/L1 port between them, and of their behaviour on kills,
+invalidates and errors. It is written for the implementation and for the unit test benches.
 
 .. contents::
    :local:
@@ -19,7 +20,8 @@ module                 function
 ``dl_icache_pkg``      the L0/L1 port structs
 ``dl_l0``              private L0 of one core slot: lookup stage, line buffers, prefetch
 ``dl_l1``              shared L1: arbitration, lookup, tags, hit queue and reader, data RAMs
-``dl_l1_mshr``         refill MSHRs and the fabric burst-source port (AR, R)
+``dl_l1_mshr``         refill MSHRs with their line buffers, the data-RAM writer and the
+                       fabric burst-source port (AR, R)
 ``dl_l1_park``         park buffer of misses that wait, so that later lookups go on
 ``dl_plru``            tree pseudo-LRU of one set (combinational)
 =====================  ==========================================================================
@@ -44,6 +46,7 @@ L1 data array per way            ``dl_ram_1p`` 256x128   ``dl_ram_1p`` 128x64
 beat (master data width)         128 bits                64 bits
 beats per line (``LineBeats``)   2                       4
 L1 MSHRs                         4                       2
+MSHR line buffer (flops)         4 x 256 bits            2 x 256 bits
 replacement                      tree pseudo-LRU         pseudo-LRU (1 bit)
 ===============================  ======================  ====================
 
@@ -103,9 +106,11 @@ earlier than three cycles after the request handshake.
 * A request that hits in the L1 is answered from the data RAM, critical beat first, then the
   following beats in ascending order, wrapping (flow-offload: c, c^1; board-mgmt: c, c+1, c+2,
   c+3 modulo 4). ``err`` is 0.
-* A request that misses is answered from the refill, in ascending beat order from beat 0 as the
-  AXI R beats arrive (the burst is INCR from the line address). ``err`` is the beat's own
-  response (SLVERR or DECERR gives 1).
+* A request that misses is answered from the refill as the AXI R beats arrive, in the refill's
+  order: from the critical beat *c* of the request that allocated the MSHR, ascending and
+  wrapping (the same order as a hit's, *Refill*). A request that joined the MSHR gets the same
+  beats in the same order, so its own critical beat may come anywhere in the line's beats.
+  ``err`` is the beat's own response (SLVERR or DECERR gives 1).
 
 Rules the L0 keeps, on which the L1 relies:
 
@@ -281,7 +286,10 @@ port                           dir   type                      meaning
 ``perf_prefetch_o``            out   1                         ... and was a prefetch
 ``perf_lookup_stall_o``        out   1                         a lookup waits (no MSHR, hit
                                                                queue full, line being filled)
-``perf_read_stall_o``          out   1                         a hit read waits for a refill beat
+``perf_read_stall_o``          out   1                         a hit read waits (a refill
+                                                               write of its way held back a
+                                                               cycle, or a refill beat for its
+                                                               slot)
 =============================  ====  ========================  ===================================
 
 Pipeline
@@ -307,7 +315,8 @@ Pipeline
      the lookup stage takes the next request, so hits go on behind it. The last case arises
      when an L0 request sent before an L0 invalidate reaches the L1 after the L1's invalidate:
      the L1 sees it as live, the L0 as dead, and the L0's new request for the line must not
-     replace the waiter's tag. The line becomes valid at the end of the refill and then hits;
+     replace the waiter's tag. The line becomes valid when the refill completes (every beat
+     written to the data RAM, *Refill*) and then hits;
    * otherwise the lookup stays in the stage and is retried next cycle: the hit queue is full,
      every way of the set is reserved (no victim), or it must wait and the park buffer is full
      (unless it changes places with the park buffer's head, below). Every such cycle is counted by ``perf_lookup_stall_o``.
@@ -356,8 +365,11 @@ Pipeline
 3. Hit read (cycle 2 on): the hit reader works on the oldest hit-queue entry in place and
    reads its ``LineBeats`` beats from the way's data RAM, one per cycle, critical beat first;
    the entry leaves the queue with its last read. Each read data drives ``l0_rsp_o`` of the
-   slot in the next cycle. Hits under misses: hits continue while
-   MSHRs wait for the fabric.
+   slot in the next cycle. Hits under misses and under refills: hits continue while MSHRs wait
+   for the fabric and while refill beats arrive and are written, whether the hit's line is in
+   another way or in the refill's way at another set. A hit read waits only in the two cases of
+   *Refill* (sharing of the data RAMs and of the response path), each at most one cycle at a
+   time.
 
 Victim choice: the lowest invalid way that is not reserved; else the pseudo-LRU victim of the set if
 it is not reserved; else the lowest way that is not reserved. A way is reserved while an MSHR
@@ -368,22 +380,69 @@ unreserved way (otherwise the lookup waits in the lookup stage).
 Refill
 ~~~~~~
 
-* Each MSHR issues one AR: ``id`` = MSHR index (``FabSrcIdBits`` wide), ``addr`` =
-  ``{fabric_upper_bits_i, line address[30:5], 5'b0}``, ``len`` = ``LineBeats - 1`` (1 at 128
-  bits, 3 at 64 bits), ``size`` = log2(MstDataBits/8), ``burst`` INCR, ``cache`` 4'b0010
-  (normal non-cacheable, modifiable), ``prot`` 3'b100 (instruction, secure, unprivileged),
-  ``lock``, ``qos``, ``region``, ``user`` 0. MSHRs waiting to issue are served lowest index
-  first; ``ar_valid`` and the payload are stable until ``ar_ready``.
-* ``r_ready`` is always 1. An R beat is registered, then in the next cycle written to the
-  victim way's RAM (word {set, beat}) and broadcast to every waiter of the MSHR on
-  ``l0_rsp_o`` (each waiter with its own tag).
-* Sharing of the one-port data RAMs and of the response path: the refill has priority. The hit
-  reader issues a read in cycle *c* only if no refill beat is written in *c* and none is
-  accepted on R in *c* (it would drive the responses in *c + 1*); every cycle it is held is
-  counted by ``perf_read_stall_o``. Refill beats stop once every in-flight line has arrived, so
-  every hit read is served.
-* After the last beat the line's tag and valid bit are set, unless the MSHR is dead or a beat
-  came with an error; in those cases the way stays invalid. The MSHR is then free.
+* Critical beat. An MSHR's critical beat *c* is the beat that holds the block its allocating
+  request asked for (``addr[4:3]`` divided by the blocks per beat: ``addr[4]`` at flow-offload,
+  ``addr[4:3]`` at board-mgmt). Requests that join the MSHR later do not change it.
+* Bursts, critical beat first. Each MSHR reads its line with one or two AXI INCR bursts, both
+  with ``id`` = MSHR index (``FabSrcIdBits`` wide):
+
+  * first burst, always: ``addr`` = the line address plus *c* beats (``{fabric_upper_bits_i,
+    line address[30:5], 5'b0}`` + *c* x beat bytes), ``len`` = ``LineBeats - 1 - c``;
+  * second burst, only when *c* > 0: ``addr`` = the line address (``{fabric_upper_bits_i, line
+    address[30:5], 5'b0}``), ``len`` = *c* - 1.
+
+  ``size`` = log2(MstDataBits/8), ``burst`` INCR, ``cache`` 4'b0010 (normal non-cacheable,
+  modifiable), ``prot`` 3'b100 (instruction, secure, unprivileged), ``lock``, ``qos``,
+  ``region``, ``user`` 0. Both bursts lie inside the 32-byte line, so neither crosses 4 KiB.
+  AXI returns the R beats of one ID in order, so the MSHR receives beats *c*, *c* + 1, ...,
+  ``LineBeats - 1``, 0, ..., *c* - 1: its *k*-th beat is beat (*c* + *k*) mod ``LineBeats``,
+  the order of a WRAP burst from the critical beat. A WRAP burst itself is not used: the fabric
+  master takes INCR bursts only from its burst sources (*Fabric master*, burst sources). At
+  flow-offload a refill with *c* = 1 is two one-beat bursts (line + 16, then the line); at
+  board-mgmt *c* = 2 gives ``len`` 1 at line + 16, then ``len`` 1 at the line; *c* = 3 gives
+  ``len`` 0 at line + 24, then ``len`` 2 at the line.
+* AR order. One AR register: a first burst waiting to issue goes before every second burst,
+  and among either kind the lowest MSHR index first. An MSHR's second burst may issue from the
+  cycle after its first was loaded into the AR register, so the two go back to back when the
+  fabric takes them. ``ar_valid`` and the payload are stable until ``ar_ready``. The first AR
+  is valid two cycles after the allocating lookup at the earliest.
+* R. ``r_ready`` is always 1. An R beat accepted in cycle *r* is registered; in cycle *r + 1*
+  (its *fill* cycle) it is broadcast to every waiter of the MSHR on ``l0_rsp_o`` (each waiter
+  with its own tag) and stored in the MSHR's line buffer. The ``last`` flag of each burst is
+  checked against the MSHR's beat count (assertion).
+* Line buffer. Each MSHR has ``LineBeats`` beats of flops with a *received* and a *written* bit
+  per beat, cleared at allocation.
+* Data RAM writes. One writer serves every MSHR, one beat per cycle. Its candidates are the
+  beats that are received and not written, and the beat of this cycle's fill (written straight
+  from the R register); it takes the lowest MSHR index that has a candidate and that MSHR's
+  lowest candidate beat, and writes it to the MSHR's victim way at word {set, beat}. The write
+  goes in cycle *w* unless the hit reader has a read of the same way to issue in *w* and the
+  write has no priority; a write has priority in *w* if a write was held back in *w* - 1. A
+  beat held back stays in the line buffer and is written in a later cycle.
+* Completion. An MSHR whose every beat is received and written completes in the next cycle
+  (a condition of its registers): in that cycle the line's valid bit is set (its tag was
+  written at the allocation), unless the MSHR is dead or a beat came with an error, in which
+  case the way stays invalid; the MSHR is free from the next cycle, and the park buffer's head
+  may be retried (a refill has ended). With one write per cycle, at most one MSHR completes in
+  a cycle.
+* Sharing of the one-port data RAMs (one per way). The hit reader's read and the refill's write
+  meet only when both address the same way, which happens only at different sets (a way being
+  refilled is reserved, so no hit reads it). The hit read goes first; the write takes the
+  cycles in which the hit reader has no read of that way; a write held back for a cycle goes
+  first in the next one, and the hit read of that way waits that cycle. So a write waits at
+  most one cycle at a time, and so does a hit read: under a constant conflict they alternate.
+* Sharing of the response path (one ``l0_rsp_o`` per slot). A fill cycle's broadcast drives the
+  ports of the MSHR's waiters; a hit read issued in cycle *h* drives its slot's port in *h + 1*.
+  The hit reader does not issue in *h* if an R beat is accepted in *h* for an MSHR on which the
+  hit's slot waits. A slot's hit reads are therefore delayed only by the beats of the refills
+  that slot waits for, one cycle per beat. Every cycle a hit read is held by either rule is
+  counted by ``perf_read_stall_o``.
+* Hit to the line being refilled. From its allocation to its completion the line's valid bit is
+  clear, so a lookup of the line misses and matches the MSHR (*Pipeline*, lookup outcomes).
+  Before the MSHR's first R beat is accepted it joins: it receives every beat in the refill's
+  order, and its own critical block one cycle after the beat that holds it is accepted. Once
+  the first beat has been accepted it parks, is retried after the MSHR completes, hits, and is
+  read from the data RAM. The line buffer is never a hit source.
 * AW and W are never valid; ``b_ready`` is 1.
 
 Invalidate
@@ -391,7 +450,8 @@ Invalidate
 
 Any ``flush_i`` bit or ``inval_i`` high in cycle *t* clears every valid bit at edge *t* and marks
 every MSHR in flight dead. A lookup in cycle *t* completes with the old state; lookups from *t +
-1* see the invalidated state. Dead MSHRs still answer their waiters but do not allocate, and no
+1* see the invalidated state. Dead MSHRs still answer their waiters and write their beats
+(into a way that is invalid and reserved) but do not set the valid bit at completion, and no
 later lookup joins them: a later miss to the same line allocates a new MSHR (in another way). The
 invalidate must reach the L1 in the same cycle as the L0s (the slot's ``flush_i`` is one wire to
 both; ``inval_i`` likewise).
@@ -403,7 +463,25 @@ Ordering and bandwidth
   at *t + 1* (the L1 request is registered), L1 arbitration and request handshake *t + 2*,
   lookup *t + 3*, RAM read *t + 4*, beat on ``l0_rsp`` and block forwarded to the core *t + 5*
   (an L0 hit is answered at *t + 1*).
-* The hit reader serves one line per ``LineBeats`` cycles; the refill path one beat per cycle.
+* L1 hit, at the L1's ports: request handshake *t*, lookup *t + 1*, first read *t + 2*, the
+  critical beat on ``l0_rsp`` at *t + 3*, the following beats at *t + 4* on, one per cycle. A
+  refill in flight or being written changes this only by the holds of *Refill* (at most one
+  cycle at a time for a write of the same way, one cycle per beat of a refill the same slot
+  waits for).
+* L1 miss, at the L1's ports: request handshake *t*, lookup and allocation *t + 1*, first AR
+  valid *t + 3* at the earliest. Latency from the first R beat: the first R beat of a refill is
+  its critical beat, accepted in cycle *r*; it is on ``l0_rsp`` of every waiter at *r + 1*, so
+  the allocating request's block reaches its L0 (and, forwarded, its core) one cycle after the
+  first R beat, whichever beat of the line holds it. A request that joined the MSHR gets its
+  block one cycle after the beat that holds it is accepted: the *k*-th beat of the refill with
+  *k* = (its critical beat - *c*) mod ``LineBeats``. As seen by the core in the unit bench, a
+  miss therefore costs the same for every block of the line: the L1 hit path plus the memory
+  latency plus one cycle.
+* Line completion: with the last R beat accepted at *r*\ :sub:`L` and no write held back, the
+  beat is written at *r*\ :sub:`L` + 1, the valid bit is set at the end of *r*\ :sub:`L` + 2,
+  and a lookup from *r*\ :sub:`L` + 3 hits; the MSHR is free from *r*\ :sub:`L` + 3.
+* The hit reader serves one line per ``LineBeats`` cycles; the refill path one beat per cycle,
+  and so does the data-RAM writer.
 * Grouped mode: only the main slot's L0 issues requests; nothing in the L1 depends on the mode.
 
 Measured figures
@@ -413,6 +491,9 @@ Measured in the unit test bench ``tb_icache`` at flow-offload (six slots, 128-bi
 burst-source port is served directly by the AXI memory agent in clk_core, so the fabric master,
 its arbitration and its clock crossing are not in these figures (the *Fabric master* document
 gives the crossing's latency, about three fabric cycles on AR and three core cycles on R).
+The figures in this section were measured on the L1 that refilled from beat 0 and held hit reads
+for every refill beat; they are not yet re-measured with critical beat first and hits under
+refills.
 
 =========================================  ================================  ====================
 figure                                     measured                          make target
@@ -531,6 +612,10 @@ followed only by control (queue, MSHR, park buffer, ready):
 * Hit data: the way RAM's 218 ps, way multiplexer and response multiplexer (3 levels), then
   the L0's forwarding path above.
 * MSHR side: the R beat is registered before anything uses it; the AR comes from a register.
+  The data-RAM writer's choice and its priority come from registers (received and written bits,
+  the fill register, the held-write flag); the hit reader's response-path hold uses
+  ``r_valid`` and ``r.id`` through a multiplexer of registered waiter bits, where the hold it
+  replaces used ``r_valid`` alone.
 
 Late inputs in the cluster. Inside the cluster a core's fetch request valid is gated by the hold
 of the redundancy unit and a response beat comes from the master port's R crossing through the
@@ -566,13 +651,17 @@ request per line (pairwise over the live tags); line buffers hold distinct lines
 buffer per beat.
 ``dl_l1``: at most one way hits; a hit never matches a live MSHR; at most one live MSHR per
 line; no lookup joins an MSHR twice for the same slot, or after its first beat; R beats only for
-allocated MSHRs whose AR was sent, ``r.last`` on the counted last beat; ``ar_valid`` and the AR
-stable until ready; the AR does not cross 4 KiB; hit queue and park buffer no push when full
+allocated MSHRs whose first AR was sent, ``r.last`` on the counted last beat of each burst;
+``ar_valid`` and the AR stable until ready; the AR does not cross 4 KiB and stays in its line;
+a second burst only after the first; the writer writes only received, unwritten beats, at most
+one write per way RAM and cycle, and a write with priority always goes; an MSHR completes only
+with every beat written; hit queue and park buffer no push when full
 (unless the head leaves in the same cycle); a change of places pops the park buffer's head; a
 lookup that could allocate while no parked miss waits for an MSHR allocates; parked entries
 with the claim form the front of the park buffer;
 the victim is never a reserved way; after a hit or an allocation the pseudo-LRU state does not
-name the way just used as the set's victim; a refill beat and a hit beat never share a cycle; L0
+name the way just used as the set's victim; a refill beat and a hit beat never share a slot's
+response port in one cycle; L0
 requests valid until ready, a change only to a demand request.
 
 Limitations
@@ -592,8 +681,11 @@ Limitations
 * The lookup-stage ready to the arbiter is combinational from the tag compare; at 400 MHz this
   is the L1's longest path (tag flops, set multiplexer, 20-bit compare, MSHR match, arbiter),
   estimated above, not yet timed.
-* A refill is an INCR burst from beat 0, so a fetch that misses in the L1 on a block of a later
-  beat waits for the earlier beats (one cycle at flow-offload, up to three at board-mgmt).
-  Critical beat first from memory would need a WRAP burst, which the fabric master and the
-  memory models accept only where allowed; the L0 forwards the critical block as soon as its
-  beat arrives in any order, so only ``dl_l1_mshr`` and the burst checks would change.
+* A refill whose critical beat is not beat 0 takes two AXI bursts (two ARs on the fabric's AR
+  channel and its regulator) where a WRAP burst would take one; the fabric master accepts INCR
+  only from burst sources.
+* A lookup of a line whose refill has accepted its first beat waits for the whole refill and
+  its writes (parked), although the beats it needs may already be in the MSHR's line buffer: the
+  line buffer is not a hit source.
+* The line becomes valid one cycle later than when beats were written in their fill cycle
+  (completion is a registered condition), and an MSHR stays busy until its beats are written.
