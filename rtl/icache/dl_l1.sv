@@ -2,10 +2,11 @@
 // L0 ports: round-robin arbitration, one lookup per cycle (request valid/ready, grant when the
 // lookup stage is free or completes). A hit queues a line read from the way's one-port data RAM
 // (critical beat first, one beat per cycle); a miss allocates an MSHR or joins the live one for
-// the line, or waits in a park buffer (dl_l1_park), so hits go on under misses. A refill is one
-// AXI INCR read burst (dl_l1_mshr); each R beat is written to the victim way and broadcast to
-// every waiting L0 in the next cycle. The refill has priority on the data RAMs and on the
-// response path; the hit reader waits for it.
+// the line, or waits in a park buffer (dl_l1_park), so hits go on under misses. A refill reads
+// the line critical beat first (dl_l1_mshr); each R beat is broadcast to every waiting L0 in the
+// next cycle and kept in the MSHR's line buffer until written to the victim way. Hit reads go
+// first on a way's RAM; a refill write takes the other cycles, and one held back goes first in
+// the next. A hit read waits for a refill beat only if that beat is for its own slot.
 // Responses: LineBeats beats per request with the L0's tag, no ready.
 // Invalidate (any slot's fence.i or the cluster's): every valid bit cleared for lookups from the
 // next cycle; refills in flight still answer their waiters but are not allocated.
@@ -182,7 +183,6 @@ module dl_l1 #(
   logic                                      can_alloc;
   logic                                      order_ok;
   logic                                      do_swap;
-  logic                                      fill_last;
 
   assign lk_line = lk_req_q.addr[31:LineOffBits];
   assign lk_set  = lk_line[SetBits-1:0];
@@ -254,16 +254,27 @@ module dl_l1 #(
   way_t rs_way_q;
 
   // fill from the MSHRs
-  logic r_accept;
+  logic [NumSlots-1:0] r_waiters;
   logic fill_valid;
-  line_t fill_line;
-  way_t fill_way;
   beat_t fill_beat;
   logic [DataBits-1:0] fill_data;
   logic fill_err;
   logic [NumSlots-1:0] fill_waiters;
   logic [NumSlots-1:0][L0TagBits-1:0] fill_tags;
-  logic fill_allocate;
+  // data-RAM writes of refill beats, completion of refills
+  logic wr_valid;
+  logic wr_prio;
+  way_t wr_way;
+  line_t wr_line;
+  beat_t wr_beat;
+  logic [DataBits-1:0] wr_data;
+  logic wr_go;
+  logic done;
+  logic done_allocate;
+  line_t done_line;
+  way_t done_way;
+  logic rd_way_busy;  // a write with priority uses the hit read's way
+  logic rd_slot_busy;  // a refill beat for the hit read's slot uses its response port next
 
   assign hq_full = &hq_valid_q;
 
@@ -375,7 +386,7 @@ module dl_l1 #(
     .push_first_i(push_first),
     .age_i       (do_alloc && !lk_from_park_q && !lk_req_q.prefetch),
     .space_o     (park_space),
-    .wake_i      (fill_last),
+    .wake_i      (done),
     .head_valid_o(park_head_valid),
     .head_ready_o(park_head_ready),
     .head_entry_o(park_head),
@@ -424,11 +435,18 @@ module dl_l1 #(
   assign hq_push_entry.way  = hit_way;
   assign hq_push_entry.crit = beat_t'(lk_req_q.addr[LineOffBits-1:3] >> (BlockIdxBits - BeatBits));
 
-  assign rd_issue_ok        = !fill_valid && !r_accept;
   // The hit reader works on the head entry in place; it leaves the queue with its last read.
+  // It yields its way's RAM to a write held back in the previous cycle, and its slot's response
+  // port to a refill beat accepted now for that slot (the fill drives the port next cycle).
   assign rd_active          = hq_valid_q[hq_head_q];
   assign rd_ent             = hq_q[hq_head_q];
+  assign rd_way_busy        = wr_valid && wr_prio && (wr_way == rd_ent.way);
+  assign rd_slot_busy       = r_waiters[rd_ent.slot];
+  assign rd_issue_ok        = !rd_way_busy && !rd_slot_busy;
   assign rd_issue           = rd_active && rd_issue_ok;
+  // A write goes unless the hit reader has a read of the same way and the write no priority;
+  // it does not look at the response-port hold, so it does not wait for the R channel.
+  assign wr_go              = wr_valid && (wr_prio || !(rd_active && (rd_ent.way == wr_way)));
   assign rd_last            = rd_issue && (rd_cnt_q == beat_t'(LineBeats - 1));
   assign rd_beat            = rd_ent.crit + rd_cnt_q;
   assign hq_pop             = rd_last;
@@ -493,6 +511,7 @@ module dl_l1 #(
     .alloc_way_i        (victim),
     .alloc_slot_i       (lk_slot_onehot),
     .alloc_tag_i        (lk_req_q.tag),
+    .alloc_crit_i       (hq_push_entry.crit),
     .join_i             (do_join),
     .join_idx_i         (join_idx),
     .join_slot_i        (lk_slot_onehot),
@@ -506,38 +525,48 @@ module dl_l1 #(
     .line_o             (mshr_line),
     .way_o              (mshr_way),
     .waiters_o          (mshr_waiters),
-    .r_accept_o         (r_accept),
+    .r_waiters_o        (r_waiters),
     .fill_valid_o       (fill_valid),
-    .fill_line_o        (fill_line),
-    .fill_way_o         (fill_way),
     .fill_beat_o        (fill_beat),
     .fill_data_o        (fill_data),
     .fill_err_o         (fill_err),
     .fill_waiters_o     (fill_waiters),
     .fill_tags_o        (fill_tags),
-    .fill_allocate_o    (fill_allocate),
-    .fill_last_o        (fill_last),
+    .wr_valid_o         (wr_valid),
+    .wr_prio_o          (wr_prio),
+    .wr_way_o           (wr_way),
+    .wr_line_o          (wr_line),
+    .wr_beat_o          (wr_beat),
+    .wr_data_o          (wr_data),
+    .wr_go_i            (wr_go),
+    .done_o             (done),
+    .done_allocate_o    (done_allocate),
+    .done_line_o        (done_line),
+    .done_way_o         (done_way),
     .fabric_upper_bits_i(fabric_upper_bits_i),
     .src_req_o          (src_req_o),
     .src_resp_i         (src_resp_i)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Data RAMs, one per way: refill writes first, hit reads otherwise
+  // Data RAMs, one per way: hit reads first, refill writes in the other cycles
   // ---------------------------------------------------------------------------------------------
 
   logic [Ways-1:0][DataBits-1:0] ram_rdata;
-  set_t                          fill_set;
+  logic [Ways-1:0]               ram_wr;
+  logic [Ways-1:0]               ram_rd;
+  set_t                          wr_set;
+  set_t                          done_set;
 
-  assign fill_set = fill_line[SetBits-1:0];
+  assign wr_set   = wr_line[SetBits-1:0];
+  assign done_set = done_line[SetBits-1:0];
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way
-    logic                        ram_req;
     logic [$clog2(RamWords)-1:0] ram_addr;
 
-    assign ram_req  = (fill_valid && (fill_way == way_t'(w))) ||
-                      (rd_issue && (rd_ent.way == way_t'(w)));
-    assign ram_addr = fill_valid ? {fill_set, fill_beat} : {rd_ent.set, rd_beat};
+    assign ram_wr[w] = wr_go && (wr_way == way_t'(w));
+    assign ram_rd[w] = rd_issue && (rd_ent.way == way_t'(w));
+    assign ram_addr  = ram_wr[w] ? {wr_set, wr_beat} : {rd_ent.set, rd_beat};
 
     dl_ram_1p #(
       .Words(RamWords),
@@ -545,23 +574,23 @@ module dl_l1 #(
     ) u_data (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (fill_valid),
+      .req_i  (ram_wr[w] || ram_rd[w]),
+      .we_i   (ram_wr[w]),
       .addr_i (ram_addr),
-      .wdata_i(fill_data),
+      .wdata_i(wr_data),
       .rdata_o(ram_rdata[w])
     );
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Responses: a refill beat to every waiter, else a hit beat to one slot
+  // Responses: a refill beat to every waiter, a hit beat to its slot (never the same slot)
   // ---------------------------------------------------------------------------------------------
 
   always_comb begin : responses
     for (int unsigned s = 0; s < NumSlots; s++) begin
       l0_rsp_o[s]       = '0;
       l0_rsp_valid_o[s] = 1'b0;
-      if (fill_valid) begin
+      if (fill_waiters[s]) begin
         l0_rsp_valid_o[s]              = fill_waiters[s];
         l0_rsp_o[s].tag                = fill_tags[s];
         l0_rsp_o[s].beat               = BeatIdxBits'(fill_beat);
@@ -585,8 +614,8 @@ module dl_l1 #(
     if (do_alloc) begin
       valid_d[lk_set][victim] = 1'b0;
     end
-    if (fill_allocate) begin
-      valid_d[fill_set][fill_way] = 1'b1;
+    if (done_allocate) begin
+      valid_d[done_set][done_way] = 1'b1;
     end
     if (inval) begin
       valid_d = '0;
@@ -626,7 +655,8 @@ module dl_l1 #(
   // verilator lint_off UNUSED
   logic unused_lookup;
   assign unused_lookup = ^{park_head_valid, park_head.need_mshr, park_any, mshr_free_idx,
-                           lk_req_q.addr[2:0], fill_line[LineBits-1:SetBits]};
+                           lk_req_q.addr[2:0], fill_valid, wr_line[LineBits-1:SetBits],
+                           done_line[LineBits-1:SetBits]};
   // verilator lint_on UNUSED
 
   // ---------------------------------------------------------------------------------------------
@@ -643,8 +673,26 @@ module dl_l1 #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) lk_valid_q |-> $onehot0(mshr_match));
   hq_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_hit |-> !hq_valid_q[hq_tail_q]);
+  // A slot's response port carries a refill beat or a hit beat, never both.
   rsp_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_valid && rs_valid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_waiters[rs_slot_q] && rs_valid_q));
+  // One request per way RAM and cycle; a held-back write always goes in the next cycle.
+  ram_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_wr & ram_rd) == '0);
+  write_prio :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid && wr_prio |-> wr_go);
+  // A refill writes only the way it reserved: never the line of a queued or active hit read.
+  logic write_hits_queued;
+  always_comb begin : write_hit_check
+    write_hits_queued = 1'b0;
+    for (int unsigned e = 0; e < HqDepth; e++) begin
+      if (hq_valid_q[e] && (hq_q[e].set == wr_set) && (hq_q[e].way == wr_way)) begin
+        write_hits_queued = 1'b1;
+      end
+    end
+  end
+  write_reserved_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_go |-> !write_hits_queued);
   // A change of places pops the park buffer's head into the lookup stage in the same cycle.
   swap_retries_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_swap |-> park_retry && do_park);
