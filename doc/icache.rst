@@ -330,10 +330,15 @@ Pipeline
    claim first, then the others, each group in the order it was formed. Its head is retried (it takes the lookup
    stage ahead of the L0 requests, whose ``l0_req_ready_o`` is low in that cycle) once a refill
    has ended since it was parked, once the entry ahead of it was retried, or at once when it
-   parked only because of the allocation order (an MSHR was free); a retried lookup that still
-   cannot go on is parked again by the same rule. Every wait is bounded: MSHRs free and refills
-   end within the fabric's response time, the hit queue drains in ``LineBeats`` cycles per
-   entry, and reserved ways are released by the same two events.
+   parked only because of the allocation order (an MSHR was free); a head that waits for an
+   MSHR is retried only in a cycle in which an MSHR is free. A retried lookup that still cannot
+   go on (an MSHR it was retried for was taken by an out-of-order allocation, or its own line's
+   refill has not completed) is parked again where it was: at the head of the list if it has
+   the claim, else at the front of the entries without it; it passes no entry and gives no
+   claim. So a retry that fails never moves a parked miss behind one parked after it, and the
+   misses with the claim take MSHRs in the order they parked. Every wait is bounded: MSHRs
+   free and refills end within the fabric's response time, the hit queue drains in
+   ``LineBeats`` cycles per entry, and reserved ways are released by the same two events.
 
    Allocation order. A demand (``prefetch = 0``) has a demand's claim; so has a prefetch that a
    demand has passed (it took the claim then). A miss with the claim goes before one without;

@@ -370,8 +370,10 @@ module dl_l1 #(
                         (park_space || do_swap);
   assign lk_done = do_hit || do_join || do_alloc || do_park;
   assign lk_ready = !lk_valid_q || lk_done;
-  // A parked lookup that may go on takes the lookup stage ahead of the L0 requests.
-  assign park_retry = park_head_ready && lk_ready;
+  // A parked lookup that may go on takes the lookup stage ahead of the L0 requests; one that
+  // waits for an MSHR only while one is free, so that a retry that cannot allocate does not
+  // send it behind the entries parked after it.
+  assign park_retry = park_head_ready && lk_ready && (mshr_free_ok || !park_head.need_mshr);
   assign arb_ready = lk_ready && !park_retry;
 
   dl_l1_park #(
@@ -384,6 +386,7 @@ module dl_l1 #(
     .push_entry_i(park_push),
     .push_ready_i(can_alloc),
     .push_first_i(push_first),
+    .push_head_i (lk_from_park_q),
     .age_i       (do_alloc && !lk_from_park_q && !lk_req_q.prefetch),
     .space_o     (park_space),
     .wake_i      (done),
@@ -654,7 +657,7 @@ module dl_l1 #(
 
   // verilator lint_off UNUSED
   logic unused_lookup;
-  assign unused_lookup = ^{park_head_valid, park_head.need_mshr, park_any, mshr_free_idx,
+  assign unused_lookup = ^{park_head_valid, park_any, mshr_free_idx,
                            lk_req_q.addr[2:0], fill_valid, wr_line[LineBits-1:SetBits],
                            done_line[LineBits-1:SetBits]};
   // verilator lint_on UNUSED

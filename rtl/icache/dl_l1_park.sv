@@ -7,8 +7,9 @@
 // once something it can wait for has changed: a refill ended (wake_i) after it was parked, or
 // the entry ahead of it was retried; one pushed with push_ready_i (it waits only for the
 // entries ahead) at once. The user retries the head (head_valid_o with head_ready_o) by popping
-// it into its lookup stage, parks it again if it still cannot go on, and may push and pop in
-// one cycle when full (the push is placed after the shift). Every entry is visible.
+// it into its lookup stage and, if it still cannot go on, parks it again with push_head_i: it
+// returns to the front of its group (the head if flagged), passing no entry. Push and pop may
+// share a cycle when full (the push is placed after the shift). Every entry is visible.
 // Latency: an entry pushed in cycle t is at the head from t+1 at the earliest; flags are
 // registered.
 module dl_l1_park #(
@@ -23,6 +24,7 @@ module dl_l1_park #(
   input entry_t push_entry_i,
   input logic push_ready_i,
   input logic push_first_i,
+  input logic push_head_i,  // a retried head parked again: the front of its group
   output logic space_o,
   // every parked entry takes the first flag
   input logic age_i,
@@ -78,7 +80,8 @@ module dl_l1_park #(
     place = Depth - 1;
     found = 1'b0;
     for (int unsigned i = 0; i < Depth; i++) begin
-      if (!found && (!valid_d[i] || (push_first_i && !first_d[i]))) begin
+      if (!found && (!valid_d[i] || ((push_first_i || push_head_i) && !first_d[i]) ||
+                     (push_head_i && push_first_i))) begin
         place = i;
         found = 1'b1;
       end
@@ -97,8 +100,9 @@ module dl_l1_park #(
       first_d[place] = push_first_i;
       ready_d[place] = wake_i || push_ready_i;
     end
-    // The entries a flagged push passes take the flag, so no entry is passed twice.
-    if ((push_i && push_first_i) || age_i) begin
+    // The entries a flagged push passes take the flag, so no entry is passed twice. A retried
+    // head that parks again returns to where it was and passes nobody.
+    if ((push_i && push_first_i && !push_head_i) || age_i) begin
       first_d = valid_d;
     end
   end
