@@ -658,9 +658,10 @@ buffer per beat.
 line; no lookup joins an MSHR twice for the same slot, or after its first beat; R beats only for
 allocated MSHRs whose first AR was sent, ``r.last`` on the counted last beat of each burst;
 ``ar_valid`` and the AR stable until ready; the AR does not cross 4 KiB and stays in its line;
-a second burst only after the first; the writer writes only received, unwritten beats, at most
-one write per way RAM and cycle, and a write with priority always goes; an MSHR completes only
-with every beat written; hit queue and park buffer no push when full
+a second burst only after the first; each fill beat is new to its MSHR; the writer writes only
+received (or arriving), unwritten beats, never the line of a queued or active hit read, a way
+RAM takes one request per cycle, and a write with priority always goes; an MSHR completes only
+with every beat received and written; hit queue and park buffer no push when full
 (unless the head leaves in the same cycle); a change of places pops the park buffer's head; a
 lookup that could allocate while no parked miss waits for an MSHR allocates; parked entries
 with the claim form the front of the park buffer;
