@@ -14,6 +14,9 @@ class ic_cfg;
   int unsigned seed = 1;
   int unsigned cycles = 20000;
   int unsigned watchdog = 3000;        // cycles a fetch may wait for its answer
+  // cycles from a refill's last R beat to its MSHR's first cycle free (the reference model's
+  // allocation order; instruction-cache document, Ordering and bandwidth)
+  int unsigned mshr_free_cycles = 3;
   // code layout: every slot fetches from [code_base, code_base + code_bytes)
   logic [31:0] code_base = 32'h8000_0000;
   int unsigned code_bytes = 32768;
@@ -80,6 +83,7 @@ class ic_cfg;
     void'($value$plusargs("lat_max=%d", lat_max));
     void'($value$plusargs("interleave_pct=%d", interleave_pct));
     void'($value$plusargs("active_slots=%d", active_slots));
+    void'($value$plusargs("mshr_free_cycles=%d", mshr_free_cycles));
   endfunction
 
   function bit slot_active(int unsigned s);

@@ -308,6 +308,11 @@ class ic_env;
       "perf_loop": test = ic_test_perf_loop::new();
       "perf_miss": test = ic_test_perf_miss::new();
       "alloc_order": test = ic_test_alloc_order::new();
+      "hit_refill": test = ic_test_hit_refill::new();
+      "cwf":       test = ic_test_cwf::new();
+      "cwf_merge": test = ic_test_cwf_merge::new();
+      "cwf_err":   test = ic_test_cwf_err::new();
+      "fencei_refill": test = ic_test_fencei_refill::new();
       default: begin
         rpt.error($sformatf("unknown test %s", cfg.test));
         dl_common_tb_pkg::dl_tb_report::finish_all();

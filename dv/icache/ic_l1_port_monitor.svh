@@ -4,8 +4,9 @@
 // fabric region; at most 2**L0TagBits requests in flight, a tag reused only after its last beat;
 // at most one live request per line (live: issued after the slot's last L0 invalidate); every
 // request answered by LineBeats beats with its tag, each beat index once, the first no earlier
-// than three cycles after the handshake, in hit order (critical beat first, ascending, wrapping)
-// or refill order (from beat 0); beat data checked against the reference model for the L1.
+// than three cycles after the handshake, ascending and wrapping from the first beat (a hit and
+// an allocating miss from the request's critical beat, a joined miss from the allocating
+// one's); beat data checked against the reference model for the L1.
 class ic_l1_port_monitor;
   typedef struct {
     bit          busy;
@@ -70,29 +71,29 @@ class ic_l1_port_monitor;
     return int'(addr[4:3]) / (4 / cfg.line_beats);
   endfunction
 
+  // Beat order of a request (instruction-cache document, L0/L1 protocol): ascending and
+  // wrapping from a first beat, which is the request's critical beat for a hit and for the
+  // request that allocated the refill, and the allocating request's critical beat for one that
+  // joined it; hit_order counts those that started at their own critical beat.
   function void finish(int unsigned tg);
     int unsigned crit;
-    bit          is_hit;
-    bit          is_refill;
-    crit      = critical_beat(tags[tg].addr);
-    is_hit    = 1'b1;
-    is_refill = 1'b1;
+    int unsigned start;
+    bit          rotation;
+    crit     = critical_beat(tags[tg].addr);
+    start    = tags[tg].order[0];
+    rotation = 1'b1;
     foreach (tags[tg].order[i]) begin
-      if (tags[tg].order[i] != (crit + i) % cfg.line_beats) begin
-        is_hit = 1'b0;
-      end
-      if (tags[tg].order[i] != i) begin
-        is_refill = 1'b0;
+      if (tags[tg].order[i] != (start + i) % cfg.line_beats) begin
+        rotation = 1'b0;
       end
     end
-    rpt.check(is_hit || is_refill,
-              $sformatf({"slot %0d tag %0d line %h: beats in order %p, neither from the ",
-                         "critical beat %0d nor from 0"},
-                        slot, tg, tags[tg].addr, tags[tg].order, crit));
-    if (is_hit && !is_refill) begin
+    rpt.check(rotation,
+              $sformatf({"slot %0d tag %0d line %h: beats in order %p, not ascending and ",
+                         "wrapping from the first"},
+                        slot, tg, tags[tg].addr, tags[tg].order));
+    if (start == crit) begin
       hit_order++;
-    end
-    if (is_refill) begin
+    end else begin
       refill_order++;
     end
     tags[tg].busy = 1'b0;

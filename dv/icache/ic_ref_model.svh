@@ -135,8 +135,10 @@ class ic_ref_model;
   // The lines in the order in which they take MSHRs (instruction-cache document, Pipeline,
   // allocation order), for requests of distinct lines that all miss in the L1, starting with
   // every MSHR free. A request is looked up one cycle after its handshake; an MSHR is free
-  // again two cycles after the last R beat of its refill (the beat is registered, then the fill
-  // ends the refill); an MSHR freed in a cycle serves the lookup of that cycle too. Misses that
+  // again cfg.mshr_free_cycles after the last R beat of its refill (Ordering and bandwidth,
+  // line completion: the beat is written in the next cycle, the valid bit set in the one
+  // after, the MSHR free from the third); an MSHR freed in a cycle serves the lookup of that
+  // cycle too. Misses that
   // wait are in two groups, each oldest first: those with a demand's claim (demands, and the
   // prefetches a demand has passed) and the other prefetches. A waiting demand joins the first
   // group at its end and passes every prefetch of the second, which then join the first group
@@ -156,7 +158,8 @@ class ic_ref_model;
       longint t_req;
       longint t_free;
       t_req  = (next_req < reqs.size()) ? reqs[next_req].accepted + 1 : Never;
-      t_free = (next_free < rlast.size()) ? rlast[next_free] + 2 : Never;
+      t_free = (next_free < rlast.size()) ? rlast[next_free] + longint'(cfg.mshr_free_cycles) :
+                                            Never;
       if ((t_req == Never) && (t_free == Never)) begin
         break;   // misses still waiting, but no refill left to end: the caller compares sizes
       end

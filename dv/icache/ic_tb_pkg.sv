@@ -6,6 +6,11 @@ package ic_tb_pkg;
   typedef class ic_test_perf_loop;
   typedef class ic_test_perf_miss;
   typedef class ic_test_alloc_order;
+  typedef class ic_test_hit_refill;
+  typedef class ic_test_cwf;
+  typedef class ic_test_cwf_merge;
+  typedef class ic_test_cwf_err;
+  typedef class ic_test_fencei_refill;
   typedef class ic_test;
 
   `include "ic_vifs.svh"
@@ -22,4 +27,9 @@ package ic_tb_pkg;
   `include "ic_test_perf_loop.svh"
   `include "ic_test_perf_miss.svh"
   `include "ic_test_alloc_order.svh"
+  `include "ic_test_hit_refill.svh"
+  `include "ic_test_cwf.svh"
+  `include "ic_test_cwf_merge.svh"
+  `include "ic_test_cwf_err.svh"
+  `include "ic_test_fencei_refill.svh"
 endpackage

@@ -30,6 +30,11 @@ virtual class ic_test;
     wait_quiet(env);
   endtask
 
+  // The beat of the line that holds the block at addr.
+  static function int unsigned beat_of(ic_env env, logic [31:0] addr);
+    return int'(addr[4:3]) / (4 / env.cfg.line_beats);
+  endfunction
+
   // Settings of a directed test: no random stream or event.
   static function void directed(ic_env env);
     env.cfg.valid_pct      = 0;

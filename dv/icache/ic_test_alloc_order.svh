@@ -6,7 +6,7 @@
 // park buffer, the next ones and the prefetches wait in the lookup stage and the L0s. The L1
 // handshakes (line, kind, cycle) and the refills' last R beats go into the reference model,
 // whose allocation order (demands oldest first, then prefetches oldest first) is compared with
-// the order of the refill ARs. Every line is in a set of its own, so no way is reserved by
+// the order of the refills' first ARs (a refill is one or two bursts, Refill). Every line is in a set of its own, so no way is reserved by
 // another line.
 class ic_test_alloc_order extends ic_test;
   int unsigned rounds = 8;
@@ -27,7 +27,7 @@ class ic_test_alloc_order extends ic_test;
     env.cfg.interleave_pct = 0;
   endfunction
 
-  // The L1 handshakes of every slot and the refill port's AR and last R beats, at each edge.
+  // The L1 handshakes of every slot, at each edge (the refills come from the refill checker).
   task record(ic_env env);
     forever begin
       @(negedge env.ctrl.clk_i);
@@ -40,12 +40,6 @@ class ic_test_alloc_order extends ic_test;
           r.accepted = env.cycle;
           reqs.push_back(r);
         end
-      end
-      if (ic_vifs::axi.s_ar_valid && ic_vifs::axi.s_ar_ready) begin
-        ars.push_back(64'(ic_vifs::axi.s_ar_addr));
-      end
-      if (ic_vifs::axi.s_r_valid && ic_vifs::axi.s_r_ready && ic_vifs::axi.s_r_last) begin
-        rlast.push_back(env.cycle);
       end
     end
   endtask
@@ -61,8 +55,10 @@ class ic_test_alloc_order extends ic_test;
       logic [31:0] order[$];
       bit          ok;
       bit          prefetch_seen;
+      int unsigned from;
       base = env.cfg.code_base + 32'h2_0000 + 32'(r * 'h1000);
       invalidate(env);
+      from = env.refill.done.size();
       reqs.delete();
       rlast.delete();
       ars.delete();
@@ -81,6 +77,20 @@ class ic_test_alloc_order extends ic_test;
       end
       wait_quiet(env, 8000);
       recording = 1'b0;
+      // each refill's line in the order of its first AR, and the cycles of the refills' last
+      // beats in time order (one or two bursts per refill, Refill)
+      begin
+        ic_refill_checker::refill_t rf[$];
+        for (int unsigned i = from; i < env.refill.done.size(); i++) begin
+          int unsigned k;
+          k = rf.size();
+          while ((k > 0) && (rf[k-1].ar_cycle[0] > env.refill.done[i].ar_cycle[0])) k--;
+          rf.insert(k, env.refill.done[i]);
+        end
+        foreach (rf[i]) ars.push_back(rf[i].line);
+        foreach (rf[i]) rlast.push_back(rf[i].r_cycle[env.cfg.line_beats-1]);
+        rlast.sort();
+      end
       env.ref_model.alloc_order(reqs, rlast, order);
       ok = (order.size() == ars.size());
       foreach (order[i]) begin

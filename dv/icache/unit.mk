@@ -27,7 +27,9 @@ $(BUILD)/icache_dv/p%/Vtb_icache: $(ICACHE_DV_DEPS)
 
 # test name: preset, plusargs
 ICACHE_TESTS := random random_bp random_inval random_bm random_bm_inval merge merge_bm err err_bm \
-                perf_loop perf_miss perf_loop_bm perf_miss_bm alloc_order alloc_order_bm
+                perf_loop perf_miss perf_loop_bm perf_miss_bm alloc_order alloc_order_bm \
+                hit_refill hit_refill_bm cwf cwf_bm cwf_merge cwf_merge_bm cwf_err cwf_err_bm \
+                fencei_refill fencei_refill_bm
 ICACHE_P_random          := 0
 ICACHE_ARGS_random       := +test=random +seed=11
 # heavy backpressure and long latency on every AXI channel, beat interleaving across IDs
@@ -64,6 +66,28 @@ ICACHE_P_alloc_order     := 0
 ICACHE_ARGS_alloc_order  := +test=alloc_order +seed=45
 ICACHE_P_alloc_order_bm  := 1
 ICACHE_ARGS_alloc_order_bm := +test=alloc_order +seed=46
+# hits during refills, critical beat first (a mid-line miss, merged misses at different
+# beats, an R error), fence.i during a refill
+ICACHE_P_hit_refill         := 0
+ICACHE_ARGS_hit_refill      := +test=hit_refill +seed=47
+ICACHE_P_hit_refill_bm      := 1
+ICACHE_ARGS_hit_refill_bm   := +test=hit_refill +seed=48
+ICACHE_P_cwf                := 0
+ICACHE_ARGS_cwf             := +test=cwf +seed=49
+ICACHE_P_cwf_bm             := 1
+ICACHE_ARGS_cwf_bm          := +test=cwf +seed=50
+ICACHE_P_cwf_merge          := 0
+ICACHE_ARGS_cwf_merge       := +test=cwf_merge +seed=51
+ICACHE_P_cwf_merge_bm       := 1
+ICACHE_ARGS_cwf_merge_bm    := +test=cwf_merge +seed=52
+ICACHE_P_cwf_err            := 0
+ICACHE_ARGS_cwf_err         := +test=cwf_err +seed=53
+ICACHE_P_cwf_err_bm         := 1
+ICACHE_ARGS_cwf_err_bm      := +test=cwf_err +seed=54
+ICACHE_P_fencei_refill      := 0
+ICACHE_ARGS_fencei_refill   := +test=fencei_refill +seed=55
+ICACHE_P_fencei_refill_bm   := 1
+ICACHE_ARGS_fencei_refill_bm := +test=fencei_refill +seed=56
 
 TESTS += $(addprefix icache_,$(ICACHE_TESTS))
 
