@@ -98,10 +98,11 @@ class dma_test_stream_perf extends dma_test;
       last  = (env.spm.last_write + 1 > env.w_last) ? env.spm.last_write + 1 : env.w_last;
     end
     words_per_cycle = real'(words) / real'(last - first + 1);
-    $display("%s", $sformatf({"FIGURE dma stream %s: %0d descriptors of %0d bytes on one ",
-                              "channel, %0d words in %0d cycles from the first to the last ",
+    $display("%s", $sformatf({"FIGURE dma stream %s, %s: %0d descriptors of %0d bytes on ",
+                              "one channel, %0d words in %0d cycles from the first to the last ",
                               "write: %0.2f words per core cycle; %0d cycles from the first ",
-                              "push: %0.2f"}, what[mode], Descs, Len, words, last - first + 1,
+                              "push: %0.2f"}, (env.cfg.preset == 0) ? "flow-offload" :
+                             "board-mgmt", what[mode], Descs, Len, words, last - first + 1,
                              words_per_cycle, last - start + 1,
                              real'(words) / real'(last - start + 1)));
   endtask
