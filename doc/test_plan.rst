@@ -808,6 +808,45 @@ scratchpad and back                                    figures printed; at flow-
                                                        1 KiB and 256 rows of 256 bytes from 3
                                                        bytes past a beat boundary, at least
                                                        3.5 words per cycle)
+Descriptor sequencing: descriptors back to back on     dma_stream (and _bm): 64 descriptors of
+one channel, the next one loaded while the current     256 bytes per channel on every channel
+one's writes drain, completions in push order, each    at once, three in five fabric to
+descriptor's status its own                            scratchpad, the others scratchpad to
+                                                       fabric and to scratchpad, any byte
+                                                       alignment, four descriptors held ahead
+                                                       of the entries taken, register accesses
+                                                       back to back; every entry (status, tag,
+                                                       order), event and destination byte
+                                                       against the model
+Abort with descriptors in flight and queued            dma_stream_abort (and _bm): the same
+                                                       stream with one abort per channel at a
+                                                       random point; pending descriptors end
+                                                       OK or ABORTED (the later ones of an
+                                                       abort ABORTED once one is), pushes
+                                                       refused while ABORTING pushed again,
+                                                       every later descriptor OK
+Error in the second of two overlapping descriptors:    dma_overlap_err (and _bm): rounds of A
+the first completes with its own status, the second    (fabric to scratchpad, no fault), B
+ends with its error, a descriptor loaded behind it     (fabric R error or scratchpad write err,
+rolled back, the channel stopped with it waiting       both fabric to scratchpad, so B is
+                                                       loaded behind A; scratchpad read err
+                                                       and fabric write error, which run one
+                                                       at a time) and C (fabric to
+                                                       scratchpad); A OK, B READ_ERROR or
+                                                       WRITE_ERROR, then STOPPED, ERROR, no
+                                                       entry waiting and QUEUED 1; after
+                                                       RESTART C OK; faulty areas used once
+Throughput of a stream of 64 descriptors of 256        dma_stream_perf (``make
+bytes on one channel                                   perf_dma_stream``, both presets): words
+                                                       per core cycle of scratchpad to
+                                                       scratchpad, fabric to scratchpad and
+                                                       scratchpad to fabric (256-byte aligned)
+                                                       and of a mixed stream at any alignment,
+                                                       memory latency 96 cycles, from the first
+                                                       to the last destination write and from
+                                                       the first push; printed, no limit: the
+                                                       DMA document gives these as estimates,
+                                                       not targets
 =====================================================  ========================================
 
 Top level (``dv/top/tests_dma.mk``, ``top_test_dma*.svh``): the host programs the DMA through

@@ -75,8 +75,10 @@ stable unless a demand replaces it, fabric             per slot
 region only, at most four tags, a tag reused only
 after its last beat, one live request per line,
 LineBeats beats per request, each beat once, first
-beat three or more cycles after the handshake, hit
-order (critical first) or refill order (from 0)
+beat three or more cycles after the handshake,
+beats ascending and wrapping from the first (a hit
+and an allocating miss from the request's critical
+beat, a joined miss from the allocating one's)
 Random fetch streams per slot, redirects at random     ``icache_random``, ``icache_random_bm``
 points including mid-refill, hits under misses         (coverage: kills, hits answered while a
                                                        refill is open, merges counted)
@@ -98,7 +100,12 @@ first among the same rank                              (together or one to three
                                                        reference model's allocation order, which
                                                        takes the L1 handshakes and the refills'
                                                        last R beats; every line in a set of its
-                                                       own, memory latency 120 cycles
+                                                       own, memory latency 120 cycles; an
+                                                       MSHR free three cycles after its
+                                                       refill's last beat (*Instruction
+                                                       cache*, Ordering and bandwidth), the
+                                                       refills in the order of their first
+                                                       ARs
 fence.i and cluster invalidate during refill, memory   ``icache_random_inval``,
 changed before the invalidate: no stale data after it  ``icache_random_bm_inval`` (about 80 image
                                                        changes, stale blocks served only before
@@ -108,10 +115,14 @@ beat only, line not allocated (another slot's fetch    error on one beat or the 
 costs a new burst and gets the data), permanent error  SLVERR and DECERR; permanent error line
 line never allocated, merged misses both get ``err``   fetched by every slot (one burst each);
                                                        two slots merged on an erroneous refill
-Refill port rules: ID = MSHR index, one read open per  every ``icache_*`` test: refill checker
-ID, address {upper bits, line}, len, size, INCR,       and AXI master checker
-cache 0010, prot 100, AxQOS 0, AW/W never valid,
-R/B always ready; AXI protocol
+Refill port rules: ID = MSHR index; critical beat      every ``icache_*`` test: refill checker
+first: a first INCR burst from beat c to the line's    and AXI master checker; the checker
+last beat, then, only when c > 0, a second from the    records every refill (ID, line, c, AR
+line address for the beats before c, on the same ID,   cycles, each R beat's cycle) for the
+no other read on the ID until LineBeats beats          directed tests below
+arrived; upper bits, size, cache 0010, prot 100,
+AxQOS 0, AW/W never valid, R/B always ready; AXI
+protocol
 Backpressure and latency on every AXI channel,         ``icache_random_bp`` (ready 30 %, gaps
 reordering across IDs, beat interleaving               60 %, latency up to 80, interleave 60 %);
                                                        the other random tests at 70/20/30
@@ -119,6 +130,43 @@ Reset under traffic                                    every ``icache_random*`` 
                                                        reset; random resets at 150-300 ppm)
 ``perf_fetch_o`` once per answer; ``perf_miss_o`` and  every test (end-of-test check against
 ``perf_prefetch_o`` once per request taken by the L1   the fetch agent and the port monitor)
+Hits during refills: an L1 hit of a slot that waits    ``icache_hit_refill``,
+for no refill answered with the L1 hit latency (five   ``icache_hit_refill_bm``: 40 rounds; every
+cycles from the fetch handshake), at most one cycle    MSHR refilling a cold line (memory
+more for a refill write to the same way                latency 24), the last slot's fetch of an
+                                                       L1-resident line stepped one cycle a
+                                                       round across the ARs, R beats and
+                                                       writes; latency 5 or 6 checked; at least
+                                                       a quarter of the hits met R beats
+A miss in the middle of a line: refill critical beat   ``icache_cwf``, ``icache_cwf_bm``: every
+first (first burst from the fetch's beat, a second     block of a cold line in turn at memory
+burst only when c > 0), the fetch answered one cycle   latencies 1 and 20; c against the
+after the first R beat, the same miss latency for      fetch's beat, the number of bursts, the
+every block                                            answer one cycle after the first R beat,
+                                                       one latency for every block
+Merged misses of several slots at different beats:     ``icache_cwf_merge``,
+one refill from the allocating request's critical      ``icache_cwf_merge_bm``: 12 rounds, every
+beat, each slot answered one cycle after the R beat    slot a random block of one cold line
+that holds its block                                   (together or up to two cycles apart,
+                                                       memory latency 30); one refill, its c
+                                                       that of the L1's first demand
+                                                       handshake, each answer at the cycle of
+                                                       the k-th R beat plus one
+R error during a critical-beat-first refill: ``err``   ``icache_cwf_err``, ``icache_cwf_err_bm``:
+on the blocks of the erroneous beat only, for the      16 rounds; one-time SLVERR or DECERR on
+allocating and a joined slot; the line not kept        the critical beat, a beat of the second
+                                                       burst, another beat, or the whole line;
+                                                       refill from c checked; another slot's
+                                                       refetch costs a refill and gets the data
+fence.i during a refill: the dead MSHR answers its     ``icache_fencei_refill``,
+waiter but neither allocates nor takes a later miss;   ``icache_fencei_refill_bm``: 40 rounds, a
+no stale data after the fence.i                        mid-line miss (two bursts), the image
+                                                       changed and fence.i of another slot
+                                                       stepped one cycle a round from before
+                                                       the first AR to after the writes; a
+                                                       third slot's fetch during the dead
+                                                       refill or after it: new data (reference
+                                                       model) and a refill of its own
 L0 hit rate and fetch bandwidth on a loop              ``make perf_icache_loop``
                                                        (``icache_perf_loop``): warm loop of half
                                                        the L0 hits 100 % and streams one block a
