@@ -7,10 +7,10 @@
 // Each figure is destination words per core cycle from the stream's first destination write
 // (scratchpad word write or W beat) to its last, and from the first push (CH_PUSH written)
 // to the last write, the measure of the DMA document's estimate; the channel's thread keeps
-// DescDepth descriptors pushed ahead of the entries it has taken. Every descriptor is checked against
-// the model like every other test's. The DMA document (Performance) states no target for
-// these streams (its figures for them are estimates), so no figure fails the test; the figures
-// are printed with FIGURE.
+// DescDepth descriptors pushed ahead of the entries it has taken. Every descriptor is checked
+// against the model like every other test's. The DMA document (Performance) states no target
+// for these streams (its figures for them are estimates), so no figure fails the test; the
+// figures are printed with FIGURE.
 class dma_test_stream_perf extends dma_test;
   localparam int unsigned Descs = 64;
   localparam int unsigned Len = 256;
@@ -43,6 +43,7 @@ class dma_test_stream_perf extends dma_test;
     longint      last;
     longint      words;
     longint      start;
+    string       preset;
     int unsigned dirs[3];
     int unsigned spm_n;
     int unsigned fab_n;
@@ -98,11 +99,13 @@ class dma_test_stream_perf extends dma_test;
       last  = (env.spm.last_write + 1 > env.w_last) ? env.spm.last_write + 1 : env.w_last;
     end
     words_per_cycle = real'(words) / real'(last - first + 1);
+    preset = "board-mgmt";
+    if (env.cfg.preset == 0) preset = "flow-offload";
     $display("%s", $sformatf({"FIGURE dma stream %s, %s: %0d descriptors of %0d bytes on ",
                               "one channel, %0d words in %0d cycles from the first to the last ",
                               "write: %0.2f words per core cycle; %0d cycles from the first ",
-                              "push: %0.2f"}, (env.cfg.preset == 0) ? "flow-offload" :
-                             "board-mgmt", what[mode], Descs, Len, words, last - first + 1,
+                              "push: %0.2f"}, preset, what[mode], Descs, Len, words,
+                             last - first + 1,
                              words_per_cycle, last - start + 1,
                              real'(words) / real'(last - start + 1)));
   endtask

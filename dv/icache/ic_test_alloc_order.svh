@@ -6,8 +6,8 @@
 // park buffer, the next ones and the prefetches wait in the lookup stage and the L0s. The L1
 // handshakes (line, kind, cycle) and the refills' last R beats go into the reference model,
 // whose allocation order (demands oldest first, then prefetches oldest first) is compared with
-// the order of the refills' first ARs (a refill is one or two bursts, Refill). Every line is in a set of its own, so no way is reserved by
-// another line.
+// the order of the refills' first ARs (a refill is one or two bursts, Refill). Every line is
+// in a set of its own, so no way is reserved by another line.
 class ic_test_alloc_order extends ic_test;
   int unsigned rounds = 8;
   int unsigned checked_rounds;
