@@ -131,13 +131,16 @@ Reset under traffic                                    every ``icache_random*`` 
 ``perf_fetch_o`` once per answer; ``perf_miss_o`` and  every test (end-of-test check against
 ``perf_prefetch_o`` once per request taken by the L1   the fetch agent and the port monitor)
 Hits during refills: an L1 hit of a slot that waits    ``icache_hit_refill``,
-for no refill answered with the L1 hit latency (five   ``icache_hit_refill_bm``: 40 rounds; every
-cycles from the fetch handshake), at most one cycle    MSHR refilling a cold line (memory
-more for a refill write to the same way                latency 24), the last slot's fetch of an
+for no refill answered with the L1 hit latency (the    ``icache_hit_refill_bm``: 40 rounds; every
+critical beat three cycles after the L1 request        MSHR refilling a cold line (a demand and
+handshake), at most one cycle more for a refill        its prefetch per miss slot, memory
+write to the same way                                  latency 24), the last slot's fetch of an
                                                        L1-resident line stepped one cycle a
                                                        round across the ARs, R beats and
-                                                       writes; latency 5 or 6 checked; at least
-                                                       a quarter of the hits met R beats
+                                                       writes; 3 or 4 cycles checked from the
+                                                       handshake (so arbitration and a lookup
+                                                       stage held by a miss do not count); at
+                                                       least a quarter of the hits met R beats
 A miss in the middle of a line: refill critical beat   ``icache_cwf``, ``icache_cwf_bm``: every
 first (first burst from the fetch's beat, a second     block of a cold line in turn at memory
 burst only when c > 0), the fetch answered one cycle   latencies 1 and 20; c against the
