@@ -496,9 +496,9 @@ Measured in the unit test bench ``tb_icache`` at flow-offload (six slots, 128-bi
 burst-source port is served directly by the AXI memory agent in clk_core, so the fabric master,
 its arbitration and its clock crossing are not in these figures (the *Fabric master* document
 gives the crossing's latency, about three fabric cycles on AR and three core cycles on R).
-The figures in this section were measured on the L1 that refilled from beat 0 and held hit reads
-for every refill beat; they are not yet re-measured with critical beat first and hits under
-refills.
+Measured on the RTL with critical beat first and hits under refills (2026-12-19); where a
+figure changed, the one before (the L1 that refilled from beat 0 and held every hit read for
+every refill beat) is given in brackets.
 
 =========================================  ================================  ====================
 figure                                     measured                          make target
@@ -513,15 +513,22 @@ the L0, resident in the L1)                blocks per cycle, 1,300 L1
                                            prefetches in the whole run)
 L1 hit latency (L0 miss), fetch handshake  5 core cycles (checked: the       ``perf_icache_miss``
 to answer                                  specification above gives 5)
-L1 miss latency, memory latency 1 cycle    7 core cycles (8 for a block in   ``perf_icache_miss``
-                                           the line's second beat)
-L1 miss latency, memory latency 20 cycles  26 core cycles (27 for the        ``perf_icache_miss``
-                                           second beat)
+L1 miss latency, memory latency 1 cycle    7 core cycles for a block in      ``perf_icache_miss``,
+                                           either beat of the line (before:  ``test_icache_cwf``
+                                           8 for the second beat)
+L1 miss latency, memory latency 20 cycles  26 core cycles for either beat    ``perf_icache_miss``,
+                                           (before: 27 for the second beat)  ``test_icache_cwf``
+L1 hit during refills, L1 handshake to     3 cycles in all 40 rounds, 10 of  ``test_icache_hit_refill``
+first beat                                 them with refill beats arriving
+                                           during the hit (specification:
+                                           3)
 =========================================  ================================  ====================
 
 The miss latency is the L1 hit path plus the memory latency plus one cycle (MSHR allocation to
-AR, R beat registered, fill broadcast): 5 + 1 + 1 = 7 and 5 + 20 + 1 = 26. The second figure in
-each row is the cost of refilling from beat 0 (see *Limitations*).
+AR, R beat registered, fill broadcast): 5 + 1 + 1 = 7 and 5 + 20 + 1 = 26, now for every block
+of the line, as the first R beat is the critical one. ``test_icache_cwf_merge`` checks requests
+that joined an MSHR with another critical beat (31 of them answered on a later beat of the
+refill at flow-offload, 20 at board-mgmt); it measures no figure.
 
 The same measurements at board-mgmt (three slots, 64-bit beats, four beats a line), which the
 requirements do not set targets for:
@@ -534,15 +541,17 @@ loop of 128 bytes (half the L0)     block per cycle
 loop of 512 bytes (twice the L0)    86.79 % (1,111 of 1,280), 0.574    ``test_icache_perf_loop_bm``
                                     blocks per cycle
 L1 hit latency                      5 core cycles (checked)            ``test_icache_perf_miss_bm``
-L1 miss latency, memory latency     7 / 26 core cycles; a block of     ``test_icache_perf_miss_bm``
-1 / 20 cycles                       the line's last beat 10 / 33
+L1 miss latency, memory latency     7 / 26 core cycles for a block of  ``test_icache_perf_miss_bm``,
+1 / 20 cycles                       any beat of the line (before: the  ``test_icache_cwf_bm``
+                                    line's last beat 10 / 33)
+L1 hit during refills, handshake    3 cycles in all 40 rounds (10      ``test_icache_hit_refill_bm``
+to first beat                       with refill beats during the hit)
 ==================================  =================================  ============================
 
-In the last row three of the seven extra cycles at latency 20 are the beats before the last one
-(refill from beat 0); the other four are the next-line prefetch's beats, which the memory agent
-interleaved ahead of the demand's last beat (AXI allows interleaving across IDs, and the
-prefetch's AR follows the demand's by two cycles). The figure therefore depends on the
-memory's interleaving.
+Before critical beat first, three of the seven extra cycles of the last beat at latency 20 were
+the beats before it (refill from beat 0) and four the next-line prefetch's beats, which the
+memory agent interleaved ahead of the demand's last beat; now the demand's critical beat is its
+first R beat, so neither applies.
 
 What was run
 ------------
