@@ -518,17 +518,15 @@ L1 miss latency, memory latency 1 cycle    7 core cycles for a block in      ``p
                                            8 for the second beat)
 L1 miss latency, memory latency 20 cycles  26 core cycles for either beat    ``perf_icache_miss``,
                                            (before: 27 for the second beat)  ``test_icache_cwf``
-L1 hit during refills, L1 handshake to     3 cycles in all 40 rounds, 10 of  ``test_icache_hit_refill``
-first beat                                 them with refill beats arriving
-                                           during the hit (specification:
-                                           3)
 =========================================  ================================  ====================
 
 The miss latency is the L1 hit path plus the memory latency plus one cycle (MSHR allocation to
 AR, R beat registered, fill broadcast): 5 + 1 + 1 = 7 and 5 + 20 + 1 = 26, now for every block
 of the line, as the first R beat is the critical one. ``test_icache_cwf_merge`` checks requests
 that joined an MSHR with another critical beat (31 of them answered on a later beat of the
-refill at flow-offload, 20 at board-mgmt); it measures no figure.
+refill at flow-offload, 20 at board-mgmt); it measures no figure. An L1 hit during refills
+takes 3 cycles from its L1 handshake to its first beat (the specification's 3) in all 40 rounds
+of ``test_icache_hit_refill``, 10 of them with refill beats arriving during the hit.
 
 The same measurements at board-mgmt (three slots, 64-bit beats, four beats a line), which the
 requirements do not set targets for:
