@@ -200,7 +200,8 @@ Hit, miss and refill
   new tag is written in every cycle of the line's write after the first block, while the
   valid bit is clear, so that the tag flops' enable comes from registers (the write's progress)
   and not from the RAM write of the cycle, which yields to a fetch read and so follows the
-  fetch request; nothing reads a tag whose valid bit is clear. While a line is in a line buffer, fetches to it are served from the buffer and do
+  fetch request; nothing reads a tag whose valid bit is clear.
+  While a line is in a line buffer, fetches to it are served from the buffer and do
   not read the RAM.
 * Sharing of the one-port data RAM: a fetch read (a request accepted for a line not in a line
   buffer, or the lookup stage re-reading a block, below) has priority over a refill write, and
@@ -319,7 +320,8 @@ Pipeline
      written to the data RAM, *Refill*) and then hits;
    * otherwise the lookup stays in the stage and is retried next cycle: the hit queue is full,
      every way of the set is reserved (no victim), or it must wait and the park buffer is full
-     (unless it changes places with the park buffer's head, below). Every such cycle is counted by ``perf_lookup_stall_o``.
+     (unless it changes places with the park buffer's head, below).
+     Every such cycle is counted by ``perf_lookup_stall_o``.
 
    Park buffer: an ordered list. Each entry holds the lookup, a *waits for an MSHR* flag (set
    when it parked with no matching live MSHR: no MSHR free, or held back by the allocation
@@ -327,7 +329,8 @@ Pipeline
    a demand's claim on an MSHR, below). An entry with the claim is placed behind the parked
    entries with the claim and ahead of the others, which then take the claim (a miss is passed
    at most once); an entry without it at the tail. So the list holds the entries with the
-   claim first, then the others, each group in the order it was formed. Its head is retried (it takes the lookup
+   claim first, then the others, each group in the order it was formed.
+   Its head is retried (it takes the lookup
    stage ahead of the L0 requests, whose ``l0_req_ready_o`` is low in that cycle) once a refill
    has ended since it was parked, once the entry ahead of it was retried, or at once when it
    parked only because of the allocation order (an MSHR was free); a head that waits for an
