@@ -557,30 +557,29 @@ first R beat, so neither applies.
 What was run
 ------------
 
-On the RTL with the allocation order (2026-12-19), each ``make test_<name>`` on its own:
+On the RTL with critical beat first, hits under refills and the park buffer's retry rule
+(2026-12-19), with the instruction-cache bench of the same day (the tests of hits during
+refills, critical beat first, its merges and errors, and fence.i during a refill added):
 
-* every ``icache_*`` test (15, the two ``icache_alloc_order`` tests new) and every
-  ``fabric_mst_*`` test (13): all pass; the figures of *Measured figures* are unchanged;
-  ``icache_alloc_order`` and ``icache_alloc_order_bm`` fail on the L1 before the allocation
-  order (all eight rounds at both presets);
-* ``make lint-dl_l1_lint.<P>``, ``lint-dl_l0_lint.<P>`` and ``elab-dl_l1_lint.<P>`` at both
-  presets: clean;
-* at the top level, both presets: ``top_sl_barrier_dma`` (entry 243, back 176 cycles),
-  ``top_sl_barrier_dma_bm`` (398, 194; before the allocation order 425, 221: an expected
-  failure until now), ``top_sl_mode_switch_triple`` (235, 167), ``top_sl_mode_switch_pair``
-  (232, 170), ``top_sl_mode_switch_triple_bm`` (301, 194), ``top_shared_miss``,
-  ``top_shared_miss_bm``, ``top_rec_fetch_diverge``, ``top_rec_fetch_diverge_bm``,
-  ``top_fencei``, ``top_fencei_bm``, ``top_matmul_bm``: all pass; ``make perf_top_matmul``
-  passes (IPC 1.107 averaged over six cores, bank-conflict stalls 3.51 %; the tree before the
-  allocation order gave 1.121 and 2.30 % on the same day, *Known issues*); ``make
-  perf_top_mode_switch`` passes with the figures above;
-* the five random configurations and both allocation-order tests with seeds 100-105 (42 runs):
-  all pass;
-* ``make synth-dl_l1`` (flow-offload, slow corner, before placement): worst setup slack +442.9
-  ps, no failing endpoint (*Implementation*, Results).
+* ``make JOBS=2 test TESTS="<every icache_* test>"``: all 25 pass (the 15 earlier ones and
+  ``icache_hit_refill``, ``icache_cwf``, ``icache_cwf_merge``, ``icache_cwf_err``,
+  ``icache_fencei_refill`` at both presets); the figures are those of *Measured figures*;
+* seeds 100-105 of the five random configurations and of ``alloc_order``, ``hit_refill``,
+  ``cwf_merge``, ``cwf_err`` and ``fencei_refill`` at both presets (90 runs of the bench
+  binaries): all pass;
+* ``make lint-dl_l1_lint.<P>``, ``lint-dl_l0_lint.0`` and ``elab-dl_l1_lint.<P>`` at both
+  presets, Verible's format check and style lint of ``rtl/icache/dl_l1*.sv``: clean;
+* at the top level, before the change (the tree it started from, same day): ``make
+  perf_top_matmul`` IPC 1.107 averaged over six cores, bank-conflict stalls 3.51 %; ``make
+  perf_top_mode_switch`` triple 271 / 182 cycles, dual 245 / 159; at board-mgmt
+  ``top_matmul_bm`` passes, ``top_sl_mode_switch_triple_bm`` 343 / 198,
+  ``top_sl_barrier_dma_bm`` 391 / 215 and ``top_rec_defer_exit_bm`` 319 / 201 (the last two
+  fail against 200, *Known issues*).
 
-Not run: ``make test``, ``make lint`` and ``make elab`` as a whole, the fabric-master extra
-seeds and the mutants of the *Instruction cache test plan* on this RTL.
+Not run on this RTL: the top-level tests and figures (no top-level build slot became free in
+time), ``make synth-dl_l1``, the fabric-master tests (the fabric master is unchanged), ``make
+test``, ``make lint`` and ``make elab`` as a whole, and the mutants of the *Instruction cache
+test plan*. The synthesis figures quoted below are of the L1 before this change.
 
 Timing at 400 MHz (reasoning)
 -----------------------------
