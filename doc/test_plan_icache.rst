@@ -259,6 +259,23 @@ Not covered here
 Runs on the current RTL
 -----------------------
 
+With the L1 that refills critical beat first and serves hits during refills (2026-12-19),
+each ``make test_<name>`` on its own: the ten new tests (``icache_hit_refill``, ``icache_cwf``,
+``icache_cwf_merge``, ``icache_cwf_err``, ``icache_fencei_refill`` and their ``_bm``) and the
+fifteen earlier ``icache_*`` tests pass, ``icache_alloc_order`` only after the park buffer's
+retry was changed to keep the parked misses' order (it failed before that change at
+flow-offload: a younger demand took a freed MSHR ahead of an older one). On the L1 before
+the change, the same bench (refill checker, port monitor and allocation-order model as above)
+passes the fifteen earlier tests and ``icache_fencei_refill`` at both presets; ``icache_cwf``,
+``icache_cwf_merge``, ``icache_cwf_err`` and ``icache_hit_refill`` (and ``_bm``) fail there,
+each on the checks of the new behaviour only (refill from beat 0, the answer of a later beat
+one beat later, hits held by refill beats; ``icache_hit_refill`` was run there in an
+earlier form, measured from the fetch handshake: up to 36 cycles at flow-offload and 14 at
+board-mgmt against 5), every data, error and protocol check passing. ``make perf_icache_miss`` then
+gives 7 and 26 cycles for every block of a line (the last block 8 and 27 before at
+flow-offload, 10 and 33 at board-mgmt). The ``fabric_mst_*`` tests were not rerun (their
+files and the fabric master did not change).
+
 On the RTL with the L1's allocation order, every ``icache_*`` (15) and ``fabric_mst_*`` (13)
 test was run on its own, one at a time (``make test_<name>``): 28 pass, none fails; the two
 ``icache_alloc_order`` tests fail on the L1 before the allocation order. Beyond the registered
