@@ -779,12 +779,7 @@ Read and write errors (SLVERR, DECERR, scratchpad      dma_errors, dma_chaos
 ``err``), illegal rows (row 0 outside a region, a
 later row stepping out of the scratchpad or past
 2^32) with the REGION flag and the rows before it
-Abort at random points under traffic                   dma_abort, dma_chaos; the entry right
-                                                       after a single ABORTED one may carry its
-                                                       own READ_ERROR or REGION error, as the
-                                                       model predicted it at the push (the
-                                                       next descriptor in flight; the model's
-                                                       own rule cuts it to ABORTED)
+Abort at random points under traffic                   dma_abort, dma_chaos
 Reset under traffic: reset values after it, traffic    dma_reset, dma_chaos
 again
 Fabric source rules: full beats, aligned addresses,    every dma_* test (dma_axi_rules)
