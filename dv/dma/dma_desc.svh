@@ -17,7 +17,6 @@ class dma_desc;
   logic [15:0] tag;          // CH_PUSH.TAG, returned in the completion entry
   int          status = -1;  // completion status code
   bit          region;       // completion REGION flag
-  int          push_mask;    // the model's allowed entries at the push (bit 2 * status + REGION)
   longint      push_cycle;
   longint      done_cycle;
 

@@ -76,8 +76,6 @@ class dma_env;
   bit          align_hit[16][16];
   int unsigned short_descs;
   int unsigned fast_refused;          // pushes of push_fast refused (ABORTING)
-  int unsigned aborted_run[];         // per channel: ABORTED entries in a row up to the last
-  int unsigned next_in_flight_errs;   // entries after an ABORTED one with their own error
   dma_desc     staged[logic [3:0]];   // last staged descriptor per requester (push_fast)
   longint      w_first = -1;  // first and last cycle with a W beat on channel 0
   longint      w_last;
@@ -146,7 +144,6 @@ class dma_env;
     spm_slot_bytes = (cfg.spm_bytes / 2) / ((cfg.spm_bytes >= 32768) ? 16 : 4);
     spm_slot_busy  = new[(cfg.spm_bytes / 2) / spm_slot_bytes];
     inflight       = new[cfg.channels];
-    aborted_run    = new[cfg.channels];
     events         = new[cfg.channels];
     statuses_since_reset = new[cfg.channels];
     ctrl.upper_bits = cfg.upper_bits;
@@ -242,7 +239,6 @@ class dma_env;
       inflight[ch].delete();
       events[ch]               = 0;
       statuses_since_reset[ch] = 0;
-      aborted_run[ch]          = 0;
     end
     repeat (cycles) @(negedge ctrl.clk_i);
     ctrl.rst_n = 1'b1;
@@ -645,7 +641,6 @@ class dma_env;
       return;
     end
     d.number     = model.push(d.ch, d);
-    d.push_mask  = model.expected_mask(d.ch, model.pending(d.ch) - 1);
     d.push_cycle = ctrl.cycle;
     inflight[d.ch].push_back(d);
     regs.push(src, d, err);
@@ -685,7 +680,6 @@ class dma_env;
       return;
     end
     d.number     = model.push(d.ch, d);
-    d.push_mask  = model.expected_mask(d.ch, model.pending(d.ch) - 1);
     d.push_cycle = ctrl.cycle;
     inflight[d.ch].push_back(d);
     regs.push(src, d, err);
@@ -772,21 +766,6 @@ class dma_env;
       d.region     = region;
       d.done_cycle = ctrl.cycle;
       msg          = model.complete(ch, status, region);
-      // DMA document, Channel states and completion, Abort: the current descriptor ends
-      // ABORTED, "then a next descriptor in flight ends ABORTED (READ_ERROR if a read error of
-      // its own was seen, or its REGION error if its row generation had stopped at an illegal
-      // row)". The model cuts every descriptor after an ABORTED one of the same abort to
-      // ABORTED only; the entry right after a single ABORTED one may be the next descriptor
-      // in flight, so its own read error or REGION error (as the model predicted it at its
-      // push) is allowed there.
-      if ((msg != "") && (aborted_run[ch] == 1) &&
-          ((status == dma_regs::StatusReadError) ||
-           ((status == dma_regs::StatusWriteError) && region)) &&
-          ((d.push_mask & (1 << (2 * status + int'(region)))) != 0)) begin
-        msg = "";
-        next_in_flight_errs++;
-      end
-      aborted_run[ch] = (status == dma_regs::StatusAborted) ? aborted_run[ch] + 1 : 0;
       model_rpt.check(msg == "", {msg, " [", d.sprint(), "]"});
       model_rpt.check(tag == d.tag, $sformatf("channel %0d: completion tag %h, oldest pushed %s",
                                               ch, tag, d.sprint()));
@@ -959,9 +938,8 @@ class dma_env;
              pushed, done, status_count[1], status_count[2], status_count[3], status_count[4],
              descs_2d, short_descs, crossings, dirs[0], dirs[1], dirs[2], dirs[3], errs_injected,
              aborts, resets));
-    $display("%s", $sformatf({"2D descriptors stepping down: %0d; REGION entries: %0d; ",
-                              "restarts: %0d; own errors right after an ABORTED entry: %0d"},
-                             downs, regions, restarts, next_in_flight_errs));
+    $display("2D descriptors stepping down: %0d; REGION entries: %0d; restarts: %0d", downs,
+             regions, restarts);
     $display("source/destination offset pairs in a beat: %0d of %0d", align_pairs(),
              cfg.beat_bytes * cfg.beat_bytes);
     foreach (mem[ch]) $display("%s", mem[ch].stats());
