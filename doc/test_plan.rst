@@ -846,7 +846,16 @@ bytes on one channel                                   perf_dma_stream``, both p
                                                        to the last destination write and from
                                                        the first push; printed, no limit: the
                                                        DMA document gives these as estimates,
-                                                       not targets
+                                                       not targets. Measured at flow-offload,
+                                                       first to last write, with the
+                                                       descriptors loaded behind the current
+                                                       one / before it: fabric to scratchpad
+                                                       1.96 / 0.52, scratchpad to scratchpad
+                                                       1.65 / 1.61, scratchpad to fabric
+                                                       0.46 / 0.45, mixed 0.67 / 0.65 words
+                                                       per core cycle (board-mgmt 0.57 /
+                                                       0.46, 0.90 / 0.89, 0.41 / 0.41, 0.37 /
+                                                       0.35)
 =====================================================  ========================================
 
 Top level (``dv/top/tests_dma.mk``, ``top_test_dma*.svh``): the host programs the DMA through
