@@ -136,3 +136,14 @@ Status of the units
 -------------------
 
 The status of every unit (built, tested, not yet built) is kept in *Known issues*.
+
+Departures from the architectural decisions
+-------------------------------------------
+
+* Instruction memory hierarchy ("a refill is one AXI burst"): an L1 refill starts at the missed
+  beat, so that the waiting fetch is served from the first beat (critical word first). The
+  fabric master takes INCR bursts only from its sources (*Fabric master*: its burst rules and
+  their assertion), so a refill that misses past beat 0 is two INCR bursts on one AXI ID, the
+  missed beat to the end of the line, then beat 0 up to it; AXI's order per ID returns them in
+  the order of a WRAP burst. One WRAP burst would need the fabric master's splitting and
+  ordering rules to accept WRAP; that is not built (*Known issues*, Instruction cache).

@@ -99,8 +99,9 @@ latency. ``icache_flush_o`` of the slot invalidates its L0 and the L1 (flash-inv
 bits, effective for every lookup from the next cycle). A line whose refill was in flight when the
 invalidate came is delivered to the waiting L0 requests but is not allocated in either level. The
 L0/L1 port is internal to the instruction-cache unit and specified in its microarchitecture
-document. ``dl_l1`` refills through one fabric source port (below), one AXI read burst per line,
-the MSHR index in the AXI ID.
+document. ``dl_l1`` refills through one fabric source port (below), the missed beat first: one AXI
+INCR read burst per line from beat 0, or two on the same ID (the missed beat to the end of the
+line, then beat 0 up to it), the MSHR index in the AXI ID.
 
 Fabric source ports (into ``dl_fabric``)
 ----------------------------------------

@@ -381,10 +381,24 @@ Weaknesses
   the last withdraw answer can exceed the protocol's two-cycle bound by up to ``NumRegSrcs - 1``
   cycles. The pop and push counters wrap at 2**32.
 * The Spike platform of the core tests fixes the scratchpad at 128 KiB, also at board-mgmt.
-* Instruction cache: an L1 refill is an INCR burst from beat 0, so a fetch that misses in the L1
-  on a later beat waits for the earlier beats (one cycle at flow-offload, up to three at
-  board-mgmt); the memory may also interleave the next-line prefetch's beats ahead of them.
-  L1 hit reads wait for every refill beat, also one written to another way.
+* Instruction cache: an L1 refill starts at the missed beat as two INCR bursts on one ID (the
+  critical beat to the end of the line, then beat 0 up to it), not as one WRAP burst: the
+  fabric master takes INCR bursts only (*Fabric master*), so a refill that misses past beat 0
+  issues a second AR (one more address on the master port and one more fabric credit per such
+  refill). A lookup of a line whose refill has started waits for the whole line (it joins the
+  MSHR only before the first beat), and a line becomes valid one cycle later than before
+  (three cycles after its last R beat) (*Instruction cache*, Limitations). The top-level
+  figures (``make perf_top_matmul``, ``make perf_top_mode_switch``) were last measured before
+  this change (1.107 IPC; 271/182 and 245/159 cycles).
+* DMA: a scratchpad-to-scratchpad copy runs at half a beat per cycle, not one: the DMA word
+  ports carry one beat of reads or writes per cycle for all channels together, and a copied
+  beat needs both (*DMA*, Descriptor sequencing and overlap); one beat per cycle would take
+  twice the word ports. Descriptors overlap only for fabric-to-scratchpad copies; a stream of
+  64 descriptors of 256 bytes (``make perf_dma_stream``) moves 1.96 words per core cycle at
+  flow-offload fabric to scratchpad (0.52 before the overlap), 1.65 scratchpad to scratchpad,
+  0.46 scratchpad to fabric, bounded by the four-entry descriptor FIFO (four descriptors,
+  64 beats, ahead against a round trip of about 110 cycles); at board-mgmt 0.57 (two bursts in
+  flight).
 * Mode switch at board-mgmt (probe of ``top_sl_barrier_dma_bm``: prints from a module bound into
   the bench, not committed): the way back is bound by the helpers' boot and reload code, which misses in
   the L1 two or three times in series, on two MSHRs shared with the main slot's demands and
