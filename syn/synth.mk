@@ -37,6 +37,7 @@ SYN_UNITS += dl_recovery
 SYN_UNITS += dl_event
 SYN_UNITS += dl_dma
 SYN_UNITS += dl_debug
+SYN_UNITS += dl_fpu
 
 syn_sources = $(or $(SYN_SOURCES_$1),$(LINT_FILES_$1_lint)) lint/$1_lint.sv
 # abc maps for the unit's fastest clock: clk_fabric (2000 ps) where the unit has it.

@@ -306,3 +306,7 @@ $(eval $(call core2_test,rollback_uncached,0,rollback_uncached,1,+test=rollback_
 # Lint and elaboration of dl_core alone at both presets.
 LINT_UNIT_TOPS += dl_core_lint
 LINT_FILES_dl_core_lint := rtl/pkg/pkg.f rtl/common/common.f rtl/core/core.f
+
+# Lint and elaboration of dl_fpu alone at both presets (a unit of its own, not yet in dl_core).
+LINT_TOPS += dl_fpu_lint
+LINT_FILES_dl_fpu_lint := rtl/pkg/pkg.f rtl/common/common.f rtl/core/fpu.f
