@@ -23,9 +23,8 @@ module dl_fpu_fma_align
   localparam logic [31:0] One = 32'h3F80_0000;
   localparam int unsigned HalfBits = SigBits / 2;  // multiplier bits per tree
   localparam int signed ExpZeroProd = 2 - int'(Bias);  // below every addend exponent by 126 or more
-  // Addend-to-product exponent differences at the ends of the alignment range.
-  localparam int signed DiffAllRight = -(2 * int'(SigBits) + 1);  // addend wholly below the field
-  localparam int signed DiffAllLeft = int'(SigBits) + 2;  // addend wholly above the product
+  // Alignment shift minus the sum of the product exponents less the addend exponent.
+  localparam int signed ShiftOffset = int'(SigBits) + 3 - int'(Bias);
 
   // ---------------------------------------------------------------------------------------------
   // Operation mapping onto (x * y) + z
@@ -117,20 +116,25 @@ module dl_fpu_fma_align
   assign y_exp = FmaExpBits'({y[30:23] == '0 ? 8'd1 : y[30:23]});
   assign z_exp = FmaExpBits'({z[30:23] == '0 ? 8'd1 : z[30:23]});
 
+  logic                         prod_zero;
   logic signed [FmaExpBits-1:0] exp_prod;
-  logic signed [FmaExpBits-1:0] exp_diff;
-  assign exp_prod = (x_cls.zero || y_cls.zero) ? FmaExpBits'(ExpZeroProd)
-                                               : (x_exp + y_exp - FmaExpBits'(Bias));
-  assign exp_diff = z_exp - exp_prod;
+  assign prod_zero = x_cls.zero || y_cls.zero;
+  assign exp_prod  = prod_zero ? FmaExpBits'(ExpZeroProd) : (x_exp + y_exp - FmaExpBits'(Bias));
+
+  // The addend shifts right by 27 - (z_exp - exp_prod) = x_exp + y_exp - z_exp - 100: one
+  // three-input sum of the operand exponents, not in series with exp_prod, clamped to 0 (the
+  // addend wholly above the product, or a zero product) and to 76 (wholly below the field).
+  logic signed [FmaExpBits-1:0] shift_raw;
+  assign shift_raw = x_exp + y_exp - z_exp + FmaExpBits'(ShiftOffset);
 
   logic [FmaShiftBits-1:0] addend_shamt;
   always_comb begin
-    if (exp_diff <= FmaExpBits'(DiffAllRight)) begin
-      addend_shamt = FmaShiftBits'(FmaFieldBits);
-    end else if (exp_diff <= FmaExpBits'(DiffAllLeft)) begin
-      addend_shamt = FmaShiftBits'(FmaExpBits'(SigBits + 3) - exp_diff);
-    end else begin
+    if (prod_zero || (shift_raw <= 0)) begin
       addend_shamt = '0;
+    end else if (shift_raw >= FmaExpBits'(int'(FmaFieldBits))) begin
+      addend_shamt = FmaShiftBits'(FmaFieldBits);
+    end else begin
+      addend_shamt = shift_raw[FmaShiftBits-1:0];
     end
   end
 
@@ -185,16 +189,19 @@ module dl_fpu_fma_align
   // Stage outputs
   // ---------------------------------------------------------------------------------------------
 
-  assign s1_o.addend        = addend_wide[FmaFieldBits+SigBits-1:SigBits];
+  assign s1_o.addend = addend_wide[FmaFieldBits+SigBits-1:SigBits];
   assign s1_o.addend_sticky = |addend_wide[SigBits-1:0];
-  assign s1_o.eff_sub       = prod_sign ^ addend_sign;
-  assign s1_o.prod_sign     = prod_sign;
-  assign s1_o.exp_prod      = exp_prod;
-  assign s1_o.exp_addend    = z_exp[ExpBits-1:0];
+  assign s1_o.eff_sub = prod_sign ^ addend_sign;
+  assign s1_o.prod_sign = prod_sign;
+  assign s1_o.exp_prod = exp_prod;
+  assign s1_o.exp_addend = z_exp[ExpBits-1:0];
   // The product anchors the result where the addend is not above it, or at most two bits above
-  // it in a subtraction (where cancellation can remove the addend's leading bits).
-  assign s1_o.prod_anchored = (exp_diff <= 0) || (s1_o.eff_sub && (exp_diff <= 2));
-  assign s1_o.addend_shamt  = addend_shamt;
-  assign s1_o.rm            = rm_i;
+  // it in a subtraction (where cancellation can remove the addend's leading bits): exponent
+  // differences <= 0 and <= 2 are shift amounts >= 27 and >= 25.
+  assign s1_o.prod_anchored = !prod_zero &&
+      ((shift_raw >= FmaExpBits'(int'(SigBits) + 3)) ||
+       (s1_o.eff_sub && (shift_raw >= FmaExpBits'(int'(SigBits) + 1))));
+  assign s1_o.addend_shamt = addend_shamt;
+  assign s1_o.rm = rm_i;
 
 endmodule
