@@ -8,10 +8,16 @@ a unit of its own below ``dl_core``, with its own unit bench. This section is it
 the core's side (decode, pairing, hazards, write-port arbitration, fcsr, backup) is in
 *Integration into the core* at its end.
 
-Files: ``rtl/core/dl_fpu_pkg.sv`` (operation encoding, request and response structs, flag
-positions, latencies), ``rtl/core/dl_fpu.sv`` (top: issue, result port, stall),
-``dl_fpu_fma*`` (the fused multiply-add datapath), ``dl_fpu_misc`` (compare, min/max, sign
-injection, classify, conversions), ``dl_fpu_divsqrt`` (iterative divide and square root).
+Files (list ``rtl/core/fpu.f``, after the package and common-cell lists, for ``dl_lzc``):
+``rtl/core/dl_fpu_pkg.sv`` (operation encoding, request and response structs, flag
+positions, latencies, the stage structs of the fused multiply-add datapath),
+``rtl/core/dl_fpu.sv`` (top: issue, result port, stall), ``dl_fpu_fma`` with its stages
+``dl_fpu_fma_align``, ``dl_fpu_fma_add`` and ``dl_fpu_fma_norm`` (the fused multiply-add
+datapath), ``dl_fpu_misc`` (compare, min/max, sign injection, classify, conversions),
+``dl_fpu_divsqrt`` (iterative divide and square root), ``dl_fpu_round`` (rounding and packing,
+shared by the three) and ``dl_fpu_csa_tree`` (carry-save reduction). The unit is linted and
+elaborated alone by ``make lint-dl_fpu_lint.<P>`` and ``make elab-dl_fpu_lint.<P>`` (it is in
+``make lint`` and ``make elab`` as well, since the cluster does not instantiate it yet).
 
 Operations
 ~~~~~~~~~~
@@ -81,8 +87,10 @@ busy_o                  out      an operation is in flight or a result is offere
                                  core's fence and debug entry)
 ======================  =======  ===============================================================
 
-Handshake rules: ``req_ready_o`` depends on the unit's state and on ``req_i.op`` only (the
-iterative unit's busy state), never on ``req_valid_i``; once offered, ``rsp_valid_o`` and
+Handshake rules: ``req_ready_o`` depends on the unit's state, on ``req_i.op`` (the
+iterative unit's busy state), on ``rsp_ready_i`` (the hold below: a held pipeline takes no
+pipelined operation) and on ``flush_i`` (low in a flush cycle) only, never on
+``req_valid_i``; once offered, ``rsp_valid_o`` and
 ``rsp_o`` stay until taken or flushed. Results leave in order of completion, not of issue: a
 divide or square root can be overtaken by later pipelined operations; the tag tells them apart.
 
@@ -100,14 +108,21 @@ Latency and throughput
   clk_core cycle at 2.5 ns on the slow ASAP7 corner (a 16x16 multiply takes 1.5 ns there): stage
   1 the 24x24 significand product as partial products reduced to a carry-save pair, split by
   significand halves, and the addend's alignment shift; stage 2 the carry-propagate addition of
-  product and aligned addend and the leading-zero anticipation; stage 3 the normalization shift
-  and the rounding increment; stage 4 the exception and special-value select into the result
-  register. The RTL header of each stage module gives its split.
+  product and aligned addend and the leading-zero count of the sum (counted from the adder's
+  output in the same stage rather than anticipated beside the adder: exact, so no one-bit
+  correction follows the shift; *Synthesis* below gives the stage's timing); stage 3 the
+  normalization shift; stage 4 the rounding increment, the overflow select and the exception and
+  special-value select into the result register (the increment is in stage 4 rather than after
+  the shift in stage 3: the 77-bit shift, the one-bit correction and a 31-bit increment in
+  series are longer than the cycle, and stage 4 had only a select). The RTL header of each stage module gives its split.
 * FpuDiv and FpuSqrt: one at a time in ``dl_fpu_divsqrt``, radix 4 (two quotient bits per
   cycle) or better, beside the pipelines; ``req_ready_o`` is low for a divide or square root
   while one is in flight or its result waits, and stays high for pipelined operations. A divide
   or square root takes at most 20 cycles from acceptance to its result being offered
-  (subnormal operands are normalized first, within that figure).
+  (subnormal operands are normalized first, within that figure). As built: a divide accepted
+  at the end of cycle n is offered in cycle n + 18, a square root in n + 17, a special result
+  (NaN, infinity, zero, invalid, divide by zero) in n + 4, each when the result register is
+  free; the next divide or square root is accepted from the cycle after the result is taken.
 * Result port: when the pipeline's last stage and a finished divide or square root both hold a
   result, the divide or square root is offered first and the pipeline holds for that cycle. While
   ``rsp_valid_o`` is high and ``rsp_ready_i`` low the pipeline holds (every stage keeps its
@@ -119,6 +134,77 @@ Latency and throughput
 Assertions (at the end of ``dl_fpu``): request and result handshakes (an offered result is stable
 until taken or flushed), no acceptance of a divide or square root while one is in flight, the
 pipeline's occupancy never above its stages, one-hot result-source select.
+
+Microarchitecture
+~~~~~~~~~~~~~~~~~
+
+Operation encoding: ``dl_fpu_op_e`` in ``dl_fpu_pkg`` numbers the operations in the order of
+the table above, FpuAdd = 0 to FpuCvtSWu = 21; ``rm`` and the flags use the fcsr encodings
+(``FpuRne`` to ``FpuRmm``, ``FlagNv`` = 4 to ``FlagNx`` = 0).
+
+Pipeline control (``dl_fpu``): three stage valid bits and, per stage, whether it holds a
+``dl_fpu_misc`` or a ``dl_fpu_fma`` operation; each datapath loads its stage registers only for
+its own operations (enables, no reset), so that the other one's registers keep their contents.
+The whole pipeline advances when the result register is free (empty, or taken in this cycle)
+and a finished divide or square root does not claim it while the last stage is full; otherwise
+every stage holds. The result register is loaded from the divide/square-root result register
+first, else from the last stage.
+
+Fused multiply-add datapath. The operation becomes (x * y) + z: add and subtract take y = 1.0
+and z = b (negated for subtract), multiply takes z = 0 with the product's own sign (so that an
+exact zero product keeps its sign in every mode), the negated forms flip the product's or the
+addend's sign. The significands (24 bits, a leading 0 for subnormals, whose exponent counts as
+1) meet in a 76-bit sum field with a carry bit above it: the product at bits 49 to 2, the addend
+starting at bits 75 to 52 and shifted right by 27 - (addend exponent - product exponent),
+clamped to 0 and 76, the bits shifted below the field ORed into a sticky bit. A zero product
+takes the smallest exponent, so that the addend anchors the result. Stage 2 forms product +
+addend, or product - addend without the carry-in when the sticky bit is set (the floor of the
+exact difference), and addend - product beside it; the second is taken when the first shows the
+addend larger (the sign flips; a shifted-out addend is always below the product, so the sticky
+bit is clear then). Normalization (stage 3) is anchored at the product when the addend
+exponent is at most the product's (at most two above it in a subtraction): the shift by the
+leading-zero count of the low 51 bits, limited by the exponent so that a subnormal result
+stops at exponent 0; otherwise at the addend, by undoing its alignment shift. A one-bit
+correction puts the leading bit in place. An exact zero sum is -0 only in RDN with differing
+signs, or when both terms are zeros of the same negative sign.
+
+Rounding (``dl_fpu_round``, in the fused datapath's stage 4, the integer-to-float stage 2 and
+the divide's round cycle): the significand with two round bits and a sticky bit, already
+shifted into the subnormal range where the exponent requires it; the increment adds into the
+packed exponent and fraction, so that a carry moves to the next binade. Tininess after rounding:
+a result in the subnormal range is tiny unless its all-ones fraction, rounded once more with
+the first round bit as its last kept bit (an unbounded exponent), reaches 2^-126.
+
+Divide and square root (``dl_fpu_divsqrt``): restoring radix-4 recurrences with the three trial
+subtractions side by side and the digit from their signs. Divide: remainder r0 = a, divisor
+2b (both normalized significands), so r < 2b throughout; 14 digits give floor(a * 2^27 / b) in
+[2^26, 2^28), a 24-bit significand with two round bits, and the final remainder's OR as sticky
+bit. Square root: the radicand a or 2a (an odd unbiased exponent), followed by zeros, four bits
+per digit, 13 digits of root in [2^25, 2^26). The round cycle normalizes the quotient by one
+bit, shifts a subnormal quotient right by 1 - exponent (bits shifted out join the sticky bit)
+and rounds.
+
+Assertions: ``dl_fpu`` carries those listed above, the occupancy as a count of pipelined
+operations accepted and not yet in the result register (it equals the number of stage valid
+bits and never exceeds three), the hold (a held pipeline keeps its valid bits), no acceptance in
+a flush cycle and a known operation whenever one is offered; ``dl_fpu_divsqrt`` checks its own
+start while busy, its waiting result's stability, a take only of a waiting result and a
+normalized divisor while it iterates.
+
+Synthesis
+~~~~~~~~~
+
+SYNTHESIS_PLACEHOLDER
+
+What was run
+~~~~~~~~~~~~
+
+``make lint-dl_fpu_lint.0`` and ``make lint-dl_fpu_lint.1`` (Verilator -Wall and slang), ``make
+elab-dl_fpu_lint.0`` and ``.1`` (Yosys: no latch, loop, undriven or multiply driven net),
+``make lint-format``: clean. The unit bench (``dv/fpu/``, *Test plan*) is written by another
+engineer from this specification; its results are in the test plan, not here. The designer's own
+debugging runs against an exact rational-arithmetic model outside the project are not a test of
+the project and are not counted as verification.
 
 Integration into the core
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,8 +2,8 @@
 // the four fused operations, in four stages, three of them ending in this module's registers:
 // stage 1 (dl_fpu_fma_align, from the request): carry-save product, addend alignment, exponents,
 // special result; stage 2 (dl_fpu_fma_add): carry-propagate sums and the leading-zero count;
-// stage 3 (dl_fpu_fma_norm): normalization shift and rounding; stage 4 (here, into dl_fpu's
-// result register): the special-value select and the flags.
+// stage 3 (dl_fpu_fma_norm): normalization shift; stage 4 (here, into dl_fpu's result
+// register): rounding (dl_fpu_round), the special-value select and the flags.
 // Latency: en_i[0] loads the stage-1 register from the request, en_i[1] stage 2, en_i[2]
 // stage 3; result_o / flags_o are the stage-4 values of the stage-3 register. No handshake;
 // dl_fpu keeps the valid bits.
@@ -68,9 +68,28 @@ module dl_fpu_fma
     end
   end
 
-  // Stage 4: a special result has no rounding flags.
-  assign result_o = s3_q.special ? s3_q.special_value : s3_q.value;
+  // Stage 4: rounding; a special result has no rounding flags.
+  logic [31:0] rounded;
+  logic        overflow;
+  logic        underflow;
+  logic        inexact;
+
+  dl_fpu_round i_round (
+    .sign_i     (s3_q.sign),
+    .exp_i      (s3_q.exp),
+    .sig_i      (s3_q.sig),
+    .round_i    (s3_q.round),
+    .round2_i   (s3_q.round2),
+    .sticky_i   (s3_q.sticky),
+    .rm_i       (s3_q.rm),
+    .result_o   (rounded),
+    .overflow_o (overflow),
+    .underflow_o(underflow),
+    .inexact_o  (inexact)
+  );
+
+  assign result_o = s3_q.special ? s3_q.special_value : rounded;
   assign flags_o  = s3_q.special ? {s3_q.special_nv, 4'b0000}
-                                 : {2'b00, s3_q.overflow, s3_q.underflow, s3_q.inexact};
+                                 : {2'b00, overflow, underflow, inexact};
 
 endmodule

@@ -1,5 +1,6 @@
 // dl_fpu_fma_norm: stage 3 of the fused multiply-add datapath. Normalization shift of the sum
-// magnitude and rounding (dl_fpu_round). A product-anchored sum is shifted left by its
+// magnitude into a significand, two round bits and a sticky bit, rounded in stage 4 so that the
+// shift and the increment are not in series in one cycle. A product-anchored sum is shifted left by its
 // leading-zero count so that its leading bit reaches the carry position (bit 76), unless the
 // exponent would fall below the subnormal range: then it is shifted only as far as the exponent
 // allows and the result is subnormal (exponent 0). An addend-anchored sum undoes the alignment
@@ -80,7 +81,7 @@ module dl_fpu_fma_norm
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Rounding and the sign of an exact zero
+  // The sign of an exact zero
   // ---------------------------------------------------------------------------------------------
 
   logic exact_zero;
@@ -96,19 +97,13 @@ module dl_fpu_fma_norm
     end
   end
 
-  dl_fpu_round i_round (
-    .sign_i     (sign),
-    .exp_i      (exp),
-    .sig_i      (sig),
-    .round_i    (round),
-    .round2_i   (round2),
-    .sticky_i   (sticky || s2_i.sticky),
-    .rm_i       (s2_i.rm),
-    .result_o   (s3_o.value),
-    .overflow_o (s3_o.overflow),
-    .underflow_o(s3_o.underflow),
-    .inexact_o  (s3_o.inexact)
-  );
+  assign s3_o.sign          = sign;
+  assign s3_o.exp           = exp;
+  assign s3_o.sig           = sig;
+  assign s3_o.round         = round;
+  assign s3_o.round2        = round2;
+  assign s3_o.sticky        = sticky || s2_i.sticky;
+  assign s3_o.rm            = s2_i.rm;
 
   assign s3_o.special       = s2_i.special;
   assign s3_o.special_value = s2_i.special_value;

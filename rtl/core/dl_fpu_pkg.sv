@@ -175,15 +175,19 @@ package dl_fpu_pkg;
     logic [RmBits-1:0]            rm;
   } dl_fpu_fma_s2_t;
 
-  // Stage 3 to stage 4: the rounded value and its flags, the special result beside it.
+  // Stage 3 to stage 4: the normalized significand with two round bits and a sticky bit, the
+  // special result beside it.
   typedef struct packed {
-    logic [31:0] value;
-    logic        overflow;
-    logic        underflow;
-    logic        inexact;
-    logic        special;
-    logic [31:0] special_value;
-    logic        special_nv;
+    logic               sign;
+    logic [9:0]         exp;            // biased, 0 in the subnormal range
+    logic [SigBits-1:0] sig;
+    logic               round;
+    logic               round2;
+    logic               sticky;
+    logic [RmBits-1:0]  rm;
+    logic               special;
+    logic [31:0]        special_value;
+    logic               special_nv;
   } dl_fpu_fma_s3_t;
 
   // Pipelined operations computed outside the fused multiply-add datapath.
