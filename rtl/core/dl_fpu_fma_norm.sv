@@ -1,13 +1,13 @@
 // dl_fpu_fma_norm: stage 3 of the fused multiply-add datapath. Normalization shift of the sum
 // magnitude into a significand, two round bits and a sticky bit, rounded in stage 4 so that the
-// shift and the increment are not in series in one cycle. A product-anchored sum is shifted left by its
-// leading-zero count so that its leading bit reaches the carry position (bit 76), unless the
-// exponent would fall below the subnormal range: then it is shifted only as far as the exponent
-// allows and the result is subnormal (exponent 0). An addend-anchored sum undoes the alignment
-// shift, so that the addend's leading bit is at bit 75 and the sum's at bit 76, 75 or 74. A
-// one-bit correction then puts the leading bit at bit 75 (exponent +1 or -1; never below
-// exponent 1). An exact zero sum takes + in every mode but RDN where the signs differ, and the
-// common sign where they agree.
+// shift and the increment are not in series in one cycle. A product-anchored sum is shifted
+// left by its leading-zero count so that its leading bit reaches the carry position (bit 76),
+// unless the exponent would fall below the subnormal range: then it is shifted only as far as
+// the exponent allows and the result is subnormal (exponent 0). An addend-anchored sum undoes
+// the alignment shift, so that the addend's leading bit is at bit 75 and the sum's at bit 76, 75
+// or 74. A one-bit correction then puts the leading bit at bit 75 (exponent +1 or -1; never
+// below exponent 1). An exact zero sum takes + in every mode but RDN where the signs differ,
+// and the common sign where they agree.
 // Latency: combinational; the stage register is in dl_fpu_fma. No handshake.
 module dl_fpu_fma_norm
   import dl_fpu_pkg::*;
