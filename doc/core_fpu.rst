@@ -117,14 +117,18 @@ Latency and throughput
   series are longer than the cycle, and stage 4 had only a select). The RTL header of each stage module gives its split.
 * FpuDiv and FpuSqrt: one at a time in ``dl_fpu_divsqrt``, radix 4 (two quotient bits per
   cycle) or better, beside the pipelines; ``req_ready_o`` is low for a divide or square root
-  while one is in flight or its result waits, and stays high for pipelined operations. A divide
+  while one is in flight or its result waits in the iterative unit's own result register (from
+  the cycle after that result moves into the result port's register, a result still offered
+  there does not block the next divide), and stays high for pipelined operations (subject to
+  the hold below). A divide
   or square root takes at most 20 cycles from acceptance to its result being offered
   (subnormal operands are normalized first, within that figure). As built: a divide accepted
   at the end of cycle n is offered in cycle n + 18, a square root in n + 17, a special result
   (NaN, infinity, zero, invalid, divide by zero) in n + 4, each when the result register is
   free; the next divide or square root is accepted from the cycle after the result is taken.
-* Result port: when the pipeline's last stage and a finished divide or square root both hold a
-  result, the divide or square root is offered first and the pipeline holds for that cycle. While
+* Result port: when the pipeline's last stage (stage register 3) and a finished divide or
+  square root both hold a result and the result register is free, the divide or square root is
+  loaded into the result register first and the pipeline holds for that cycle. While
   ``rsp_valid_o`` is high and ``rsp_ready_i`` low the pipeline holds (every stage keeps its
   contents; ``req_ready_o`` is low for pipelined operations); the iterative unit finishes into its
   own result register and waits.
