@@ -123,7 +123,7 @@ Latency and throughput
   the hold below). A divide
   or square root takes at most 20 cycles from acceptance to its result being offered
   (subnormal operands are normalized first, within that figure). As built: a divide accepted
-  at the end of cycle n is offered in cycle n + 18, a square root in n + 17, a special result
+  at the end of cycle n is offered in cycle n + 19, a square root in n + 18, a special result
   (NaN, infinity, zero, invalid, divide by zero) in n + 4, each when the result register is
   free; the next divide or square root is accepted from the cycle after the result is taken.
 * Result port: when the pipeline's last stage (stage register 3) and a finished divide or
@@ -184,9 +184,9 @@ subtractions side by side and the digit from their signs. Divide: remainder r0 =
 2b (both normalized significands), so r < 2b throughout; 14 digits give floor(a * 2^27 / b) in
 [2^26, 2^28), a 24-bit significand with two round bits, and the final remainder's OR as sticky
 bit. Square root: the radicand a or 2a (an odd unbiased exponent), followed by zeros, four bits
-per digit, 13 digits of root in [2^25, 2^26). The round cycle normalizes the quotient by one
-bit, shifts a subnormal quotient right by 1 - exponent (bits shifted out join the sticky bit)
-and rounds.
+per digit, 13 digits of root in [2^25, 2^26). A normalize cycle normalizes the quotient by one
+bit and shifts a subnormal quotient right by 1 - exponent (bits shifted out join the sticky
+bit); a round cycle rounds (the two in one cycle are longer than the clock period).
 
 Assertions: ``dl_fpu`` carries those listed above, the occupancy as a count of pipelined
 operations accepted and not yet in the result register (it equals the number of stage valid

@@ -5,10 +5,10 @@
 // root's radicand with an even exponent. Then one cycle per radix-4 digit: restoring selection
 // among three trial subtractions computed side by side (divide: 4r - d, 4r - 2d, 4r - 3d;
 // square root: 16r + next four radicand bits - (8q + 1), (16q + 4), (24q + 9)), 14 digits of a
-// quotient in [2^26, 2^28) or 13 of a root in [2^25, 2^26); a special result skips them. Round
-// cycle: the one-bit quotient normalization, the shift into the subnormal range with its sticky
-// bit and dl_fpu_round, into the result register.
-// Latency: start_i at the end of cycle n; done_o from cycle n + 17 (divide) or n + 16 (square
+// quotient in [2^26, 2^28) or 13 of a root in [2^25, 2^26); a special result skips them.
+// Normalize cycle: the one-bit quotient normalization and the shift into the subnormal range
+// with its sticky bit. Round cycle: dl_fpu_round, into the result register.
+// Latency: start_i at the end of cycle n; done_o from cycle n + 18 (divide) or n + 17 (square
 // root) or n + 3 (special result), held with the result until take_i. busy_o from the cycle
 // after start_i until the edge of take_i; start_i only when !busy_o. flush_i abandons the
 // operation and drops a waiting result.
@@ -53,6 +53,7 @@ module dl_fpu_divsqrt
     StIdle,
     StPrep,
     StIter,
+    StNorm,
     StRound,
     StDone
   } state_e;
@@ -93,7 +94,8 @@ module dl_fpu_divsqrt
     case (state_q)
       StIdle:  if (start_i) state_d = StPrep;
       StPrep:  state_d = prep_special ? StRound : StIter;
-      StIter:  if (count_q == '0) state_d = StRound;
+      StIter:  if (count_q == '0) state_d = StNorm;
+      StNorm:  state_d = StRound;
       StRound: state_d = StDone;
       StDone:  if (take_i) state_d = StIdle;
       default: state_d = StIdle;
@@ -315,7 +317,7 @@ module dl_fpu_divsqrt
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Round: normalization, subnormal shift, rounding
+  // Normalize: one-bit quotient normalization, subnormal shift
   // ---------------------------------------------------------------------------------------------
 
   logic                        rem_nonzero;
@@ -353,20 +355,37 @@ module dl_fpu_divsqrt
   logic [2*RoundBits-1:0] sub_wide;
   assign sub_wide = {pre_sig, {RoundBits{1'b0}}} >> (subnormal ? sub_shamt : '0);
 
-  logic [ 9:0] round_exp;
+  logic [        9:0] norm_exp_q;
+  logic [SigBits-1:0] norm_sig_q;
+  logic               norm_round_q;
+  logic               norm_round2_q;
+  logic               norm_sticky_q;
+  always_ff @(posedge clk_i) begin
+    if (state_q == StNorm) begin
+      norm_exp_q    <= subnormal ? '0 : pre_exp[9:0];
+      norm_sig_q    <= sub_wide[2*RoundBits-1-:SigBits];
+      norm_round_q  <= sub_wide[RoundBits+1];
+      norm_round2_q <= sub_wide[RoundBits];
+      norm_sticky_q <= pre_sticky || (|sub_wide[RoundBits-1:0]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Round
+  // ---------------------------------------------------------------------------------------------
+
   logic [31:0] round_value;
   logic        round_overflow;
   logic        round_underflow;
   logic        round_inexact;
-  assign round_exp = subnormal ? '0 : pre_exp[9:0];
 
   dl_fpu_round i_round (
     .sign_i     (result_sign),
-    .exp_i      (round_exp),
-    .sig_i      (sub_wide[2*RoundBits-1-:SigBits]),
-    .round_i    (sub_wide[RoundBits+1]),
-    .round2_i   (sub_wide[RoundBits]),
-    .sticky_i   (pre_sticky || (|sub_wide[RoundBits-1:0])),
+    .exp_i      (norm_exp_q),
+    .sig_i      (norm_sig_q),
+    .round_i    (norm_round_q),
+    .round2_i   (norm_round2_q),
+    .sticky_i   (norm_sticky_q),
     .rm_i       (rm_q),
     .result_o   (round_value),
     .overflow_o (round_overflow),
