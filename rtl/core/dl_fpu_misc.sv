@@ -5,9 +5,10 @@
 // Stage 1 (from the request): sign injection, min/max, compare and classify complete (a 31-bit
 // magnitude compare); float-to-integer shifts the significand left by exponent - 126 into a
 // 32-bit integer part, a round bit and a sticky bit; integer-to-float takes the magnitude (one
-// 32-bit negation) and its leading-zero count. Stage 2: float-to-integer rounds and negates in
-// one adder ((int ^ sign) + (sign ^ increment)) with the out-of-range checks beside it;
-// integer-to-float shifts by the count and rounds (dl_fpu_round). Stage 3 delays the result.
+// 32-bit negation) and, beside it, the leading-zero count of a or ~a. Stage 2: float-to-integer
+// rounds and negates in one adder ((int ^ sign) + (sign ^ increment)) with the out-of-range
+// checks beside it; integer-to-float shifts by the count with a one-bit correction and rounds
+// (dl_fpu_round). Stage 3 delays the result.
 // Latency: en_i[0] loads stage 1 from the request, en_i[1] stage 2, en_i[2] stage 3, whose
 // contents are on result_o / flags_o. No handshake; dl_fpu keeps the valid bits.
 module dl_fpu_misc
@@ -167,38 +168,43 @@ module dl_fpu_misc
     end
   end
 
+  // The leading zeros are counted on a or ~a, beside the negation rather than after it:
+  // |a| = ~a + 1 has as many leading zeros as ~a or one fewer (one fewer where the increment
+  // carries into a new leading bit, ~a == 0 included); stage 2 corrects by one bit.
   logic               i2f_sign;
   logic [       31:0] i2f_mag;
   logic [CntBits-1:0] i2f_lzc;
-  logic               i2f_zero;
-  assign i2f_sign = (op_i == FpuCvtSW) && a_i[31];
-  assign i2f_mag  = i2f_sign ? (~a_i + 32'd1) : a_i;
+  logic               i2f_lzc_empty;
+  logic [  CntBits:0] i2f_shamt;
+  assign i2f_sign  = (op_i == FpuCvtSW) && a_i[31];
+  assign i2f_mag   = i2f_sign ? (~a_i + 32'd1) : a_i;
+  assign i2f_shamt = i2f_lzc_empty ? (CntBits + 1)'(32) : {1'b0, i2f_lzc};
 
   dl_lzc #(
     .Width(32),
     .Mode (1'b1)
   ) i_lzc (
-    .in_i   (i2f_mag),
+    .in_i   (i2f_sign ? ~a_i : a_i),
     .cnt_o  (i2f_lzc),
-    .empty_o(i2f_zero)
+    .empty_o(i2f_lzc_empty)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Stage 1 register
   // ---------------------------------------------------------------------------------------------
 
-  dl_fpu_op_e               op_q1;
-  logic       [ RmBits-1:0] rm_q1;
-  logic       [       31:0] simple_value_q1;
-  logic                     simple_nv_q1;
-  logic                     sign_q1;  // float-to-integer: the operand's sign
-  logic                     nan_q1;
-  logic                     big_q1;  // |a| >= 2^32 or infinity
-  logic       [       31:0] int_q1;  // float-to-integer part; integer-to-float magnitude
-  logic                     round_q1;
-  logic                     sticky_q1;
-  logic       [CntBits-1:0] lzc_q1;
-  logic                     zero_q1;
+  dl_fpu_op_e              op_q1;
+  logic       [RmBits-1:0] rm_q1;
+  logic       [      31:0] simple_value_q1;
+  logic                    simple_nv_q1;
+  logic                    sign_q1;  // float-to-integer: the operand's sign
+  logic                    nan_q1;
+  logic                    big_q1;  // |a| >= 2^32 or infinity
+  logic       [      31:0] int_q1;  // float-to-integer part; integer-to-float magnitude
+  logic                    round_q1;
+  logic                    sticky_q1;
+  logic       [ CntBits:0] lzc_q1;
+  logic                    zero_q1;
 
   always_ff @(posedge clk_i) begin
     if (en_i[0]) begin
@@ -212,8 +218,8 @@ module dl_fpu_misc
       int_q1          <= (op_i == FpuCvtSW || op_i == FpuCvtSWu) ? i2f_mag : f2i_int;
       round_q1        <= f2i_round;
       sticky_q1       <= f2i_sticky;
-      lzc_q1          <= i2f_lzc;
-      zero_q1         <= i2f_zero;
+      lzc_q1          <= i2f_shamt;
+      zero_q1         <= (a_i == '0);
     end
   end
 
@@ -277,10 +283,13 @@ module dl_fpu_misc
 
   localparam logic [9:0] ExpInt = 10'(Bias + 31);  // exponent of bit 31
 
+  // Shifted into 33 bits: the leading one lands at bit 32 where the count was one too high.
+  logic [32:0] i2f_wide;
   logic [31:0] i2f_norm;
   logic [ 9:0] i2f_exp;
-  assign i2f_norm = int_q1 << lzc_q1;
-  assign i2f_exp  = zero_q1 ? '0 : (ExpInt - 10'(lzc_q1));
+  assign i2f_wide = {1'b0, int_q1} << lzc_q1;
+  assign i2f_norm = i2f_wide[32] ? i2f_wide[32:1] : i2f_wide[31:0];
+  assign i2f_exp  = zero_q1 ? '0 : (ExpInt - 10'(lzc_q1) + 10'(i2f_wide[32]));
 
   logic [31:0] i2f_result;
   logic        i2f_overflow;
