@@ -14,6 +14,17 @@ module dl_fpu_fma_add
   output dl_fpu_fma_s2_t s2_o
 );
 
+  // A signed exponent value as a shift amount from 0 to 76.
+  function automatic logic [FmaShiftBits-1:0] clamp_shift(input logic signed [FmaExpBits-1:0] v);
+    if (v < 0) begin
+      return '0;
+    end else if (v > FmaExpBits'(int'(FmaFieldBits))) begin
+      return FmaShiftBits'(FmaFieldBits);
+    end else begin
+      return v[FmaShiftBits-1:0];
+    end
+  endfunction
+
   logic [FmaSumBits-1:0] prod_sum;
   logic [FmaSumBits-1:0] prod_carry;
   logic [FmaSumBits-1:0] addend;
@@ -102,6 +113,8 @@ module dl_fpu_fma_add
   assign s2_o.lzc           = lzc;
   assign s2_o.lzc_empty     = lzc_empty;
   assign s2_o.exp_prod      = s1_i.exp_prod;
+  assign s2_o.lzc_limit     = clamp_shift(s1_i.exp_prod + FmaExpBits'(1));
+  assign s2_o.sub_shamt     = clamp_shift(s1_i.exp_prod + FmaExpBits'(int'(SigBits) + 2));
   assign s2_o.exp_addend    = s1_i.exp_addend;
   assign s2_o.prod_anchored = s1_i.prod_anchored;
   assign s2_o.addend_shamt  = s1_i.addend_shamt;

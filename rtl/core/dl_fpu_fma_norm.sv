@@ -24,19 +24,23 @@ module dl_fpu_fma_norm
   // Shift amount and exponent before the one-bit correction
   // ---------------------------------------------------------------------------------------------
 
-  logic signed [FmaExpBits-1:0] exp_lzc;
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [FmaExpBits-1:0] exp_lzc;  // lint: used where >= 0, its sign bit clear
+  // verilator lint_on UNUSEDSIGNAL
   assign exp_lzc = s2_i.exp_prod - FmaExpBits'(s2_i.lzc) + FmaExpBits'(1);
 
   logic [FmaShiftBits-1:0] norm_shamt;
   logic [             9:0] norm_exp;
   always_comb begin
     if (s2_i.prod_anchored) begin
-      if ((exp_lzc >= 0) && !s2_i.lzc_empty) begin
+      // exp_lzc >= 0 as a short compare of the count with its limit (the subtraction feeds
+      // only the exponent).
+      if ((FmaShiftBits'(s2_i.lzc) <= s2_i.lzc_limit) && !s2_i.lzc_empty) begin
         norm_shamt = FmaShiftBits'(AnchorShift + FmaShiftBits'(s2_i.lzc));
         norm_exp   = exp_lzc[9:0];
       end else begin
         // Subnormal: the product anchors at exponent >= -1 here, so the amount is >= 25.
-        norm_shamt = FmaShiftBits'(FmaExpBits'(AnchorShift) + s2_i.exp_prod);
+        norm_shamt = s2_i.sub_shamt;
         norm_exp   = '0;
       end
     end else begin

@@ -173,6 +173,11 @@ package dl_fpu_pkg;
     logic [31:0]                  special_value;
     logic                         special_nv;
     logic [RmBits-1:0]            rm;
+    // Product-anchored normalization from the product exponent, beside the adder: the largest
+    // count that keeps the exponent >= 0 (exp_prod + 1, >= 0 where the product anchors), and the
+    // subnormal shift amount 26 + exp_prod; both clamped to 0 to 76.
+    logic [FmaShiftBits-1:0]      lzc_limit;
+    logic [FmaShiftBits-1:0]      sub_shamt;
   } dl_fpu_fma_s2_t;
 
   // Stage 3 to stage 4: the normalized significand with two round bits and a sticky bit, the
