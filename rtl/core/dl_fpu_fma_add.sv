@@ -14,17 +14,6 @@ module dl_fpu_fma_add
   output dl_fpu_fma_s2_t s2_o
 );
 
-  // A signed exponent value as a shift amount from 0 to 76.
-  function automatic logic [FmaShiftBits-1:0] clamp_shift(input logic signed [FmaExpBits-1:0] v);
-    if (v < 0) begin
-      return '0;
-    end else if (v > FmaExpBits'(int'(FmaFieldBits))) begin
-      return FmaShiftBits'(FmaFieldBits);
-    end else begin
-      return v[FmaShiftBits-1:0];
-    end
-  endfunction
-
   logic [FmaSumBits-1:0] prod_sum;
   logic [FmaSumBits-1:0] prod_carry;
   logic [FmaSumBits-1:0] addend;
@@ -105,6 +94,35 @@ module dl_fpu_fma_add
     .empty_o(lzc_empty)
   );
 
+  // Normalization limits from the product exponent, clamped to shift amounts 0 to 76.
+  localparam logic signed [FmaExpBits-1:0] ShiftMax = FmaExpBits'(int'(FmaFieldBits));
+  logic signed [FmaExpBits-1:0] limit_raw;
+  logic signed [FmaExpBits-1:0] sub_raw;
+  logic [FmaShiftBits-1:0] lzc_limit;
+  logic [FmaShiftBits-1:0] sub_shamt;
+  assign limit_raw = s1_i.exp_prod + FmaExpBits'(1);
+  assign sub_raw   = s1_i.exp_prod + FmaExpBits'(int'(SigBits) + 2);
+
+  always_comb begin
+    if (limit_raw < 0) begin
+      lzc_limit = '0;
+    end else if (limit_raw > ShiftMax) begin
+      lzc_limit = FmaShiftBits'(FmaFieldBits);
+    end else begin
+      lzc_limit = limit_raw[FmaShiftBits-1:0];
+    end
+  end
+
+  always_comb begin
+    if (sub_raw < 0) begin
+      sub_shamt = '0;
+    end else if (sub_raw > ShiftMax) begin
+      sub_shamt = FmaShiftBits'(FmaFieldBits);
+    end else begin
+      sub_shamt = sub_raw[FmaShiftBits-1:0];
+    end
+  end
+
   assign s2_o.sum           = magnitude;
   assign s2_o.sticky        = s1_i.addend_sticky;
   assign s2_o.sign          = s1_i.prod_sign ^ take_reverse;
@@ -113,8 +131,8 @@ module dl_fpu_fma_add
   assign s2_o.lzc           = lzc;
   assign s2_o.lzc_empty     = lzc_empty;
   assign s2_o.exp_prod      = s1_i.exp_prod;
-  assign s2_o.lzc_limit     = clamp_shift(s1_i.exp_prod + FmaExpBits'(1));
-  assign s2_o.sub_shamt     = clamp_shift(s1_i.exp_prod + FmaExpBits'(int'(SigBits) + 2));
+  assign s2_o.lzc_limit     = lzc_limit;
+  assign s2_o.sub_shamt     = sub_shamt;
   assign s2_o.exp_addend    = s1_i.exp_addend;
   assign s2_o.prod_anchored = s1_i.prod_anchored;
   assign s2_o.addend_shamt  = s1_i.addend_shamt;
