@@ -198,7 +198,15 @@ normalized divisor while it iterates.
 Synthesis
 ~~~~~~~~~
 
-SYNTHESIS_PLACEHOLDER
+Target: clk_core 400 MHz (2.5 ns) at the slow ASAP7 corner, ``make SYN_THREADS=1
+synth-dl_fpu`` (``dl_fpu`` is in ``SYN_UNITS``, so ``make synth`` runs it too). Not run yet:
+the run waited for the shared machine's slot for large jobs for the whole of this round and did
+not start, so the unit has no timing or cell-count figure (*Known issues*). The stage split above
+was chosen from the tool notes' figures (a 32-bit add 1.1 ns, a 16x16 multiply 1.5 ns), not
+from a timing report: the fused datapath's stage 2 (a carry-save level, a 77-bit
+carry-propagate adder, the sum select and a 51-bit leading-zero count) and stage 3 (the count
+compare, the 77-bit normalization shift, the one-bit correction and a 51-bit OR) are the
+likeliest to miss.
 
 What was run
 ~~~~~~~~~~~~
