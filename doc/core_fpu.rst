@@ -198,22 +198,40 @@ normalized divisor while it iterates.
 Synthesis
 ~~~~~~~~~
 
-Target: clk_core 400 MHz (2.5 ns) at the slow ASAP7 corner, ``make SYN_THREADS=1
-synth-dl_fpu`` (``dl_fpu`` is in ``SYN_UNITS``, so ``make synth`` runs it too). Not run yet:
-the run waited for the shared machine's slot for large jobs for the whole of this round and did
-not start, so the unit has no timing or cell-count figure (*Known issues*). The stage split above
-was chosen from the tool notes' figures (a 32-bit add 1.1 ns, a 16x16 multiply 1.5 ns), not
-from a timing report: the fused datapath's stage 2 (a carry-save level, a 77-bit
-carry-propagate adder, the sum select and a 51-bit leading-zero count) and stage 3 (the count
-compare, the 77-bit normalization shift, the one-bit correction and a 51-bit OR) are the
-likeliest to miss.
+Target: clk_core 400 MHz (2.5 ns) at the slow ASAP7 corner. Measured by ``make SYN_THREADS=1
+synth-dl_fpu`` (flow synthesis of ``dl_fpu_lint`` at Preset 0, then OpenSTA with the project's
+constraints: ideal clocks, no wires, input and output delays of 30 % of the period; ``dl_fpu``
+is in ``SYN_UNITS``, so ``make synth`` runs it too), on the RTL of this section as committed
+with it:
+
+=====================================  ====================================================
+figure                                 ``make SYN_THREADS=1 synth-dl_fpu``
+=====================================  ====================================================
+cells, area                            15,287 cells, 1,853.8 um2 (sequential 346.9 um2),
+                                       951 flip-flops
+worst setup slack                      +469.3 ps, 0 failing endpoints: the target is met
+worst path                             input to register, 25 levels: ``req_i`` (an operand
+                                       bit, arriving at 750 ps) through the addend alignment
+                                       into the fused datapath's stage-1 register
+register to register                   +1,154.6 ps, 24 levels (stage-1 register to stage-2
+                                       register of the fused datapath: the carry-save level,
+                                       the 77-bit adder, the select and the leading-zero count)
+register to output / input to output   +1,414.2 ps (divide state to ``req_ready_o``) /
+                                       +727.5 ps (``req_i.op`` to ``req_ready_o``)
+=====================================  ====================================================
+
+The 24x24 significand product is built from partial products and carry-save trees, not from a
+``*`` operator; with 1.15 ns left on the worst register-to-register stage, a stage could carry
+more logic, but the split is kept as specified. Not run: the board-mgmt preset (``make
+synth-bm-dl_fpu``; the unit is off there once integrated) and layout.
 
 What was run
 ~~~~~~~~~~~~
 
 ``make lint-dl_fpu_lint.0`` and ``make lint-dl_fpu_lint.1`` (Verilator -Wall and slang), ``make
 elab-dl_fpu_lint.0`` and ``.1`` (Yosys: no latch, loop, undriven or multiply driven net),
-``make lint-format``: clean. The unit bench (``dv/fpu/``, *Test plan*) is written by another
+``make lint-format``: clean. ``make SYN_THREADS=1 synth-dl_fpu``: timing met (*Synthesis*).
+The unit bench (``dv/fpu/``, *Test plan*) is written by another
 engineer from this specification; its results are in the test plan, not here. The designer's own
 debugging runs against an exact rational-arithmetic model outside the project are not a test of
 the project and are not counted as verification.
