@@ -14,6 +14,8 @@ class fpu_env;
   fpu_scoreboard sb;
   longint        cycle = 0;
   int unsigned   resets = 0;
+  longint        trace_from = -1;  // +trace_from, +trace_to: print the ports of those cycles
+  longint        trace_to = -1;
 
   function new(virtual fpu_if vif, fpu_cfg cfg, fpu_sequence seq);
     this.vif = vif;
@@ -24,6 +26,16 @@ class fpu_env;
     rsp_drv = new(vif, cfg);
     mon = new(vif);
     sb = new(rpt, cov);
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  endfunction
+
+  function void trace(fpu_snapshot_t s);
+    if (cycle < trace_from || cycle > trace_to) return;
+    $display({"cycle %0d: rst_n %b req_valid %b op %s tag %02h ready %b | rsp_valid %b tag %02h ",
+              "value %08h flags %05b rsp_ready %b | flush %b busy %b | model in flight %0d"},
+             cycle, s.rst_n, s.req_valid, s.req.op.name(), s.req.tag, s.req_ready, s.rsp_valid,
+             s.rsp.tag, s.rsp.value, s.rsp.flags, s.rsp_ready, s.flush, s.busy, sb.in_flight());
   endfunction
 
   // Reset for `cycles` cycles, asserted after a falling edge (asynchronously to the clock).
@@ -48,7 +60,7 @@ class fpu_env;
 
   task run(longint max_cycles);
     int unsigned idle = 0;
-    vif.rst_n = 1'b1;
+    vif.rst_n = 1'b0;  // from time 0: the unit's state is random until the reset
     vif.req_valid = 1'b0;
     vif.flush = 1'b0;
     vif.rsp_ready = 1'b0;
@@ -66,6 +78,7 @@ class fpu_env;
       rsp_drv.drive();
       #0.2;
       s = mon.sample();
+      trace(s);
       sb.step(s, cycle);
       drv.update((s.req_valid === 1'b1) && (s.req_ready === 1'b1) && (s.flush !== 1'b1),
                  s.flush === 1'b1);
@@ -80,6 +93,7 @@ class fpu_env;
         break;
       end
     end
+    sb.finish(mon.sample());
     // The last cycles: nothing offered, busy low.
     rpt.check(vif.rsp_valid === 1'b0 && vif.busy === 1'b0, "idle unit offers a result or is busy");
   endtask

@@ -3,7 +3,8 @@
 // classify) a random mode per vector. Binary operations cross every special a with every
 // special b; the fused forms add fused_c_count addends per (a, b), taken in turn from the
 // specials; the conversions from integers use the integer specials. Then halfway cases (ties)
-// in every mode.
+// in every mode. The list is shuffled, so that divides and square roots meet pipelined
+// operations at the result port.
 class fpu_seq_directed extends fpu_sequence;
   function new(fpu_stim stim, int unsigned fused_c_count, int unsigned halfway_per_mode);
     int unsigned c_index = 0;
@@ -51,5 +52,6 @@ class fpu_seq_directed extends fpu_sequence;
         items.push_back(r);
       end
     end
+    items.shuffle();
   endfunction
 endclass

@@ -5,6 +5,13 @@ package fpu_tb_pkg;
   import dl_fpu_pkg::*;
   import dl_common_tb_pkg::dl_tb_report;
 
+  // A check whose message is formatted only when it fails (the scoreboard checks every cycle).
+  `define FPU_CHECK(RPT, COND, MSG) \
+    begin \
+      if (COND) RPT.check(1'b1, ""); \
+      else RPT.check(1'b0, MSG); \
+    end
+
   `include "fpu_ref_dpi.svh"
   `include "fpu_snapshot.svh"
   `include "fpu_cfg.svh"

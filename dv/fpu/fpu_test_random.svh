@@ -6,7 +6,7 @@ class fpu_test_random extends fpu_test;
   endfunction
 
   virtual function void configure(fpu_cfg cfg);
-    cfg.ops = 200000;
+    cfg.ops = 400000;
     cfg.gap_pct = 10;
     cfg.bp_pct = 20;
     cfg.flush_permille = 0;

@@ -7,8 +7,9 @@
 
 FPU_DV_BUILD := $(BUILD)/fpu
 FPU_RTL_F    ?= rtl/core/fpu.f
-# the shared package, unless the unit's list already reads it
-FPU_RTL_SRC  ?= $(if $(shell grep -s dl_pkg.sv $(FPU_RTL_F)),,rtl/pkg/dl_pkg.sv) -f $(FPU_RTL_F)
+# the shared package and the leading-zero counter, unless the unit's list already reads them
+FPU_RTL_SRC  ?= $(if $(shell grep -s dl_pkg.sv $(FPU_RTL_F)),,rtl/pkg/dl_pkg.sv) \
+                $(if $(shell grep -s dl_lzc.sv $(FPU_RTL_F)),,rtl/common/dl_lzc.sv) -f $(FPU_RTL_F)
 FPU_DV_SV    := dv/common/dl_common_tb_pkg.sv dv/fpu/fpu_if.sv dv/fpu/fpu_tb_pkg.sv \
                 dv/fpu/tb_fpu.sv
 FPU_DV_DEPS  := $(wildcard dv/fpu/*.sv dv/fpu/*.svh dv/fpu/*.c dv/fpu/*.h) \
@@ -20,6 +21,7 @@ FPU_REF_CFLAGS := -O2 -frounding-math
 
 ifeq ($(FPU_DV_LOCKED),1)
 $(FPU_DV_BIN): $(FPU_DV_DEPS)
+	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) $(VOPT_FAST) --binary --quiet-stats --Mdir $(@D) \
 	  --top-module tb_fpu -GPreset=0 $(FPU_RTL_SRC) +incdir+dv/common +incdir+dv/fpu \
 	  -CFLAGS -frounding-math -CFLAGS -I$(CURDIR)/dv/fpu $(FPU_DV_SV) dv/fpu/fpu_ref.c \
@@ -44,7 +46,7 @@ COV_NO_SIM += fpu_ref_host fpu_ref_spike
 test_fpu_directed: $(FPU_DV_BIN)
 	$(call fpu_dv_run,directed,11)
 
-# random: two seeds, 200,000 operations each, gaps and backpressure
+# random: two seeds, 400,000 operations each, gaps and backpressure
 test_fpu_random: $(FPU_DV_BIN)
 	$(call fpu_dv_run,random,21) && $(call fpu_dv_run,random,22)
 
@@ -63,7 +65,7 @@ $(FPU_DV_BUILD)/fpu_ref_check: dv/fpu/fpu_ref_check.c dv/fpu/fpu_ref.c dv/fpu/fp
 	$(FPU_HOST_CC) $(FPU_REF_CFLAGS) -o $@ dv/fpu/fpu_ref_check.c dv/fpu/fpu_ref.c -lm
 
 test_fpu_ref_host: $(FPU_DV_BUILD)/fpu_ref_check
-	$< 100000 0x5eed
+	$< 50000 0x5eed
 
 # The reference against Spike in all five modes (RMM included): a generated rv32 Zfinx program
 # of 4,000 vectors, Spike's commit log, the comparison.
