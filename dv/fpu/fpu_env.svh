@@ -99,7 +99,8 @@ class fpu_env;
   endtask
 
   function void summary();
-    $display("fpu env: %0d cycles, %0d requests offered, %0d dropped by flush or reset, %0d flush cycles, %0d backpressure cycles, %0d resets",
+    $display({"fpu env: %0d cycles, %0d requests offered, %0d dropped by flush or reset, ",
+              "%0d flush cycles, %0d backpressure cycles, %0d resets"},
              cycle, drv.offered, drv.dropped, drv.flushes, rsp_drv.stall_cycles, resets);
     sb.summary();
     rpt.summary();
