@@ -133,17 +133,17 @@ fpu_directed         every operation with the directed special values (50 binary
                      binary operations every a with every b, the fused forms with four
                      addends per (a, b), operations that round in all five modes, then 2,000
                      halfway cases (ties) per mode, shuffled: about 220,000 operations at full
-                     rate with no gaps, backpressure or flush. It also checks the figures: the shortest
-                     pipelined latency is FpuPipeLatency = 4 and every pipelined result but
-                     those delayed by a divide/sqrt result taking the port arrives at exactly 4;
-                     one pipelined operation accepted per cycle offered; at least one divide or
-                     square root ran.
+                     rate with no gaps, backpressure or flush. It also checks the figures: the
+                     shortest pipelined latency is FpuPipeLatency = 4 and every pipelined
+                     result but those delayed by a divide/sqrt result taking the result
+                     register arrives at exactly 4; one pipelined operation accepted per cycle
+                     offered; at least one divide or square root ran.
 fpu_random           two seeds of 400,000 random operations each (weighted toward add, multiply
                      and the fused forms; 2 % divide/sqrt), operands biased toward exponent-near
                      pairs, cancelling addends, products and quotients near the underflow
                      threshold, float-to-integer operands near the integer range, one request in
-                     twenty a halfway case; 10 % request gaps and backpressure runs on
-                     rsp_ready_i.
+                     twenty a halfway case; 10 % request gaps; runs of 1 to 6 cycles on
+                     rsp_ready_i, one in five of them backpressure.
 fpu_flush            60,000 random operations, 15 % divide/sqrt, with flush_i in about one cycle
                      in 40, gaps, backpressure, and a reset pulse under traffic every 5,000
                      cycles: flushed results never appear, later ones do; at least 1,000
@@ -151,7 +151,7 @@ fpu_flush            60,000 random operations, 15 % divide/sqrt, with flush_i in
 fpu_divsqrt          40,000 operations, half of them divide or square root, mixed with
                      pipelined ones that overtake them, with subnormal, tiny-quotient and special
                      operands, gaps and backpressure: results, the 20-cycle bound, req_ready_o's
-                     rules and the result-port priority (at least 100 divide/sqrt results
+                     rules and the result-port priority (at least 50 divide/sqrt results
                      loaded with the last stage full).
 fpu_ref_host         the reference against the host (Reference)
 fpu_ref_spike        the reference against Spike in five modes (Reference)

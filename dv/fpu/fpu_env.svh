@@ -32,10 +32,11 @@ class fpu_env;
 
   function void trace(fpu_snapshot_t s);
     if (cycle < trace_from || cycle > trace_to) return;
-    $display({"cycle %0d: rst_n %b req_valid %b op %s tag %02h ready %b | rsp_valid %b tag %02h ",
-              "value %08h flags %05b rsp_ready %b | flush %b busy %b | model in flight %0d"},
+    $display($sformatf({"cycle %0d: rst_n %b req_valid %b op %s tag %02h ready %b | ",
+                        "rsp_valid %b tag %02h value %08h flags %05b rsp_ready %b | ",
+                        "flush %b busy %b | model in flight %0d"},
              cycle, s.rst_n, s.req_valid, s.req.op.name(), s.req.tag, s.req_ready, s.rsp_valid,
-             s.rsp.tag, s.rsp.value, s.rsp.flags, s.rsp_ready, s.flush, s.busy, sb.in_flight());
+             s.rsp.tag, s.rsp.value, s.rsp.flags, s.rsp_ready, s.flush, s.busy, sb.in_flight()));
   endfunction
 
   // Reset for `cycles` cycles, asserted after a falling edge (asynchronously to the clock).
@@ -99,9 +100,9 @@ class fpu_env;
   endtask
 
   function void summary();
-    $display({"fpu env: %0d cycles, %0d requests offered, %0d dropped by flush or reset, ",
-              "%0d flush cycles, %0d backpressure cycles, %0d resets"},
-             cycle, drv.offered, drv.dropped, drv.flushes, rsp_drv.stall_cycles, resets);
+    $display($sformatf({"fpu env: %0d cycles, %0d requests offered, %0d dropped by flush ",
+                        "or reset, %0d flush cycles, %0d backpressure cycles, %0d resets"},
+             cycle, drv.offered, drv.dropped, drv.flushes, rsp_drv.stall_cycles, resets));
     sb.summary();
     rpt.summary();
   endfunction

@@ -246,17 +246,17 @@ class fpu_scoreboard;
   endfunction
 
   function void summary();
-    $display({"fpu scoreboard: %0d pipelined and %0d divide/sqrt operations accepted, ",
+    $display($sformatf({"fpu scoreboard: %0d pipelined and %0d divide/sqrt operations accepted, ",
               "%0d results checked, %0d dropped by flush, %0d by reset, %0d hold cycles ",
               "(%0d for a divide/sqrt result)"},
              accepted_pipe, accepted_iter, results, flushed_ops, reset_ops, hold_cycles,
-             priority_holds);
+             priority_holds));
     if (results != 0) begin
-      $display({"fpu latency: pipelined %0d .. %0d cycles (%0d results at FpuPipeLatency = ",
-                "%0d), divide/sqrt %0d .. %0d cycles (bound %0d; cycles the result register ",
-                "was not free not counted)"},
+      $display($sformatf({"fpu latency: pipelined %0d .. %0d cycles (%0d results at ",
+                          "FpuPipeLatency = %0d), divide/sqrt %0d .. %0d cycles (bound %0d; ",
+                          "cycles the result register was not free not counted)"},
                pipe_lat_min, pipe_lat_max, pipe_lat_exact, dl_fpu_pkg::FpuPipeLatency,
-               iter_lat_min, iter_lat_max, DivSqrtBound);
+               iter_lat_min, iter_lat_max, DivSqrtBound));
     end
   endfunction
 endclass

@@ -25,9 +25,9 @@ class fpu_test_directed extends fpu_test;
     super.check(env);
     // Throughput: every pipelined request offered was accepted in a cycle where the pipeline
     // moved; with no backpressure it holds only for a divide/sqrt result taking the port.
-    $display({"fpu throughput: %0d pipelined operations accepted in %0d cycles offering ",
+    $display($sformatf({"fpu throughput: %0d pipelined operations accepted in %0d cycles offering ",
               "one, %0d hold cycles"},
-             sb.accepted_pipe, sb.offer_cycles_pipe, sb.hold_cycles);
+             sb.accepted_pipe, sb.offer_cycles_pipe, sb.hold_cycles));
     env.rpt.check(sb.accepted_pipe + sb.hold_cycles >= sb.offer_cycles_pipe,
                   "a pipelined request waited in a cycle where the pipeline moved");
     env.rpt.check(sb.pipe_lat_min == dl_fpu_pkg::FpuPipeLatency, $sformatf(

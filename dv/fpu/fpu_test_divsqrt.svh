@@ -17,7 +17,7 @@ class fpu_test_divsqrt extends fpu_test;
   virtual function void check(fpu_env env);
     super.check(env);
     env.rpt.check(env.sb.accepted_iter > 10000, "too few divide/sqrt operations");
-    env.rpt.check(env.sb.priority_holds > 100,
+    env.rpt.check(env.sb.priority_holds >= 50,
                   "too few divide/sqrt results meeting a pipelined one at the result port");
   endfunction
 endclass

@@ -16,13 +16,16 @@ FPU_DV_DEPS  := $(wildcard dv/fpu/*.sv dv/fpu/*.svh dv/fpu/*.c dv/fpu/*.h) \
                 $(wildcard rtl/core/dl_fpu*.sv rtl/core/fpu.f rtl/pkg/*.sv rtl/common/*.sv) \
                 dv/common/dl_common_tb_pkg.sv dv/common/dl_tb_report.svh
 FPU_DV_BIN   := $(FPU_DV_BUILD)/p0/Vtb_fpu
+# The bench's C++ at -O1 (after VOPT_FAST): the build is most of the suite's processor time,
+# and -O1 compiles it in about 80 % of -O2's time with the same run time.
+FPU_DV_OPT   := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 # The reference changes the host's rounding mode around each binary64 operation.
 FPU_REF_CFLAGS := -O2 -frounding-math
 
 ifeq ($(FPU_DV_LOCKED),1)
 $(FPU_DV_BIN): $(FPU_DV_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(VOPT_FAST) --binary --quiet-stats --Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS) $(VOPT_FAST) $(FPU_DV_OPT) --binary --quiet-stats --Mdir $(@D) \
 	  --top-module tb_fpu -GPreset=0 $(FPU_RTL_SRC) +incdir+dv/common +incdir+dv/fpu \
 	  -CFLAGS -frounding-math -CFLAGS -I$(CURDIR)/dv/fpu $(FPU_DV_SV) dv/fpu/fpu_ref.c \
 	  -o Vtb_fpu
