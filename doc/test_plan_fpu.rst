@@ -175,6 +175,44 @@ every bin is reachable and is in the run's coverage file (``make coverage`` read
   (the fused forms x class of c), ``cg_class_res`` (add, subtract, multiply, the fused forms and
   divide x the class of the result, every class but the signaling NaN).
 
+Results
+-------
+
+Run on the merged tree of the bench and the unit's RTL, at flow-offload, with coverage
+instrumentation (the default ``COVERAGE=1``), by ``make JOBS=2 test TESTS="fpu_directed
+fpu_random fpu_flush fpu_divsqrt fpu_ref_host fpu_ref_spike"``: all six pass, 0 errors.
+
+* Processor time of the whole suite, bench build included: 106 s (the bench build 78 s, the
+  six tests 28 s), as that command's summary line counts it; the target is about 120 s.
+* ``make test_fpu_directed``: 219,992 operations, every pipelined result of a cycle in which
+  nothing held offered at FpuPipeLatency = 4 (200,491 results at 4, the others one cycle later
+  behind a divide/sqrt result; shortest 4, longest 5); 210,092 pipelined operations accepted in
+  213,024 cycles offering one, with 3,341 hold cycles, all of them for a divide/sqrt result
+  (one per cycle otherwise); divide and square root 4 to 19 cycles from acceptance to offer
+  (bound 20).
+* ``make test_fpu_random``: 800,000 operations on two seeds, 0 errors; ``make
+  test_fpu_flush``: 60,000 operations, 8,572 dropped by 3,410 flush cycles and 73 by 27
+  resets, 0 errors; ``make test_fpu_divsqrt``: 19,850 divides and square roots, 77 of them
+  loaded with the last stage full.
+* ``make test_fpu_ref_host``: 3,302,085 comparisons with the host, 0 mismatches; ``make
+  test_fpu_ref_spike``: 4,000 vectors (805 in RMM) bit-exact with Spike.
+* Every bin of the covergroups above is hit by the four bench tests together (944 of 944, read
+  from the runs' coverage files with ``verilator_coverage``); of the unit's own line and branch
+  points, 240 of 256 are hit: the 16 missed are the constant functions of ``dl_fpu_csa_tree``
+  (evaluated at elaboration only, never at run time) and the ``default`` arm of
+  ``dl_fpu_divsqrt``'s state register, which need exclusions with their reasons for ``make
+  coverage``.
+
+The bench was also run against planted faults in copies of the unit's first RTL version (never
+in the product), each caught: tininess detected before rounding (test_fpu_directed, test_fpu_random: UF set on a
+result that rounds to 2^-126), RMM rounding ties to even (both), the pipeline not holding for a
+divide/sqrt result (all three bench tests with divides: req_ready_o and the unit's own
+occupancy assertion), a flushed divide not abandoned (test_fpu_flush: busy_o), FpuLe raising NV
+only for signaling NaNs (test_fpu_directed, test_fpu_random).
+
+Not run: ``make coverage`` over the whole project (only the FPU's own runs were read), the
+bench at board-mgmt (the unit is off there).
+
 Not covered
 -----------
 
