@@ -111,7 +111,8 @@ hand. Each cycle it checks:
   result register); its result is offered at most 20 cycles after acceptance, not counting the
   cycles in which the result register was not free (an offered result stays until taken, so
   backpressure delays a finished divide or square root);
-* ``flush_i`` drops every operation in flight and the offered result, and accepts nothing (the
+* ``flush_i`` drops every operation in flight and the offered result, and ``req_ready_o`` is low
+  with it, so that nothing is accepted (the
   bench counts a result-port handshake in a flush cycle as dropped, as the ``flush_i`` row
   says); the operations accepted afterwards complete;
 * ``busy_o`` is high exactly when an operation is in flight or a result is offered; in reset

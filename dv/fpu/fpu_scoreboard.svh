@@ -20,7 +20,8 @@
 //     result is offered at most DivSqrtBound = 20 cycles after acceptance, not counting the
 //     cycles in which the result register was not free (an offered result stays until taken);
 //   - busy_o: an operation in flight or a result offered;
-//   - flush_i drops every operation in flight and the offered result and accepts nothing;
+//   - flush_i drops every operation in flight and the offered result, and req_ready_o is low
+//     with it (nothing is accepted);
 //     reset leaves nothing offered and busy_o low.
 // An operation is accepted when req_valid_i, req_ready_o and not flush_i; a result is taken
 // when rsp_valid_o, rsp_ready_i and not flush_i.
@@ -154,8 +155,11 @@ class fpu_scoreboard;
       ds_late_reported = 1;
     end
 
-    // req_ready_o (not checked in a flush cycle, where nothing is accepted whatever it is)
-    if (!flush) begin
+    // req_ready_o: low in a flush cycle (Interface, handshake rules)
+    if (flush) begin
+      `FPU_CHECK(rpt, s.req_ready === 1'b0, $sformatf("cycle %0d: req_ready_o high with flush_i",
+                                                      cycle));
+    end else begin
       if (fpu_is_iterative(s.req.op)) begin
         if (!ds_valid) begin
           `FPU_CHECK(rpt, s.req_ready === 1'b1, $sformatf(
