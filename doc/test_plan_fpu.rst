@@ -48,11 +48,13 @@ compare the reference with independent implementations):
   the reference raises it.
 ``fpu_ref_spike``
   ``dv/fpu/fpu_spike_check.c`` generates an rv32 Zfinx program of 4,000 vectors over every
-  operation and all five modes (RMM included, which C lacks), each an instruction with a static
-  rounding mode between a clear and a read of fflags, cross-compiled with
-  ``riscv64-unknown-elf-gcc -march=rv32imac_zfinx``, run on Spike with
+  operation and all five modes (RMM included, which C lacks; one vector in four a tie: x plus
+  half an ulp, fused x * 1 plus half an ulp, an odd 25-bit integer, k + 0.5 to an integer), each
+  an instruction with a static rounding mode between a clear and a read of fflags,
+  cross-compiled with ``riscv64-unknown-elf-gcc -march=rv32imac_zfinx``, run on Spike with
   ``--isa=rv32imac_zfinx_zba_zbb -l --log-commits``; the result and fflags are read from the
   commit log's register writes and compared with the reference (value and flags bit-exact).
+  Replacing RMM by RNE in the vector list makes 91 of them differ, so the ties are there.
 
 Test bench
 ----------
@@ -196,7 +198,7 @@ fpu_random fpu_flush fpu_divsqrt fpu_ref_host fpu_ref_spike"``: all six pass, 0 
   resets, 0 errors; ``make test_fpu_divsqrt``: 19,850 divides and square roots, 77 of them
   loaded with the last stage full.
 * ``make test_fpu_ref_host``: 3,302,085 comparisons with the host, 0 mismatches; ``make
-  test_fpu_ref_spike``: 4,000 vectors (805 in RMM) bit-exact with Spike.
+  test_fpu_ref_spike``: 4,000 vectors (785 in RMM) bit-exact with Spike.
 * Every bin of the covergroups above is hit by the four bench tests together (944 of 944, read
   from the runs' coverage files with ``verilator_coverage``); of the unit's own line and branch
   points, 240 of 256 are hit: the 16 missed are the constant functions of ``dl_fpu_csa_tree``

@@ -40,6 +40,39 @@ static uint32_t operand(uint32_t near) {
   return rnd();
 }
 
+// An operation whose exact result is a tie between two binary32 values (or two integers):
+// x + half an ulp of x, x * 1 + half an ulp, an odd 25-bit integer, k + 0.5 to an integer.
+static void halfway(int *op, uint32_t *a, uint32_t *b, uint32_t *c) {
+  uint32_t e = 30 + rnd() % 190;
+  uint32_t x = (rnd() & 0x80000000u) | (e << 23) | (rnd() & 0x7fffffu);
+  uint32_t half_ulp = (rnd() & 0x80000000u) | ((e - 24) << 23);
+  switch (rnd() % 4) {
+    case 0:
+      *op = (rnd() & 1) ? REF_ADD : REF_SUB;
+      *a = x;
+      *b = half_ulp;
+      break;
+    case 1:
+      *op = REF_MADD + (int)(rnd() % 4);
+      *a = x;
+      *b = 0x3f800000u;
+      *c = half_ulp;
+      break;
+    case 2:
+      *op = (rnd() & 1) ? REF_CVT_S_W : REF_CVT_S_WU;
+      *a = (((rnd() & 0x00ffffffu) | 0x01000000u) | 1u) << (rnd() % 7);
+      break;
+    default: {
+      uint32_t n = ((rnd() >> (8 + rnd() % 24)) << 1) | 1u;  // odd, below 2^24
+      int p = 31 - __builtin_clz(n);
+      *op = (rnd() & 1) ? REF_CVT_W_S : REF_CVT_WU_S;
+      *a = ((rnd() % 4 == 0) ? 0x80000000u : 0u) | ((uint32_t)(p - 1 + 127) << 23) |
+           ((n << (23 - p)) & 0x7fffffu);
+      break;
+    }
+  }
+}
+
 // Assembly of each reference operation on a0, a1, a2 into a3 (rounding mode %s where it has one).
 static const char *const asm_fmt[REF_NUM_OPS] = {
     "fadd.s a3, a0, a1, %s",     "fsub.s a3, a0, a1, %s",      "fmul.s a3, a0, a1, %s",
@@ -64,6 +97,7 @@ static int gen(long n, const char *prog, const char *vec) {
     uint32_t b = operand(a);
     uint32_t c = operand(rnd() & 1 ? a : b);
     if (op >= REF_CVT_S_W) a = (rnd() & 1) ? rnd() : (rnd() >> (rnd() % 32));
+    if (rnd() % 4 == 0) halfway(&op, &a, &b, &c);
     char insn[64];
     snprintf(insn, sizeof insn, asm_fmt[op], rm_name[rm]);
     fprintf(ps, "  li a0, 0x%08x\n  li a1, 0x%08x\n  li a2, 0x%08x\n  csrwi fflags, 0\n",
