@@ -185,8 +185,8 @@ Run on the merged tree of the bench and the unit's RTL, at flow-offload, with co
 instrumentation (the default ``COVERAGE=1``), by ``make JOBS=2 test TESTS="fpu_directed
 fpu_random fpu_flush fpu_divsqrt fpu_ref_host fpu_ref_spike"``: all six pass, 0 errors.
 
-* Processor time of the whole suite, bench build included: 106 s (the bench build 78 s, the
-  six tests 28 s), as that command's summary line counts it; the target is about 120 s.
+* Processor time of the whole suite, bench build included: 112 s (the bench build 82 s, the
+  six tests 30 s), as that command's summary line counts it; the target is about 120 s.
 * ``make test_fpu_directed``: 219,992 operations, every pipelined result of a cycle in which
   nothing held offered at FpuPipeLatency = 4 (200,491 results at 4, the others one cycle later
   behind a divide/sqrt result; shortest 4, longest 5); 210,092 pipelined operations accepted in
@@ -201,17 +201,21 @@ fpu_random fpu_flush fpu_divsqrt fpu_ref_host fpu_ref_spike"``: all six pass, 0 
   test_fpu_ref_spike``: 4,000 vectors (785 in RMM) bit-exact with Spike.
 * Every bin of the covergroups above is hit by the four bench tests together (944 of 944, read
   from the runs' coverage files with ``verilator_coverage``); of the unit's own line and branch
-  points, 240 of 256 are hit: the 16 missed are the constant functions of ``dl_fpu_csa_tree``
-  (evaluated at elaboration only, never at run time) and the ``default`` arm of
-  ``dl_fpu_divsqrt``'s state register, which need exclusions with their reasons for ``make
-  coverage``.
+  points, 245 of 264 are hit. Of the 19 missed, 16 are not reachable at run time and need
+  exclusions with their reasons for ``make coverage``: the constant functions of
+  ``dl_fpu_csa_tree`` (evaluated at elaboration only) and the ``default`` arm of
+  ``dl_fpu_divsqrt``'s state case. The other three are the two clamping arms of
+  ``clamp_shift`` in ``dl_fpu_fma_add``, which the directed products of subnormals should
+  reach; whether Verilator counts a function called from a continuous assignment there is not
+  settled, and the point is listed for the RTL author.
 
 The bench was also run against planted faults in copies of the unit's first RTL version (never
-in the product), each caught: tininess detected before rounding (test_fpu_directed, test_fpu_random: UF set on a
-result that rounds to 2^-126), RMM rounding ties to even (both), the pipeline not holding for a
-divide/sqrt result (all three bench tests with divides: req_ready_o and the unit's own
-occupancy assertion), a flushed divide not abandoned (test_fpu_flush: busy_o), FpuLe raising NV
-only for signaling NaNs (test_fpu_directed, test_fpu_random).
+in the product), each caught: tininess detected before rounding (test_fpu_directed and
+test_fpu_random: UF set on a result that rounds to 2^-126), RMM rounding ties to even (both),
+the pipeline not holding for a divide/sqrt result (test_fpu_directed, test_fpu_random and
+test_fpu_divsqrt: req_ready_o, and the unit's own occupancy assertion), a flushed divide not
+abandoned (test_fpu_flush: busy_o), FpuLe raising NV only for signaling NaNs
+(test_fpu_directed, test_fpu_random).
 
 Not run: ``make coverage`` over the whole project (only the FPU's own runs were read), the
 bench at board-mgmt (the unit is off there).
