@@ -17,10 +17,16 @@ Units and features not yet built
 ==================  ===========================================================================
 unit or feature     state
 ==================  ===========================================================================
-Next release        The requirements' next-release features (FPU on Zfinx, SECDED scrubbing of
-                    banks and L1, hardware state save for split-lock entry, delayed lockstep,
-                    lockstep-checked DMA channel, scatter-gather DMA) are not started, as
-                    planned.
+Next release        Floating-point unit (Zfinx): the unit ``dl_fpu`` is built and passes its
+                    unit bench (*Core*, Floating-point unit; *Floating-point unit test plan*);
+                    it is not yet wired into ``dl_core`` (decode, pairing, scoreboard, write
+                    port, fcsr, backup, split-lock save, debug access), so no program runs FP
+                    instructions yet and the top-level FP tests and kernel figure are not
+                    written. Descriptors back to back are built for fabric-to-scratchpad
+                    copies (*DMA*); scatter-gather DMA and the lockstep-checked DMA channel
+                    are not started. The L1's hits during refill and critical beat first are
+                    built (*Instruction cache*); SECDED scrubbing of banks and L1, hardware
+                    state save for split-lock entry and delayed lockstep are not started.
 ==================  ===========================================================================
 
 Limits of the built units

@@ -4,8 +4,8 @@ Test plan
 Each invariant, performance target and corner case of the requirements, and each unit feature,
 is listed here with the test that covers it. A test name is the make target ``test_<name>``; a
 measurement is its own make target. "Not yet written" means no test exists yet. The per-unit
-sections (*Core test plan*, *Instruction cache test plan*, *Scratchpad test plan*, *Slave port test
-plan*) list the unit-level items in detail. Tests that fail today are in *Known issues*.
+sections (*Core test plan*, *Floating-point unit test plan*, *Instruction cache test plan*,
+*Scratchpad test plan*, *Slave port test plan*) list the unit-level items in detail. Tests that fail today are in *Known issues*.
 
 Invariants
 ----------
