@@ -836,8 +836,8 @@ rolled back, the channel stopped with it waiting       both fabric to scratchpad
                                                        WRITE_ERROR, then STOPPED, ERROR, no
                                                        entry waiting and QUEUED 1; after
                                                        RESTART C OK; faulty areas used once
-Throughput of a stream of 64 descriptors of 256        dma_stream_perf (``make
-bytes on one channel                                   perf_dma_stream``, both presets): words
+Throughput of a stream of 64 descriptors of 256        dma_stream_perf (make target
+bytes on one channel                                   ``perf_dma_stream``, both presets): words
                                                        per core cycle of scratchpad to
                                                        scratchpad, fabric to scratchpad and
                                                        scratchpad to fabric (256-byte aligned)
