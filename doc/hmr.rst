@@ -272,8 +272,9 @@ the enable) with most of the cycle left, and the grant never reaches them. The s
 therefore start every datapath path at a flop: the data request valid crosses one sum of
 products of the members' valids into the slot (below); the request fields the triple's majority
 gate and one AND-OR; the grant crosses one AND-OR of the fan-out into the members;
-``core_hold_o`` and ``core_clear_o`` are one flop per core and one AND-OR with membership flops
-of their own and the recovery unit's hold and clear flops (*Hold and clear*). None of them
+``core_hold_o`` and ``core_clear_o`` are one flop per core (the clear's a copy inside its gate)
+and one AND-OR with membership flops of their own and the recovery unit's hold and clear flops
+(*Hold and clear*). None of them
 starts at a mode register or crosses its fanout tree.
 
 The slot logic works on per-slot vectors of the group state (the pair's and the triple's mode,
@@ -458,7 +459,12 @@ of its own in synthesis for the same reason as the request gate. Its membership 
 own (the same membership as ``sel_pair`` and ``sel_triple``, asserted, written so that synthesis
 does not merge them with those flops, which the members of a group share and which drive the
 mismatch flags, the started and returning state and the register page); ``hold_q`` drives only
-its gate.
+its gate. This unit's clear flop ``clear_q`` has other loads (the slot's forced kill and gating,
+the meeting condition), so the clear gate takes a copy of it that drives the gate alone: the gate
+module of the clear holds the flop itself (``dl_hmr_hold_gate`` with ``BaseFlop``), loaded from
+the same next clear as ``clear_q`` and reset with it, so that the two are equal by construction
+(asserted). Inside a module kept in synthesis the copy cannot be merged with ``clear_q``, whose
+D input is the same net.
 
 The recovery unit clears a group only while it holds it (``rec_clear_i`` only with
 ``rec_hold_i``, asserted in both units), so the recovery clear needs no term of the hold. In a

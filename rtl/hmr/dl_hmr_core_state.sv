@@ -145,8 +145,11 @@ module dl_hmr_core_state #(
     assign hold_base = hold_q[c] || rec_member_hold_i[c];
 
     dl_hmr_hold_gate #(
-      .NumTerms(1)
+      .NumTerms(1),
+      .BaseFlop(1'b0)
     ) u_hold_gate (
+      .clk_i,
+      .rst_ni,
       .base_i         (hold_base),
       .pair_member_i  (gate_pair_member_q[c]),
       .triple_member_i(gate_triple_member_q[c]),
@@ -156,10 +159,16 @@ module dl_hmr_core_state #(
     );
 
     // The recovery unit clears only while it holds (asserted), so its clear needs no hold term.
+    // clear_q also drives the slot's forced kill and gating and the meeting condition; the gate
+    // has a copy of it of its own (its base flop, from the same clear_d, asserted equal), so
+    // that the clear crosses no buffer of those loads.
     dl_hmr_hold_gate #(
-      .NumTerms(1)
+      .NumTerms(1),
+      .BaseFlop(1'b1)
     ) u_clear_gate (
-      .base_i         (clear_q[c]),
+      .clk_i,
+      .rst_ni,
+      .base_i         (clear_d[c]),
       .pair_member_i  (gate_pair_member_q[c]),
       .triple_member_i(gate_triple_member_q[c]),
       .pair_term_i    (pair_clear_term),
@@ -294,6 +303,11 @@ module dl_hmr_core_state #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     gate_pair_member_q == sel_pair_i && gate_triple_member_q == sel_triple_i)
   else $error("dl_hmr_core_state: membership flops of the hold gates differ from the membership");
+  for (genvar c = 0; c < NumCores; c++) begin : gen_assert_clear_copy
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gen_core_hold[c].u_clear_gate.gen_base_flop.base_q == clear_q[c])
+    else $error("dl_hmr_core_state: core %0d: clear gate's copy differs from clear_q", c);
+  end
   // A returning core is cleared only while independent, asleep and idle.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (returning_clear & grouped) == '0)
   else $error("dl_hmr_core_state: returning core cleared in a group");

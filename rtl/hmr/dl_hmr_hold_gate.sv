@@ -1,20 +1,32 @@
 // dl_hmr_hold_gate: hold or clear of one core of the redundancy unit (the core's hold_i or
-// clear_i). The output is a term of the core's own (base_i: this unit's flop, ORed outside with
-// the recovery unit's hold of the core alone) or a term of the pair or the triple the core is a
-// member of (the recovery unit's hold or clear: flops):
-//   y_o = base_i  OR  pair_member_i AND any pair_term_i  OR  triple_member_i AND any triple_term_i
+// clear_i). The output is a term of the core's own (base) or a term of the pair or the triple
+// the core is a member of (the recovery unit's hold or clear: flops):
+//   y_o = base  OR  pair_member_i AND any pair_term_i  OR  triple_member_i AND any triple_term_i
+// BaseFlop 0: base is base_i (a flop outside, ORed there with the recovery unit's hold of the
+// core alone); clk_i and rst_ni are unused. BaseFlop 1: base is a flop of this module loaded
+// from base_i every cycle and reset to 0, the copy of a flop outside with the same D input and
+// reset (the caller asserts them equal), so that it drives this gate alone.
 // The member inputs are membership flops, one-hot or zero (asserted in dl_hmr).
 // Timing: the core's budget takes the output 200 ps after the clock edge, as the last gate of
 // its request valid. Kept as a module of its own in synthesis (keep_hierarchy), so that the
 // mapper, which does not see that budget, maps this function alone, in at most two levels of
 // gates behind the flops, and does not put it behind the buffers that it inserts for the other
-// loads of the same flops.
-// Latency: combinational. No handshake.
+// loads of the same flops; the kept boundary also keeps the copy flop from being merged with
+// its original.
+// Latency: combinational from base_i (BaseFlop 0) or one cycle from base_i (BaseFlop 1);
+// combinational from the member and term inputs. No handshake.
 (* keep_hierarchy *)
 module dl_hmr_hold_gate #(
-  parameter int unsigned NumTerms = 1
+  parameter int unsigned NumTerms = 1,
+  parameter bit          BaseFlop = 1'b0
 ) (
-  input  logic                base_i,           // the core's own term
+  // clock and reset of the base flop (BaseFlop 1; no load with BaseFlop 0)
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // verilator lint_on UNUSEDSIGNAL
+  // terms
+  input  logic                base_i,           // the core's own term, or its next value
   input  logic                pair_member_i,    // the core is a member of its active pair
   input  logic                triple_member_i,  // the core is a member of its active triple
   input  logic [NumTerms-1:0] pair_term_i,      // terms of the pair's group slot
@@ -26,6 +38,24 @@ module dl_hmr_hold_gate #(
     $fatal(1, "dl_hmr_hold_gate: NumTerms must be at least 1");
   end
 
-  assign y_o = base_i || (pair_member_i && (|pair_term_i)) || (triple_member_i && (|triple_term_i));
+  logic base;
+
+  if (BaseFlop) begin : gen_base_flop
+    logic base_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_base
+      if (!rst_ni) begin
+        base_q <= 1'b0;
+      end else begin
+        base_q <= base_i;
+      end
+    end
+
+    assign base = base_q;
+  end else begin : gen_base_input
+    assign base = base_i;
+  end
+
+  assign y_o = base || (pair_member_i && (|pair_term_i)) || (triple_member_i && (|triple_term_i));
 
 endmodule
