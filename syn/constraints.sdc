@@ -59,6 +59,25 @@
 #     names it). The request and grant cross dl_hmr inside packed bundle ports that carry
 #     slower fields too, so their through delays (200 and 75) are reported bit by bit by
 #     syn/paths_dl_hmr.tcl, not set here.
+#   - Path budgets of the compare chain (below): the redundancy unit compares every output of
+#     a group's members in the cycle they leave the cores, and the result acts in that cycle:
+#     as the pair's cancel and gating of the slot outputs (into the recovery unit's router
+#     port, the data router, the bank's write and the L0 and debug module's handshakes) and as
+#     the compare flags (group_mismatch, core_mismatch, group_nomajority) into the recovery
+#     unit's trigger, which loads its sequence state, member holds and counters and defers the
+#     main slot's access. The compared fields leave the cores from flops except the data cancel
+#     and the wake, the compare's latest inputs; with 30 % on each side the core may present
+#     them at 1750 ps while dl_hmr assumes 750, and dl_hmr may present its results at 1750
+#     while the recovery unit, the data router, the L0 and the debug module assume 750. The
+#     ports on the chain get arrival budgets that add up, in ps after the clock edge: the
+#     core's data cancel and wake out by 1000 (into dl_hmr at 1000); dl_hmr's compare flags and
+#     the slot's data cancel and wake out by 1700; dl_recovery takes the compare flags, the
+#     group's cancel and the main slot's sleep at 1700 and gives its cancel toward the router
+#     by 1900; the data router's cancel in at 1900 and out by 2000; the scratchpad's cancel in
+#     at 2000, which leaves 500 ps to the banks' write rows and the macros' write enable.
+#     dl_hmr's bundle ports are packed: the budgets are set on the named bits (positions as in
+#     syn/paths_dl_hmr.tcl). The slot outputs that the pair's check gates on their way to the
+#     L0 and the debug module (fetch valid, kill, flush, debug handshakes) keep 30 %.
 # No other exception: no false or multicycle path inside a clock domain.
 
 set clk_core_period   2500
@@ -173,4 +192,61 @@ if {[llength $fabric_clk_port] > 0} {
 set trace_ports [get_ports -quiet trace_o*]
 if {[llength $trace_ports] > 0} {
   set_false_path -to $trace_ports
+}
+
+# ---- path budgets of the compare chain ---------------------------------------------------------
+
+# Arrival budgets in ps after the clk_core edge (see the header), per unit top, as for the grant
+# loop. A pattern that matches no port is an error, so that a renamed port cannot drop its
+# budget.
+set compare_chain_budgets {
+  dl_core        {in  {}
+                  out {data_cancel_o 1000 wake_o 1000}}
+  dl_hmr         {in  {}
+                  out {group_mismatch_o* 1700 core_mismatch_o* 1700 group_nomajority_o* 1700}}
+  dl_recovery    {in  {group_mismatch_i* 1700 core_mismatch_i* 1700 group_nomajority_i* 1700
+                       grp_cancel_i* 1700 slot_sleep_i* 1700}
+                  out {rtr_cancel_o* 1900}}
+  dl_data_router {in  {core_cancel_i 1900}
+                  out {spm_cancel_o 2000}}
+  dl_spm         {in  {cancel_i* 2000}
+                  out {}}
+}
+if {[dict exists $compare_chain_budgets $budget_unit]} {
+  set unit_budgets [dict get $compare_chain_budgets $budget_unit]
+  foreach {pattern budget} [dict get $unit_budgets in] {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] == 0} {
+      error "constraints.sdc: compare-chain budget: no input port $pattern"
+    }
+    set_input_delay $budget -clock clk_core $ports
+  }
+  foreach {pattern budget} [dict get $unit_budgets out] {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] == 0} {
+      error "constraints.sdc: compare-chain budget: no output port $pattern"
+    }
+    set_output_delay [expr {$clk_core_period - $budget}] -clock clk_core $ports
+  }
+}
+
+# dl_hmr's bundles: bit b of field f of core (or slot) i is port bit i * 1840 + offset(f) + b
+# (core_out_t of dl_hmr_pkg, first field most significant): data_cancel 1730, wake 0.
+# syn/paths_dl_hmr.tcl fails when the port width differs from 1840.
+if {$budget_unit eq "dl_hmr"} {
+  set hmr_width 1840
+  set hmr_n [llength [get_ports -quiet {core_hold_o[*]}]]
+  set hmr_late_in {}
+  set hmr_late_out {}
+  for {set i 0} {$i < $hmr_n} {incr i} {
+    foreach b {1730 0} {
+      lappend hmr_late_in [get_ports "core_out_i\[[expr {$i * $hmr_width + $b}]\]"]
+      lappend hmr_late_out [get_ports "slot_out_o\[[expr {$i * $hmr_width + $b}]\]"]
+    }
+  }
+  if {$hmr_n == 0 || [llength $hmr_late_in] != 2 * $hmr_n} {
+    error "constraints.sdc: compare-chain budget: dl_hmr bundle bits not found"
+  }
+  set_input_delay 1000 -clock clk_core $hmr_late_in
+  set_output_delay [expr {$clk_core_period - 1700}] -clock clk_core $hmr_late_out
 }
