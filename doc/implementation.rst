@@ -156,6 +156,30 @@ Path budgets of the scratchpad grant loop
   75 ps from the slot's grant to the members') are through delays of named bits, reported by
   ``syn/paths_dl_hmr.tcl`` in the unit's report, not port delays.
 
+Path budgets of the compare chain
+  ``dl_hmr`` compares every output of a group's members in the cycle in which they leave the
+  cores, and the result acts in that cycle: as the pair's data cancel, through the recovery
+  unit's router port and the data router to the banks' write, and as the compare flags
+  (``group_mismatch``, ``core_mismatch``, ``group_nomajority``) into the recovery unit's
+  trigger, which loads its sequence state, member holds and counters and defers the main
+  slot's access. The compared fields leave the cores from flops except the data cancel and the
+  wake, the compare's latest inputs (*Redundancy unit*, Full-check timing). With 30 % on every
+  port the core may present those at 1750 ps while ``dl_hmr`` assumes them at 750, and
+  ``dl_hmr`` may present its results at 1750 while the recovery unit and the data router
+  assume 750: the budgets do not add up, and the cluster's second run failed on this chain (a
+  core's debug-mode register through the compare into the recovery unit's counters, -228.1
+  ps). The ports on it get arrival budgets that add up instead (``syn/constraints.sdc``, ps
+  after the clock edge): the core's ``data_cancel_o`` and ``wake_o`` out by 1000 and into
+  ``dl_hmr`` at 1000 (bits 1730 and 0 of each core's bundle); ``dl_hmr``'s compare flags and
+  the slot's data cancel and wake out by 1700 (700 ps for the full check, an XOR and an OR tree
+  over the bundle, and the slot select); ``dl_recovery``'s compare-flag inputs, its group
+  cancel ``grp_cancel_i`` and the main slot's ``slot_sleep_i`` in at 1700, its ``rtr_cancel_o``
+  out by 1900; the data router's ``core_cancel_i`` in at 1900 and ``spm_cancel_o`` out by
+  2000; the scratchpad's ``cancel_i`` in at 2000, which leaves it 500 ps to the banks' write
+  rows and the macros' write enable. The pair's check also gates the slot's fetch valid, kill
+  and flush into the L0 and its debug handshakes into the debug module; those ports keep
+  30 % (not yet budgeted, *Known issues*).
+
 Exceptions, each with its reason
   ``set_max_delay`` of one period of the capturing clock between clk_core and clk_fabric, in
   both directions (2000 ps into clk_fabric, 2500 ps into clk_core), ignoring clock latency

@@ -284,6 +284,24 @@ response valid and data     ``replay_rsp_q ? entry response (flop) : deferred an
 held and the response FIFO is empty (no router response can come in that cycle). Entry writes,
 the compare and the pointers are registered off these paths.
 
+The cancel toward the router is on the compare chain (*Implementation*, Path budgets of the
+compare chain): the group's cancel and the redundancy unit's compare flags arrive at 1700 ps
+after the clock edge and ``rtr_cancel_o`` is due by 1900. ``defer`` is therefore not built
+behind the controller's trigger logic. With ``E`` = the controller idle, the group a triple,
+no lock requested, no replay fault and the log not replaying (all flops or early inputs),
+``defer`` = ``NOT nomajority AND (E AND main_mismatch OR E AND NOT DEFER_TRIPLE AND mismatch OR
+E AND RESYNC)``, which equals the trigger of a triple whose majority stands outside the replay
+(asserted in ``dl_recovery_ctrl``). The controller gives the three early terms; the early
+terms with the request's region and ``deferred_q`` folded in, the late cancel and the three
+compare flags meet in one kept gate module, ``dl_recovery_cancel_gate`` (``keep_hierarchy``,
+as the redundancy unit's request and hold gates), two levels of gates from the late inputs::
+
+    rtr_cancel = NOT deferred_q AND (cancel OR NOT nomajority AND (a AND main_mismatch
+                                                                   OR b AND mismatch OR c))
+
+with ``a``, ``b``, ``c`` the three terms ANDed with the request's region outside the
+scratchpad (asserted equal to the select above).
+
 Outstanding count and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -148,6 +148,9 @@ module dl_recovery #(
     logic                                      replay_run;
     logic                                      log_flush;
     logic                                      defer;
+    logic                                      defer_main;
+    logic                                      defer_outvote;
+    logic                                      defer_resync;
     logic                                      reissue;
     logic                                      skip_count;
     logic                                      skip_apply;
@@ -213,6 +216,12 @@ module dl_recovery #(
       .run_i          (replay_run),
       .quiesce_i      (quiesce[g]),
       .defer_i        (defer),
+      .defer_main_i   (defer_main),
+      .defer_outvote_i(defer_outvote),
+      .defer_resync_i (defer_resync),
+      .mismatch_i     (group_mismatch_i[g]),
+      .main_mismatch_i(core_mismatch_i[g]),
+      .nomajority_i   (group_nomajority_i[g]),
       .reissue_i      (reissue),
       .held_i         (rec_hold_o[g]),
       .sleep_i        (slot_sleep_i[g]),
@@ -268,6 +277,9 @@ module dl_recovery #(
       .withdraw_o       (withdraw[g]),
       .quiesce_o        (quiesce[g]),
       .defer_o          (defer),
+      .defer_main_o     (defer_main),
+      .defer_outvote_o  (defer_outvote),
+      .defer_resync_o   (defer_resync),
       .reissue_o        (reissue),
       .skip_count_o     (skip_count),
       .skip_apply_o     (skip_apply),

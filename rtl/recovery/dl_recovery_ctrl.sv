@@ -16,7 +16,8 @@
 // outstanding its members are cleared) -> SwReload (ends when SP[g] is written 0); otherwise
 // Held until the group is split.
 // Latency: the trigger is late in its cycle and reaches only flops; every output is a flop or
-// decoded from state flops, except accept_o (late, into the report stage's accept flop).
+// decoded from state flops, except accept_o (late, into the report stage's accept flop) and
+// defer_o (late; also given as early terms, defer_*_o, for the cancel toward the router).
 module dl_recovery_ctrl #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
   localparam int unsigned     CntBits   = $clog2(dl_recovery_pkg::CheckLanes + 1),
@@ -72,6 +73,9 @@ module dl_recovery_ctrl #(
   output logic withdraw_o,
   output logic quiesce_o,  // flop: forward no new data request of the main slot
   output logic defer_o,  // late: defer the main slot's access granted in this cycle
+  output logic defer_main_o,  // early terms of defer_o (dl_recovery_cancel_gate)
+  output logic defer_outvote_o,
+  output logic defer_resync_o,
   output logic reissue_o,  // forward the deferred access (software path)
   output logic skip_count_o,  // late: the report's retire of this cycle is a skipped retire
   output logic skip_apply_o,  // apply the skipped retires to the log (software path)
@@ -498,6 +502,16 @@ module dl_recovery_ctrl #(
   assign quiesce_o = quiesce_q;
   // While the log replays nothing reaches the router, so nothing is deferred.
   assign defer_o = hold_later && !replaying_i;
+  // The same function as early terms that meet the late compare flags in one gate (the cancel
+  // toward the router is due early): outside the replay, in idle, for a triple with no lock
+  // request and no replay fault, the trigger of a triple whose majority stands.
+  logic defer_base;
+
+  assign defer_base      = (state_q == RecIdle) && triple && !trig_lock && !replay_fault_i
+                        && !replaying_i;
+  assign defer_main_o = defer_base;
+  assign defer_outvote_o = defer_base && !defer_triple_i;
+  assign defer_resync_o = defer_base && trig_resync;
   assign skip_count_o = hold_later || quiesce_q;
   assign skip_apply_o = state_q == RecSwWait;
   assign skip_drop_o = start || clear_q;
@@ -546,6 +560,12 @@ module dl_recovery_ctrl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    check_start_o |-> (state_q inside {RecIdle, RecRestore}))
   else $error("dl_recovery_ctrl: check started in the wrong state");
+  // The early terms of the deferral with the late compare flags give the deferral.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   defer_o == (!nomajority_i && ((defer_main_o && main_mismatch_i)
+                                                 || (defer_outvote_o && mismatch_i)
+                                                 || defer_resync_o)))
+  else $error("dl_recovery_ctrl: deferral differs from its early terms");
 `endif
 
 endmodule

@@ -15,7 +15,8 @@
 // start or flush. A cancelled replayed access is answered and consumes no entry.
 // Skipped retires (skip_retire_i, late, into a counter): dropped by skip_drop_i, applied one per
 // cycle without retire_i while skip_apply_i.
-// Timing: request valid, grant and response each pass one 2:1 select selected by flops.
+// Timing: request valid, grant and response each pass one 2:1 select selected by flops; the
+// cancel one kept gate (dl_recovery_cancel_gate) behind its late inputs.
 // Latency: replay response one cycle after the replay grant; router responses pass unchanged.
 module dl_recovery_replay #(
   parameter  dl_pkg::dl_cfg_t Cfg        = dl_pkg::DlCfgFlowOffload,
@@ -51,6 +52,12 @@ module dl_recovery_replay #(
   input  logic                      run_i,            // the group runs: the watchdog counts
   input  logic                      quiesce_i,        // flop: forward no new request
   input  logic                      defer_i,          // late: defer this cycle's grant
+  input  logic                      defer_main_i,     // early terms of defer_i (ctrl)
+  input  logic                      defer_outvote_i,
+  input  logic                      defer_resync_i,
+  input  logic                      mismatch_i,       // late: the compare flags of defer_i
+  input  logic                      main_mismatch_i,
+  input  logic                      nomajority_i,
   input  logic                      reissue_i,        // flop: forward the deferred access
   input  logic                      held_i,           // flop: the group is held
   input  logic                      sleep_i,          // the group sleeps (sleep and no wake)
@@ -103,13 +110,26 @@ module dl_recovery_replay #(
   always_comb begin : proc_router_request
     rtr_req_valid_o = no_forward ? 1'b0 : grp_req_valid_i;
     rtr_req_o       = grp_req_i;
-    rtr_cancel_o    = grp_cancel_i || (defer_i && may_defer);
     if (deferred_q) begin
       rtr_req_valid_o = reissue_i && !block_q;
       rtr_req_o       = deferred_req_q;
-      rtr_cancel_o    = 1'b0;
     end
   end
+
+  // The cancel: the group's, or the deferral of this cycle's grant outside the scratchpad; none
+  // while a deferred access is kept. The late inputs (the group's cancel and the compare flags
+  // of the deferral) meet the early terms in one kept gate.
+  dl_recovery_cancel_gate u_cancel_gate (
+    .block_i        (deferred_q),
+    .main_term_i    (defer_main_i && may_defer),
+    .outvote_term_i (defer_outvote_i && may_defer),
+    .resync_term_i  (defer_resync_i && may_defer),
+    .cancel_i       (grp_cancel_i),
+    .mismatch_i     (mismatch_i),
+    .main_mismatch_i(main_mismatch_i),
+    .nomajority_i   (nomajority_i),
+    .y_o            (rtr_cancel_o)
+  );
 
   assign grp_gnt_o       = replaying_q ? grp_req_valid_i : (rtr_gnt_i && !deferred_q);
   // With the response FIFO empty no router response can come in this cycle.
@@ -434,6 +454,10 @@ module dl_recovery_replay #(
   // The retire never names an empty log.
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> count_q != '0)
   else $error("dl_recovery_replay: retire of an empty log");
+  // The kept cancel gate gives the select of the cancel toward the router.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rtr_cancel_o == (!deferred_q && (grp_cancel_i || (defer_i && may_defer))))
+  else $error("dl_recovery_replay: cancel toward the router differs from its select");
 `endif
 
 endmodule

@@ -3,6 +3,7 @@
 // can nest this list without declaring the packages twice.
 rtl/recovery/dl_recovery_pkg.sv
 rtl/recovery/dl_recovery_backup.sv
+rtl/recovery/dl_recovery_cancel_gate.sv
 rtl/recovery/dl_recovery_replay.sv
 rtl/recovery/dl_recovery_ctrl.sv
 rtl/recovery/dl_recovery_regs.sv
