@@ -909,12 +909,37 @@ flop -> ``core_clear_o``                   200     185.3   209.8 (``clear_q`` of
 the clear gate behind a buffer that it built for the other loads of that core's ``clear_q``
 (the slot's forced kill and gating, the meeting condition); the other cores' clears have 15.2
 to 19.9 ps to spare. The fix, a copy of the clear flop for the gate alone like the gates'
-membership flops, is not built (*Known issues*). A first run of the same target with the
+membership flops, is built (*Hold and clear*) and measured below. A first run of the same target with the
 outvoted member's hold as a third term inside the kept gate missed by -10.9 ps at
 ``rec_hold_i`` (AO22 and OR3, 210.9 ps); the OR ahead of the gate keeps a group hold at one
 gate. The registered compare flags leave the request, grant and hold paths as they were; the
 worst input-to-register path is now a register write into a helper interrupt flop (+885.9 ps),
 where it was a core's output through the voters' flags into the fault log (+963.0 ps).
+
+Measured with the clear gate's own copy of the clear flop and the compare chain's budgets
+(*Implementation*, Path budgets of the compare chain: the cores' data cancel and wake in at
+1000 ps, the compare flags and the slot's data cancel and wake due by 1700) (``make
+SYN_THREADS=1 synth-dl_hmr``, flow-offload, slow corner, no wires, 2026-12-19, report
+``build/syn/dl_hmr/report.txt``): unit slack +12.3 ps, no failing endpoint of 14,206, 77,058
+cells, 1,174 flip-flops; ps:
+
+=========================================  ======  ======  ==================================
+path                                       budget  before  now
+=========================================  ======  ======  ==================================
+core data request -> slot data request     200     152.8   147.1 (INV, AO21, OAI21, AO22)
+... the request valid alone                200     139.0   139.8 (MAJ, AO22, output buffer)
+slot grant -> members' grant               75      70.4    70.4 (AO221)
+flop -> ``core_hold_o`` (after the edge)   200     150.6   150.6 (hold flop, NAND2, AO221)
+recovery inputs -> ``core_hold_o``         200     187.7   187.7 (``rec_member_hold_i``: INV,
+                                                           NAND2, AO221)
+flop -> ``core_clear_o``                   200     209.8   154.2 (a gate's membership flop, INV,
+                                                           AO221)
+``rec_clear_i`` -> ``core_clear_o``        200     172.1   169.7 (AO221)
+=========================================  ======  ======  ==================================
+
+"Before" is the run above. Every compare-chain port meets its budget (no failing endpoint);
+the worst input-to-register path is the data cancel bit, in at 1000 ps, through the full check
+into the fault log's event stage (+782.7 ps).
 
 Full-check timing and the backup ordering. The core drives ``backup_o`` from a register (unit
 interfaces, Redundancy and recovery: the report of cycle ``t`` describes the commits of cycle

@@ -289,7 +289,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0       0/5514
-``dl_hmr``            76,424   7,513     1,168   none                  -9.8      -9.8    1/14194
+``dl_hmr``            77,058   7,560     1,174   none                  +12.3     0       0/14206
 ``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
 ``dl_data_router``    562      72        80      none                  +10.6     0       0/331
@@ -360,7 +360,10 @@ timing 15.6 minutes, load average near 60 on the shared machine; report
 ``build/syn/dl_hmr/report.txt``), after the unit's split into ``dl_hmr_slot_out`` and
 ``dl_hmr_core_state``, the registered compare flags of the split-lock exit and the fault log,
 and the recovery unit's hold of an outvoted member in the hold gate (*Redundancy unit*, What
-acts in the compare's cycle). ``dl_spm`` and
+acts in the compare's cycle); that run missed by 9.8 ps at one core's clear. The row now is
+the run after the clear gate's own copy of the clear flop, with the compare chain's budgets
+(``make SYN_THREADS=1 synth-dl_hmr``, 2026-12-19, synthesis 9 min 19 s, timing 14 min, report
+``build/syn/dl_hmr/report.txt``; *Critical paths*). ``dl_spm`` and
 ``dl_data_router`` were run again on 2026-12-19 after their grant-path changes (*Interconnect*,
 Timing), by ``make BUILD=build-spmgnt synth-dl_spm`` (about 15 minutes on the loaded machine)
 and ``make BUILD=build-router synth-dl_data_router`` (under a minute); the same day the
@@ -454,7 +457,18 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   levels (+734.4 ps before the late selects of the offer; +701.3 ps in an earlier run).
 
 ``dl_hmr``
-  -9.8 ps, one failing endpoint of 14,194 (``make SYN_THREADS=1 synth-dl_hmr``, after the split
+  +12.3 ps, no failing endpoint of 14,206 (``make SYN_THREADS=1 synth-dl_hmr``, 2026-12-19,
+  synthesis 9 min 19 s and timing 14 min on the loaded machine; report
+  ``build/syn/dl_hmr/report.txt``), with the clear gate's own copy of the clear flop (*Redundancy
+  unit*, Hold and clear) and the compare chain's budgets (*Constraints*): the worst path is the
+  recovery unit's hold of an outvoted member into the hold gate, 187.7 ps after the edge
+  against 200 (``rec_member_hold_i``, INV, NAND2, AO221, as before); the clear 154.2 ps from a
+  flop (a gate's membership flop, INV, AO221; was 209.8) and 169.7 ps from ``rec_clear_i``;
+  the hold 150.6 ps from the hold flop; request 147.1 ps (valid 139.8) against 200, grant 70.4
+  ps against 75. Input to register +782.7 ps (the data cancel bit, in at 1000 ps, through the
+  full check into the fault log's event stage), register to register +1502.9 ps. 77,058
+  cells, 7,559.6 um2, 1,174 flip-flops (six more: the clear copies).
+  The run before it: -9.8 ps, one failing endpoint of 14,194 (``make SYN_THREADS=1 synth-dl_hmr``, after the split
   and the registered compare flags): ``clear_q`` of core 1 through a buffer (fanout 10), an
   inverter and the clear gate (AO221) to ``core_clear_o[1]``, 209.8 ps after the edge against
   200; the other five cores' clears meet it by 15.2 to 19.9 ps, and the same path was 185.3 ps
@@ -565,7 +579,8 @@ setup slack at the slow corner before placement, so ``make synth`` fails; the cl
 the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the RTL. In both the
 failing paths are through paths (an input straight to an output in the same cycle); every path that
 starts or ends at a register passes. The other units pass, the smallest margins being ``dl_hmr``
-(+14.7 ps, its clear output against the core's 200 ps budget), ``dl_core_alu`` (+169.0 ps) and
+(+12.3 ps, the recovery unit's hold of an outvoted member into ``core_hold_o`` against the
+core's 200 ps budget), ``dl_core_alu`` (+169.0 ps) and
 ``dl_periph_xbar`` (+305.4 ps, a through path). Placement will add wire delay to every figure.
 
 What was not run

@@ -178,8 +178,11 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluste
                                                 a core's align stage (7, -79.3 ps)
                                                 (*Implementation*, Third run). clk_fabric +745.7
                                                 ps. Unit tops after this landing's changes:
-                                                ``dl_hmr`` +14.7 ps (request, grant, hold and
-                                                clear within their budgets), ``dl_data_router``
+                                                ``dl_hmr`` +12.3 ps (request, grant, hold and
+                                                clear within their budgets, the clear 154.2
+                                                ps after the edge with its gate's own copy of
+                                                the clear flop, was 209.8; the compare
+                                                chain's budgets met), ``dl_data_router``
                                                 +10.6 ps, ``dl_fabric_slv`` +128.8 ps, ``dl_l1``
                                                 +442.9 ps, ``dl_spm`` -151.3 ps against its
                                                 grant-loop budget (``req_i`` to ``gnt_o``, best
@@ -533,12 +536,6 @@ Weaknesses
   the per-core block (core, clock gate, L0, data router) stays in it, because the top-level
   test bench reaches into it by hierarchical name (``gen_slot[c].u_core`` and others,
   *Top level*, Hierarchical names).
-* ``dl_hmr`` misses its hold and clear budget by 9.8 ps at one core's clear (``make
-  SYN_THREADS=1 synth-dl_hmr``, -9.8 ps, 1 failing endpoint: ``clear_q`` of core 1 through a
-  buffer the mapper built for its other loads, then the clear gate, 209.8 ps against 200; the
-  run before the split met it at 185.3 ps). To be fixed with a copy of the clear flop that
-  drives the clear gate alone, as the gates' membership flops do (*Redundancy unit*, Timing
-  budget).
 * The split-lock exit's own cycle is not checked: so that no mode register depends on the
   members' compare of its own cycle, the compare does not count in the cycle in which an exit is
   applied outside a sequence's release (*Redundancy unit*, What acts in the compare's cycle);
