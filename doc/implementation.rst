@@ -176,7 +176,13 @@ Path budgets of the compare chain
   cancel ``grp_cancel_i`` and the main slot's ``slot_sleep_i`` in at 1700, its ``rtr_cancel_o``
   out by 1900; the data router's ``core_cancel_i`` in at 1900 and ``spm_cancel_o`` out by
   2000; the scratchpad's ``cancel_i`` in at 2000, which leaves it 500 ps to the banks' write
-  rows and the macros' write enable. The pair's check also gates the slot's fetch valid, kill
+  rows and the macros' write enable. The recovery unit's release of a group
+  (``group_release_o``) is decided by the same cycle's trigger (a mismatch in the last restore
+  beat restarts the sequence instead of releasing the group), so it is due out of
+  ``dl_recovery`` by 1800 (one kept gate behind the compare flags, *Rapid recovery unit*,
+  Data-port interposition timing) and arrives at ``dl_hmr`` at 1800, which leaves 700 ps to
+  its held, lock and split-lock registers and to the registered selects of an exit applied at
+  the release. The pair's check also gates the slot's fetch valid, kill
   and flush into the L0 and its debug handshakes into the debug module; those ports keep
   30 % (not yet budgeted, *Known issues*).
 

@@ -302,6 +302,20 @@ as the redundancy unit's request and hold gates), two levels of gates from the l
 with ``a``, ``b``, ``c`` the three terms ANDed with the request's region outside the
 scratchpad (asserted equal to the select above).
 
+The release (``group_release_o``) is on the same chain: in the last restore beat a trigger of
+that cycle restarts the sequence instead of releasing the group, and ``dl_hmr`` loads its held,
+lock and split-lock state and, through an exit applied at the release, its registered selects
+from the release. It is due out of the unit by 1800 ps (the compare flags in at 1700). In the
+last restore beat the release is ``NOT trigger``, and the trigger there is the compare trigger
+alone, so the release is built as one kept gate module, ``dl_recovery_release_gate``, from
+early terms (the last restore beat, the mode, the policy, the software reload's release) and
+the three compare flags, two levels of gates behind them::
+
+    release = sw_release OR last_beat AND NOT (dual AND mismatch OR triple AND (nomajority OR
+                                               main_mismatch) OR outvote AND mismatch)
+
+with ``outvote`` = triple AND NOT DEFER_TRIPLE; asserted equal to the controller's release.
+
 Outstanding count and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

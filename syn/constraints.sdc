@@ -77,7 +77,9 @@
 #     at 2000, which leaves 500 ps to the banks' write rows and the macros' write enable. The
 #     recovery unit's release of a group is decided by the same cycle's trigger (a mismatch in
 #     the last restore beat restarts the sequence instead): group_release out of dl_recovery
-#     by 2000 and into dl_hmr at 2000, 500 ps to its held, lock and split-lock registers.
+#     by 1800 (one gate behind the compare flags) and into dl_hmr at 1800, 700 ps to its held,
+#     lock and split-lock registers and the registered selects of an exit applied at the
+#     release.
 #     dl_hmr's bundle ports are packed: the budgets are set on the named bits (positions as in
 #     syn/paths_dl_hmr.tcl). The slot outputs that the pair's check gates on their way to the
 #     L0 and the debug module (fetch valid, kill, flush, debug handshakes) keep 30 %.
@@ -205,11 +207,11 @@ if {[llength $trace_ports] > 0} {
 set compare_chain_budgets {
   dl_core        {in  {}
                   out {data_cancel_o 1000 wake_o 1000}}
-  dl_hmr         {in  {group_release_i* 2000}
+  dl_hmr         {in  {group_release_i* 1800}
                   out {group_mismatch_o* 1700 core_mismatch_o* 1700 group_nomajority_o* 1700}}
   dl_recovery    {in  {group_mismatch_i* 1700 core_mismatch_i* 1700 group_nomajority_i* 1700
                        grp_cancel_i* 1700 slot_sleep_i* 1700}
-                  out {rtr_cancel_o* 1900 group_release_o* 2000}}
+                  out {rtr_cancel_o* 1900 group_release_o* 1800}}
   dl_data_router {in  {core_cancel_i 1900}
                   out {spm_cancel_o 2000}}
   dl_spm         {in  {cancel_i* 2000}

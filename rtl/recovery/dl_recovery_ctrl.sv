@@ -16,8 +16,8 @@
 // outstanding its members are cleared) -> SwReload (ends when SP[g] is written 0); otherwise
 // Held until the group is split.
 // Latency: the trigger is late in its cycle and reaches only flops; every output is a flop or
-// decoded from state flops, except accept_o (late, into the report stage's accept flop) and
-// defer_o (late; also given as early terms, defer_*_o, for the cancel toward the router).
+// decoded from state flops, except accept_o (late, into the report stage's accept flop),
+// group_release_o (late, one kept gate) and defer_o (late; also given as early terms).
 module dl_recovery_ctrl #(
   parameter  dl_pkg::dl_cfg_t Cfg       = dl_pkg::DlCfgFlowOffload,
   localparam int unsigned     CntBits   = $clog2(dl_recovery_pkg::CheckLanes + 1),
@@ -99,6 +99,10 @@ module dl_recovery_ctrl #(
   end
   if (MaxRestarts >= (1 << RestartBits)) begin : gen_restart_check
     $fatal(1, "dl_recovery_ctrl: MaxRestarts does not fit RestartBits");
+  end
+  // The release gate takes the last restore beat as a settled one.
+  if (RestoreSettleBeats > RestoreBeats - 1) begin : gen_settle_check
+    $fatal(1, "dl_recovery_ctrl: RestoreSettleBeats past the last restore beat");
   end
 
   localparam logic [BeatBits-1:0] LastBeat = BeatBits'(RestoreBeats - 1);
@@ -493,8 +497,19 @@ module dl_recovery_ctrl #(
   assign rec_clear_o = clear_q;
   assign restore_valid_o = state_q == RecRestore;
   assign restore_state_o = (state_q == RecRestore) && (beat_q == '0);
-  assign group_release_o   = (restore_last && !start && !restart_limit)
-                          || ((state_q == RecSwReload) && release_q);
+  // The release in one kept gate from the late compare flags: in the last restore beat (a
+  // settled beat) no start and no restart limit is the same as no compare trigger.
+  dl_recovery_release_gate u_release_gate (
+    .sw_release_i   ((state_q == RecSwReload) && release_q),
+    .last_beat_i    (restore_last),
+    .dual_i         (dual),
+    .triple_i       (triple),
+    .outvote_i      (triple && !defer_triple_i),
+    .mismatch_i     (mismatch_i),
+    .main_mismatch_i(main_mismatch_i),
+    .nomajority_i   (nomajority_i),
+    .y_o            (group_release_o)
+  );
   assign rec_busy_o = state_q != RecIdle;
   assign rec_held_o = state_q == RecHeld;
   assign sync_fail_o = sync_fail_q;
@@ -560,6 +575,11 @@ module dl_recovery_ctrl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    check_start_o |-> (state_q inside {RecIdle, RecRestore}))
   else $error("dl_recovery_ctrl: check started in the wrong state");
+  // The kept release gate gives the release of the sequence.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   group_release_o == ((restore_last && !start && !restart_limit)
+                                       || ((state_q == RecSwReload) && release_q)))
+  else $error("dl_recovery_ctrl: release gate differs from the sequence's release");
   // The early terms of the deferral with the late compare flags give the deferral.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    defer_o == (!nomajority_i && ((defer_main_o && main_mismatch_i)

@@ -4,6 +4,7 @@
 rtl/recovery/dl_recovery_pkg.sv
 rtl/recovery/dl_recovery_backup.sv
 rtl/recovery/dl_recovery_cancel_gate.sv
+rtl/recovery/dl_recovery_release_gate.sv
 rtl/recovery/dl_recovery_replay.sv
 rtl/recovery/dl_recovery_ctrl.sv
 rtl/recovery/dl_recovery_regs.sv
