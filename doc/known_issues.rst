@@ -545,18 +545,38 @@ Weaknesses
   state loaded from the members' compare in the same cycle) is addressed in the RTL (the
   split-lock state machine and the fault log take the compare registered; only the cancel, the
   held state, OUTVOTED, the per-core hold flop and the fault outputs act in the compare's
-  cycle), but the cluster has not been timed with it.
-* Unit-level timing budgets: the scratchpad grant loop has arrival budgets that add up along
-  it (``syn/constraints.sdc``); every other port keeps 30 % of the cycle, which does not add up
-  along a path that crosses several units in one cycle (a core's debug mode through the
-  redundancy unit into the recovery unit's counters, for example, -228.1 ps in the second
-  cluster run). The class weights and aging threshold, which come from cluster-control
-  registers, are timed as late inputs. The hold path has budgets that add up: ``dl_recovery``'s
-  ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps, ``dl_hmr``
-  taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the core's 200 ps,
-  with the recovery unit's hold of an outvoted member now in ``dl_hmr``'s hold gate (no OR in
-  ``dl_cluster`` any more; that input meets the 200 ps with 12.3 ps to spare). ``dl_recovery`` has not been run against its new budget (its
-  flops drive these outputs through their fanout), and the cluster has not been timed with it.
+  cycle), but the cluster has not been timed with it. One path from the compare into the
+  registered selects remains by design: an exit applied in the release cycle of a sequence,
+  whose release the recovery unit decides on that cycle's compare (*Redundancy unit*, What
+  acts in the compare's cycle). It is now timed as such (the release budget of the compare
+  chain, below) and shortened in ``dl_recovery`` (the release in one kept gate behind the
+  compare flags), not removed.
+* Unit-level timing budgets: the scratchpad grant loop, the hold path and the compare chain have
+  arrival budgets that add up along them (``syn/constraints.sdc``; *Implementation*,
+  Constraints); every other port keeps 30 % of the cycle, which does not add up along a path
+  that crosses several units in one cycle. The compare chain (a core's data cancel and wake out
+  by 1000 ps, ``dl_hmr``'s compare flags and slot cancel by 1700, ``dl_recovery``'s cancel
+  toward the router by 1900 and its group release by 1800, the data router's cancel by 2000,
+  the scratchpad's cancel in at 2000) covers the path of the second cluster run from a core's
+  debug-mode register through the compare into the recovery unit's counters (-228.1 ps).
+  Timed against it: ``dl_hmr`` (``make SYN_THREADS=1 synth-dl_hmr``: +12.3 ps, no failing
+  endpoint, with the release in at 2000 ps at first: ``make sta-dl_hmr`` on the same netlist
+  then failed by -141.6 ps on 33 endpoints, the release through an exit applied at the release
+  into the registered selects, ``core_helper_o`` and the fan-out and slot selects, 14 levels;
+  the release now comes from one kept gate of ``dl_recovery`` and is budgeted at 1800, which
+  moves those paths by 200 ps, to about +58 ps, not re-timed), ``dl_data_router`` (``make
+  SYN_THREADS=1 synth-dl_data_router``: +10.6 ps, no failing endpoint) and ``dl_recovery``
+  (below). Not timed against it: ``dl_core`` (its ``data_cancel_o`` and ``wake_o`` now due by
+  1000 ps instead of 1750; its last run at 30 % does not show their arrival) and ``dl_spm``
+  (``cancel_i`` in at 2000 instead of 750; the unit fails its grant-loop budget in any case).
+  Not yet budgeted: the slot outputs that a pair's check gates into the L0 (fetch valid, kill,
+  flush; the third run's class of a core's fetch request into the L0's refill registers,
+  -50.5 ps, starts at a core's debug-mode register through this check) and into the debug
+  module (its register-port handshakes). The class weights and aging threshold, which come
+  from cluster-control registers, are timed as late inputs. The hold path: ``dl_recovery``'s
+  ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps,
+  ``dl_hmr`` taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the
+  core's 200 ps (no OR in ``dl_cluster``); the cluster has not been timed with these budgets.
 * Run time (misses the aim of at most 9,000 s of processor time, so the run would not end
   within 7,200 s on a two-core machine): ``.ci/run`` runs ``make lint test elab coverage formal
   mutants``; the tests run once, from benches built with coverage, and ``make coverage`` only
