@@ -851,7 +851,13 @@ core's 300 for its request. The hold and clear budgets are output delays of the 
 the request and grant travel inside bundle ports with slower fields, so they are through delays
 of named bits, reported by ``syn/paths_dl_hmr.tcl``, which the timing step sources (the worst
 path from the named input bits to the named output bits, its arrival less the input delay; for
-the hold and clear the arrival after the edge).
+the hold and clear the arrival after the edge). The compare chain has budgets of its own
+(*Implementation*, Path budgets of the compare chain): the cores' data cancel and wake (bits
+1730 and 0 of each core's bundle) arrive at 1000 ps; the compare flags (``group_mismatch_o``,
+``core_mismatch_o``, ``group_nomajority_o``) and the slot's data cancel and wake are due by
+1700, which leaves the full check 700 ps; the recovery unit's ``group_release_i``, decided on
+the same cycle's compare, arrives at 1800 and has 700 ps into the held, lock and split-lock
+registers and the registered selects of an exit applied at the release.
 
 Measured (``make BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr``, flow-offload, slow corner, no
 wires, 2026-12-19, report ``build-hmr3/syn/dl_hmr/report.txt``; ps):
