@@ -605,6 +605,9 @@ What was not run
   in Icarus): not run (*Gate-level checks*).
 - The board-mgmt configuration (``Preset = 1``): the unit tops of *Board-mgmt synthesis* only;
   the cluster's board-mgmt synthesis was stopped (*Gate-level checks*).
+- The compare chain's budgets (*Constraints*) on ``dl_core`` and ``dl_spm``: neither unit was
+  run again with them. ``dl_hmr``'s netlist was timed with the release at 2000 ps, not at the
+  1800 ps of the SDC as it stands (*Critical paths*).
 
 The cluster as one design
 ~~~~~~~~~~~~~~~~~~~~~~~~~
