@@ -473,7 +473,15 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   the hold 150.6 ps from the hold flop; request 147.1 ps (valid 139.8) against 200, grant 70.4
   ps against 75. Input to register +782.7 ps (the data cancel bit, in at 1000 ps, through the
   full check into the fault log's event stage), register to register +1502.9 ps. 77,058
-  cells, 7,559.6 um2, 1,174 flip-flops (six more: the clear copies).
+  cells, 7,559.6 um2, 1,174 flip-flops (six more: the clear copies). ``make sta-dl_hmr`` on
+  the same netlist with the recovery unit's ``group_release_i`` budgeted at 2000 ps (it was at
+  30 %, 750 ps): -141.6 ps, 33 failing endpoints, all from the release: an exit applied in the
+  release cycle (*Redundancy unit*, What acts in the compare's cycle) through the split-lock
+  next mode into ``core_helper_o``'s flops, the fan-out selects, the slot selects and the pass
+  terms, 14 levels (input buffer, the exit's decode, the next mode, the select decode and its
+  buffers). The release now leaves ``dl_recovery`` from one kept gate behind the compare flags
+  and is budgeted at 1800 ps, which gives these paths 200 ps more (about +58 ps on this
+  netlist by that shift; not re-timed).
   The run before it: -9.8 ps, one failing endpoint of 14,194 (``make SYN_THREADS=1 synth-dl_hmr``, after the split
   and the registered compare flags): ``clear_q`` of core 1 through a buffer (fanout 10), an
   inverter and the clear gate (AO221) to ``core_clear_o[1]``, 209.8 ps after the edge against
