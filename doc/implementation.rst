@@ -474,8 +474,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   ps against 75. Input to register +782.7 ps (the data cancel bit, in at 1000 ps, through the
   full check into the fault log's event stage), register to register +1502.9 ps. 77,058
   cells, 7,559.6 um2, 1,174 flip-flops (six more: the clear copies). ``make sta-dl_hmr`` on
-  the same netlist with the recovery unit's ``group_release_i`` budgeted at 2000 ps (it was at
-  30 %, 750 ps): -141.6 ps, 33 failing endpoints, all from the release: an exit applied in the
+  the same netlist (its report replaced that one) with the recovery unit's ``group_release_i``
+  budgeted at 2000 ps (it was at 30 %, 750 ps): -141.6 ps, 33 failing endpoints, all from the release: an exit applied in the
   release cycle (*Redundancy unit*, What acts in the compare's cycle) through the split-lock
   next mode into ``core_helper_o``'s flops, the fan-out selects, the slot selects and the pass
   terms, 14 levels (input buffer, the exit's decode, the next mode, the select decode and its
