@@ -628,7 +628,13 @@ constraints of the common cells). It has been run three times to the end (the th
 scratchpad's registered level-2-due flag, the L0 and align-stage changes), was stopped after
 about 70 minutes in abc's mapping, when the machine's 24 GiB were taken by it and by eight
 test and synthesis builds beside it and the memory pressure stalled every job; it gave no
-figure, and the cluster has not been timed with those changes;
+figure, and the cluster has not been timed with those changes. The fourth run was started
+again on 2026-12-19 at 20:33 (``make synth-dl_cluster SYN_THREADS=1`` in a copy of the
+repository at the landed tree, with those changes but before this landing's clear copy of
+``dl_hmr``, the recovery unit's kept cancel and release gates and the compare chain's budgets);
+at 22:30 it was still in Yosys's coarse optimization passes (2 hours, where the third run's
+whole synthesis took 1 h 14 min, on a machine loaded to about 20 by other engineers' builds),
+so it gave no report before this landing and its failing endpoints are not classified;
 the second run's RTL is the cluster with every unit wired (work queues, event unit, DMA, debug module, recovery unit and the
 split-lock state machines included) as it stood before the grant-loop changes below, on
 2026-12-19 (``make synth-dl_cluster SYN_ABC_AREA_UNITS="dl_l1 dl_cluster" SYN_THREADS=1`` in a
