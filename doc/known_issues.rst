@@ -182,15 +182,19 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluste
                                                 clear within their budgets, the clear 154.2
                                                 ps after the edge with its gate's own copy of
                                                 the clear flop, was 209.8; the compare
-                                                chain's budgets met), ``dl_data_router``
+                                                chain's budgets met but the recovery unit's
+                                                release, -141.6 ps at 2000 ps, now budgeted
+                                                at 1800 and not re-timed), ``dl_data_router``
                                                 +10.6 ps, ``dl_fabric_slv`` +128.8 ps, ``dl_l1``
                                                 +442.9 ps, ``dl_spm`` -151.3 ps against its
                                                 grant-loop budget (``req_i`` to ``gnt_o``, best
                                                 of four trials, *Interconnect*, Timing), the
                                                 others pass (``dl_fabric_mst`` +41.9 ps;
                                                 *Implementation*, Results); the cluster has not
-                                                been re-timed with them. Not signed off: see
-                                                *Sign-off steps not run*.
+                                                been re-timed with them: a fourth run, started
+                                                again at 20:33 on the landed tree, was still in
+                                                synthesis at 22:30 and gave no report. Not
+                                                signed off: see *Sign-off steps not run*.
 Work queues: one pop per core cycle             Missed at the top level: 0.714 pops per core
 sustained                                       cycle with six cores issuing try-pops back to
                                                 back (240 pops in 336 cycles, ``make
