@@ -456,10 +456,13 @@ clear (flops there, due 100 ps after the edge) are ANDed with membership flops o
 hold), so the core's ``hold_i`` is ``core_hold_o`` itself, with no gate after this unit. Each is
 one gate module per output and core (``dl_hmr_hold_gate``, an AND-OR), kept as a module
 of its own in synthesis for the same reason as the request gate. Its membership flops are its
-own (the same membership as ``sel_pair`` and ``sel_triple``, asserted, written so that synthesis
-does not merge them with those flops, which the members of a group share and which drive the
-mismatch flags, the started and returning state and the register page); ``hold_q`` drives only
-its gate. This unit's clear flop ``clear_q`` has other loads (the slot's forced kill and gating,
+own and sit inside the kept gate module (the same membership as ``sel_pair`` and ``sel_triple``,
+asserted), so that synthesis merges them neither with those flops, which the members of a group
+share and which drive the mismatch flags, the started and returning state and the register
+page, nor with a mode register: where a core is a member of one group only (core 2 at
+board-mgmt, in the triple alone), its membership's next value is the D input of that group's
+mode register, and the flop it was merged with drove the mode's whole fanout (board-mgmt run,
+*Implementation*, Board-mgmt synthesis); ``hold_q`` drives only its gate. This unit's clear flop ``clear_q`` has other loads (the slot's forced kill and gating,
 the meeting condition), so the clear gate takes a copy of it that drives the gate alone: the gate
 module of the clear holds the flop itself (``dl_hmr_hold_gate`` with ``BaseFlop``), loaded from
 the same next clear as ``clear_q`` and reset with it, so that the two are equal by construction

@@ -827,6 +827,7 @@ unit top              cells   area um2  flops  macros             slack ps  fail
 ``dl_core``           96,241  11,605    8,008  none               +35.2     0/13070  126,354   28:48
 ``dl_recovery``       51,152  6,587     5,629  none               +485.8    0/11040  153,715   12:58
 ``dl_dma``            48,042  6,606     8,642  none               +991.6    0/10228  188,274   5:11
+``dl_hmr``            39,854  3,817     755    none               -76.9     9/7287   77,058    5:53
 ====================  ======  ========  =====  =================  ========  =======  ========  =====
 
 "P0 cells" is the unit's flow-offload row of *Results*; "time" the wall-clock time of the
@@ -841,7 +842,24 @@ under the RAM wrappers' limit of 4,096 bits (*Common cells*, dl_ram_1p and dl_ra
 they are flops; that is why ``dl_l0`` has more cells here (3,135 flops) than at flow-offload
 (1,649 flops and a ``fakeram7_128x64``).
 
-Not synthesized at board-mgmt before the deadline: ``dl_hmr``.
+``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``, 2026-12-19, on the RTL with the clear
+gate's own clear flop and the compare chain's budgets, the release in at 1800 ps; report
+``build/syn-bm/dl_hmr/report.txt``) misses by -76.9 ps, 9 failing endpoints of 7,287, and the
+target fails: besides the negative slack, its timing step stopped in the unit's named paths
+(``syn/paths_dl_hmr.tcl``, OpenSTA ``Error: stoi``; at board-mgmt the recovery unit's group
+ports are one bit wide, ``rec_hold_i`` and ``rec_clear_i`` without an index, which the
+script's ``rec_hold_i[*]`` patterns assume), so no summary line was written; the figures are
+from the report's sections written before it. Two classes: core 2's hold and clear (-68.5 and
+-76.9 ps: core 2 is in the triple alone, so the hold and clear gates' membership flop had the
+D input of the triple's mode register, synthesis merged the two, and the gates sat behind the
+mode register's buffer tree: ``triple_active_o``, BUF, INV, BUF, AO221); and the pair's full
+check from core 1's data cancel (in at 1000 ps) into the slot's data cancel (due by 1700;
+-73.9 ps, 16 levels: abc built the check's OR over the bundle as chains of OR4 and OR5 cells),
+into the slot's fetch valid and flush (-32.5), the debug handshakes and kill (-3.9, -3.2; those
+keep the 30 % budget) and ``group_nomajority_o`` (-12.5). The first class is fixed in the RTL
+since (the membership flops inside the kept gate modules, *Redundancy unit*, Hold and clear),
+not re-run; the second is not: the check's OR tree needs the same treatment as the request
+gate (a kept module, or the late cancel and wake bits ORed in last).
 The storage of the three largest units at board-mgmt was also read from the elaborated design (Yosys
 ``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset = 1``;
 storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis

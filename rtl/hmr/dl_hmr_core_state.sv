@@ -75,8 +75,6 @@ module dl_hmr_core_state #(
   logic [NumCores-1:0] clear_d;
   logic [NumCores-1:0] hold_d;
   logic [NumCores-1:0] hold_q;  // member of a held or locked group, or cleared by this unit
-  logic [NumCores-1:0] gate_pair_member_q;  // membership flops of the hold and clear gates
-  logic [NumCores-1:0] gate_triple_member_q;
   logic [NumCores-1:0] returning_q;
   logic [NumCores-1:0] returning_clear;
 
@@ -97,8 +95,6 @@ module dl_hmr_core_state #(
     // comes from the members' compare of this cycle (the hold acts in the compare's cycle).
     logic pair_member_d;
     logic triple_member_d;
-    logic pair_member_q;
-    logic triple_member_q;
     logic pair_hold_term;
     logic pair_clear_term;
     logic triple_hold_next;  // the triple is held or locked in the next cycle
@@ -118,24 +114,12 @@ module dl_hmr_core_state #(
       assign pair_clear_term = 1'b0;
     end
 
-    // The gates' membership flops: the same membership as sel_pair_i and sel_triple_i (a core is
-    // in at most one active group), written so that synthesis keeps them apart from those flops,
-    // which the members of a group share and which drive many loads.
+    // The gates' membership flops, inside each kept gate: the same membership as sel_pair_i and
+    // sel_triple_i (a core is in at most one active group; asserted), apart from those flops,
+    // which the members of a group share and which drive many loads, and from the mode
+    // registers, whose D input they equal where a core is a member of one group only.
     assign pair_member_d   = sel_pair_next_i[c] && !sel_triple_next_i[c];
     assign triple_member_d = sel_triple_next_i[c] && !sel_pair_next_i[c];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin : proc_gate_member
-      if (!rst_ni) begin
-        pair_member_q   <= 1'b0;
-        triple_member_q <= 1'b0;
-      end else begin
-        pair_member_q   <= pair_member_d;
-        triple_member_q <= triple_member_d;
-      end
-    end
-
-    assign gate_pair_member_q[c]   = pair_member_q;
-    assign gate_triple_member_q[c] = triple_member_q;
 
     // The recovery unit's hold of an outvoted member alone is a flop there, like its group hold.
     // It joins this unit's flop ahead of the kept gate, so that the group holds, the latest
@@ -151,8 +135,8 @@ module dl_hmr_core_state #(
       .clk_i,
       .rst_ni,
       .base_i         (hold_base),
-      .pair_member_i  (gate_pair_member_q[c]),
-      .triple_member_i(gate_triple_member_q[c]),
+      .pair_member_i  (pair_member_d),
+      .triple_member_i(triple_member_d),
       .pair_term_i    (pair_hold_term),
       .triple_term_i  (rec_hold_i[TripleIdx]),
       .y_o            (core_hold_o[c])
@@ -169,8 +153,8 @@ module dl_hmr_core_state #(
       .clk_i,
       .rst_ni,
       .base_i         (clear_d[c]),
-      .pair_member_i  (gate_pair_member_q[c]),
-      .triple_member_i(gate_triple_member_q[c]),
+      .pair_member_i  (pair_member_d),
+      .triple_member_i(triple_member_d),
       .pair_term_i    (pair_clear_term),
       .triple_term_i  (rec_clear_i[TripleIdx]),
       .y_o            (core_clear_o[c])
@@ -300,10 +284,13 @@ module dl_hmr_core_state #(
   else $error("dl_hmr_core_state: core cleared without a hold");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rec_clear_i & ~rec_hold_i) == '0)
   else $error("dl_hmr_core_state: recovery clear without its hold");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gate_pair_member_q == sel_pair_i && gate_triple_member_q == sel_triple_i)
-  else $error("dl_hmr_core_state: membership flops of the hold gates differ from the membership");
-  for (genvar c = 0; c < NumCores; c++) begin : gen_assert_clear_copy
+  for (genvar c = 0; c < NumCores; c++) begin : gen_assert_gate_flops
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gen_core_hold[c].u_hold_gate.pair_member_q == sel_pair_i[c]
+      && gen_core_hold[c].u_hold_gate.triple_member_q == sel_triple_i[c]
+      && gen_core_hold[c].u_clear_gate.pair_member_q == sel_pair_i[c]
+      && gen_core_hold[c].u_clear_gate.triple_member_q == sel_triple_i[c])
+    else $error("dl_hmr_core_state: core %0d: gate membership flops differ from the membership", c);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       gen_core_hold[c].u_clear_gate.gen_base_flop.base_q == clear_q[c])
     else $error("dl_hmr_core_state: core %0d: clear gate's copy differs from clear_q", c);
