@@ -243,8 +243,15 @@ Sign-off steps not run
   stand-in; a top-level test on a netlist needs a wrapper, a bench build without the internal
   probes and a port-only test (*Implementation*, Gate-level checks); none is built.
 * Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
-  on sixteen unit tops; ``dl_hmr`` was not run before the deadline. ``dl_data_router`` misses
-  by 0.9 ps (the scratchpad range gate against the grant-loop budget).
+  on all seventeen unit tops. ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate
+  against the grant-loop budget). ``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``) misses
+  by 76.9 ps, 9 failing endpoints: core 2's hold and clear (-76.9 ps; their gates'
+  membership flop merged with the triple's mode register, fixed in the RTL since and not
+  re-run) and the pair's full check from a core's data cancel into the slot's data cancel,
+  fetch valid, flush and ``group_nomajority_o`` against the compare chain's budgets (-73.9 ps,
+  abc's OR chains over the bundle; not fixed); its timing step also stops in
+  ``syn/paths_dl_hmr.tcl`` (``Error: stoi``), whose port patterns assume group ports wider
+  than one bit, so the target writes no summary at board-mgmt.
 * Unit size at board-mgmt (storage read from the elaborated design; *Implementation*, Board-mgmt
   synthesis): in ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM
   counters (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
