@@ -316,6 +316,14 @@ the three compare flags, two levels of gates behind them::
 
 with ``outvote`` = triple AND NOT DEFER_TRIPLE; asserted equal to the controller's release.
 
+Run on the RTL with both gates (2026-12-19, ``make JOBS=2 test TESTS=...``): the unit benches
+``recovery_directed``, ``recovery_directed_bm``, ``recovery_exit`` and ``recovery_exit_bm``
+pass, and at board-mgmt every ``top_rec_*_bm``, ``top_upset_*_bm`` and ``top_sl_*_bm`` test
+(31): 29 pass, the two listed failures ``top_rec_defer_exit_bm`` and ``top_sl_barrier_dma_bm``
+fail as listed (*Known issues*). ``make perf_top_recovery`` (flow-offload) was not run on
+this RTL; the gates change no cycle (their outputs are asserted equal to the selects they
+replace).
+
 Outstanding count and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
