@@ -827,7 +827,7 @@ unit top              cells   area um2  flops  macros             slack ps  fail
 ``dl_core``           96,241  11,605    8,008  none               +35.2     0/13070  126,354   28:48
 ``dl_recovery``       51,152  6,587     5,629  none               +485.8    0/11040  153,715   12:58
 ``dl_dma``            48,042  6,606     8,642  none               +991.6    0/10228  188,274   5:11
-``dl_hmr``            39,854  3,817     755    none               -76.9     9/7287   77,058    5:53
+``dl_hmr``            39,653  3,800     765    none               -28.9     1/7307   77,058    5:53
 ====================  ======  ========  =====  =================  ========  =======  ========  =====
 
 "P0 cells" is the unit's flow-offload row of *Results*; "time" the wall-clock time of the
@@ -858,8 +858,15 @@ check from core 1's data cancel (in at 1000 ps) into the slot's data cancel (due
 into the slot's fetch valid and flush (-32.5), the debug handshakes and kill (-3.9, -3.2; those
 keep the 30 % budget) and ``group_nomajority_o`` (-12.5). The first class is fixed in the RTL
 since (the membership flops inside the kept gate modules, *Redundancy unit*, Hold and clear),
-not re-run; the second is not: the check's OR tree needs the same treatment as the request
-gate (a kept module, or the late cancel and wake bits ORed in last).
+and run again (the row: ``make SYN_THREADS=1 BUILD=build/bm2 synth-bm-dl_hmr``, same day,
+report ``build/bm2/syn-bm/dl_hmr/report.txt``, the timing step stopping at the same place):
+core 2's hold and clear now meet the 200 ps (+12.3 and +29.1 ps, as the other cores), and one
+endpoint fails, -28.9 ps of 7,307: core 1's data cancel into the slot's data cancel, 14 levels
+(five OR4 and two OR5 cells of the check in a chain); the other check-gated outputs meet by
+34.2 ps or more, the compare flags by 69.8 ps or more. The second class is not fixed: the
+check's OR needs the same treatment as the request gate (a kept module, or the late cancel and
+wake bits ORed in last). The first run, before the fix: 39,854 cells, 755 flip-flops, -76.9 ps,
+9 failing endpoints.
 The storage of the three largest units at board-mgmt was also read from the elaborated design (Yosys
 ``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset = 1``;
 storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis

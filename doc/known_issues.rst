@@ -245,11 +245,11 @@ Sign-off steps not run
 * Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
   on all seventeen unit tops. ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate
   against the grant-loop budget). ``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``) misses
-  by 76.9 ps, 9 failing endpoints: core 2's hold and clear (-76.9 ps; their gates'
-  membership flop merged with the triple's mode register, fixed in the RTL since and not
-  re-run) and the pair's full check from a core's data cancel into the slot's data cancel,
-  fetch valid, flush and ``group_nomajority_o`` against the compare chain's budgets (-73.9 ps,
-  abc's OR chains over the bundle; not fixed); its timing step also stops in
+  by 28.9 ps, one failing endpoint: the pair's full check from core 1's data cancel (in at
+  1000 ps) into the slot's data cancel (due by 1700), abc's OR chains over the bundle, not
+  fixed (a first run also missed core 2's hold and clear by 76.9 ps, their gates' membership
+  flop merged with the triple's mode register; fixed in the RTL and met in the second run);
+  its timing step also stops in
   ``syn/paths_dl_hmr.tcl`` (``Error: stoi``), whose port patterns assume group ports wider
   than one bit, so the target writes no summary at board-mgmt.
 * Unit size at board-mgmt (storage read from the elaborated design; *Implementation*, Board-mgmt
