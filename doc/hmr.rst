@@ -948,7 +948,9 @@ flop -> ``core_clear_o``                   200     209.8   154.2 (a gate's membe
 
 "Before" is the run above. Every compare-chain port meets its budget (no failing endpoint);
 the worst input-to-register path is the data cancel bit, in at 1000 ps, through the full check
-into the fault log's event stage (+782.7 ps).
+into the fault log's event stage (+782.7 ps). This run came before the gates' membership
+flops moved into the kept gate modules (*Hold and clear*), which was run at board-mgmt only
+(*Implementation*, Board-mgmt synthesis).
 
 Full-check timing and the backup ordering. The core drives ``backup_o`` from a register (unit
 interfaces, Redundancy and recovery: the report of cycle ``t`` describes the commits of cycle

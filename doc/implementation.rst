@@ -481,7 +481,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   terms, 14 levels (input buffer, the exit's decode, the next mode, the select decode and its
   buffers). The release now leaves ``dl_recovery`` from one kept gate behind the compare flags
   and is budgeted at 1800 ps, which gives these paths 200 ps more (about +58 ps on this
-  netlist by that shift; not re-timed).
+  netlist by that shift; not re-timed). The hold and clear gates' membership flops moved into
+  the kept gates after this run (*Board-mgmt synthesis*); flow-offload was not run again.
   The run before it: -9.8 ps, one failing endpoint of 14,194 (``make SYN_THREADS=1 synth-dl_hmr``, after the split
   and the registered compare flags): ``clear_q`` of core 1 through a buffer (fanout 10), an
   inverter and the clear gate (AO221) to ``core_clear_o[1]``, 209.8 ps after the edge against
