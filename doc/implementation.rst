@@ -633,8 +633,9 @@ figure, and the cluster has not been timed with those changes. The fourth run wa
 again on 2026-12-19 at 20:33 (``make synth-dl_cluster SYN_THREADS=1`` in a copy of the
 repository at the landed tree, with those changes but before this landing's clear copy of
 ``dl_hmr``, the recovery unit's kept cancel and release gates and the compare chain's budgets);
-at 22:30 it was still in Yosys's coarse optimization passes (2 hours, where the third run's
-whole synthesis took 1 h 14 min, on a machine loaded to about 20 by other engineers' builds),
+at 22:36 it was still in synthesis, in abc's mapping of the kept modules (the cores' CSR
+units; 2 hours, where the third run's whole synthesis took 1 h 14 min, on a machine loaded to
+about 20 by other engineers' builds),
 so it gave no report before this landing and its failing endpoints are not classified;
 the second run's RTL is the cluster with every unit wired (work queues, event unit, DMA, debug module, recovery unit and the
 split-lock state machines included) as it stood before the grant-loop changes below, on

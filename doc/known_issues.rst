@@ -193,7 +193,7 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluste
                                                 *Implementation*, Results); the cluster has not
                                                 been re-timed with them: a fourth run, started
                                                 again at 20:33 on the landed tree, was still in
-                                                synthesis at 22:30 and gave no report. Not
+                                                synthesis at 22:36 and gave no report. Not
                                                 signed off: see *Sign-off steps not run*.
 Work queues: one pop per core cycle             Missed at the top level: 0.714 pops per core
 sustained                                       cycle with six cores issuing try-pops back to
