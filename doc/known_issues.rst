@@ -577,7 +577,13 @@ Weaknesses
   the release now comes from one kept gate of ``dl_recovery`` and is budgeted at 1800, which
   moves those paths by 200 ps, to about +58 ps, not re-timed), ``dl_data_router`` (``make
   SYN_THREADS=1 synth-dl_data_router``: +10.6 ps, no failing endpoint) and ``dl_recovery``
-  (below). Not timed against it: ``dl_core`` (its ``data_cancel_o`` and ``wake_o`` now due by
+  (``make SYN_THREADS=1 synth-dl_recovery``, with its kept cancel and release gates: -71.7 ps,
+  15 failing endpoints, 152,457 cells; its hold-path outputs miss their 100 ps from the flops
+  through the flops' fanout buffers, ``rec_hold_o`` -71.7, ``rec_clear_o`` -55.6,
+  ``rec_member_hold_o`` -31.3 ps, and ``group_release_o`` misses its 1800 ps by 15.7 ps, 3
+  levels from ``group_nomajority_i``; ``rtr_cancel_o`` meets its 1900; the compare flags into
+  its registers +40.3 ps; not fixed: the hold-path outputs need copies of their flops for the
+  outputs alone, as ``dl_hmr``'s clear has). Not timed against it: ``dl_core`` (its ``data_cancel_o`` and ``wake_o`` now due by
   1000 ps instead of 1750; its last run at 30 % does not show their arrival) and ``dl_spm``
   (``cancel_i`` in at 2000 instead of 750; the unit fails its grant-loop budget in any case).
   Not yet budgeted: the slot outputs that a pair's check gates into the L0 (fetch valid, kill,
