@@ -151,7 +151,8 @@ Path budgets of the scratchpad grant loop
   ``core_hold_o`` and ``core_clear_o`` are due by the same 200, and the recovery unit's hold and
   clear (``rec_hold_i``, ``rec_clear_i``, flops of ``dl_recovery``) arrive at ``dl_hmr`` by 100
   (a flop's clock to output and its fanout; ``dl_recovery``'s run against it, ``make
-  SYN_THREADS=1 synth-dl_recovery`` on 2026-12-19, misses by up to 71.7 ps, *Known issues*). ``dl_hmr``'s request and grant cross it inside bundle ports
+  SYN_THREADS=1 synth-dl_recovery`` on 2026-12-19, misses by up to 71.7 ps, *Known issues*).
+  ``dl_hmr``'s request and grant cross it inside bundle ports
   that carry slower fields too, so their budgets (200 ps from the cores' request to the slot's,
   75 ps from the slot's grant to the members') are through delays of named bits, reported by
   ``syn/paths_dl_hmr.tcl`` in the unit's report, not port delays.
