@@ -272,8 +272,9 @@ the enable) with most of the cycle left, and the grant never reaches them. The s
 therefore start every datapath path at a flop: the data request valid crosses one sum of
 products of the members' valids into the slot (below); the request fields the triple's majority
 gate and one AND-OR; the grant crosses one AND-OR of the fan-out into the members;
-``core_hold_o`` and ``core_clear_o`` are one flop per core and one AND-OR with membership flops
-of their own and the recovery unit's hold and clear flops (*Hold and clear*). None of them
+``core_hold_o`` and ``core_clear_o`` are one flop per core (the clear's a copy inside its gate)
+and one AND-OR with membership flops of their own and the recovery unit's hold and clear flops
+(*Hold and clear*). None of them
 starts at a mode register or crosses its fanout tree.
 
 The slot logic works on per-slot vectors of the group state (the pair's and the triple's mode,
@@ -455,10 +456,18 @@ clear (flops there, due 100 ps after the edge) are ANDed with membership flops o
 hold), so the core's ``hold_i`` is ``core_hold_o`` itself, with no gate after this unit. Each is
 one gate module per output and core (``dl_hmr_hold_gate``, an AND-OR), kept as a module
 of its own in synthesis for the same reason as the request gate. Its membership flops are its
-own (the same membership as ``sel_pair`` and ``sel_triple``, asserted, written so that synthesis
-does not merge them with those flops, which the members of a group share and which drive the
-mismatch flags, the started and returning state and the register page); ``hold_q`` drives only
-its gate.
+own and sit inside the kept gate module (the same membership as ``sel_pair`` and ``sel_triple``,
+asserted), so that synthesis merges them neither with those flops, which the members of a group
+share and which drive the mismatch flags, the started and returning state and the register
+page, nor with a mode register: where a core is a member of one group only (core 2 at
+board-mgmt, in the triple alone), its membership's next value is the D input of that group's
+mode register, and the flop it was merged with drove the mode's whole fanout (board-mgmt run,
+*Implementation*, Board-mgmt synthesis); ``hold_q`` drives only its gate. This unit's clear flop ``clear_q`` has other loads (the slot's forced kill and gating,
+the meeting condition), so the clear gate takes a copy of it that drives the gate alone: the gate
+module of the clear holds the flop itself (``dl_hmr_hold_gate`` with ``BaseFlop``), loaded from
+the same next clear as ``clear_q`` and reset with it, so that the two are equal by construction
+(asserted). Inside a module kept in synthesis the copy cannot be merged with ``clear_q``, whose
+D input is the same net.
 
 The recovery unit clears a group only while it holds it (``rec_clear_i`` only with
 ``rec_hold_i``, asserted in both units), so the recovery clear needs no term of the hold. In a
@@ -845,7 +854,13 @@ core's 300 for its request. The hold and clear budgets are output delays of the 
 the request and grant travel inside bundle ports with slower fields, so they are through delays
 of named bits, reported by ``syn/paths_dl_hmr.tcl``, which the timing step sources (the worst
 path from the named input bits to the named output bits, its arrival less the input delay; for
-the hold and clear the arrival after the edge).
+the hold and clear the arrival after the edge). The compare chain has budgets of its own
+(*Implementation*, Path budgets of the compare chain): the cores' data cancel and wake (bits
+1730 and 0 of each core's bundle) arrive at 1000 ps; the compare flags (``group_mismatch_o``,
+``core_mismatch_o``, ``group_nomajority_o``) and the slot's data cancel and wake are due by
+1700, which leaves the full check 700 ps; the recovery unit's ``group_release_i``, decided on
+the same cycle's compare, arrives at 1800 and has 700 ps into the held, lock and split-lock
+registers and the registered selects of an exit applied at the release.
 
 Measured (``make BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr``, flow-offload, slow corner, no
 wires, 2026-12-19, report ``build-hmr3/syn/dl_hmr/report.txt``; ps):
@@ -903,12 +918,39 @@ flop -> ``core_clear_o``                   200     185.3   209.8 (``clear_q`` of
 the clear gate behind a buffer that it built for the other loads of that core's ``clear_q``
 (the slot's forced kill and gating, the meeting condition); the other cores' clears have 15.2
 to 19.9 ps to spare. The fix, a copy of the clear flop for the gate alone like the gates'
-membership flops, is not built (*Known issues*). A first run of the same target with the
+membership flops, is built (*Hold and clear*) and measured below. A first run of the same target with the
 outvoted member's hold as a third term inside the kept gate missed by -10.9 ps at
 ``rec_hold_i`` (AO22 and OR3, 210.9 ps); the OR ahead of the gate keeps a group hold at one
 gate. The registered compare flags leave the request, grant and hold paths as they were; the
 worst input-to-register path is now a register write into a helper interrupt flop (+885.9 ps),
 where it was a core's output through the voters' flags into the fault log (+963.0 ps).
+
+Measured with the clear gate's own copy of the clear flop and the compare chain's budgets
+(*Implementation*, Path budgets of the compare chain: the cores' data cancel and wake in at
+1000 ps, the compare flags and the slot's data cancel and wake due by 1700) (``make
+SYN_THREADS=1 synth-dl_hmr``, flow-offload, slow corner, no wires, 2026-12-19, report
+``build/syn/dl_hmr/report.txt``): unit slack +12.3 ps, no failing endpoint of 14,206, 77,058
+cells, 1,174 flip-flops; ps:
+
+=========================================  ======  ======  ==================================
+path                                       budget  before  now
+=========================================  ======  ======  ==================================
+core data request -> slot data request     200     152.8   147.1 (INV, AO21, OAI21, AO22)
+... the request valid alone                200     139.0   139.8 (MAJ, AO22, output buffer)
+slot grant -> members' grant               75      70.4    70.4 (AO221)
+flop -> ``core_hold_o`` (after the edge)   200     150.6   150.6 (hold flop, NAND2, AO221)
+recovery inputs -> ``core_hold_o``         200     187.7   187.7 (``rec_member_hold_i``: INV,
+                                                           NAND2, AO221)
+flop -> ``core_clear_o``                   200     209.8   154.2 (a gate's membership flop, INV,
+                                                           AO221)
+``rec_clear_i`` -> ``core_clear_o``        200     172.1   169.7 (AO221)
+=========================================  ======  ======  ==================================
+
+"Before" is the run above. Every compare-chain port meets its budget (no failing endpoint);
+the worst input-to-register path is the data cancel bit, in at 1000 ps, through the full check
+into the fault log's event stage (+782.7 ps). This run came before the gates' membership
+flops moved into the kept gate modules (*Hold and clear*), which was run at board-mgmt only
+(*Implementation*, Board-mgmt synthesis).
 
 Full-check timing and the backup ordering. The core drives ``backup_o`` from a register (unit
 interfaces, Redundancy and recovery: the report of cycle ``t`` describes the commits of cycle

@@ -150,11 +150,42 @@ Path budgets of the scratchpad grant loop
   request valid as its last gate, since no request may leave a held core. ``dl_hmr``'s
   ``core_hold_o`` and ``core_clear_o`` are due by the same 200, and the recovery unit's hold and
   clear (``rec_hold_i``, ``rec_clear_i``, flops of ``dl_recovery``) arrive at ``dl_hmr`` by 100
-  (a flop's clock to output and its fanout; ``dl_recovery``'s own run does not yet hold its
-  outputs to that, *Known issues*). ``dl_hmr``'s request and grant cross it inside bundle ports
+  (a flop's clock to output and its fanout; ``dl_recovery``'s run against it, ``make
+  SYN_THREADS=1 synth-dl_recovery`` on 2026-12-19, misses by up to 71.7 ps, *Known issues*).
+  ``dl_hmr``'s request and grant cross it inside bundle ports
   that carry slower fields too, so their budgets (200 ps from the cores' request to the slot's,
   75 ps from the slot's grant to the members') are through delays of named bits, reported by
   ``syn/paths_dl_hmr.tcl`` in the unit's report, not port delays.
+
+Path budgets of the compare chain
+  ``dl_hmr`` compares every output of a group's members in the cycle in which they leave the
+  cores, and the result acts in that cycle: as the pair's data cancel, through the recovery
+  unit's router port and the data router to the banks' write, and as the compare flags
+  (``group_mismatch``, ``core_mismatch``, ``group_nomajority``) into the recovery unit's
+  trigger, which loads its sequence state, member holds and counters and defers the main
+  slot's access. The compared fields leave the cores from flops except the data cancel and the
+  wake, the compare's latest inputs (*Redundancy unit*, Full-check timing). With 30 % on every
+  port the core may present those at 1750 ps while ``dl_hmr`` assumes them at 750, and
+  ``dl_hmr`` may present its results at 1750 while the recovery unit and the data router
+  assume 750: the budgets do not add up, and the cluster's second run failed on this chain (a
+  core's debug-mode register through the compare into the recovery unit's counters, -228.1
+  ps). The ports on it get arrival budgets that add up instead (``syn/constraints.sdc``, ps
+  after the clock edge): the core's ``data_cancel_o`` and ``wake_o`` out by 1000 and into
+  ``dl_hmr`` at 1000 (bits 1730 and 0 of each core's bundle); ``dl_hmr``'s compare flags and
+  the slot's data cancel and wake out by 1700 (700 ps for the full check, an XOR and an OR tree
+  over the bundle, and the slot select); ``dl_recovery``'s compare-flag inputs, its group
+  cancel ``grp_cancel_i`` and the main slot's ``slot_sleep_i`` in at 1700, its ``rtr_cancel_o``
+  out by 1900; the data router's ``core_cancel_i`` in at 1900 and ``spm_cancel_o`` out by
+  2000; the scratchpad's ``cancel_i`` in at 2000, which leaves it 500 ps to the banks' write
+  rows and the macros' write enable. The recovery unit's release of a group
+  (``group_release_o``) is decided by the same cycle's trigger (a mismatch in the last restore
+  beat restarts the sequence instead of releasing the group), so it is due out of
+  ``dl_recovery`` by 1800 (one kept gate behind the compare flags, *Rapid recovery unit*,
+  Data-port interposition timing) and arrives at ``dl_hmr`` at 1800, which leaves 700 ps to
+  its held, lock and split-lock registers and to the registered selects of an exit applied at
+  the release. The pair's check also gates the slot's fetch valid, kill
+  and flush into the L0 and its debug handshakes into the debug module; those ports keep
+  30 % (not yet budgeted, *Known issues*).
 
 Exceptions, each with its reason
   ``set_max_delay`` of one period of the capturing clock between clk_core and clk_fabric, in
@@ -265,7 +296,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
 ``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
 ``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0       0/5514
-``dl_hmr``            76,424   7,513     1,168   none                  -9.8      -9.8    1/14194
+``dl_hmr``            77,058   7,560     1,174   none                  +12.3     0       0/14206
 ``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
 ``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
 ``dl_data_router``    562      72        80      none                  +10.6     0       0/331
@@ -336,7 +367,10 @@ timing 15.6 minutes, load average near 60 on the shared machine; report
 ``build/syn/dl_hmr/report.txt``), after the unit's split into ``dl_hmr_slot_out`` and
 ``dl_hmr_core_state``, the registered compare flags of the split-lock exit and the fault log,
 and the recovery unit's hold of an outvoted member in the hold gate (*Redundancy unit*, What
-acts in the compare's cycle). ``dl_spm`` and
+acts in the compare's cycle); that run missed by 9.8 ps at one core's clear. The row now is
+the run after the clear gate's own copy of the clear flop, with the compare chain's budgets
+(``make SYN_THREADS=1 synth-dl_hmr``, 2026-12-19, synthesis 9 min 19 s, timing 14 min, report
+``build/syn/dl_hmr/report.txt``; *Critical paths*). ``dl_spm`` and
 ``dl_data_router`` were run again on 2026-12-19 after their grant-path changes (*Interconnect*,
 Timing), by ``make BUILD=build-spmgnt synth-dl_spm`` (about 15 minutes on the loaded machine)
 and ``make BUILD=build-router synth-dl_data_router`` (under a minute); the same day the
@@ -430,7 +464,27 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   levels (+734.4 ps before the late selects of the offer; +701.3 ps in an earlier run).
 
 ``dl_hmr``
-  -9.8 ps, one failing endpoint of 14,194 (``make SYN_THREADS=1 synth-dl_hmr``, after the split
+  +12.3 ps, no failing endpoint of 14,206 (``make SYN_THREADS=1 synth-dl_hmr``, 2026-12-19,
+  synthesis 9 min 19 s and timing 14 min on the loaded machine; report
+  ``build/syn/dl_hmr/report.txt``), with the clear gate's own copy of the clear flop (*Redundancy
+  unit*, Hold and clear) and the compare chain's budgets (*Constraints*): the worst path is the
+  recovery unit's hold of an outvoted member into the hold gate, 187.7 ps after the edge
+  against 200 (``rec_member_hold_i``, INV, NAND2, AO221, as before); the clear 154.2 ps from a
+  flop (a gate's membership flop, INV, AO221; was 209.8) and 169.7 ps from ``rec_clear_i``;
+  the hold 150.6 ps from the hold flop; request 147.1 ps (valid 139.8) against 200, grant 70.4
+  ps against 75. Input to register +782.7 ps (the data cancel bit, in at 1000 ps, through the
+  full check into the fault log's event stage), register to register +1502.9 ps. 77,058
+  cells, 7,559.6 um2, 1,174 flip-flops (six more: the clear copies). ``make sta-dl_hmr`` on
+  the same netlist (its report replaced that one) with the recovery unit's ``group_release_i``
+  budgeted at 2000 ps (it was at 30 %, 750 ps): -141.6 ps, 33 failing endpoints, all from the release: an exit applied in the
+  release cycle (*Redundancy unit*, What acts in the compare's cycle) through the split-lock
+  next mode into ``core_helper_o``'s flops, the fan-out selects, the slot selects and the pass
+  terms, 14 levels (input buffer, the exit's decode, the next mode, the select decode and its
+  buffers). The release now leaves ``dl_recovery`` from one kept gate behind the compare flags
+  and is budgeted at 1800 ps, which gives these paths 200 ps more (about +58 ps on this
+  netlist by that shift; not re-timed). The hold and clear gates' membership flops moved into
+  the kept gates after this run (*Board-mgmt synthesis*); flow-offload was not run again.
+  The run before it: -9.8 ps, one failing endpoint of 14,194 (``make SYN_THREADS=1 synth-dl_hmr``, after the split
   and the registered compare flags): ``clear_q`` of core 1 through a buffer (fanout 10), an
   inverter and the clear gate (AO221) to ``core_clear_o[1]``, 209.8 ps after the edge against
   200; the other five cores' clears meet it by 15.2 to 19.9 ps, and the same path was 185.3 ps
@@ -541,7 +595,8 @@ setup slack at the slow corner before placement, so ``make synth`` fails; the cl
 the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the RTL. In both the
 failing paths are through paths (an input straight to an output in the same cycle); every path that
 starts or ends at a register passes. The other units pass, the smallest margins being ``dl_hmr``
-(+14.7 ps, its clear output against the core's 200 ps budget), ``dl_core_alu`` (+169.0 ps) and
+(+12.3 ps, the recovery unit's hold of an outvoted member into ``core_hold_o`` against the
+core's 200 ps budget), ``dl_core_alu`` (+169.0 ps) and
 ``dl_periph_xbar`` (+305.4 ps, a through path). Placement will add wire delay to every figure.
 
 What was not run
@@ -560,6 +615,9 @@ What was not run
   in Icarus): not run (*Gate-level checks*).
 - The board-mgmt configuration (``Preset = 1``): the unit tops of *Board-mgmt synthesis* only;
   the cluster's board-mgmt synthesis was stopped (*Gate-level checks*).
+- The compare chain's budgets (*Constraints*) on ``dl_core`` and ``dl_spm``: neither unit was
+  run again with them. ``dl_hmr``'s netlist was timed with the release at 2000 ps, not at the
+  1800 ps of the SDC as it stands (*Critical paths*).
 
 The cluster as one design
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -572,7 +630,14 @@ constraints of the common cells). It has been run three times to the end (the th
 scratchpad's registered level-2-due flag, the L0 and align-stage changes), was stopped after
 about 70 minutes in abc's mapping, when the machine's 24 GiB were taken by it and by eight
 test and synthesis builds beside it and the memory pressure stalled every job; it gave no
-figure, and the cluster has not been timed with those changes;
+figure, and the cluster has not been timed with those changes. The fourth run was started
+again on 2026-12-19 at 20:33 (``make synth-dl_cluster SYN_THREADS=1`` in a copy of the
+repository at the landed tree, with those changes but before this landing's clear copy of
+``dl_hmr``, the recovery unit's kept cancel and release gates and the compare chain's budgets);
+at 22:36 it was still in synthesis, in abc's mapping of the kept modules (the cores' CSR
+units; 2 hours, where the third run's whole synthesis took 1 h 14 min, on a machine loaded to
+about 20 by other engineers' builds),
+so it gave no report before this landing and its failing endpoints are not classified;
 the second run's RTL is the cluster with every unit wired (work queues, event unit, DMA, debug module, recovery unit and the
 split-lock state machines included) as it stood before the grant-loop changes below, on
 2026-12-19 (``make synth-dl_cluster SYN_ABC_AREA_UNITS="dl_l1 dl_cluster" SYN_THREADS=1`` in a
@@ -765,6 +830,7 @@ unit top              cells   area um2  flops  macros             slack ps  fail
 ``dl_core``           96,241  11,605    8,008  none               +35.2     0/13070  126,354   28:48
 ``dl_recovery``       51,152  6,587     5,629  none               +485.8    0/11040  153,715   12:58
 ``dl_dma``            48,042  6,606     8,642  none               +991.6    0/10228  188,274   5:11
+``dl_hmr``            39,653  3,800     765    none               -28.9     1/7307   77,058    5:53
 ====================  ======  ========  =====  =================  ========  =======  ========  =====
 
 "P0 cells" is the unit's flow-offload row of *Results*; "time" the wall-clock time of the
@@ -779,7 +845,31 @@ under the RAM wrappers' limit of 4,096 bits (*Common cells*, dl_ram_1p and dl_ra
 they are flops; that is why ``dl_l0`` has more cells here (3,135 flops) than at flow-offload
 (1,649 flops and a ``fakeram7_128x64``).
 
-Not synthesized at board-mgmt before the deadline: ``dl_hmr``.
+``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``, 2026-12-19, on the RTL with the clear
+gate's own clear flop and the compare chain's budgets, the release in at 1800 ps; report
+``build/syn-bm/dl_hmr/report.txt``) misses by -76.9 ps, 9 failing endpoints of 7,287, and the
+target fails: besides the negative slack, its timing step stopped in the unit's named paths
+(``syn/paths_dl_hmr.tcl``, OpenSTA ``Error: stoi``; at board-mgmt the recovery unit's group
+ports are one bit wide, ``rec_hold_i`` and ``rec_clear_i`` without an index, which the
+script's ``rec_hold_i[*]`` patterns assume), so no summary line was written; the figures are
+from the report's sections written before it. Two classes: core 2's hold and clear (-68.5 and
+-76.9 ps: core 2 is in the triple alone, so the hold and clear gates' membership flop had the
+D input of the triple's mode register, synthesis merged the two, and the gates sat behind the
+mode register's buffer tree: ``triple_active_o``, BUF, INV, BUF, AO221); and the pair's full
+check from core 1's data cancel (in at 1000 ps) into the slot's data cancel (due by 1700;
+-73.9 ps, 16 levels: abc built the check's OR over the bundle as chains of OR4 and OR5 cells),
+into the slot's fetch valid and flush (-32.5), the debug handshakes and kill (-3.9, -3.2; those
+keep the 30 % budget) and ``group_nomajority_o`` (-12.5). The first class is fixed in the RTL
+since (the membership flops inside the kept gate modules, *Redundancy unit*, Hold and clear),
+and run again (the row: ``make SYN_THREADS=1 BUILD=build/bm2 synth-bm-dl_hmr``, same day,
+report ``build/bm2/syn-bm/dl_hmr/report.txt``, the timing step stopping at the same place):
+core 2's hold and clear now meet the 200 ps (+12.3 and +29.1 ps, as the other cores), and one
+endpoint fails, -28.9 ps of 7,307: core 1's data cancel into the slot's data cancel, 14 levels
+(five OR4 and two OR5 cells of the check in a chain); the other check-gated outputs meet by
+34.2 ps or more, the compare flags by 69.8 ps or more. The second class is not fixed: the
+check's OR needs the same treatment as the request gate (a kept module, or the late cancel and
+wake bits ORed in last). The first run, before the fix: 39,854 cells, 755 flip-flops, -76.9 ps,
+9 failing endpoints.
 The storage of the three largest units at board-mgmt was also read from the elaborated design (Yosys
 ``read_slang --keep-hierarchy``, ``proc``, ``opt -full``, ``stat -width`` at ``Preset = 1``;
 storage bits are flip-flop bits plus the arrays that synthesis turns into flops; an analysis

@@ -184,16 +184,23 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluste
                                                 a core's align stage (7, -79.3 ps)
                                                 (*Implementation*, Third run). clk_fabric +745.7
                                                 ps. Unit tops after this landing's changes:
-                                                ``dl_hmr`` +14.7 ps (request, grant, hold and
-                                                clear within their budgets), ``dl_data_router``
+                                                ``dl_hmr`` +12.3 ps (request, grant, hold and
+                                                clear within their budgets, the clear 154.2
+                                                ps after the edge with its gate's own copy of
+                                                the clear flop, was 209.8; the compare
+                                                chain's budgets met but the recovery unit's
+                                                release, -141.6 ps at 2000 ps, now budgeted
+                                                at 1800 and not re-timed), ``dl_data_router``
                                                 +10.6 ps, ``dl_fabric_slv`` +128.8 ps, ``dl_l1``
                                                 +442.9 ps, ``dl_spm`` -151.3 ps against its
                                                 grant-loop budget (``req_i`` to ``gnt_o``, best
                                                 of four trials, *Interconnect*, Timing), the
                                                 others pass (``dl_fabric_mst`` +41.9 ps;
                                                 *Implementation*, Results); the cluster has not
-                                                been re-timed with them. Not signed off: see
-                                                *Sign-off steps not run*.
+                                                been re-timed with them: a fourth run, started
+                                                again at 20:33 on the landed tree, was still in
+                                                synthesis at 22:36 and gave no report. Not
+                                                signed off: see *Sign-off steps not run*.
 Work queues: one pop per core cycle             Missed at the top level: 0.714 pops per core
 sustained                                       cycle with six cores issuing try-pops back to
                                                 back (240 pops in 336 cycles, ``make
@@ -242,8 +249,15 @@ Sign-off steps not run
   stand-in; a top-level test on a netlist needs a wrapper, a bench build without the internal
   probes and a port-only test (*Implementation*, Gate-level checks); none is built.
 * Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
-  on sixteen unit tops; ``dl_hmr`` was not run before the deadline. ``dl_data_router`` misses
-  by 0.9 ps (the scratchpad range gate against the grant-loop budget).
+  on all seventeen unit tops. ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate
+  against the grant-loop budget). ``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``) misses
+  by 28.9 ps, one failing endpoint: the pair's full check from core 1's data cancel (in at
+  1000 ps) into the slot's data cancel (due by 1700), abc's OR chains over the bundle, not
+  fixed (a first run also missed core 2's hold and clear by 76.9 ps, their gates' membership
+  flop merged with the triple's mode register; fixed in the RTL and met in the second run);
+  its timing step also stops in
+  ``syn/paths_dl_hmr.tcl`` (``Error: stoi``), whose port patterns assume group ports wider
+  than one bit, so the target writes no summary at board-mgmt.
 * Unit size at board-mgmt (storage read from the elaborated design; *Implementation*, Board-mgmt
   synthesis): in ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM
   counters (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
@@ -553,12 +567,6 @@ Weaknesses
   the per-core block (core, clock gate, L0, data router) stays in it, because the top-level
   test bench reaches into it by hierarchical name (``gen_slot[c].u_core`` and others,
   *Top level*, Hierarchical names).
-* ``dl_hmr`` misses its hold and clear budget by 9.8 ps at one core's clear (``make
-  SYN_THREADS=1 synth-dl_hmr``, -9.8 ps, 1 failing endpoint: ``clear_q`` of core 1 through a
-  buffer the mapper built for its other loads, then the clear gate, 209.8 ps against 200; the
-  run before the split met it at 185.3 ps). To be fixed with a copy of the clear flop that
-  drives the clear gate alone, as the gates' membership flops do (*Redundancy unit*, Timing
-  budget).
 * The split-lock exit's own cycle is not checked: so that no mode register depends on the
   members' compare of its own cycle, the compare does not count in the cycle in which an exit is
   applied outside a sequence's release (*Redundancy unit*, What acts in the compare's cycle);
@@ -568,18 +576,44 @@ Weaknesses
   state loaded from the members' compare in the same cycle) is addressed in the RTL (the
   split-lock state machine and the fault log take the compare registered; only the cancel, the
   held state, OUTVOTED, the per-core hold flop and the fault outputs act in the compare's
-  cycle), but the cluster has not been timed with it.
-* Unit-level timing budgets: the scratchpad grant loop has arrival budgets that add up along
-  it (``syn/constraints.sdc``); every other port keeps 30 % of the cycle, which does not add up
-  along a path that crosses several units in one cycle (a core's debug mode through the
-  redundancy unit into the recovery unit's counters, for example, -228.1 ps in the second
-  cluster run). The class weights and aging threshold, which come from cluster-control
-  registers, are timed as late inputs. The hold path has budgets that add up: ``dl_recovery``'s
-  ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps, ``dl_hmr``
-  taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the core's 200 ps,
-  with the recovery unit's hold of an outvoted member now in ``dl_hmr``'s hold gate (no OR in
-  ``dl_cluster`` any more; that input meets the 200 ps with 12.3 ps to spare). ``dl_recovery`` has not been run against its new budget (its
-  flops drive these outputs through their fanout), and the cluster has not been timed with it.
+  cycle), but the cluster has not been timed with it. One path from the compare into the
+  registered selects remains by design: an exit applied in the release cycle of a sequence,
+  whose release the recovery unit decides on that cycle's compare (*Redundancy unit*, What
+  acts in the compare's cycle). It is now timed as such (the release budget of the compare
+  chain, below) and shortened in ``dl_recovery`` (the release in one kept gate behind the
+  compare flags), not removed.
+* Unit-level timing budgets: the scratchpad grant loop, the hold path and the compare chain have
+  arrival budgets that add up along them (``syn/constraints.sdc``; *Implementation*,
+  Constraints); every other port keeps 30 % of the cycle, which does not add up along a path
+  that crosses several units in one cycle. The compare chain (a core's data cancel and wake out
+  by 1000 ps, ``dl_hmr``'s compare flags and slot cancel by 1700, ``dl_recovery``'s cancel
+  toward the router by 1900 and its group release by 1800, the data router's cancel by 2000,
+  the scratchpad's cancel in at 2000) covers the path of the second cluster run from a core's
+  debug-mode register through the compare into the recovery unit's counters (-228.1 ps).
+  Timed against it: ``dl_hmr`` (``make SYN_THREADS=1 synth-dl_hmr``: +12.3 ps, no failing
+  endpoint, with the release in at 2000 ps at first: ``make sta-dl_hmr`` on the same netlist
+  then failed by -141.6 ps on 33 endpoints, the release through an exit applied at the release
+  into the registered selects, ``core_helper_o`` and the fan-out and slot selects, 14 levels;
+  the release now comes from one kept gate of ``dl_recovery`` and is budgeted at 1800, which
+  moves those paths by 200 ps, to about +58 ps, not re-timed), ``dl_data_router`` (``make
+  SYN_THREADS=1 synth-dl_data_router``: +10.6 ps, no failing endpoint) and ``dl_recovery``
+  (``make SYN_THREADS=1 synth-dl_recovery``, with its kept cancel and release gates: -71.7 ps,
+  15 failing endpoints, 152,457 cells; its hold-path outputs miss their 100 ps from the flops
+  through the flops' fanout buffers, ``rec_hold_o`` -71.7, ``rec_clear_o`` -55.6,
+  ``rec_member_hold_o`` -31.3 ps, and ``group_release_o`` misses its 1800 ps by 15.7 ps, 3
+  levels from ``group_nomajority_i``; ``rtr_cancel_o`` meets its 1900; the compare flags into
+  its registers +40.3 ps; not fixed: the hold-path outputs need copies of their flops for the
+  outputs alone, as ``dl_hmr``'s clear has). Not timed against it: ``dl_core`` (its ``data_cancel_o`` and ``wake_o`` now due by
+  1000 ps instead of 1750; its last run at 30 % does not show their arrival) and ``dl_spm``
+  (``cancel_i`` in at 2000 instead of 750; the unit fails its grant-loop budget in any case).
+  Not yet budgeted: the slot outputs that a pair's check gates into the L0 (fetch valid, kill,
+  flush; the third run's class of a core's fetch request into the L0's refill registers,
+  -50.5 ps, starts at a core's debug-mode register through this check) and into the debug
+  module (its register-port handshakes). The class weights and aging threshold, which come
+  from cluster-control registers, are timed as late inputs. The hold path: ``dl_recovery``'s
+  ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps,
+  ``dl_hmr`` taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the
+  core's 200 ps (no OR in ``dl_cluster``); the cluster has not been timed with these budgets.
 * Run time (misses the aim of at most 9,000 s of processor time, so the run would not end
   within 7,200 s on a two-core machine): ``.ci/run`` runs ``make lint test elab coverage formal
   mutants``; the tests run once, from benches built with coverage, and ``make coverage`` only

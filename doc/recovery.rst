@@ -284,6 +284,46 @@ response valid and data     ``replay_rsp_q ? entry response (flop) : deferred an
 held and the response FIFO is empty (no router response can come in that cycle). Entry writes,
 the compare and the pointers are registered off these paths.
 
+The cancel toward the router is on the compare chain (*Implementation*, Path budgets of the
+compare chain): the group's cancel and the redundancy unit's compare flags arrive at 1700 ps
+after the clock edge and ``rtr_cancel_o`` is due by 1900. ``defer`` is therefore not built
+behind the controller's trigger logic. With ``E`` = the controller idle, the group a triple,
+no lock requested, no replay fault and the log not replaying (all flops or early inputs),
+``defer`` = ``NOT nomajority AND (E AND main_mismatch OR E AND NOT DEFER_TRIPLE AND mismatch OR
+E AND RESYNC)``, which equals the trigger of a triple whose majority stands outside the replay
+(asserted in ``dl_recovery_ctrl``). The controller gives the three early terms; the early
+terms with the request's region and ``deferred_q`` folded in, the late cancel and the three
+compare flags meet in one kept gate module, ``dl_recovery_cancel_gate`` (``keep_hierarchy``,
+as the redundancy unit's request and hold gates), two levels of gates from the late inputs::
+
+    rtr_cancel = NOT deferred_q AND (cancel OR NOT nomajority AND (a AND main_mismatch
+                                                                   OR b AND mismatch OR c))
+
+with ``a``, ``b``, ``c`` the three terms ANDed with the request's region outside the
+scratchpad (asserted equal to the select above).
+
+The release (``group_release_o``) is on the same chain: in the last restore beat a trigger of
+that cycle restarts the sequence instead of releasing the group, and ``dl_hmr`` loads its held,
+lock and split-lock state and, through an exit applied at the release, its registered selects
+from the release. It is due out of the unit by 1800 ps (the compare flags in at 1700). In the
+last restore beat the release is ``NOT trigger``, and the trigger there is the compare trigger
+alone, so the release is built as one kept gate module, ``dl_recovery_release_gate``, from
+early terms (the last restore beat, the mode, the policy, the software reload's release) and
+the three compare flags, two levels of gates behind them::
+
+    release = sw_release OR last_beat AND NOT (dual AND mismatch OR triple AND (nomajority OR
+                                               main_mismatch) OR outvote AND mismatch)
+
+with ``outvote`` = triple AND NOT DEFER_TRIPLE; asserted equal to the controller's release.
+
+Run on the RTL with both gates (2026-12-19, ``make JOBS=2 test TESTS=...``): the unit benches
+``recovery_directed``, ``recovery_directed_bm``, ``recovery_exit`` and ``recovery_exit_bm``
+pass, and at board-mgmt every ``top_rec_*_bm``, ``top_upset_*_bm`` and ``top_sl_*_bm`` test
+(31): 29 pass, the two listed failures ``top_rec_defer_exit_bm`` and ``top_sl_barrier_dma_bm``
+fail as listed (*Known issues*). ``make perf_top_recovery`` (flow-offload) was not run on
+this RTL; the gates change no cycle (their outputs are asserted equal to the selects they
+replace).
+
 Outstanding count and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
