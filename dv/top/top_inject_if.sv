@@ -22,6 +22,8 @@
 // instance by hierarchical name, so that a test knows the cycle in which its host write to the
 // page (RESYNC) takes effect: the cycle after the request is accepted. The same view of the
 // redundancy unit's page (hmr_reg_*), for the cycle in which a mode request takes effect. The
+// replay log's entry count of group slot 0 (rec_log_entries0), for the cycle in which a split
+// flushes it (a register read comes later, when the split cores may have logged again). The
 // redundancy unit's release input (group_release_i, from the recovery unit) and its group event
 // output, per group slot, by hierarchical name as well.
 interface top_inject_if (
@@ -95,6 +97,9 @@ interface top_inject_if (
   assign rec_reg_we     = tb_top.u_dut.u_recovery.reg_req_i.we;
   assign rec_reg_be     = tb_top.u_dut.u_recovery.reg_req_i.be;
   assign rec_reg_wdata  = tb_top.u_dut.u_recovery.reg_req_i.wdata;
+  // replay log of group slot 0 (observed)
+  logic                  [3:0]          rec_log_entries0;
+  assign rec_log_entries0 = 4'(tb_top.u_dut.u_recovery.entries[0]);
 
   // redundancy unit page request (observed)
   logic                                 hmr_reg_valid;

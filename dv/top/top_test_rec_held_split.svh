@@ -15,7 +15,9 @@
 // shared increments come after the loop), so the end checks of top_test_recovery apply to the
 // two programs as to every other: exit values, Spike's traces, the memory image, the accesses
 // sent once (counted from the clear), the fault log, the mode registers (PAIR_MODE[0] 0, HELD
-// 0), GROUP_STATE[0] idle with an empty log, and the recovery page against the model.
+// 0), the replay log empty in the cycle after the split's clear (flushed; read later through
+// the page it may hold the split cores' own accesses), GROUP_STATE[0] idle, and the recovery
+// page against the model.
 class top_test_rec_held_split extends top_test_recovery;
   longint      split_cycle;
   int unsigned clear_cycles[MaxCores];
@@ -63,6 +65,13 @@ class top_test_rec_held_split extends top_test_recovery;
           $display("[cycle %0d] core %0d: first fetch after the split at %h", env.ctrl.cycle, c,
                    inj.slot_out[c].fetch_req.addr);
         end
+      end
+      // The split flushes the log with the clear: empty from the next cycle. Read through the
+      // page later, it may hold the split cores' own accesses again (it logs in every mode).
+      if (e >= 0 && env.ctrl.cycle == e + 1) begin
+        grpt.check(inj.rec_log_entries0 === 4'd0, $sformatf(
+                   "replay log of group slot 0 holds %0d entries after the split: flushed expected",
+                   inj.rec_log_entries0));
       end
       if (e >= 0 && env.ctrl.cycle == e) begin
         // the clear cycle: the members are held and cleared, no longer a group
@@ -164,9 +173,8 @@ class top_test_rec_held_split extends top_test_recovery;
     end
     check_mode_regs("after the split of the held pair");
     env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h010), value, resp);
-    grpt.check(resp === 2'b00 && value[2:0] === 3'd0 && value[11:8] === 4'd0 && !value[4],
-               $sformatf("GROUP_STATE[0] %h after the split: idle with an empty log expected",
-                         value));
+    grpt.check(resp === 2'b00 && value[2:0] === 3'd0 && !value[4],
+               $sformatf("GROUP_STATE[0] %h after the split: idle, not replaying expected", value));
     wait_ends();
     end_run();
     check_recovery_regs();

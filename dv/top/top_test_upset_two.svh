@@ -22,7 +22,8 @@
 //   software path). The host reads TRIPLE_MODE (HELD, OUTVOTED), GROUP_STATUS and the recovery
 //   page, then splits the held triple (TRIPLE_MODE[0] EN = 0, case 9 of the mode requests):
 //   every member is cleared once, with the hold, in the cycle after the page accepts the write,
-//   and then runs alone from its own boot address its own program from its first record.
+//   and then runs alone from its own boot address its own program from its first record; the
+//   replay log is empty in the cycle after that clear (flushed) and GROUP_STATE[0] reads idle.
 // The end checks are top_test_recovery's: exit values, Spike's traces, the memory image, every
 // access sent once, the fault log (with MEMBERS), fault outputs, the recovery page.
 class top_test_upset_two extends top_test_recovery;
@@ -149,6 +150,13 @@ class top_test_upset_two extends top_test_recovery;
                    inj.slot_out[c].fetch_req.addr);
         end
       end
+      // The split flushes the log with the clear: empty from the next cycle. Read through the
+      // page later, it may hold the split cores' own accesses again (it logs in every mode).
+      if (e >= 0 && env.ctrl.cycle == e + 1) begin
+        grpt.check(inj.rec_log_entries0 === 4'd0, $sformatf(
+                   "replay log of group slot 0 holds %0d entries after the split: flushed expected",
+                   inj.rec_log_entries0));
+      end
       if (e >= 0 && env.ctrl.cycle == e) begin
         model_on = 1'b0;
         #0.15;
@@ -239,8 +247,8 @@ class top_test_upset_two extends top_test_recovery;
       end
       check_mode_regs("after the split of the held triple");
       env.host.read32(cfg.slv_reg(dl_pkg::PageRecovery, 12'h010), value, resp);
-      grpt.check(resp === 2'b00 && value[2:0] === 3'd0 && value[11:8] === 4'd0, $sformatf(
-                 "GROUP_STATE[0] %h after the split: idle with an empty log expected", value));
+      grpt.check(resp === 2'b00 && value[2:0] === 3'd0 && !value[4], $sformatf(
+                 "GROUP_STATE[0] %h after the split: idle, not replaying expected", value));
     end else begin
       for (int unsigned i = 0; i < upsets; i++) begin
         double_upset($urandom_range(num_triples - 1, 0), applied);
