@@ -249,7 +249,8 @@ Sign-off steps not run
   stand-in; a top-level test on a netlist needs a wrapper, a bench build without the internal
   probes and a port-only test (*Implementation*, Gate-level checks); none is built.
 * Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
-  on all seventeen unit tops. ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate
+  on all seventeen unit tops of the cluster (not on ``dl_fpu``, not yet part of it).
+  ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate
   against the grant-loop budget). ``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``) misses
   by 28.9 ps, one failing endpoint: the pair's full check from core 1's data cancel (in at
   1000 ps) into the slot's data cancel (due by 1700), abc's OR chains over the bundle, not
@@ -302,25 +303,30 @@ Sign-off steps not run
   Verilator 5.052 never counts an ``if`` arm that ends
   in a ``return`` (seen on a small case here): such arms of functions and their lines count as
   missed (``dl_fabric_mst``'s ID functions among them), so the figures are lower bounds.
-* The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) runs in CI. In the clean
-  CI run of this landing's tree (Weaknesses, run time) it ran all 30 through ccache with four at
-  a time: 27 killed, 2 proved equivalent, none waived, and m07 not applied: its old text had
-  left ``dl_l0`` with the L0's timing change (the line buffer's completion test moved into the
-  flag ``lfb_done``), so the target failed; the table's row now follows the line there, and
-  ``make mutants MUTANT_IDS="m07 m03"`` on the landed tree kills both (m03's row names the
-  line it moved to when ``dl_hmr`` was split). m07 on its moved line is killed by ``dl_l0``'s
-  own assertion ``lfb_done_equal``, which compares the flag with the completion test of before,
-  not by the bench's checks; whether those alone would catch it was not run. 1,060 s of
-  wall-clock time, 4,791 s of processor time, the longest mutant 404 s. The two equivalent
+* The 30 mutants: ``make mutants`` (*Test plan*, Mutation testing) runs in CI. No row uses a
+  top-level bench any more: the six that did (m04, m09, m18, m23 in the debug module, m10 in
+  the event page, m22 in the work-queue store) run against three unit benches written from the
+  units' documents (``debug_unit_bm``, ``event_unit_bm``, ``wq_unit_bm``, tests of ``make
+  test`` too), which do not cover blocking reads, park and withdraw, single step or triggers
+  (*Test plan*, Mutation testing). m15 and m27 (``dl_core_debug``) run at flow-offload: the
+  core bench has no board-mgmt debug test, so those two rows are not in the smallest
+  configuration that has the line. m07 on its moved line is killed by ``dl_l0``'s own assertion
+  ``lfb_done_equal``, not by the bench's checks; whether those alone would catch it was not
+  run. ``make JOBS=2 mutants`` on a clean clone of the tree after the test-build changes: 28
+  killed, 2 proved, none waived, 686 s of wall-clock time and 1,198 s of processor time, the
+  longest mutant 281 s (4,791 s before, with the six top-level rows). The two equivalent
   mutants are proved by SymbiYosys miters from reset, not by eqy or mcy as the requirements name
   them: eqy's partitions start from arbitrary register values, where these two mutants differ, and
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
   top only while the stack is valid; that the branch predictor reads it only then is read from the
   RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
-* ``make synth`` fails: one unit top (``dl_spm``, against the grant-loop budgets, -193.4 ps on
-  the RTL as it stands, -151.3 ps before the registered level-2-due flag)
-  and the cluster have negative setup slack (above); the cluster was timed three times, the
-  third time with the grant-loop changes but before this landing's unit changes; hold at the
+* ``make synth`` fails: two unit tops (``dl_spm``, against the grant-loop budgets, -193.4 ps
+  on the RTL as it stands, -151.3 ps before the registered level-2-due flag; ``dl_recovery``,
+  -71.7 ps, its hold, clear and member-hold outputs against their 100 ps budget, *Unit-level
+  timing budgets* below) and the cluster have negative setup slack (above), and ``make
+  synth-bm-dl_hmr`` misses by 28.9 ps (the pair check on the cancel); the cluster was timed
+  three times, the third time with the grant-loop changes but before the later unit changes
+  (a fourth run had not ended when this list was written); hold at the
   fast corner and the reset recovery and removal checks belong to ``make pnr``, which has run
   on few units only (above).
 * ``make formal`` (*Formal proofs*) passes its 42 tasks and runs in CI. The urgent-wait

@@ -168,8 +168,8 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop against its arrival budgets) | >= 0 ps | dl_spm -193.4 (with the registered level-2-due flag; -151.3 before it), dl_hmr -9.8 (one core's clear against the core's 200 ps, after the split and the registered compare flags); dl_data_router +10.6, dl_core +21.5 (before the align-stage change) and thirteen others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
-| setup slack at the slow corner before placement, per unit top at board-mgmt (sixteen of seventeen; dl_hmr not run) | >= 0 ps | dl_data_router -0.9 (its grant-loop budget); fifteen others +35.2 (dl_core) to +991.6 (dl_dma) | `make synth-bm-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop and the compare-to-cancel path against their arrival budgets) | >= 0 ps | dl_spm -193.4 (with the registered level-2-due flag; -151.3 before it), dl_recovery -71.7 (its hold, clear and member-hold outputs against their 100 ps budget); dl_hmr +12.3 (after the clear-flop copy), dl_data_router +10.6, dl_core +21.5 (before the align-stage change), dl_fpu +469.3, dl_dma +665.5 and eleven others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top at board-mgmt (seventeen of eighteen; dl_fpu not run) | >= 0 ps | dl_hmr -28.9 (the pair check on the cancel, after moving the membership flops into the kept gates; -76.9 before), dl_data_router -0.9 (its grant-loop budget); fifteen others +35.2 (dl_core) to +991.6 (dl_dma) | `make synth-bm-<unit>` |
 | layout of board-mgmt, per unit top: every net routed, router DRC violations, worst setup / hold slack at WC and BC (clk_core 2.5 ns, clk_fabric 2.0 ns, delays on every port) | all nets, 0, >= 0 ps | dl_cluster_ctrl: all nets, 0, WC +947.5 / +103.9, BC +975.9 / +47.1 (68 min); dl_data_router: all nets, 0, WC -9.5 / +118.7, BC +55.9 / +53.6 (16 min; with the flow's port buffers, now left out, -38.5 at WC); the other thirteen not laid out | `make pnr-<unit>` |
 | setup slack at the slow corner before placement, the cluster as one design (third run: every unit wired, with the grant-loop changes, before the latest unit changes above) | >= 0 ps | -254.9 (clk_core, 382 failing endpoints of 214,799: the redundancy unit's registered selects loaded from the voters' compare in the same cycle; the grant loop +79.3); clk_fabric +745.7 (second run: -1,300.5, 13,900 failing) | `make synth-dl_cluster` |
 
