@@ -106,13 +106,14 @@ Failing tests
 ==============================  ===============================================================
 test                            failure and reason
 ==============================  ===============================================================
-top_sl_barrier_dma_bm           Way back at board-mgmt 215 cycles against the target of 200
-                                (entry 391 against 450, met), ``make
-                                test_top_sl_barrier_dma_bm`` on the merged tree of this
-                                landing; the requirements measure the targets at flow-offload,
-                                where this case passes. Second attempt: the L1's allocation
-                                order (*Instruction cache*) gave 398 and 194 on its own, the
-                                best figure; merged with the landing's other changes (among
+top_sl_barrier_dma_bm           At board-mgmt the entry takes 454 cycles against 450 and the
+                                way back 234 against 200 (``make test_top_sl_barrier_dma_bm``
+                                in the CI run of the tree with the L1's hits during refill and
+                                critical beat first; 391 and 215 before that change); the
+                                requirements measure the targets at flow-offload, where this
+                                case passes (268 and 147). Earlier attempts: the L1's allocation
+                                order (*Instruction cache*) gave 398 and 194 on its own;
+                                merged with other changes (among
                                 them the software re-synchronization's dispatch in ``boot.S``,
                                 which moves the split-lock routines) the way back is 215 again.
                                 It is bound by the helpers' cold misses of the boot and reload
@@ -120,12 +121,6 @@ top_sl_barrier_dma_bm           Way back at board-mgmt 215 cycles against the ta
                                 (189 to 222 cycles over seeds 186 to 191 with the L1 change
                                 alone; ``_start`` aligned to a cache line, tried and not kept,
                                 gave 465 and 239). Every functional check passes.
-top_rec_defer_exit_bm           Its split-lock exit at board-mgmt takes 201 cycles back to
-                                independent mode, against the mode-switch target of 200 that
-                                the test applies (200 or less before the L1, recovery and
-                                software changes of this landing met); every recovery check
-                                passes (the outvoted helper held, cleared at the exit, the
-                                group split). Same cause as ``top_sl_barrier_dma_bm`` above.
 ==============================  ===============================================================
 
 Targets missed or not yet measured
@@ -144,19 +139,20 @@ Rapid recovery <= 30 cycles                     Met: dual 24 cycles worst and me
                                                 ``make perf_top_dma``, tests ``top_dma_perf``
                                                 and ``top_dma_perf_unaligned``).
 Independent to triple <= 450 cycles, back       Met at flow-offload, where the requirements
-<= 200                                          measure it: 271 and 182 cycles (``make
+<= 200                                          measure it: 276 and 165 cycles (``make
                                                 perf_top_mode_switch``, sl_mode_switch_triple,
-                                                in the CI run of this landing; the dual switch
-                                                beside it: 245 and 159); board-mgmt 343 and 198
+                                                in the CI run of this tree; the dual switch
+                                                beside it: 246 and 155); board-mgmt 367 and 188
                                                 (``make test_top_sl_mode_switch_triple_bm``).
                                                 The corner case of a switch while a helper
                                                 sleeps at a barrier and the DMA writes its stack
                                                 (``make test_top_sl_barrier_dma``, ``make
                                                 test_top_sl_barrier_dma_bm``, which applies the
-                                                targets at board-mgmt too): 263 and 174 at
-                                                flow-offload; at board-mgmt 391 and 215, a
-                                                failing test (*Failing tests*; 398 and 194 with
-                                                the L1's allocation order alone, 425 and 221
+                                                targets at board-mgmt too): 268 and 147 at
+                                                flow-offload; at board-mgmt 454 and 234, a
+                                                failing test (*Failing tests*; 391 and 215
+                                                before the L1's critical beat first, 398 and 194
+                                                with the L1's allocation order alone, 425 and 221
                                                 before it). Margin at board-mgmt: the same
                                                 program with other seeds of the bench (its
                                                 memory latencies and DMA timing), not
@@ -414,8 +410,11 @@ Weaknesses
   refill). A lookup of a line whose refill has started waits for the whole line (it joins the
   MSHR only before the first beat), and a line becomes valid one cycle later than before
   (three cycles after its last R beat) (*Instruction cache*, Limitations). The top-level
-  figures (``make perf_top_matmul``, ``make perf_top_mode_switch``) were last measured before
-  this change (1.107 IPC; 271/182 and 245/159 cycles).
+  figures with it (CI run of this tree): ``make perf_top_matmul`` 1.115 IPC, stalls 2.78 %
+  (1.107 and 3.51 % before); ``make perf_top_mode_switch`` 276/165 and dual 246/155 (271/182
+  and 245/159 before); board-mgmt 367/188 (343/198); the board-mgmt barrier corner case
+  454/234 (391/215: worse, *Failing tests*); ``top_rec_defer_exit_bm``'s way back 200 cycles,
+  at the target (201 before, listed as failing until this change).
 * DMA: a scratchpad-to-scratchpad copy runs at half a beat per cycle, not one: the DMA word
   ports carry one beat of reads or writes per cycle for all channels together, and a copied
   beat needs both (*DMA*, Descriptor sequencing and overlap); one beat per cycle would take

@@ -1092,7 +1092,7 @@ m25   common_rr_arb                                 6       5      assertion
 m26   recovery_directed_bm                          54      24     first failed check
 m27   core_debug                                    202     57     first failed check
 m28   core_frontend_pred_bm                         9       10     first failed check
-m29   icache_random_bm                              19      17     first failed check
+m29   icache_random_bm              icache_merge_bm 19      1      first failed check
 m30   fabric_mst_counters_clear_bm                  55      29     first failed check
 ====  ============================  ==============  ======  =====  ==================
 
@@ -1127,7 +1127,7 @@ m25   control   common/dl_rr_arb.sv             108   common_rr_arb             
 m26   control   recovery/dl_recovery_ctrl.sv    238   recovery_directed_bm          KILLED
 m27   control   core/dl_core_debug.sv           157   core_debug                    KILLED
 m28   control   core/dl_core_align.sv           146   core_frontend_pred_bm         KILLED
-m29   control   icache/dl_l1.sv                 560   icache_random_bm              KILLED
+m29   control   icache/dl_l1.sv                 560   icache_merge_bm               KILLED
 m30   control   fabric/dl_fabric_mst_regs.sv    180   fabric_mst_counters_clear_bm  KILLED
 ====  ========  ==============================  ====  ============================  ======
 

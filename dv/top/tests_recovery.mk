@@ -242,8 +242,6 @@ $(eval $(call top_test,rec_defer_exit,0,+test=rec_defer_exit +no_spike +seed=245
   +sl_kind=triple +rec_outvote=1,sl_triple))
 $(eval $(call top_test,rec_defer_exit_bm,1,+test=rec_defer_exit +no_spike +seed=246 \
   +sl_kind=triple +rec_outvote=2,sl_triple))
-# 201 cycles back against the mode-switch target of 200 (doc/known_issues.rst, Failing tests).
-XFAIL += top_rec_defer_exit_bm
 $(eval $(call top_test,rec_defer_exit_main,0,+test=rec_defer_exit +no_spike +seed=247 \
   +sl_kind=triple +rec_outvote=0,sl_triple))
 $(eval $(call top_test,rec_defer_exit_main_bm,1,+test=rec_defer_exit +no_spike +seed=248 \

@@ -147,14 +147,14 @@ targets are the specification's.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| 24x24x24 int32 matmul from the scratchpad, six independent cores: IPC per core, averaged | >= 1.1 | 1.107 | `make perf_top_matmul` |
-| same run: bank-conflict stall cycles (core counters checked against the scratchpad ports' waits) | < 8 % of cycles | 3.51 % (3.50 to 3.52 % per core) | `make perf_top_matmul` |
+| 24x24x24 int32 matmul from the scratchpad, six independent cores: IPC per core, averaged | >= 1.1 | 1.115 | `make perf_top_matmul` |
+| same run: bank-conflict stall cycles (core counters checked against the scratchpad ports' waits) | < 8 % of cycles | 2.78 % (2.76 to 2.83 % per core) | `make perf_top_matmul` |
 | six cores and every DMA port hammering one bank: worst urgent wait | <= 3 cycles | 3 cycles | `make perf_spm_hammer` |
 | same: level-2 shares against weights 1:2:4 over 10,000 cycles | within 5 % | 14.30 / 28.61 / 57.09 % (deviation <= 0.12 %) | `make perf_spm_hammer` |
 | rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 26 (worst of 8, mean 24.2) | `make perf_top_recovery` |
 | 64 KiB 2D DMA copy fabric to scratchpad, 64 rows of 1 KiB, 120 fabric-cycle memory latency (first AR to last word written): beat-aligned source rows / source rows 3 bytes past a beat boundary | >= 3.5 words per core cycle | 3.901 / 3.842 | `make perf_top_dma` |
 | same bytes scratchpad to fabric (first scratchpad read to last W beat) | (no target) | 3.978 words per core cycle | `make perf_top_dma` |
-| independent to triple with software save / back | <= 450 / <= 200 cycles | 271 / 182 (dual beside it: 245 / 159; board-mgmt 343 / 198; a helper asleep at a barrier while the DMA writes its stack: 263 / 174, board-mgmt 391 / 215, missed: `doc/known_issues.rst`) | `make perf_top_mode_switch` |
+| independent to triple with software save / back | <= 450 / <= 200 cycles | 276 / 165 (dual beside it: 246 / 155; board-mgmt 367 / 188; a helper asleep at a barrier while the DMA writes its stack: 268 / 147, board-mgmt 454 / 234, missed: `doc/known_issues.rst`) | `make perf_top_mode_switch` |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
 | core load-use interlock | (unit figure) | 1 cycle | `make perf_core_loaduse` |
