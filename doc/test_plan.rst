@@ -1092,7 +1092,7 @@ m25   common_rr_arb                                 6       5      assertion
 m26   recovery_directed_bm                          54      24     first failed check
 m27   core_debug                                    202     57     first failed check
 m28   core_frontend_pred_bm                         9       10     first failed check
-m29   icache_random_bm              icache_merge_bm 19      1      first failed check
+m29   icache_random_bm              icache_merge_bm 19      21     first failed check
 m30   fabric_mst_counters_clear_bm                  55      29     first failed check
 ====  ============================  ==============  ======  =====  ==================
 
