@@ -647,7 +647,8 @@ Weaknesses
   machine one of them (``dl_rr_arb`` n4l prove) once timed out before its engine started; run
   alone the same task passed in 4 s, so ``.ci/run`` runs ``make formal`` at normal priority
   after the tests.
-* Scripts: ``dv/mutants/mutants.py`` (540 lines) and ``syn/sta.tcl`` (391) are
+* Scripts: ``dv/mutants/mutants.py`` (621 lines, 540 before it grouped the mutants by
+  simulator binary and split the builds for ccache) and ``syn/sta.tcl`` (391) are
   longer than calling the standard tools needs; ``dv/coverage/cov_report.py`` was cut from 358
   to 317 lines. Not thinned further yet.
 * Debug tests (``dv/top/tests_debug.mk``): the model does not compare dmcontrol.haltreq on
