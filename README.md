@@ -185,11 +185,15 @@ stopped in synthesis for lack of memory on the shared machine and gave no figure
 
 Not release 1.0 yet. Every feature of this release is built and tested, and no known data
 corruption or hang is listed; these sign-off steps are not met (`doc/known_issues.rst`):
-the clock targets (the cluster not timed after the latest changes, `dl_spm` and `dl_hmr`
-missing their unit budgets), `make pnr` of board-mgmt (two of fifteen unit tops laid out, one
-passing), the gate-level checks of the board-mgmt netlist (not run), the CI run's processor
-time on a two-core machine, and the board-mgmt way back of the mode switch in two corner-case
-tests (215 and 201 cycles against 200). The next release's features are not started.
+the clock targets (the cluster not timed after the latest changes; `dl_spm`, `dl_recovery` and,
+at board-mgmt, `dl_hmr` missing their unit budgets), `make pnr` of board-mgmt (two of fifteen
+unit tops laid out, one passing), the gate-level checks of the board-mgmt netlist (not run),
+and the board-mgmt mode switch of one corner-case test (454 and 234 cycles against 450 and
+200). Of the next release: the floating-point unit (`dl_fpu`, Zfinx) is built and passes its
+unit bench but is not yet wired into the core; DMA descriptors overlap for fabric-to-scratchpad
+copies; the L1 serves hits during refills and the missed beat first; scatter-gather DMA, the
+lockstep-checked DMA channel, SECDED scrubbing, hardware split-lock state save and delayed
+lockstep are not started.
 
 ## Documents
 
