@@ -284,10 +284,10 @@ Sign-off steps not run
   failed without instrumentation too (seeds 3 to 7 of 1 to 8); the design relies on no initial
   value there. The bench now takes that report back out of its copy; both tests pass on seeds
   1 to 40 uninstrumented (both presets) and built with ``--coverage-line --coverage-user`` on
-  seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). Figures of the CI run of this landing
-  (``.ci/run`` on a clean clone, ``make test`` then ``make coverage``): lines 99.1 % (6,572 of
-  6,632) and branches 98.3 % (2,812 of 2,861) of ``rtl/`` (the specification's 90 % met);
-  cover points missed (``coverage_cover_points``): 293 of 302 bins hit, 26 excluded as
+  seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). Figures of the CI run of this tree
+  (``.ci/run`` on a clean clone, ``make test`` then ``make coverage``): lines 99.2 % (7,145 of
+  7,200) and branches 98.7 % (3,104 of 3,146) of ``rtl/`` (the specification's 90 % met);
+  cover points missed (``coverage_cover_points``): 1,237 of 1,246 bins hit, 26 excluded as
   impossible (reasons in ``dv/coverage/exclusions``). The new top-level tests ``top_traps`` and
   ``top_host_holes`` hit the 43 bins of the three older covergroups that the run before missed
   (82 of 125 then), and the covergroups of the debug module and the recovery unit add 177

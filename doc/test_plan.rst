@@ -1061,40 +1061,40 @@ it was changed. Per row, processor seconds of the runner's
 count (before: the run of the 24 rows; after: the last run; verdict from: the runner's stop at
 a failed check, an assertion's stop, the test's end, the proof):
 
-====  ============================  ==============  ======  =====  ==================
-id    test before                   test now        before  after  verdict from
-====  ============================  ==============  ======  =====  ==================
-m01   pkg_cfg_valid                                 17      16     first failed check
-m02   fabric_mst_regs_bm                            69      38     first failed check
-m03   hmr_splitlock_bm                              37      14     assertion
-m04   top_debug_regs_bm             debug_unit_bm   -       9      first failed check
-m05   slave_router_bm                               38      18     assertion
-m06   slave_random_bm                               46      15     first failed check
-m07   icache_random_bm                              19      16     assertion
-m08   recovery_directed_bm                          157     174    first failed check
-m09   top_debug_regs_bm             debug_unit_bm   -       10     first failed check
-m10   top_regs_bm                   event_unit_bm   -       10     first failed check
-m11   slave_cctrl_bm                                44      17     first failed check
-m12   slave_random_bm                               114     14     first failed check
-m13   common_cdc_handshake                          12      7      first failed check
-m14   dma_random_bm                                 120     80     first failed check
-m15   core_debug_step                               65      33     proved
-m16   icache_random_bm                              17      17     first failed check
-m17   spm_hammer                                    107     76     assertion
-m18   top_debug_halt_bm             debug_unit_bm   -       9      first failed check
-m19   core_leaf_decoder                             26      22     end of test
-m20   core_clear                                    300     158    proved
-m21   dma_abort_bm                                  37      48     first failed check
-m22   top_wq_bm                     wq_unit_bm      -       7      first failed check
-m23   top_debug_regs_bm             debug_unit_bm   -       9      first failed check
-m24   recovery_directed_bm                          143     23     assertion
-m25   common_rr_arb                                 6       5      assertion
-m26   recovery_directed_bm                          54      24     first failed check
-m27   core_debug                                    202     57     first failed check
-m28   core_frontend_pred_bm                         9       10     first failed check
-m29   icache_random_bm              icache_merge_bm 19      21     first failed check
-m30   fabric_mst_counters_clear_bm                  55      29     first failed check
-====  ============================  ==============  ======  =====  ==================
+====  ============================  ===============  ======  =====  ==================
+id    test before                   test now         before  after  verdict from
+====  ============================  ===============  ======  =====  ==================
+m01   pkg_cfg_valid                                  17      16     first failed check
+m02   fabric_mst_regs_bm                             69      38     first failed check
+m03   hmr_splitlock_bm                               37      14     assertion
+m04   top_debug_regs_bm             debug_unit_bm    -       9      first failed check
+m05   slave_router_bm                                38      18     assertion
+m06   slave_random_bm                                46      15     first failed check
+m07   icache_random_bm                               19      16     assertion
+m08   recovery_directed_bm                           157     174    first failed check
+m09   top_debug_regs_bm             debug_unit_bm    -       10     first failed check
+m10   top_regs_bm                   event_unit_bm    -       10     first failed check
+m11   slave_cctrl_bm                                 44      17     first failed check
+m12   slave_random_bm                                114     14     first failed check
+m13   common_cdc_handshake                           12      7      first failed check
+m14   dma_random_bm                                  120     80     first failed check
+m15   core_debug_step                                65      33     proved
+m16   icache_random_bm                               17      17     first failed check
+m17   spm_hammer                                     107     76     assertion
+m18   top_debug_halt_bm             debug_unit_bm    -       9      first failed check
+m19   core_leaf_decoder                              26      22     end of test
+m20   core_clear                                     300     158    proved
+m21   dma_abort_bm                                   37      48     first failed check
+m22   top_wq_bm                     wq_unit_bm       -       7      first failed check
+m23   top_debug_regs_bm             debug_unit_bm    -       9      first failed check
+m24   recovery_directed_bm                           143     23     assertion
+m25   common_rr_arb                                  6       5      assertion
+m26   recovery_directed_bm                           54      24     first failed check
+m27   core_debug                                     202     57     first failed check
+m28   core_frontend_pred_bm                          9       10     first failed check
+m29   icache_random_bm              icache_merge_bm  19      21     first failed check
+m30   fabric_mst_counters_clear_bm                   55      29     first failed check
+====  ============================  ===============  ======  =====  ==================
 
 ====  ========  ==============================  ====  ============================  ======
 id    class     file (in rtl/)                  line  test                          result
@@ -1332,30 +1332,30 @@ it does not. It also fails when ``make test`` fails (an expected failure of *Kno
 does not count), when a test that runs a model leaves no data in that run, or when the run is
 a subset (``make test TESTS=...``, for development).
 
-*Figures* (``make coverage`` by the earlier method, all 311 tests, both presets, one run of the
-tree of that time; no whole run of the present tree has been made, *Known issues*, Sign-off steps
-not run):
+*Figures* (``make coverage`` in the CI run of this tree: ``.ci/run`` on a clean clone, every
+test of ``make test``, both presets; the floating-point unit's files count under ``core``):
 
 ================  ======================  ========  ======================  ========
 unit (rtl/)       lines hit               excluded  branches hit            excluded
 ================  ======================  ========  ======================  ========
 ``common``        206 / 206 (100.0 %)     58        116 / 116 (100.0 %)     32
-``core``          1922 / 1933 (99.4 %)    16        843 / 853 (98.8 %)      0
-``debug``         363 / 366 (99.2 %)      0         157 / 162 (96.9 %)      0
-``dma``           504 / 509 (99.0 %)      0         228 / 232 (98.3 %)      0
+``core``          2313 / 2323 (99.6 %)    33        1051 / 1060 (99.2 %)    1
+``debug``         365 / 366 (99.7 %)      0         160 / 162 (98.8 %)      0
+``dma``           616 / 624 (98.7 %)      0         277 / 282 (98.2 %)      0
 ``event``         479 / 483 (99.2 %)      0         214 / 216 (99.1 %)      0
-``fabric``        653 / 674 (96.9 %)      5         258 / 271 (95.2 %)      2
-``hmr``           429 / 431 (99.5 %)      12        195 / 197 (99.0 %)      2
-``icache``        512 / 512 (100.0 %)     0         217 / 217 (100.0 %)     0
-``interconnect``  455 / 455 (100.0 %)     0         152 / 155 (98.1 %)      0
-``recovery``      469 / 478 (98.1 %)      1         230 / 237 (97.0 %)      1
-``top``           100 / 100 (100.0 %)     0         59 / 59 (100.0 %)       0
-``wq``            398 / 401 (99.3 %)      0         131 / 135 (97.0 %)      0
-total             6490 / 6548 (99.1 %)    92        2800 / 2850 (98.2 %)    37
+``fabric``        627 / 648 (96.8 %)      5         253 / 266 (95.1 %)      2
+``hmr``           461 / 466 (98.9 %)      8         202 / 205 (98.5 %)      0
+``icache``        621 / 621 (100.0 %)     0         254 / 254 (100.0 %)     0
+``interconnect``  478 / 478 (100.0 %)     0         146 / 149 (98.0 %)      0
+``recovery``      477 / 483 (98.8 %)      1         237 / 242 (97.9 %)      0
+``top``           101 / 101 (100.0 %)     0         59 / 59 (100.0 %)       0
+``wq``            401 / 401 (100.0 %)     0         135 / 135 (100.0 %)     0
+total             7145 / 7200 (99.2 %)    105       3104 / 3146 (98.7 %)    35
 ================  ======================  ========  ======================  ========
 
-Cover points: 82 of the 125 bins hit (65.6 %), 21 more excluded as impossible: MISSED, listed
-in *Known issues*, so the target passes. Verdict: lines 99.1 % and branches 98.2 %, met.
+Cover points: 1,237 of the 1,246 bins hit (the floating-point unit's 944 among them, all hit),
+26 more excluded as impossible; the nine missed are listed in *Known issues*, so the target
+passes. Verdict: lines 99.2 % and branches 98.7 %, met.
 
 *Cover points of the top-level tests* (``top_traps``, ``top_host_holes`` and ``top_debug_cov``
 added, with the debug and recovery covergroups). In the CI run of the landed tree (``make
