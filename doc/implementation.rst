@@ -631,19 +631,35 @@ scratchpad's registered level-2-due flag, the L0 and align-stage changes), was s
 about 70 minutes in abc's mapping, when the machine's 24 GiB were taken by it and by eight
 test and synthesis builds beside it and the memory pressure stalled every job; it gave no
 figure, and the cluster has not been timed with those changes. The fourth run was started
-again on 2026-12-19 at 20:33 (``make synth-dl_cluster SYN_THREADS=1`` in a copy of the
-repository at the landed tree, with those changes but before this landing's clear copy of
-``dl_hmr``, the recovery unit's kept cancel and release gates and the compare chain's budgets);
-at 22:36 it was still in synthesis, in abc's mapping of the kept modules (the cores' CSR
-units; 2 hours, where the third run's whole synthesis took 1 h 14 min, on a machine loaded to
-about 20 by other engineers' builds),
-so it gave no report before this landing and its failing endpoints are not classified;
+again on 2026-12-19 at 20:33 (``make synth-dl_cluster SYN_ABC_AREA_UNITS="dl_l1 dl_cluster"
+SYN_THREADS=1`` in a copy of the repository at the landed tree, with those changes but before
+the later clear copy of ``dl_hmr``, the recovery unit's kept cancel and release gates, the
+compare chain's budgets, the L1's hits during refill and the DMA's descriptor sequencing) and
+ended at about 23:55 (synthesis about 3 h 15 min on a machine loaded to 10 to 20 by other
+builds, timing about 10 min); its figures are *Fourth run* below. The
 the second run's RTL is the cluster with every unit wired (work queues, event unit, DMA, debug module, recovery unit and the
 split-lock state machines included) as it stood before the grant-loop changes below, on
 2026-12-19 (``make synth-dl_cluster SYN_ABC_AREA_UNITS="dl_l1 dl_cluster" SYN_THREADS=1`` in a
 copy of the repository; synthesis 1 h 13 min, timing 12 min; a first attempt was killed by the
 kernel's out-of-memory handler after 31 minutes, with the machine's memory taken by test
 builds).
+
+*Fourth run* (the tree named above): 1,668,078 cells, 263,652.5 um2, 156,590 flip-flops, the
+same macros as the second run. Worst setup slack -613.2 ps, total -1,270,239.6 ps, 6,401
+failing endpoints of 214,657, all in clk_core; clk_fabric +745.7 ps; the crossings meet their
+constraints. Every failing endpoint's worst path starts in the slave port's W FIFO at its
+clk_core side (the read pointer ``u_fabric.u_slv.u_cdc.u_w_fifo.rd_bin_q`` and its storage
+read), 85 to 86 levels: the FIFO's read valid and data run, unregistered, through the slave
+port's write path and the register crossbar into a register page's write and from there, in
+the same cycle, into ``dl_hmr``'s registered selects and slot pass flags (-613.2 ps), its
+split-lock, hold and membership flops (-420 to -582 ps), the cores' align-stage and
+return-stack registers (-294.5 to -355.8 ps, 4,300 endpoints), the L0s' refill and prefetch
+state (-168.8 to -292.1 ps), the banks' write registers and macros (-182.7 to -229.5 ps) and
+the recovery unit's replay and counter registers (-163.3 to -181.8 ps). That is one class: a
+slave-port write takes effect in the page in its acceptance cycle and through the hold and
+the selects in the same cycle, where a register stage after the FIFO's read port, or a page
+write that acts one cycle later, would cut it; not yet changed (*Known issues*). The classes of
+the third run are behind it and not separable in this report.
 
 A flat synthesis of the whole cluster did not finish: abc's mapping of the flattened netlist ran
 45 minutes on this machine (shared with other builds) without ending and was stopped.

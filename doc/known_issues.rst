@@ -193,10 +193,16 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluste
                                                 of four trials, *Interconnect*, Timing), the
                                                 others pass (``dl_fabric_mst`` +41.9 ps;
                                                 *Implementation*, Results); the cluster has not
-                                                been re-timed with them: a fourth run, started
-                                                again at 20:33 on the landed tree, was still in
-                                                synthesis at 22:36 and gave no report. Not
-                                                signed off: see *Sign-off steps not run*.
+                                                been re-timed with them. Fourth run (the tree
+                                                before the latest hmr, recovery, L1 and DMA
+                                                changes): -613.2 ps, 6,401 failing endpoints of
+                                                214,657, all one class: a slave-port write from
+                                                the W FIFO's read side through the register
+                                                crossbar and a page write into dl_hmr's
+                                                selects, the hold and the cores' stage
+                                                registers in one cycle (*Implementation*,
+                                                Fourth run); not yet changed. Not signed off:
+                                                see *Sign-off steps not run*.
 Work queues: one pop per core cycle             Missed at the top level: 0.714 pops per core
 sustained                                       cycle with six cores issuing try-pops back to
                                                 back (240 pops in 336 cycles, ``make
@@ -322,7 +328,7 @@ Sign-off steps not run
   timing budgets* below) and the cluster have negative setup slack (above), and ``make
   synth-bm-dl_hmr`` misses by 28.9 ps (the pair check on the cancel); the cluster was timed
   three times, the third time with the grant-loop changes but before the later unit changes
-  (a fourth run had not ended when this list was written); hold at the
+  (fourth run: -613.2 ps, above); hold at the
   fast corner and the reset recovery and removal checks belong to ``make pnr``, which has run
   on few units only (above).
 * ``make formal`` (*Formal proofs*) passes its 42 tasks and runs in CI. The urgent-wait

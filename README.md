@@ -171,15 +171,15 @@ targets are the specification's.
 | setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop and the compare-to-cancel path against their arrival budgets) | >= 0 ps | dl_spm -193.4 (with the registered level-2-due flag; -151.3 before it), dl_recovery -71.7 (its hold, clear and member-hold outputs against their 100 ps budget); dl_hmr +12.3 (after the clear-flop copy), dl_data_router +10.6, dl_core +21.5 (before the align-stage change), dl_fpu +469.3, dl_dma +665.5 and eleven others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
 | setup slack at the slow corner before placement, per unit top at board-mgmt (seventeen of eighteen; dl_fpu not run) | >= 0 ps | dl_hmr -28.9 (the pair check on the cancel, after moving the membership flops into the kept gates; -76.9 before), dl_data_router -0.9 (its grant-loop budget); fifteen others +35.2 (dl_core) to +991.6 (dl_dma) | `make synth-bm-<unit>` |
 | layout of board-mgmt, per unit top: every net routed, router DRC violations, worst setup / hold slack at WC and BC (clk_core 2.5 ns, clk_fabric 2.0 ns, delays on every port) | all nets, 0, >= 0 ps | dl_cluster_ctrl: all nets, 0, WC +947.5 / +103.9, BC +975.9 / +47.1 (68 min); dl_data_router: all nets, 0, WC -9.5 / +118.7, BC +55.9 / +53.6 (16 min; with the flow's port buffers, now left out, -38.5 at WC); the other thirteen not laid out | `make pnr-<unit>` |
-| setup slack at the slow corner before placement, the cluster as one design (third run: every unit wired, with the grant-loop changes, before the latest unit changes above) | >= 0 ps | -254.9 (clk_core, 382 failing endpoints of 214,799: the redundancy unit's registered selects loaded from the voters' compare in the same cycle; the grant loop +79.3); clk_fabric +745.7 (second run: -1,300.5, 13,900 failing) | `make synth-dl_cluster` |
+| setup slack at the slow corner before placement, the cluster as one design (fourth run: every unit wired, before the latest hmr, recovery, L1 and DMA changes above) | >= 0 ps | -613.2 (clk_core, 6,401 failing endpoints of 214,657, one class: a slave-port write from the W FIFO's read side through a register page's write into dl_hmr's selects, the hold and the cores' stage registers in one cycle; the grant loop +446.2); clk_fabric +745.7 (third run: -254.9, 382 failing) | `make synth-dl_cluster` |
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
 (`make synth-<unit>`, `make synth-dl_cluster`); the clock targets (clk_core 400 MHz, clk_fabric
 500 MHz) are not yet met; the layout of board-mgmt has run on two of its fifteen unit tops, one
 of which passes (`doc/implementation.rst`, Layout; `doc/known_issues.rst`). The cluster was
-timed a third time with the grant-loop changes (`doc/implementation.rst`, The cluster as one
-design, Third run), not after the latest unit changes of the table above; a fourth run was
-stopped in synthesis for lack of memory on the shared machine and gave no figure.
+timed a fourth time on the tree before the latest redundancy, recovery, L1 and DMA changes
+(`doc/implementation.rst`, The cluster as one design, Fourth run); its one failing class is
+not yet changed in the RTL.
 
 ## Release state
 
