@@ -625,34 +625,36 @@ Weaknesses
   ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps,
   ``dl_hmr`` taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the
   core's 200 ps (no OR in ``dl_cluster``); the cluster has not been timed with these budgets.
-* Run time (misses the aim of at most 9,000 s of processor time, so the run would not end
-  within 7,200 s on a two-core machine): ``.ci/run`` runs ``make lint test elab coverage formal
-  mutants``; the tests run once, from benches built with coverage, and ``make coverage`` only
-  merges and reports their data. A clean run of this landing's tree (``.ci/run`` on a clean
-  clone, 8 processors, an empty HOME; for its first 40 minutes a second run restricted to two
-  of the processors at a lower priority ran beside it and was then stopped, unfinished)
-  took 2,977 s of wall-clock time and 15,310 s of processor time (user 14,665 s, system
-  645 s): ``make test`` 1,750 s and 10,043 s of processor time (373 passed, two listed
-  failures), with ``make lint`` (132 s of processor time) and ``make elab`` (161 s) beside it at
-  the lowest priority; ``make coverage`` 26 s (24 s); ``make formal`` 153 s (152 s; 42 of 42),
-  with ``make mutants`` beside it, 1,060 s (4,791 s; the runner through ccache: 351 of 710
-  compiles hit). Before these changes a clean run took 2,510 s and about 15,000 s of processor
-  time without coverage (``make lint`` 1,081 s, ``make test`` 1,254 s, ``make elab`` 1,194 s
-  and ``make formal`` 1,204 s of wall-clock time side by side, then ``make mutants`` 1,256 s),
-  and coverage's second, instrumented run of every test 5,722 s more: about 20,700 s with
-  coverage against 15,310 s now. Where the time goes: ``make test`` is two thirds of it (the
-  instrumented benches, the flow-offload top-level bench built at ``-O2`` and its long tests:
-  ``top_matmul`` alone about 350 s); the mutants are a third (the top-level benches of the six
-  mutants that use them, built again from their mutated copies). Not done yet: the top-level
-  benches at a lower C++ optimization level (not measured), the mutants' catching tests moved
-  to unit benches where one kills them, and a run restricted to two processors to its end (the
-  one started was stopped for lack of time). Lint and elaboration now check the cluster at
-  both presets and the common cells' wrapper (*Test plan*, Lint and elaboration): 132 s and
-  161 s of processor time, before about 290 s and 370 s with the unit wrappers. ``make
-  formal``'s proofs have wall-clock limits of 120 s each (``dv/formal/*.sby``): on the loaded
-  machine one of them (``dl_rr_arb`` n4l prove) once timed out before its engine started; run
-  alone the same task passed in 4 s, so ``.ci/run`` runs ``make formal`` at normal priority
-  after the tests.
+* Run time: ``.ci/run`` runs ``make lint test elab coverage formal mutants``; the tests run
+  once, from benches built with coverage, and ``make coverage`` only merges and reports their
+  data. Clean runs of this tree on the 8-processor machine, each on a clean clone with an empty
+  HOME, restricted by ``taskset`` (``nproc`` follows it):
+
+  - six processors (2 to 7), the final tree: passed in 1,758 s of wall-clock time and 8,453 s
+    of processor time (user 8,114 s, system 339 s), within the aim of 9,000 s: ``make test``
+    1,338 s and 6,924 s of processor time (401 passed, one listed failure), ``make lint``
+    773 s and 117 s and ``make elab`` 998 s and 141 s beside it at the lowest priority, ``make
+    coverage`` 12 s and 11 s, ``make formal`` 137 s and 137 s (42 of 42), with ``make mutants``
+    beside it, 408 s and 1,116 s (28 killed, 2 proved);
+  - two processors (0 and 1), beside other work on the other six, the tree before the last
+    two test fixes (the held-split log check and m29's test, *Test plan*, Mutation testing):
+    4,982 s of wall-clock time (within 7,200 s) and 9,075 s of processor time (user 8,721 s,
+    system 354 s), 75 s over the aim: ``make test`` 3,998 s and 7,527 s, ``make lint`` 1,944 s
+    and 133 s, ``make elab`` 2,147 s and 165 s, ``make coverage`` 13 s and 12 s, ``make
+    formal`` 137 s and 136 s, ``make mutants`` 971 s and 1,095 s. It failed on the two tests
+    fixed since (``make test`` on top_upset_two_held, so ``make coverage`` too, and ``make
+    mutants`` on m29); the same tree on six processors took 9,307 s of processor time.
+
+  Processor time moves by about 10 % between runs with the machine's load. Where it went down
+  from 15,310 s: ``make test`` 10,202 s to about 7,000 s (the C++ compiles through ccache in the
+  build folder, so that Verilator's run-time library compiles once per flag set; unit benches
+  at ``-O0`` as one translation unit; the core and flow-offload slave-port benches at ``-O2``;
+  both top-level benches at ``-O1``, whose builds fell from 925 and 651 s to 655 and 470 s with
+  their tests no slower; no coverage counters in test-bench code), ``make mutants`` 4,791 s to
+  about 1,100 s (no row on a top-level bench, mutants grouped by simulator binary, large
+  benches compiled file by file for ccache, a test stopped at its first failed check). ``make
+  formal``'s proofs have wall-clock limits of 120 s each (``dv/formal/*.sby``), so ``.ci/run``
+  runs ``make formal`` at normal priority after the tests.
 * Scripts: ``dv/mutants/mutants.py`` (621 lines, 540 before it grouped the mutants by
   simulator binary and split the builds for ccache) and ``syn/sta.tcl`` (391) are
   longer than calling the standard tools needs; ``dv/coverage/cov_report.py`` was cut from 358

@@ -134,11 +134,11 @@ make lint test elab coverage formal mutants
   (layout of board-mgmt, unit by unit; `make pnr-<unit>` for one) has run on two of its fifteen
   unit tops only (`dl_cluster_ctrl` passes; `dl_data_router` misses setup by 9.5 ps).
 
-Run time (`doc/known_issues.rst`, Weaknesses, run time): a clean `.ci/run` of this tree on 8
-processors took 2,977 s of wall-clock time and 15,310 s of processor time (`make test` 1,750 s
-and 10,043 s, `make mutants` 1,060 s and 4,791 s, the others under 200 s each), against about
-20,700 s before the tests ran once; on a two-core machine that is more than 7,200 s, so the aim
-of at most 9,000 s of processor time is not met yet.
+Run time (`doc/known_issues.rst`, Weaknesses, run time): a clean `.ci/run` of this tree on six
+processors took 1,758 s of wall-clock time and 8,453 s of processor time (`make test` 1,338 s
+and 6,924 s, `make mutants` 408 s and 1,116 s, the others under 200 s of processor time each);
+restricted to two processors, the tree before its last two test fixes took 4,982 s of
+wall-clock time and 9,075 s of processor time.
 
 ## Measured results
 
