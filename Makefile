@@ -115,20 +115,15 @@ VRUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COVERAGE  ?= 1
 COV_DAT   := $(abspath $(BUILD))/cov/dat
 # The report reads the points of rtl/ and the covergroup bins only (dv/coverage/cov_report.py),
-# so the benches' own code (dv/) carries no line or branch counter: COV_TB_OFF, a Verilator
-# configuration file that this Makefile writes into the build folder when it is missing, turns
-# them off there; the covergroups of dv/ keep their bins (user coverage is not affected).
-COV_TB_OFF   := $(abspath $(BUILD))/vlt/coverage_tb_off.vlt
+# so the benches' own code (dv/) carries no line or branch counter: the Verilator configuration
+# file COV_TB_OFF turns them off there; the covergroups of dv/ keep their bins.
+COV_TB_OFF   := $(CURDIR)/dv/coverage/tb_off.vlt
 COV_VFLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT $(COV_TB_OFF)
 COV_RUNFLAGS := +verilator+coverage+file+`mkdir -p $(COV_DAT) && mktemp -p $(COV_DAT) \
                 --suffix=.dat $(or $(firstword $(MAKECMDGOALS)),run).XXXXXX`
 ifeq ($(COVERAGE),1)
 VFLAGS    += $(COV_VFLAGS)
 VRUNFLAGS += $(COV_RUNFLAGS)
-# Written once, through a rename, so that a parallel make never reads it half written.
-$(if $(wildcard $(COV_TB_OFF)),,$(shell mkdir -p $(dir $(COV_TB_OFF)) && \
-  printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "*/dv/*"\n' \
-  > $(COV_TB_OFF).$$$$ && mv -f $(COV_TB_OFF).$$$$ $(COV_TB_OFF)))
 endif
 export BUILD VERILATOR VFLAGS VOPT_FAST VRUNFLAGS COVERAGE
 # Yosys's abc can hang with a long TMPDIR.

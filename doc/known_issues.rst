@@ -655,6 +655,9 @@ Weaknesses
   benches compiled file by file for ccache, a test stopped at its first failed check). ``make
   formal``'s proofs have wall-clock limits of 120 s each (``dv/formal/*.sby``), so ``.ci/run``
   runs ``make formal`` at normal priority after the tests.
+* Repeated code: ``dl_fpu_csa_tree`` repeats the constant functions of ``dl_core_mul``'s
+  carry-save reduction (rows after a level, number of levels, rows at a level); one common cell
+  for the reduction of both multipliers is not made yet.
 * Scripts: ``dv/mutants/mutants.py`` (621 lines, 540 before it grouped the mutants by
   simulator binary and split the builds for ccache) and ``syn/sta.tcl`` (391) are
   longer than calling the standard tools needs; ``dv/coverage/cov_report.py`` was cut from 358
