@@ -231,10 +231,10 @@ What was run
 ``make lint-dl_fpu_lint.0`` and ``make lint-dl_fpu_lint.1`` (Verilator -Wall and slang), ``make
 elab-dl_fpu_lint.0`` and ``.1`` (Yosys: no latch, loop, undriven or multiply driven net),
 ``make lint-format``: clean. ``make SYN_THREADS=1 synth-dl_fpu``: timing met (*Synthesis*).
-The unit bench (``dv/fpu/``, *Test plan*) is written by another
-engineer from this specification; its results are in the test plan, not here. The designer's own
-debugging runs against an exact rational-arithmetic model outside the project are not a test of
-the project and are not counted as verification.
+The unit bench (``dv/fpu/``, *Test plan*) is written from this specification, independently of
+the RTL; its results are in the test plan, not here. Debugging runs against an exact
+rational-arithmetic model outside the project are not a test of the project and are not counted
+as verification.
 
 Integration into the core
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -393,7 +393,7 @@ synth-dl_core_frontend``; its worst path, the read position through the window t
 was not run again: its run (``make BUILD=build/sc SYN_THREADS=1 synth-dl_core``) was still in
 Yosys's coarse optimization after 23 minutes on the machine, loaded to about 45, and was
 stopped; its row is the run before the align-stage change. The machine was shared with a
-cluster synthesis, a layout and other engineers' builds during all these runs. Tests run on this
+cluster synthesis, a layout and other builds during all these runs. Tests run on this
 RTL (``make test TESTS=...``): the six scratchpad unit tests, the 15 instruction-cache tests and
 ``formal_sva_spm_arb``, the eight front-end tests, the 67 core tests of ``dv/core/unit.mk``,
 and ``top_smoke``, ``top_smoke_bm``, ``top_matmul``, ``top_fencei``, ``top_shared_miss``: all
@@ -820,7 +820,7 @@ Board-mgmt synthesis
 
 ``make synth-bm-<unit>`` (the recipe of ``make synth-<unit>`` at ``Preset = 1``, board-mgmt;
 ``make SYN_THREADS=2 synth-bm-<unit>``, one unit after the other, smallest first, in
-``build/syn-bm/<unit>/``), 2026-12-19, on a machine shared with seven engineers and a cluster
+``build/syn-bm/<unit>/``), 2026-12-19, on a machine shared with other builds and a cluster
 synthesis (load average 20 to 47 on 8 processors), so the times are those of a loaded machine
 (``dl_l0``: 7 min 48 s here against 1 min 7 s at flow-offload on a quieter one;
 ``dl_fabric_mst`` 26 min 52 s against 3 min 39 s). Slow corner, before placement, the same SDC
@@ -972,7 +972,7 @@ cluster's hierarchical synthesis of ``syn/config.mk`` at board-mgmt) ran from 16
 UTC on 2026-12-19, 35 minutes (8 min 43 s of processor time: the loaded machine gave it a
 quarter of a processor), at most 1.5 GB resident, and was still in Yosys's coarse
 passes (before abc's mapping) when it was stopped: the machine's available memory had fallen
-to 13 MB, taken by the other engineers' builds and a flow-offload cluster synthesis, and this
+to 13 MB, taken by other builds and a flow-offload cluster synthesis, and this
 run was the one that could be given up. The flow-offload runs of the same target took 1 h 13
 min and 1 h 14 min of synthesis with one thread (*The cluster as one design*), so it was not
 started again before the deadline.
