@@ -710,7 +710,7 @@ top-level test moves data through it yet), ``make test_top_smoke``, ``test_top_h
 ``test_top_smoke_bm`` and ``test_top_host_bm`` pass; ``test_top_regs`` and ``test_top_regs_bm``
 passed with the DMA page in the cluster model and, since the work-queue unit joined the cluster,
 fail only on the work-queue pages (expected failures, *Known issues*). ``make synth-dl_dma``:
-see *Timing*. A designer's smoke run of the cluster (outside the repository, not a make target,
+see *Timing*. A smoke run of the cluster (outside the repository, not a make target,
 so no figure of it is given here) moved data from the fabric into the scratchpad and back on
 channels 0 and 3 through the wired ports and ran 64 KiB 2D copies with 120 fabric cycles of
 memory latency; the requirement's measurement is the verification's top-level test.

@@ -348,13 +348,13 @@ Verification status
 -------------------
 
 The queue and dispatcher reference model and the top-level tests are written from this
-document by the verification engineer. See the test plan for what runs; lint and elaboration
+document, independently of the RTL. See the test plan for what runs; lint and elaboration
 at both presets are part of ``make lint`` and ``make elab``. The slave port's push path is
 tested against a push model in the slave-port unit tests (*Slave port test plan*); the cluster
 top-level tests that passed before ``dl_wq`` was wired (``top_smoke``, ``top_host``,
 ``top_periph``, both presets) still pass with it, but none of them pushes or pops.
 
-Smoke runs outside the repository (the designer's, both presets, a few seeds; not make
+Smoke runs outside the repository (both presets, a few seeds; not make
 targets, so not part of the verification): directed register accesses (identification,
 reset values, offsets without a register), FIFO order with POP_HI and POP_STATUS, try-pop
 empty through the alias sub-window, a blocking pop that parks and is woken by a push, withdraw
