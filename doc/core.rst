@@ -297,10 +297,11 @@ dpc, dscratch0/1        0x7B1..  debug mode only                                
 ======================  =======  =======================================================  =========
 
 Counters count while not held; ``minstret`` counts retired instructions (trapping instructions
-do not retire). HPM events (``hpm_event_e``): load-use interlock cycles, cycles waiting for a
-grant or a blocking response, cycles decode has no instruction (outside mispredict refill),
-mispredict refill cycles, divider cycles, mispredicts, retired loads, retired stores. CSRs that
-do not exist raise an illegal-instruction exception.
+do not retire). HPM events (``hpm_event_e``): 1 load-use interlock cycles, 2 cycles waiting
+for a grant or a blocking response, 3 cycles decode has no instruction (outside mispredict
+refill), 4 mispredict refill cycles, 5 divider cycles, 6 mispredicts, 7 retired loads, 8
+retired stores; 0 and 9 .. 31 count nothing. CSRs that do not exist raise an
+illegal-instruction exception.
 
 Debug
 -----

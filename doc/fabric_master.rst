@@ -232,7 +232,9 @@ offset            name         type  fields                                     
                                      [15:12] QOS_OUT
 0x104 + 0x10 * i  SRC_RATE     RW    [11:0] tokens per cycle in 1/256 beat           0x100
 0x108 + 0x10 * i  SRC_BUCKET   RW    [7:0] bucket size in beats                      0x10
-0x10C + 0x10 * i  SRC_TOKENS   RO    [15:0] bucket level, 8 fractional bits          0
+0x10C + 0x10 * i  SRC_TOKENS   RO    [15:0] bucket level, 8 fractional bits          256 x
+                                                                                     SRC_BUCKET
+                                                                                     (0x1000)
 0x200 + 0x10 * c  CLS_GRANTS   RO    [31:0] AR and AW grants of class *c*            0
 0x204 + 0x10 * c  CLS_STALLS   RO    [31:0] cycles with a request of class *c*       0
                                      waiting ungranted (AR or AW)
