@@ -1311,12 +1311,19 @@ covergroup            samples                                bins      hit by
 
 *Exclusions* are the rules of ``dv/coverage/exclusions``, one a line: a file pattern with a
 line, a range, ``*`` or a pattern of the source text, or ``bin`` with a pattern of
-covergroup.coverpoint.bin, and the reason. A rule without a reason, or one that matches no
-point, fails the target. The rules today: the behavioural models of the RAM macros
-(``rtl/common/tech``);
-constant functions evaluated only at elaboration (``dl_core_mul``, ``dl_hmr_splitlock``,
-``dl_fabric_mst``'s ``qos_in_reset``); the default arm of the recovery controller's case over
-every state of a reset state register; seven groups of covergroup bins that cannot occur (an
+covergroup.coverpoint.bin, and the reason. A rule of a line or a range is anchored on the
+source: indented lines under it give the text of its first and last line
+(``294: default:  state_d = RecIdle;``), which the report compares with the file, blanks
+aside, so that an edit that moves the excluded lines fails the target, naming the rule, what
+the file now has at that line and where the text went, instead of excluding whatever moved
+there. ``python3 dv/coverage/cov_report.py --rules-only --exclusions dv/coverage/exclusions``
+checks the rules against the sources alone, without test data. A rule without a reason, one
+whose anchors do not match, or one that matches no point, fails the target. The rules today:
+the behavioural models of the RAM macros (``rtl/common/tech``); constant functions evaluated
+only at elaboration (``dl_core_mul``, ``dl_hmr_splitlock``'s pair and triple masks,
+``dl_fabric_mst``'s ``qos_in_reset``, ``dl_fpu_csa_tree``); the default arms of the recovery
+controller's case and of the divide and square-root sequencer's case, each over every state of
+a reset state register; seven groups of covergroup bins that cannot occur (an
 instruction-address-misaligned exception, which RV32IMAC cannot raise; an illegal instruction,
 ebreak or ecall at a PC outside the fabric region, where no code runs; a FIXED or WRAP host
 burst answered OKAY; a completed core access to a hole; an abstract memory access to a hole

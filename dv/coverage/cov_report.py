@@ -12,10 +12,13 @@ script only selects the points of rtl/, applies dv/coverage/exclusions and sums.
 Points are merged over instances, parameter sets and benches by file, line, column and kind.
 Exit 0 when every figure meets its threshold or its miss is named in the Sign-off steps not run
 section of doc/known_issues.rst, the tests passed, every test that runs a model left data and
-every exclusion has a reason and matches something; 1 otherwise.
+every exclusion has a reason and matches something, and every line rule's anchors (the text of
+its first and last line) still match the source; 1 otherwise. --rules-only checks the
+exclusions against the sources alone, without data.
 """
 import argparse
 import fnmatch
+import glob
 import os
 import re
 import sys
@@ -54,15 +57,30 @@ def line_list(spec):
 
 class Exclusions:
     """dv/coverage/exclusions: `<file glob> <line | first-last | * | /regex/> <reason>` for RTL
-    points, `bin <regex> <reason>` for covergroup bins (regex on group.coverpoint.bin)."""
+    points, `bin <regex> <reason>` for covergroup bins (regex on group.coverpoint.bin). A line
+    or range rule is followed by indented anchors `<line>: <text>`, the text of its first and
+    last line, compared blanks aside with every file that the glob names."""
 
     def __init__(self, path):
         self.rules = []
         self.errors = []
+        self.sources = {}
+        rule = None
         with open(path, encoding="utf-8") as rules:
-            for number, text in enumerate(rules, 1):
-                text = text.strip()
-                if not text or text.startswith("#"):
+            for number, raw in enumerate(rules, 1):
+                text = raw.strip()
+                if not text:
+                    continue
+                if raw[0].isspace():
+                    anchor = re.fullmatch(r"(\d+):\s+(\S.*)", text)
+                    if anchor and rule and "range" in rule:
+                        rule["anchors"][int(anchor[1])] = " ".join(anchor[2].split())
+                    else:
+                        self.errors.append(f"exclusions:{number}: an indented line is the "
+                                           f"`<line>: <text>` anchor of a line rule")
+                    continue
+                rule = None
+                if text.startswith("#"):
                     continue
                 match = re.match(r"(\S+)\s+(/(?:[^/\\]|\\.)+/|\S+)\s+(.*)$", text)
                 if not match or len(match.group(3).split()) < 4:
@@ -70,7 +88,7 @@ class Exclusions:
                     continue
                 where, what, reason = match.groups()
                 rule = {"number": number, "where": where, "what": what, "reason": reason,
-                        "used": 0}
+                        "used": 0, "anchors": {}}
                 if where == "bin":
                     rule["regex"] = re.compile(what.strip("/"))
                 elif what.startswith("/"):
@@ -82,7 +100,32 @@ class Exclusions:
                         continue
                     rule["range"] = (int(first), int(last or first))
                 self.rules.append(rule)
-        self.sources = {}
+        for rule in self.rules:
+            if rule["where"] != "bin":
+                self.check_sources(rule)
+
+    def check_sources(self, rule):
+        """An RTL rule names files that exist; a line rule's first and last line hold the text
+        of its anchors."""
+        name = f"exclusions:{rule['number']}"
+        paths = sorted(glob.glob(rule["where"]))
+        if not paths:
+            self.errors.append(f"{name}: no file {rule['where']}")
+        if "range" not in rule:
+            return
+        if set(rule["anchors"]) != set(rule["range"]):
+            self.errors.append(f"{name}: needs anchors `<line>: <text>` for its first and "
+                               f"last line ({rule['what']}) and no other")
+            return
+        for path in paths:
+            text = [" ".join(x.split()) for x in self.source(path)]
+            for line, want in sorted(rule["anchors"].items()):
+                have = text[line - 1] if line <= len(text) else "(past the end of the file)"
+                if have != want:
+                    now = ", ".join(str(i) for i, x in enumerate(text, 1) if x == want)
+                    self.errors.append(f"{name}: {path}:{line} now reads \"{have}\", not "
+                                       f"\"{want}\" (" + (f"that text is at line {now}" if now
+                                       else "that text is no longer in the file") + ")")
 
     def source(self, path):
         if path not in self.sources:
@@ -140,21 +183,29 @@ def signoff_text(path):
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
-    ap.add_argument("--data", required=True)
-    ap.add_argument("--data-list", required=True)
+    full = "--rules-only" not in sys.argv
+    ap.add_argument("--rules-only", action="store_true", help="check the exclusions only")
+    ap.add_argument("--data", required=full)
+    ap.add_argument("--data-list", required=full)
     ap.add_argument("--exclusions", required=True)
-    ap.add_argument("--known-issues", required=True)
-    ap.add_argument("--tests", required=True, help="file: the tests of the run")
-    ap.add_argument("--all-tests", required=True, help="the tests of make test")
+    ap.add_argument("--known-issues", required=full)
+    ap.add_argument("--tests", required=full, help="file: the tests of the run")
+    ap.add_argument("--all-tests", required=full, help="the tests of make test")
     ap.add_argument("--no-sim", default="")
     ap.add_argument("--xfail", default="")
-    ap.add_argument("--test-rc", required=True)
-    ap.add_argument("--report", required=True)
+    ap.add_argument("--test-rc", required=full)
+    ap.add_argument("--report", required=full)
     args = ap.parse_args()
 
     failures = []
     excl = Exclusions(args.exclusions)
     failures += excl.errors
+    if args.rules_only:
+        for f in failures:
+            print("FAIL coverage: " + f)
+        print(f"{'FAIL' if failures else 'PASS'} coverage exclusions: {len(excl.rules)} rules, "
+              f"{sum('range' in r for r in excl.rules)} of them line rules with anchors")
+        return 1 if failures else 0
 
     # Tests: make test's verdict, and data from every test that runs a model.
     with open(args.test_rc, encoding="utf-8") as f:
