@@ -1194,10 +1194,10 @@ reports.
 *Method.* The tests run once: ``make test`` builds every bench with Verilator's
 ``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1``, the default; ``COV_VFLAGS`` in
 the Makefile, with ``-Wno-UNOPTFLAT``: with the coverage counters Verilator no longer splits
-the leading-zero counter's tree, a warning about simulation speed only; a Verilator
-configuration file that the Makefile writes into the build folder turns line and branch
-coverage off for the files under ``dv/``, whose points the report never counted, and keeps the
-covergroups), and the verdicts of
+the leading-zero counter's tree, a warning about simulation speed only; the committed
+Verilator configuration file ``dv/coverage/tb_off.vlt`` turns line and branch coverage off for
+the files under ``dv/``, whose points the report never counted, and keeps the covergroups), and
+the verdicts of
 ``make test`` are those of the instrumented benches. Every run of a model writes its own data
 file (``build/cov/dat/test_<test>.*.dat``; the top-level runs their
 ``build/top/run/<test>/coverage.dat``). ``make coverage`` runs no test: it checks that a whole
