@@ -1,6 +1,8 @@
-// Lint and elaboration wrapper of dl_cluster_ctrl at one shipped configuration.
+// Lint and elaboration wrapper of dl_cluster_ctrl at one shipped configuration, with the
+// cluster's host interrupt sources (dl_pkg's HostIrqHmr .. HostIrqEvent, as in dl_cluster).
 module dl_cluster_ctrl_lint #(
-  parameter int unsigned Preset = 0
+  parameter  int unsigned Preset        = 0,
+  localparam int unsigned NumIrqSources = dl_pkg::HostIrqEvent + 1
 ) (
   input  logic                                                                clk_i,
   input  logic                                                                rst_ni,
@@ -19,7 +21,7 @@ module dl_cluster_ctrl_lint #(
   output logic                [                   7:0]                        aging_threshold_o,
   output logic                [                   8:0]                        fabric_upper_bits_o,
   output logic                                                                l1_invalidate_o,
-  input  logic                [                  31:0]                        irq_source_i,
+  input  logic                [     NumIrqSources-1:0]                        irq_source_i,
   output logic                                                                irq_host_o
 );
   localparam dl_pkg::dl_cfg_t Cfg = dl_pkg::dl_cfg_preset(Preset);
@@ -30,7 +32,7 @@ module dl_cluster_ctrl_lint #(
 
   dl_cluster_ctrl #(
     .Cfg          (Cfg),
-    .NumIrqSources(32)
+    .NumIrqSources(NumIrqSources)
   ) u_dut (
     .clk_i,
     .rst_ni,

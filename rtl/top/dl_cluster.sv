@@ -120,10 +120,10 @@ module dl_cluster #(
                                               | (NumPages'(1) << TgtEvent)
                                               | (NumPages'(1) << TgtIrqCtrl)
                                               | (NumPages'(1) << TgtDma);
-  // Host interrupt sources of cluster control (IRQ_STATUS bits).
-  localparam int unsigned NumIrqSources = 32;
-  localparam int unsigned IrqSrcHmr = 0;  // dl_hmr: fault output or fault log
-  localparam int unsigned IrqSrcDma = HostIrqDma;  // dl_dma: completion or error, where enabled
+  // Host interrupt sources of cluster control (IRQ_STATUS bits): dl_pkg's HostIrqHmr ..
+  // HostIrqEvent, numbered from 0 without a gap, so that cluster control holds a status and an
+  // enable flop for these bits only.
+  localparam int unsigned NumIrqSources = HostIrqEvent + 1;
 
   // ---------------------------------------------------------------------------------------------
   // Resets: one synchronizer per domain (asynchronous assert, synchronous deassert)
@@ -963,10 +963,10 @@ module dl_cluster #(
   // dl_dma's and the event unit's (host event buffer).
   always_comb begin : proc_irq_source
     ctrl_irq_source                  = '0;
-    ctrl_irq_source[IrqSrcHmr]       = hmr_irq_host;
+    ctrl_irq_source[HostIrqHmr]      = hmr_irq_host;
     ctrl_irq_source[HostIrqRecovery] = rec_irq_host;
     ctrl_irq_source[HostIrqWq]       = wq_irq_host;
-    ctrl_irq_source[IrqSrcDma]       = dma_irq_host;
+    ctrl_irq_source[HostIrqDma]      = dma_irq_host;
     ctrl_irq_source[HostIrqEvent]    = event_irq_host;
   end
 
