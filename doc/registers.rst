@@ -54,9 +54,12 @@ offset  name             access  reset        fields
                                               (their host interrupts); [2] work queues; [3]
                                               DMA (DMA document, Registers); [4] event unit
                                               (host event buffer AND mask); the other bits
-                                              read 0
-0x034   IRQ_ENABLE       RW      0            irq_host_o = OR of (status AND enable), registered
-0x038   IRQ_SET          WO      0            write 1 sets status bits (software test)
+                                              read 0 and cannot be set
+0x034   IRQ_ENABLE       RW      0            [4:0] bit i enables IRQ_STATUS bit i; the other
+                                              bits read 0. irq_host_o = OR of (status AND
+                                              enable), registered
+0x038   IRQ_SET          WO      0            write 1 to bits [4:0] sets those status bits
+                                              (software test); the other bits are ignored
 0x040   BOOT_ADDR[i]     RW      8000_0000    boot address of core i, i < cores, at 0x040 + 4i
 ======  ===============  ======  ===========  ==================================================
 

@@ -205,8 +205,10 @@ source  unit
 3       ``dl_dma`` ``irq_host_o`` (``HostIrqDma``: a channel's completion entries or its
         error flag, where the channel enables them)
 4       ``dl_event`` ``irq_host_o`` (the host event buffer AND its mask is not zero)
-other   0
 ======  ==================================================================================
+
+These are the only sources: ``dl_cluster`` sets cluster control's ``NumIrqSources`` to
+``HostIrqEvent + 1``, so IRQ_STATUS and IRQ_ENABLE hold bits 4:0 only and their other bits read 0.
 
 A fault therefore raises ``irq_host_o`` when both enables are set: IRQ_ENABLE bit 0 or 1 of the
 redundancy unit and IRQ_ENABLE bit 0 of cluster control. Latency from the fault event (cycle
