@@ -134,7 +134,7 @@ slave_cctrl                    every register's reset value, RW with all-ones, z
                                every cycle from the cycle after the write, random traffic with
                                source pulses, resets
 slave_cctrl_bm                 board-mgmt configuration values, 9 interrupt sources
-slave_cctrl_ro_write           as slave_cctrl, also writing the RO registers: **fails** (below)
+slave_cctrl_ro_write           as slave_cctrl, also writing the RO registers (ignored, no err)
 slave_cross4k                  4 KiB rule: a quarter of the bursts start 1 to 64 bytes before a
                                4 KiB boundary of the scratchpad, of a register page, of the push
                                page or of a hole, any AxSIZE, aligned or not; four in five cross
@@ -168,15 +168,6 @@ At clk_fabric 500 MHz and clk_core 400 MHz with ``dl_spm`` on the lanes, 1,024 b
   before the lane requests were registered, which added a cycle of latency to each read).
 * push (``make perf_slave_push``): 1.000 pushes per core cycle at the push port (pushes over
   their span), 0.992 end to end (to the last B).
-
-Failing test
-------------
-
-``slave_cctrl_ro_write``: a write to ID, VERSION, CONFIG0 or CONFIG1 answers err.
-*Registers* names only one error, "an offset without a register answers an error"; these
-offsets have a register (access RO), so the test expects the write to be ignored without err,
-as the *Interconnect* register page states for its own read-only registers. Either the RTL or
-the registers document has to change; the test stays as written until then.
 
 Assumptions where the documents are silent
 ------------------------------------------
