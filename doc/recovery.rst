@@ -69,13 +69,14 @@ fields, mtvec, mepc, mcause, mtval, mscratch, mie, mcounteren, mcountinhibit, th
 address registers; fields that do not exist in a configuration are 0 in the report and stored
 as 0.
 
-Each register word has a *valid* bit (control state, reset 0). It is set when the word is
-written and cleared for every register word of set ``g`` while core ``g`` is a helper in a group
-(its register file then follows the group's, and no report of its own reaches the set). The CSR
-and PC words share one valid bit with the same rule. An invalid word is not checked and is
-restored as 0. (Out of reset a core's registers are undefined, so a register that was never
-written may be restored as 0.) A helper's boot code reloads every register after it leaves a
-group (*Redundancy unit*, Split-lock, software protocol), which makes the set valid again.
+Each register word has a *valid* bit (control state, reset 0). It is set when the word is written
+and cleared for every register word of set ``g`` in every cycle in which core ``g`` is a helper in a
+group (its register file then follows the group's, and no report that describes such a cycle is
+taken: *Writing*, Helper flag). The CSR and PC words share one valid bit with the same rule. An
+invalid word is not checked and is restored as 0. (Out of reset a core's registers are undefined, so
+a register that was never written may be restored as 0.) A helper's boot code reloads every register
+after it leaves a group (*Redundancy unit*, Split-lock, software protocol), which makes the set
+valid again.
 
 Writing
 ~~~~~~~
@@ -85,13 +86,13 @@ The source of set ``g`` is the backup report of main slot ``g``, ``slot_out[g].b
 the bitwise majority in a triple. The write is registered (*report stage*):
 
 * cycle ``t``: the report of slot ``g`` and its *accept* bit are registered (``report_q``,
-  ``accept_q``). ``report_q`` is loaded under an early enable (*capture*: the controller is
-  idle, replaying included, or in ``RecSwWait`` / ``RecSwReload``, and core ``g`` is not a
-  helper: flops only); the late part of the decision reaches ``accept_q`` alone. ``accept`` =
-  capture, and, in idle, the controller does not trigger in cycle ``t`` (in ``RecSwWait`` and
-  ``RecSwReload``: the triple has a majority in cycle ``t``), and, in dual mode,
-  ``group_mismatch[g]`` of ``dl_hmr`` is 0 (the pair's full check of cycle ``t`` passed); in
-  triple mode the voted report is accepted whenever the controller does not trigger (one
+  ``accept_q``). ``report_q`` is loaded under an early enable (*capture*: the controller is idle,
+  replaying included, or in ``RecSwWait`` / ``RecSwReload``, and core ``g`` was not a helper in
+  cycle ``t - 1``: flops only, *Helper flag* below); the late part of the decision reaches
+  ``accept_q`` alone. ``accept`` = capture, and, in idle, the controller does not trigger in cycle
+  ``t`` (in ``RecSwWait`` and ``RecSwReload``: the triple has a majority in cycle ``t``), and, in
+  dual mode, ``group_mismatch[g]`` of ``dl_hmr`` is 0 (the pair's full check of cycle ``t`` passed);
+  in triple mode the voted report is accepted whenever the controller does not trigger (one
   differing member does not trigger when the policy defers re-synchronization). ``group_mismatch``
   is late in cycle ``t``; it reaches only the flop of ``accept_q``;
 * cycle ``t + 1``: if ``accept_q``, the encoders (two register words, the PC, the 50 CSR words)
@@ -104,6 +105,27 @@ A trigger in cycle ``t`` (mismatch, replay fault, lock, software request) clears
 the report of cycle ``t``, and the controller leaves idle at the end of cycle ``t``, so no report
 of cycle ``t`` or later is written until the release (*frozen* set). The report of cycle
 ``t - 1``, checked in cycle ``t - 1``, is still written at the end of cycle ``t``.
+
+*Helper flag.* The report of cycle ``t`` describes the commits of cycle ``t - 1`` (below), and
+the helper flag of that cycle decides it: ``report_helper_q``, one flop per set (reset 0) that
+holds ``core_helper[g]`` of the cycle before, clears *capture*, and with it ``accept_q`` and the
+retire, for a report whose cycle ``t - 1`` had core ``g`` as a helper. (A combinational report,
+``RetireOnResponse`` = 1, describes the commits of its own cycle ``t``, and ``core_helper[g]`` of
+cycle ``t`` decides.) At the two edges:
+
+* core ``g`` leaves a group (exit, aborted entry, split) and is independent from cycle ``E``:
+  slot ``g`` carries core ``g``'s own bundle from cycle ``E``, but its report of cycle ``E``
+  describes the commits of cycle ``E - 1``, which were the group's (core ``g``'s register file
+  followed the group's; the group's report retires their accesses in the log of the group's
+  slot). It is not taken: no register word is written and slot ``g``'s log retires nothing. The
+  first report taken is that of cycle ``E + 1``;
+* core ``g`` becomes a helper in cycle ``H``: the report of cycle ``H`` describes core ``g``'s
+  own last independent commits, so it is taken like every report of core ``g`` alone, its retire
+  included. It carries nothing: slot ``g`` is idle (all zero) from cycle ``H``, and a core
+  becomes a helper only at a lock, asleep in cycle ``H - 1`` with its slot idle and every access
+  retired, or before it has started (*Redundancy unit*, Split-lock, Entry; Mode requests, case
+  3). Its PC and CSR words are written with 0 and stay invalid, as the valid bits are cleared
+  from cycle ``H``.
 
 Ordering argument (registered core report, unit interfaces, Redundancy and recovery). The report
 of cycle ``t`` describes the commits of cycle ``t - 1``; it is compared in cycle ``t``. The set
@@ -454,9 +476,10 @@ not: the majority never re-executes them, and their entries would stay at the he
 (a full log would then hold every access of the software save ungranted). The log therefore
 counts these retires (*skipped retires*: ``slot_report_i[g].mem_retire`` in the trigger cycle of
 a trigger whose majority stands and in every quiesced cycle, registered; at most
-``ReplayEntries``). The count is dropped at every start of a sequence and at every clear, and is
-applied in ``RecSwWait``: one retire of the head per cycle in a cycle without an accepted retire
-of its own, until the count is 0.
+``ReplayEntries``; not the retire of a report whose own cycle had core ``g`` as a helper:
+*Writing*, Helper flag). The count is dropped at every start of a sequence and at every clear,
+and is applied in ``RecSwWait``: one retire of the head per cycle in a cycle without an accepted
+retire of its own, until the count is 0.
 
 *Outvoted member.* ``rec_member_hold_o[c]`` (a flop per core, reset 0) holds one member of a
 triple alone. For core ``c``, member of triple ``g`` (group slot ``g``):
@@ -733,8 +756,9 @@ Assertions
 
 At the end of the modules (Verilator, ``--assert``): a restore write only while its core is held
 and cleared since the sequence began (``restore_valid_o[c] |-> core held``); the clear comes
-with the hold; no report is written while the controller is not idle or replaying; a retire
-only of an entry with its response; no create while the log is full or replaying; a router
+with the hold; no report is written while the controller is not idle or replaying; no report
+whose own cycle had its core as a helper is written, retired or counted as a skipped retire; a
+retire only of an entry with its response; no create while the log is full or replaying; a router
 response only with the response FIFO not empty; nothing forwarded while replaying; the replay
 response comes exactly one cycle after the replay grant; the controller state is one of the
 encoded states; the drain ends with no outstanding access; ``rec_hold_o`` is high from the cycle
@@ -898,6 +922,14 @@ cycles) pass; at flow-offload ``top_sl_mode_switch_triple``, ``top_sl_mode_switc
 have not moved). Every other test of ``dv/top/tests_recovery.mk`` at board-mgmt passes as
 well, except the two listed failures ``top_rec_defer_exit_bm`` and ``top_sl_barrier_dma_bm``
 (*Known issues*), which fail as listed: every test of that file was run with these rules.
+
+Run with the helper flag of the report's own cycle (*Writing*, Helper flag): ``make
+lint-dl_recovery_lint.0 lint-dl_recovery_lint.1 elab-dl_recovery_lint.0
+elab-dl_recovery_lint.1`` are clean (elaboration 11,142 cells and 810 flip-flop cells at
+flow-offload, 3,789 and 277 at board-mgmt); ``make test_recovery_directed
+test_recovery_directed_bm test_recovery_exit test_recovery_exit_bm`` pass (4,325 and 68 checks
+at each preset, no error). The directed bench keeps every helper flag at 0, so it does not reach
+either edge of the rule.
 
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794

@@ -156,6 +156,33 @@ module dl_recovery #(
     logic                                      skip_apply;
     logic                                      skip_drop;
 
+    // The helper flag of the cycle whose commits this cycle's report describes: the cycle before
+    // for the core's registered report, this cycle for a combinational one. Where core g leaves
+    // a group, its slot carries its own report from the first independent cycle on, but that
+    // report still describes a cycle of the group (core g's register file followed the group's,
+    // and the group's report retires the group's accesses in the group's log): it must be taken
+    // neither by the set nor by this slot's log.
+    logic                                      report_helper;
+    logic                                      skip_retire;
+
+    if (RetireOnResponse) begin : gen_report_helper_now
+      assign report_helper = core_helper_i[g];
+    end else begin : gen_report_helper_reg
+      logic report_helper_q;  // core g was a helper in the cycle before
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin : proc_report_helper
+        if (!rst_ni) begin
+          report_helper_q <= 1'b0;
+        end else begin
+          report_helper_q <= core_helper_i[g];
+        end
+      end
+
+      assign report_helper = report_helper_q;
+    end
+
+    assign skip_retire = skip_count && report_retire && !report_helper;
+
     // The retire of this cycle's report: the core's own field, or, while the core does not
     // drive it, a response of a logged (or replayed) access in this cycle.
     if (RetireOnResponse) begin : gen_retire_on_response
@@ -175,20 +202,21 @@ module dl_recovery #(
     ) u_backup (
       .clk_i,
       .rst_ni,
-      .report_i      (slot_report_i[g]),
-      .capture_i     (capture),
-      .accept_i      (accept),
-      .retire_i      (report_retire),
-      .helper_i      (core_helper_i[g]),
-      .retire_o      (retire),
-      .write_o       (write),
-      .check_start_i (check_start),
-      .check_valid_o (check_valid[g]),
-      .check_last_o  (check_last),
-      .check_corr_o  (check_corr[g]),
-      .check_uncorr_o(check_uncorr[g]),
-      .restore_beat_i(restore_beat),
-      .restore_o     (set_restore)
+      .report_i       (slot_report_i[g]),
+      .capture_i      (capture),
+      .accept_i       (accept),
+      .retire_i       (report_retire),
+      .helper_i       (core_helper_i[g]),
+      .report_helper_i(report_helper),
+      .retire_o       (retire),
+      .write_o        (write),
+      .check_start_i  (check_start),
+      .check_valid_o  (check_valid[g]),
+      .check_last_o   (check_last),
+      .check_corr_o   (check_corr[g]),
+      .check_uncorr_o (check_uncorr[g]),
+      .restore_beat_i (restore_beat),
+      .restore_o      (set_restore)
     );
 
     dl_recovery_replay #(
@@ -225,7 +253,7 @@ module dl_recovery #(
       .reissue_i      (reissue),
       .held_i         (rec_hold_o[g]),
       .sleep_i        (slot_sleep_i[g]),
-      .skip_retire_i  (skip_count && report_retire && !core_helper_i[g]),
+      .skip_retire_i  (skip_retire),
       .skip_drop_i    (skip_drop),
       .skip_apply_i   (skip_apply),
       .rsp_commit_o   (rsp_commit),
@@ -242,7 +270,7 @@ module dl_recovery #(
       .rst_ni,
       .group_idx_i      (dl_hmr_pkg::GroupIdxBits'(g)),
       .group_mode_i     (group_mode_i[g]),
-      .main_helper_i    (core_helper_i[g]),
+      .report_helper_i  (report_helper),
       .mismatch_i       (group_mismatch_i[g]),
       .main_mismatch_i  (core_mismatch_i[g]),
       .nomajority_i     (group_nomajority_i[g]),
@@ -452,6 +480,29 @@ module dl_recovery #(
     else $error("dl_recovery: two members of triple %0d held alone", k);
   end
   for (genvar g = 0; g < GroupSlots; g++) begin : gen_assert_group
+    // No report whose own cycle had core g as a helper is written into set g, retires an entry
+    // of slot g's log or is counted as a skipped retire. A registered report is taken in the
+    // cycle after the cycle it describes and written in the cycle after that.
+    if (RetireOnResponse) begin : gen_assert_report_now
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       gen_group[g].write || gen_group[g].retire |-> !$past(
+        core_helper_i[g]
+      ))
+      else $error("dl_recovery: group slot %0d took a report of a helper cycle", g);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       gen_group[g].skip_retire |-> !core_helper_i[g])
+      else $error("dl_recovery: group slot %0d counted a retire of a helper cycle", g);
+    end else begin : gen_assert_report_reg
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       gen_group[g].write || gen_group[g].retire |-> !$past(
+        core_helper_i[g], 2
+      ))
+      else $error("dl_recovery: group slot %0d took a report of a helper cycle", g);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) gen_group[g].skip_retire |-> !$past(
+        core_helper_i[g]
+      ))
+      else $error("dl_recovery: group slot %0d counted a retire of a helper cycle", g);
+    end
     // Independent mode compares nothing: only a lock starts a sequence there.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (group_mode_i[g] == dl_hmr_pkg::HmrIndependent) |-> !rec_hold_o[g]

@@ -3,7 +3,8 @@
 // one for the CSR and PC words). Write: the report (enable capture_i, early) and its accept bit
 // (accept_i, late) are registered in cycle t (report stage); in cycle t + 1 an accepted report is
 // encoded and written (register words by rf_we, the PC and every CSR word) and its retire bit
-// leaves on retire_o. While helper_i, nothing is written and every word is invalid. Check:
+// leaves on retire_o. A report whose commits are those of a cycle in which the core was a helper
+// (report_helper_i) is not accepted; while helper_i, every word is invalid. Check:
 // check_start_i starts CheckBeats beats; beat b decodes words CheckLanes * b .. CheckLanes * b +
 // CheckLanes - 1, rewrites every corrected valid word in place at the end of the beat and reports
 // the number of corrected and uncorrectable valid words of the beat; the caller keeps the set
@@ -28,7 +29,8 @@ module dl_recovery_backup #(
   input logic capture_i,  // early: load the stage
   input logic accept_i,  // late in the cycle
   input logic retire_i,  // retire of this report
-  input logic helper_i,  // core is a helper
+  input logic helper_i,  // core is a helper in this cycle
+  input logic report_helper_i,  // core was a helper in the cycle this report describes
   output logic retire_o,  // accepted retire (t + 1)
   output logic write_o,  // a report is written
   // check
@@ -66,12 +68,13 @@ module dl_recovery_backup #(
       accept_q <= 1'b0;
       retire_q <= 1'b0;
     end else begin
-      accept_q <= capture_i && accept_i && !helper_i;
-      retire_q <= capture_i && accept_i && !helper_i && retire_i;
+      accept_q <= capture_i && accept_i && !report_helper_i;
+      retire_q <= capture_i && accept_i && !report_helper_i && retire_i;
     end
   end
 
-  // The enable is early (controller state and helper flag); the late accept reaches accept_q only.
+  // The enable is early (controller state and the report's helper flag, flops); the late accept
+  // reaches accept_q only.
   always_ff @(posedge clk_i) begin : proc_report
     if (capture_i) begin
       report_q <= dl_pkg::dl_backup_t'(report_i);

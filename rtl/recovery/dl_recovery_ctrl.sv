@@ -34,7 +34,7 @@ module dl_recovery_ctrl #(
   input logic [GroupBits-1:0] group_idx_i,
   // group state from the redundancy unit
   input dl_hmr_pkg::hmr_mode_e group_mode_i,
-  input logic main_helper_i,  // core g is a helper
+  input logic report_helper_i,  // core g was a helper in the cycle this report describes
   input logic mismatch_i,  // late
   input logic main_mismatch_i,  // late: core g differs from the vote
   input logic nomajority_i,  // late
@@ -180,7 +180,7 @@ module dl_recovery_ctrl #(
   logic capture;
 
   assign capture   = ((state_q == RecIdle) || (state_q == RecSwWait) || (state_q == RecSwReload))
-                  && !main_helper_i;
+                  && !report_helper_i;
   assign capture_o = capture;
   always_comb begin : proc_accept
     if (state_q == RecIdle) begin
