@@ -929,7 +929,12 @@ elab-dl_recovery_lint.1`` are clean (elaboration 11,142 cells and 810 flip-flop 
 flow-offload, 3,789 and 277 at board-mgmt); ``make test_recovery_directed
 test_recovery_directed_bm test_recovery_exit test_recovery_exit_bm`` pass (4,325 and 68 checks
 at each preset, no error). The directed bench keeps every helper flag at 0, so it does not reach
-either edge of the rule.
+either edge of the rule. ``make test_hmr_splitlock test_hmr_splitlock_bm`` pass (229 and 201
+checks). At flow-offload ``top_sl_mode_switch_triple`` (276 and 165 cycles),
+``top_sl_mode_switch_pair`` (246 and 155), ``top_sl_barrier_dma`` (268 and 147),
+``top_rec_held_split``, ``top_rec_defer_exit``, ``top_upset_two`` and ``top_rec_pair_out``
+pass. They passed before the rule as well: they show the behaviour they check unchanged, and
+none of them is written for the edges of the rule.
 
 ``make BUILD=build-rectriple synth-dl_recovery`` (flow-offload, slow corner, before placement,
 with the outvoted member's hold, the quiesce and the deferral): 154,752 cells, 20,076 um2, 16,794
