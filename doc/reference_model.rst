@@ -235,10 +235,13 @@ Register pages follow their documents' tables. Choices where the documents leave
   above ``2 NumCores`` bits, reserved bits of SRC_CTRL and of the redundancy unit's registers
   are not). CLASS_WEIGHT and AXQOS_MAP are 32-bit fields at both presets.
 * A write to a read-only register is ignored without err on every page (*Registers*).
-* Host interrupt: 32 sources, source 0 the redundancy unit's interrupt (*Cluster top level*,
-  "Fault outputs and host interrupt"); IRQ_STATUS is sticky and set again while a source is
-  high; ``irq_host_o`` is OR(IRQ_STATUS AND IRQ_ENABLE). The redundancy unit's interrupt is
-  (a fault output and its IRQ_ENABLE bit 0) or (the log not empty and bit 1).
+* Host interrupt: five sources at both presets, IRQ_STATUS bits 0 .. 4 (*Registers*, cluster
+  control: redundancy unit, recovery unit, work queues, DMA, event unit; *Cluster top level*,
+  "Fault outputs and host interrupt"). Bits 31:5 of IRQ_STATUS and IRQ_ENABLE read 0 and no
+  write sets them (IRQ_SET included); all 32 bits of both are compared. IRQ_STATUS is sticky and
+  set again while a source is high; ``irq_host_o`` is OR(IRQ_STATUS AND IRQ_ENABLE). The
+  redundancy unit's interrupt is (a fault output and its IRQ_ENABLE bit 0) or (the log not
+  empty and bit 1).
 * Fault log: one capture register per source (group slots, then the mode register); a
   captured entry enters the log FIFO (depth ``FaultLogDepth``, 8, the unit's default) before the
   next host access whenever there is room; a second event of a source whose capture register

@@ -22,7 +22,9 @@ struct ClusterConfig {
   int l0_bytes = 1024;
   int mst_data_bits = 128;
   int fault_log_depth = 8;          // dl_hmr FaultLogDepth (redundancy document default)
-  int irq_sources = 32;             // cluster control's host interrupt sources (top level)
+  // Cluster control's host interrupt sources at both presets: IRQ_STATUS bits 0 .. 4 (registers
+  // document, cluster control); the other bits of IRQ_STATUS read 0.
+  int irq_sources = 5;
   uint32_t pages_present = 0x01C7;  // bit p: page p has a register target
   uint32_t fault_mode_reject = 7;   // dl_pkg::FaultModeReject
 

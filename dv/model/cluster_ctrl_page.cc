@@ -36,9 +36,11 @@ ClusterCtrlPage::ClusterCtrlPage(const ClusterConfig& cfg)
   add(0x020, "CLASS_WEIGHT", Access::kRW, 0x01010101u, all, all);
   add(0x024, "CORE_CLASS", Access::kRW, 0x55555555u & classes, classes, classes);
   add(kAxqosMap, "AXQOS_MAP", Access::kRW, 0x55555555u, all, all);
+  // One bit per host interrupt source; every bit is compared, the bits above the sources
+  // read 0 and no write sets them.
   const uint32_t irq = low_bits(cfg.irq_sources);
-  add(kIrqStatus, "IRQ_STATUS", Access::kRW1C, 0, irq, irq);
-  add(kIrqEnable, "IRQ_ENABLE", Access::kRW, 0, irq, irq);
+  add(kIrqStatus, "IRQ_STATUS", Access::kRW1C, 0, irq, all);
+  add(kIrqEnable, "IRQ_ENABLE", Access::kRW, 0, irq, all);
   add(kIrqSet, "IRQ_SET", Access::kW1S, 0, irq, all);
   for (int i = 0; i < cfg.num_cores; ++i) {
     add(kBootAddr + 4u * static_cast<uint32_t>(i), "BOOT_ADDR[" + std::to_string(i) + "]",

@@ -1,8 +1,10 @@
 // ClusterCtrlPage: the cluster-control register target (page 0x0) of the registers document:
 // identification and configuration, fetch enable and boot addresses, QoS settings, the L1
 // invalidate pulse and the host interrupt status, enable and set registers. The host interrupt
-// sources are those of the cluster top-level document (32 inputs, source 0 the redundancy
-// unit's interrupt); set_sources() applies their levels to the sticky IRQ_STATUS.
+// sources are the five of the registers document (IRQ_STATUS bits 0 .. 4: redundancy unit,
+// recovery unit, work queues, DMA, event unit; the cluster top-level document connects them);
+// the other bits of IRQ_STATUS, IRQ_ENABLE and IRQ_SET hold nothing and read 0.
+// set_sources() applies the sources' levels to the sticky IRQ_STATUS.
 #ifndef DL_MODEL_CLUSTER_CTRL_PAGE_H
 #define DL_MODEL_CLUSTER_CTRL_PAGE_H
 
