@@ -50,6 +50,13 @@ $(eval $(call top_test,wq_pop,0,+test=wq_pop +seed=117 +cycles=400000 +pops_per_
 $(eval $(call top_test,wq_pop_bm,1,+test=wq_pop +seed=118 +cycles=400000 \
   +pops_per_core=2,wq_pop))
 
+# top_irq_bits: cluster control's host interrupt bits from the slave port, cores idle and no
+# source active: IRQ_SET and IRQ_ENABLE above the five sources of the registers document set
+# nothing, IRQ_SET all ones reads 0x1F, irq_host_o sampled every core cycle follows status AND
+# enable of the defined bits (rise, RW1C clear, disable); then the default programs run.
+$(eval $(call top_test,irq_bits,0,+test=irq_bits +seed=119 +cycles=400000))
+$(eval $(call top_test,irq_bits_bm,1,+test=irq_bits +seed=120 +cycles=400000))
+
 .PHONY: perf_wq_pop
 perf_wq_pop: FORCE
 	@mkdir -p $(TOP_BUILD)/run/wq_pop

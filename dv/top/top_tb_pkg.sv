@@ -95,6 +95,7 @@ package top_tb_pkg;
   `include "top_test_irq_spike.svh"
   `include "top_test_periph_write.svh"
   `include "top_test_wq_pop.svh"
+  `include "top_test_irq_bits.svh"
 
   // Runs the test named by +test and ends the simulation with PASS or FAIL.
   task automatic top_run(dl_pkg::dl_cfg_t cfg);
@@ -408,6 +409,11 @@ package top_tb_pkg;
       end
       "wq_pop": begin
         top_test_wq_pop t;
+        t = new(tc);
+        test = t;
+      end
+      "irq_bits": begin
+        top_test_irq_bits t;
         t = new(tc);
         test = t;
       end
