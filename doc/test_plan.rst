@@ -123,6 +123,14 @@ Reset under traffic, random initial state              top_reset, top_reset_bm (
 Host register map, reset values, access types,         top_regs, top_regs_bm
 holes, grouping rules and fault log against the
 cluster model
+Cluster control's host interrupt bits (*Registers*,    top_irq_bits, top_irq_bits_bm (cores
+IRQ_STATUS, IRQ_ENABLE, IRQ_SET): bits 31:5 read 0     idle, no source active; every read in
+and no write sets them (IRQ_SET = 0x20, IRQ_ENABLE =   all 32 bits against the document's
+0xFFFF_FFE0, all ones); IRQ_SET all ones reads 0x1F;   rules and the cluster model;
+irq_host_o follows status AND enable of the five       irq_host_o sampled every core cycle,
+defined bits: each enabled alone rises, a disable      at the new level from the first cycle
+and the RW1C clear of the last set bit fall            after each write's response and held
+                                                       for 20 cycles)
 SLVERR/DECERR on uncached loads and stores become      top_faults, top_faults_bm
 precise access faults; a refill error on executed
 code is an instruction access fault, on code only
