@@ -164,10 +164,16 @@ Behaviour and latency
   - Reset: the two resets must be asserted together (they may deassert at different times, each
     synchronous to its own clock, as ``dl_rst_sync`` does). Resetting one side alone while the
     other holds items is not supported.
-  - CDC constraints for layout: the storage-to-``dst_data_o`` path and the pointer paths into the
-    first synchronizer flop need a maximum delay of one destination (or source) clock period.
-    The storage entry is written at least one source edge before its write pointer update leaves
-    the source domain, so it is stable for ``SyncStages`` destination cycles before it is read.
+  - CDC constraints for layout: every path from one clock to the other, the pointer paths into
+    the first synchronizer flop and the storage-to-``dst_data_o`` path, needs a maximum delay of
+    the shorter of the two clock periods. A gray pointer is read correctly only while the skew
+    between its bits is under one period of its source clock: a bit that changes at source edge
+    *t* on a long path and the next bit that changes at *t* + one period on a short path could
+    otherwise arrive together, and the destination would sample the code of a pointer two steps
+    ahead (the read side would take an entry not yet written). Every pointer bit's path under
+    one source period bounds that skew. The storage entry is written at least one source edge
+    before its write pointer update leaves the source domain, so with the storage path under one
+    destination period it is stable for ``SyncStages`` destination cycles before it is read.
 
 Assertions
   no push when full (source domain); no pop when empty (destination domain); source valid and

@@ -7,58 +7,80 @@
 # A unit without a clock port (a combinational leaf such as the ALU) is timed against a virtual
 # clk_core.
 #
-# Ports: every port but the clocks has a delay. The clk_fabric ports are the AXI and APB port
-# front-ends (mst_*, slv_*, apb_*) and the fabric reset; all others belong to clk_core.
-#   - Input and output delays of 30 % of the port's clock period. At unit level the ports are
-#     internal boundaries between pipeline stages of neighbouring units; the budget leaves the
-#     neighbour 30 % of the cycle for its own logic after its register (inputs) or before its
-#     register (outputs), and this unit 70 %; a path straight through the unit (input to
-#     output) gets 40 %. A combinational unit (the ALU) has only such through paths: 40 % of the
-#     cycle for the unit, 60 % for its parent's registers and multiplexers around it, which the
-#     parent's run (dl_core) times as one stage. At the cluster top the same budget stands for
-#     the integrator's logic at the AXI, APB and interrupt ports.
+# Ports: every port but the clocks has a maximum and a minimum delay. The clk_fabric ports are
+# the AXI and APB port front-ends (mst_*, slv_*, apb_*) and the fabric reset; all others belong
+# to clk_core.
+#   - Maximum: 30 % of the port's clock period. At unit level the ports are internal boundaries
+#     between pipeline stages of neighbouring units; the budget leaves the neighbour 30 % of the
+#     cycle for its own logic after its register (inputs) or before its register (outputs), and
+#     this unit 70 %; a path straight through the unit (input to output) gets 40 %. A
+#     combinational unit (the ALU) has only such through paths: 40 % of the cycle for the unit,
+#     60 % for its parent's registers and multiplexers around it, which the parent's run
+#     (dl_core) times as one stage. At the cluster top the same budget stands for the
+#     integrator's logic at the AXI, APB and interrupt ports. The path budgets below replace
+#     the maximum on the ports they name.
+#   - Minimum of an input: 25 ps. An input comes from a flop of the neighbour, directly or
+#     through its gates, and cannot change before that flop's clock to output: at the fast
+#     corner (BC) the ASAP7 flops take 29.3 ps (DFFHQNx1, QN), 34.1 ps (DFFASRHQNx1) and
+#     43.6 ps (DFFHQx4) from the clock into a light load, so 25 ps is below the fastest.
+#     The neighbour's clock latency is not counted (the cluster's clock tree is not known at
+#     unit level), which makes the hold check at an input stricter than a balanced tree would.
+#   - Minimum of an output: -15 ps, minus the receiver's hold requirement: the receiving flop
+#     needs the old value 6.7 to 9.1 ps after the edge at BC and 13.1 to 15.1 ps at the slow
+#     corner (WC) for the same three cells, so an output may not change before 15 ps.
 #   - Inputs are driven by a BUFx2 cell, outputs drive 2 fF (about two gate inputs).
 #
 # Exceptions, each with its reason:
-#   - Paths between clk_core and clk_fabric: set_max_delay of one period of the capturing clock,
-#     ignoring clock latency (OpenSTA's form of -datapath_only). Every crossing goes through the
-#     common cells (dl_fifo_async, dl_cdc_handshake, dl_sync): a gray pointer or handshake level
-#     into the first synchronizer flop, and the storage (or held source register) to the
-#     destination's read multiplexer. The common-cells document requires these paths to be
-#     shorter than one destination clock period, so that the storage entry, written one source
-#     edge before its pointer leaves, is settled when the synchronized pointer lets it be read.
-#     The two clocks have no phase relation, so an edge-to-edge setup check between them has no
-#     meaning; the maximum delay replaces it.
+#   - Paths between clk_core and clk_fabric, both directions: set_max_delay of the shorter of
+#     the two periods (2000 ps), ignoring clock latency (OpenSTA's form of -datapath_only).
+#     Every crossing goes through the common cells (dl_fifo_async, dl_cdc_handshake, dl_sync):
+#     a gray pointer or handshake level into the first synchronizer flop, and the storage (or
+#     held source register) to the destination's read multiplexer. A gray pointer is read
+#     correctly only while the skew between its bits is under one source period: with a bound
+#     of 2500 ps into clk_core, bit 0 could change at fabric edge t on a 2300 ps path and bit 1
+#     at t + 2000 on a 100 ps path, and a core edge between t + 2100 and t + 2300 would sample
+#     the code of a pointer two steps ahead, so that the read side takes an entry not yet
+#     written. Every bit's path under one source period bounds that skew; the storage path
+#     under one destination period lets the entry, written one source edge before its pointer
+#     leaves, settle before the synchronized pointer lets it be read. The shorter period meets
+#     both in either direction. The two clocks have no phase relation, so an edge-to-edge setup
+#     check between them has no meaning; the maximum delay replaces it.
 #   - Hold between clk_core and clk_fabric: false path. With asynchronous clocks there is no
 #     hold relation; the synchronizer flop resolves whatever arrives.
 #   - Paths to the core's commit trace (trace_o of dl_core, a unit top only): false path. The
 #     trace is a verification port; dl_cluster leaves it open, so its logic (the trace copy of
 #     an AMO result, for example) is removed there and never reaches silicon. The unit run
 #     keeps the port only because the lint wrapper puts every port on a wrapper port.
-#   - Path budgets of the scratchpad grant loop (below): a core's data request leaves the core,
-#     crosses dl_hmr and dl_data_router to the bank arbiter of dl_spm, and the grant comes back
-#     through the same units into the core's stall logic, all in one clk_core cycle. The 30 %
-#     port budgets do not add up along that path, so the ports on it get arrival budgets that
-#     do, in ps after the clock edge: the request out of the core by 300, out of dl_hmr by 500,
-#     into the arbiter by 650; the grant out of the arbiter by 1350, out of the data router by
-#     1425, into the core by 1500; the core has the rest of the cycle. The core's hold and
-#     clear inputs gate its request as its last gate (no request may leave a held core); they
-#     come from dl_hmr's registers through a few gates and are budgeted into the core by 200.
-#     Each unit top that has such a port is timed against its budget instead of 30 %. The
-#     slot's QoS class (a register of cluster control) travels with the request into the
-#     arbiter and gets the request's budget at the data router's input. The slave port's lanes
-#     reach the arbiter through the debug module's merge: their requests are due by 500 (from
-#     registers, a few gates after a flop), their grants arrive by 1425.
-#     dl_hmr: its hold and clear outputs are the core's hold_i and clear_i directly (the cluster
-#     adds no gate), due by the core's 200; the recovery unit's hold and clear of a group and
-#     its hold of an outvoted member alone, which reach them through one gate of dl_hmr, are
-#     flops of dl_recovery, due out of it by 100 (clock to output and that flop's fanout) and
-#     arriving at dl_hmr by 100: 100 + one gate of dl_hmr + the core's own gate add up to the
-#     core's 300 for its request. At the cluster top the path is one path inside the design,
-#     timed from the recovery unit's flop to the core's registers (syn/paths_dl_cluster.tcl
-#     names it). The request and grant cross dl_hmr inside packed bundle ports that carry
-#     slower fields too, so their through delays (200 and 75) are reported bit by bit by
-#     syn/paths_dl_hmr.tcl, not set here.
+#   - Path budgets of the scratchpad grant loop (below): a core's data request leaves the core
+#     and reaches the bank arbiter of dl_spm, and the grant comes back into the core's stall
+#     logic, all in one clk_core cycle. The 30 % port budgets do not add up along that path, so
+#     the ports on it get arrival budgets, as maximum delays in ps after the clock edge, that
+#     do; each unit's share is what its logic on the path is:
+#       request: out of dl_core by 300; dl_hmr (the slot select and the kept request gate) out
+#       by 500; on a main slot (g < NumCores/2) through dl_recovery's replay log (one 2:1
+#       select by its flops) out by 540; dl_data_router (the scratchpad range decode, three
+#       levels) out by 650 into the arbiter. The slot's QoS class (a register of cluster
+#       control) travels with the request and is budgeted as it at the data router's input.
+#       grant: out of dl_spm by 1350 (700 ps for the arbiter); dl_data_router (one OR) out by
+#       1390; on a main slot dl_recovery (one 2:1 select by its flops) out by 1425; dl_hmr (the
+#       fan-out select) out by 1500 into the core, which has the rest of the cycle.
+#     A helper slot's request passes from dl_hmr straight to its data router, and its grant
+#     back: it arrives at the router at 500, before the router's 540, and leaves it by 1390,
+#     before dl_hmr's 1425, so the main slots' budgets cover it.
+#     Slave lanes: out of dl_fabric_slv by 500 (from its lane stage, a few gates after a flop);
+#     lane 0 through the debug module's merge (dl_debug's lane and spm ports: a 2:1 select on
+#     the request, an AND on the grant) into the arbiter at 650, its grant out of the merge by
+#     1425; lane 1 goes straight to the arbiter (in at 500, grant at 1350), within the same
+#     budgets.
+#     Hold and clear: the core's hold_i and clear_i gate its request as its last gate (no
+#     request may leave a held core), in by 200; dl_hmr's core_hold_o and core_clear_o drive
+#     them directly, due by 200; the recovery unit's hold and clear of a group and its hold of
+#     an outvoted member alone, which reach them through one gate of dl_hmr, are flops of
+#     dl_recovery, due out of it by 100 (clock to output and that flop's fanout) and arriving
+#     at dl_hmr by 100: 100, one gate of dl_hmr to 200 and the core's own gate to 300 add up
+#     to the core's budget for its request.
+#     At the cluster top the loop is one path inside the design (syn/paths_dl_cluster.tcl
+#     names it).
 #   - Path budgets of the compare chain (below): the redundancy unit compares every output of
 #     a group's members in the cycle they leave the cores, and the result acts in that cycle:
 #     as the pair's cancel and gating of the slot outputs (into the recovery unit's router
@@ -66,28 +88,34 @@
 #     the compare flags (group_mismatch, core_mismatch, group_nomajority) into the recovery
 #     unit's trigger, which loads its sequence state, member holds and counters and defers the
 #     main slot's access. The compared fields leave the cores from flops except the data cancel
-#     and the wake, the compare's latest inputs; with 30 % on each side the core may present
-#     them at 1750 ps while dl_hmr assumes 750, and dl_hmr may present its results at 1750
-#     while the recovery unit, the data router, the L0 and the debug module assume 750. The
-#     ports on the chain get arrival budgets that add up, in ps after the clock edge: the
-#     core's data cancel and wake out by 1000 (into dl_hmr at 1000); dl_hmr's compare flags and
-#     the slot's data cancel and wake out by 1700; dl_recovery takes the compare flags, the
-#     group's cancel and the main slot's sleep at 1700 and gives its cancel toward the router
-#     by 1900; the data router's cancel in at 1900 and out by 2000; the scratchpad's cancel in
-#     at 2000, which leaves 500 ps to the banks' write rows and the macros' write enable. The
-#     recovery unit's release of a group is decided by the same cycle's trigger (a mismatch in
-#     the last restore beat restarts the sequence instead): group_release out of dl_recovery
-#     by 1800 (one gate behind the compare flags) and into dl_hmr at 1800, 700 ps to its held,
-#     lock and split-lock registers and the registered selects of an exit applied at the
-#     release.
-#     dl_hmr's bundle ports are packed: the budgets are set on the named bits (positions as in
-#     syn/paths_dl_hmr.tcl). The slot outputs that the pair's check gates on their way to the
-#     L0 and the debug module (fetch valid, kill, flush, debug handshakes) keep 30 %.
+#     and the wake, the compare's latest inputs. The ports on the chain get arrival budgets
+#     that add up, in ps after the clock edge: the core's data cancel and wake out by 1000
+#     (into dl_hmr at 1000); dl_hmr's compare flags and the slot's data cancel and wake out by
+#     1700; dl_recovery takes the compare flags, the group's cancel and the main slot's sleep
+#     at 1700 and gives its cancel toward the router by 1900; the data router's cancel in at
+#     1900 and out by 2000; the scratchpad's cancel in at 2000, which leaves 500 ps to the
+#     banks' write rows and the macros' write enable. The recovery unit's release of a group
+#     is decided by the same cycle's trigger (a mismatch in the last restore beat restarts the
+#     sequence instead): group_release out of dl_recovery by 1800 (one gate behind the compare
+#     flags) and into dl_hmr at 1800, 700 ps to its held, lock and split-lock registers and the
+#     registered selects of an exit applied at the release. The slot outputs that the pair's
+#     check gates on their way to the L0 and the debug module (fetch valid, kill, flush, debug
+#     handshakes) keep 30 %.
+#   - dl_hmr's bundle ports are packed (core_out_t and core_in_t of dl_hmr_pkg): the budgets of
+#     both blocks are set on the named bits, by field position (below); the run fails when a
+#     bundle's width differs from the one the positions were taken from.
+#   - A budget that is missed is negative setup slack: make synth-<unit> fails on it, and make
+#     pnr through its slack check. A budget pattern that matches no port is an error, so that a
+#     renamed port cannot drop its budget.
 # No other exception: no false or multicycle path inside a clock domain.
 
 set clk_core_period   2500
 set clk_fabric_period 2000
 set io_pct            0.30
+# Minimum delays (see the header): an input no earlier than the neighbour flop's clock to output
+# at BC, an output held for the receiving flop's hold requirement.
+set input_min_delay   25
+set output_min_delay  -15
 set input_drive_cell  BUFx2_ASAP7_75t_R
 set output_load       2.0
 
@@ -124,86 +152,85 @@ foreach p $fabric_outputs {
   set core_outputs [lsearch -all -inline -not -exact $core_outputs $p]
 }
 
-set core_io_delay [expr {$io_pct * $clk_core_period}]
-if {[llength $core_inputs] > 0} {
-  set_input_delay $core_io_delay -clock clk_core $core_inputs
-  set_driving_cell -lib_cell $input_drive_cell -pin Y $core_inputs
-}
-if {[llength $core_outputs] > 0} {
-  set_output_delay $core_io_delay -clock clk_core $core_outputs
-  set_load $output_load $core_outputs
-}
-
-set fabric_io_delay [expr {$io_pct * $clk_fabric_period}]
-if {[llength $fabric_inputs] > 0} {
-  set_input_delay $fabric_io_delay -clock clk_fabric $fabric_inputs
-  set_driving_cell -lib_cell $input_drive_cell -pin Y $fabric_inputs
-}
-if {[llength $fabric_outputs] > 0} {
-  set_output_delay $fabric_io_delay -clock clk_fabric $fabric_outputs
-  set_load $output_load $fabric_outputs
+foreach {clk period inputs outputs} [list clk_core $clk_core_period $core_inputs $core_outputs \
+                                       clk_fabric $clk_fabric_period $fabric_inputs \
+                                       $fabric_outputs] {
+  set io_delay [expr {$io_pct * $period}]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $io_delay -clock $clk $inputs
+    set_input_delay -min $input_min_delay -clock $clk $inputs
+    set_driving_cell -lib_cell $input_drive_cell -pin Y $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $io_delay -clock $clk $outputs
+    set_output_delay -min $output_min_delay -clock $clk $outputs
+    set_load $output_load $outputs
+  }
 }
 
-# ---- path budgets of the scratchpad grant loop -------------------------------------------------
+# ---- path budgets ------------------------------------------------------------------------------
 
 # Arrival budgets in ps after the clk_core edge (see the header), per unit top: an input arrives
-# at its budget; an output must be settled by its budget (output delay = period - budget). The
-# unit comes from SYN_UNIT (make synth) or DESIGN_NICKNAME (the flow).
-set grant_loop_budgets {
-  dl_core        {in  {data_gnt_i 1500 hold_i 200 clear_i 200}
-                  out {data_req_valid_o 300 data_req_o* 300}}
-  dl_data_router {in  {core_req_valid_i 500 core_req_i* 500 qos_class_i* 500 spm_gnt_i 1350}
-                  out {spm_req_valid_o 650 spm_req_o* 650 core_gnt_o 1425}}
-  dl_spm         {in  {req_valid_i* 650 req_i* 650}
-                  out {gnt_o* 1350}}
-  dl_fabric_slv  {in  {lane_gnt_i* 1425}
-                  out {lane_req_valid_o* 500 lane_req_o* 500}}
-  dl_hmr         {in  {rec_hold_i* 100 rec_clear_i* 100 rec_member_hold_i* 100}
-                  out {core_hold_o* 200 core_clear_o* 200}}
-  dl_recovery    {in  {}
-                  out {rec_hold_o* 100 rec_clear_o* 100 rec_member_hold_o* 100}}
-}
+# by its budget; an output must be settled by its budget (output delay = period - budget). Only
+# the maximum delay is set: the minimum delays of the ports stand. The unit comes from SYN_UNIT
+# (make synth) or DESIGN_NICKNAME (the flow).
 set budget_unit ""
 foreach var {SYN_UNIT DESIGN_NICKNAME} {
   if {$budget_unit eq "" && [info exists ::env($var)]} {
     set budget_unit $::env($var)
   }
 }
-if {[dict exists $grant_loop_budgets $budget_unit]} {
-  set unit_budgets [dict get $grant_loop_budgets $budget_unit]
+
+proc dl_budget_in {ports budget what} {
+  if {[llength $ports] == 0} {
+    error "constraints.sdc: $what: no input port"
+  }
+  set_input_delay -max $budget -clock clk_core $ports
+}
+
+proc dl_budget_out {ports budget what} {
+  if {[llength $ports] == 0} {
+    error "constraints.sdc: $what: no output port"
+  }
+  set period [get_property [get_clocks clk_core] period]
+  set_output_delay -max [expr {$period - $budget}] -clock clk_core $ports
+}
+
+proc dl_budget_block {budgets unit what} {
+  if {![dict exists $budgets $unit]} {
+    return
+  }
+  set unit_budgets [dict get $budgets $unit]
   foreach {pattern budget} [dict get $unit_budgets in] {
-    set ports [get_ports $pattern]
-    set_input_delay $budget -clock clk_core $ports
+    dl_budget_in [get_ports -quiet $pattern] $budget "$what budget, $pattern"
   }
   foreach {pattern budget} [dict get $unit_budgets out] {
-    set ports [get_ports $pattern]
-    set_output_delay [expr {$clk_core_period - $budget}] -clock clk_core $ports
+    dl_budget_out [get_ports -quiet $pattern] $budget "$what budget, $pattern"
   }
 }
 
-# ---- clock-domain crossings --------------------------------------------------------------------
-
-if {[llength $fabric_clk_port] > 0} {
-  set_max_delay $clk_fabric_period -ignore_clock_latency \
-    -from [get_clocks clk_core] -to [get_clocks clk_fabric]
-  set_max_delay $clk_core_period -ignore_clock_latency \
-    -from [get_clocks clk_fabric] -to [get_clocks clk_core]
-  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_fabric]
-  set_false_path -hold -from [get_clocks clk_fabric] -to [get_clocks clk_core]
+# The scratchpad grant loop, its hold path and the slave lanes. dl_hmr's request and grant bits
+# are in its bundle ports (below).
+set grant_loop_budgets {
+  dl_core        {in  {data_gnt_i 1500 hold_i 200 clear_i 200}
+                  out {data_req_valid_o 300 data_req_o* 300}}
+  dl_hmr         {in  {rec_hold_i* 100 rec_clear_i* 100 rec_member_hold_i* 100}
+                  out {core_hold_o* 200 core_clear_o* 200}}
+  dl_recovery    {in  {grp_req_valid_i* 500 grp_req_i* 500 rtr_gnt_i* 1390}
+                  out {rtr_req_valid_o* 540 rtr_req_o* 540 grp_gnt_o* 1425
+                       rec_hold_o* 100 rec_clear_o* 100 rec_member_hold_o* 100}}
+  dl_data_router {in  {core_req_valid_i 540 core_req_i* 540 qos_class_i* 540 spm_gnt_i 1350}
+                  out {spm_req_valid_o 650 spm_req_o* 650 core_gnt_o 1390}}
+  dl_spm         {in  {req_valid_i* 650 req_i* 650}
+                  out {gnt_o* 1350}}
+  dl_fabric_slv  {in  {lane_gnt_i* 1425}
+                  out {lane_req_valid_o* 500 lane_req_o* 500}}
+  dl_debug       {in  {lane_req_valid_i 500 lane_req_i* 500 spm_gnt_i 1350}
+                  out {spm_req_valid_o 650 spm_req_o* 650 lane_gnt_o 1425}}
 }
+dl_budget_block $grant_loop_budgets $budget_unit "grant-loop"
 
-# ---- verification-only ports ---------------------------------------------------------------------
-
-set trace_ports [get_ports -quiet trace_o*]
-if {[llength $trace_ports] > 0} {
-  set_false_path -to $trace_ports
-}
-
-# ---- path budgets of the compare chain ---------------------------------------------------------
-
-# Arrival budgets in ps after the clk_core edge (see the header), per unit top, as for the grant
-# loop. A pattern that matches no port is an error, so that a renamed port cannot drop its
-# budget.
+# The compare chain. dl_hmr's data cancel and wake bits are in its bundle ports (below).
 set compare_chain_budgets {
   dl_core        {in  {}
                   out {data_cancel_o 1000 wake_o 1000}}
@@ -217,41 +244,60 @@ set compare_chain_budgets {
   dl_spm         {in  {cancel_i* 2000}
                   out {}}
 }
-if {[dict exists $compare_chain_budgets $budget_unit]} {
-  set unit_budgets [dict get $compare_chain_budgets $budget_unit]
-  foreach {pattern budget} [dict get $unit_budgets in] {
-    set ports [get_ports -quiet $pattern]
-    if {[llength $ports] == 0} {
-      error "constraints.sdc: compare-chain budget: no input port $pattern"
+dl_budget_block $compare_chain_budgets $budget_unit "compare-chain"
+
+# dl_hmr's bundles: bit b of field f of core (or slot) i is port bit i * width + offset(f) + b,
+# the first field of the struct most significant. Widths and offsets of dl_hmr_pkg:
+#   core_out_t, 1840 bits (core_out_i, slot_out_o): data_req_valid 1804, data_req 1731..1803,
+#     data_cancel 1730, wake 0;
+#   core_in_t, 239 bits (core_in_o, slot_in_i): data_gnt 171.
+# Budgets: the request (valid and fields) in at 300 and out by 500, the grant in at 1425 and out
+# by 1500 (grant loop); the data cancel and wake in at 1000 and out by 1700 (compare chain).
+if {$budget_unit eq "dl_hmr"} {
+  set hmr_n [llength [get_ports -quiet {core_hold_o[*]}]]
+  foreach {port width} {core_out_i 1840 slot_out_o 1840 core_in_o 239 slot_in_i 239} {
+    set bits [llength [get_ports -quiet "$port\[*\]"]]
+    if {$hmr_n == 0 || $bits != $hmr_n * $width} {
+      error "constraints.sdc: dl_hmr: $port has $bits bits, expected $hmr_n x $width:\
+        the bundle changed, recompute the field positions"
     }
-    set_input_delay $budget -clock clk_core $ports
   }
-  foreach {pattern budget} [dict get $unit_budgets out] {
-    set ports [get_ports -quiet $pattern]
-    if {[llength $ports] == 0} {
-      error "constraints.sdc: compare-chain budget: no output port $pattern"
+  proc hmr_bits {port width lo hi} {
+    set n [llength [get_ports -quiet {core_hold_o[*]}]]
+    set ports {}
+    for {set i 0} {$i < $n} {incr i} {
+      for {set b $lo} {$b <= $hi} {incr b} {
+        lappend ports [get_ports "$port\[[expr {$i * $width + $b}]\]"]
+      }
     }
-    set_output_delay [expr {$clk_core_period - $budget}] -clock clk_core $ports
+    return $ports
   }
+  set hmr_late_in  [concat [hmr_bits core_out_i 1840 1730 1730] [hmr_bits core_out_i 1840 0 0]]
+  set hmr_late_out [concat [hmr_bits slot_out_o 1840 1730 1730] [hmr_bits slot_out_o 1840 0 0]]
+  dl_budget_in  [hmr_bits core_out_i 1840 1731 1804] 300  "grant-loop budget, dl_hmr request in"
+  dl_budget_out [hmr_bits slot_out_o 1840 1731 1804] 500  "grant-loop budget, dl_hmr request out"
+  dl_budget_in  [hmr_bits slot_in_i 239 171 171]     1425 "grant-loop budget, dl_hmr grant in"
+  dl_budget_out [hmr_bits core_in_o 239 171 171]     1500 "grant-loop budget, dl_hmr grant out"
+  dl_budget_in  $hmr_late_in  1000 "compare-chain budget, dl_hmr data cancel and wake in"
+  dl_budget_out $hmr_late_out 1700 "compare-chain budget, dl_hmr data cancel and wake out"
 }
 
-# dl_hmr's bundles: bit b of field f of core (or slot) i is port bit i * 1840 + offset(f) + b
-# (core_out_t of dl_hmr_pkg, first field most significant): data_cancel 1730, wake 0.
-# syn/paths_dl_hmr.tcl fails when the port width differs from 1840.
-if {$budget_unit eq "dl_hmr"} {
-  set hmr_width 1840
-  set hmr_n [llength [get_ports -quiet {core_hold_o[*]}]]
-  set hmr_late_in {}
-  set hmr_late_out {}
-  for {set i 0} {$i < $hmr_n} {incr i} {
-    foreach b {1730 0} {
-      lappend hmr_late_in [get_ports "core_out_i\[[expr {$i * $hmr_width + $b}]\]"]
-      lappend hmr_late_out [get_ports "slot_out_o\[[expr {$i * $hmr_width + $b}]\]"]
-    }
-  }
-  if {$hmr_n == 0 || [llength $hmr_late_in] != 2 * $hmr_n} {
-    error "constraints.sdc: compare-chain budget: dl_hmr bundle bits not found"
-  }
-  set_input_delay 1000 -clock clk_core $hmr_late_in
-  set_output_delay [expr {$clk_core_period - 1700}] -clock clk_core $hmr_late_out
+# ---- clock-domain crossings --------------------------------------------------------------------
+
+# The shorter of the two periods in both directions (see the header).
+if {[llength $fabric_clk_port] > 0} {
+  set cdc_max_delay [expr {min($clk_core_period, $clk_fabric_period)}]
+  set_max_delay $cdc_max_delay -ignore_clock_latency \
+    -from [get_clocks clk_core] -to [get_clocks clk_fabric]
+  set_max_delay $cdc_max_delay -ignore_clock_latency \
+    -from [get_clocks clk_fabric] -to [get_clocks clk_core]
+  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_fabric]
+  set_false_path -hold -from [get_clocks clk_fabric] -to [get_clocks clk_core]
+}
+
+# ---- verification-only ports ---------------------------------------------------------------------
+
+set trace_ports [get_ports -quiet trace_o*]
+if {[llength $trace_ports] > 0} {
+  set_false_path -to $trace_ports
 }
