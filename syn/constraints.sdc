@@ -23,11 +23,20 @@
 #     through its gates, and cannot change before that flop's clock to output: at the fast
 #     corner (BC) the ASAP7 flops take 29.3 ps (DFFHQNx1, QN), 34.1 ps (DFFASRHQNx1) and
 #     43.6 ps (DFFHQx4) from the clock into a light load, so 25 ps is below the fastest.
-#     The neighbour's clock latency is not counted (the cluster's clock tree is not known at
-#     unit level), which makes the hold check at an input stricter than a balanced tree would.
 #   - Minimum of an output: -15 ps, minus the receiver's hold requirement: the receiving flop
 #     needs the old value 6.7 to 9.1 ps after the edge at BC and 13.1 to 15.1 ps at the slow
 #     corner (WC) for the same three cells, so an output may not change before 15 ps.
+#   - Reference: every port delay is relative to the clock's arrival at one flip-flop of the
+#     unit (-reference_pin, the clock pin of the first flip-flop by name that the clock port
+#     drives directly), not to the edge at the clock port. In the cluster a unit's neighbours
+#     sit on the same balanced clk_core (or clk_fabric) tree, so the neighbour's flop sees the
+#     edge when this unit's flops do; the budgets are in ps after that edge. Before clock-tree
+#     synthesis (make synth) the clocks are ideal and the reference changes nothing. In a
+#     layout, with the delays relative to the clock port instead, every input-to-flop path
+#     would have to make up this unit's clock insertion delay in hold buffers (50 ps at BC and
+#     100 ps at WC in the data router) for a skew that the balanced tree does not have, and
+#     every flop-to-output path would lose that delay from its budget. The skew inside the unit
+#     against the reference flop is still timed.
 #   - Inputs are driven by a BUFx2 cell, outputs drive 2 fF (about two gate inputs).
 #
 # Exceptions, each with its reason:
@@ -152,18 +161,52 @@ foreach p $fabric_outputs {
   set core_outputs [lsearch -all -inline -not -exact $core_outputs $p]
 }
 
-foreach {clk period inputs outputs} [list clk_core $clk_core_period $core_inputs $core_outputs \
-                                       clk_fabric $clk_fabric_period $fabric_inputs \
-                                       $fabric_outputs] {
+# Reference pin of each clock's port delays (see the header): the clock pin of a flip-flop that
+# the clock port's net drives directly, the first by name; none in a unit without such a
+# flip-flop (a virtual clock), whose delays are then relative to the clock's edge.
+proc dl_reference_pin {clk_port} {
+  if {[llength $clk_port] == 0} {
+    return {}
+  }
+  set net [get_nets -quiet [get_full_name [lindex $clk_port 0]]]
+  if {[llength $net] == 0} {
+    return {}
+  }
+  set pins {}
+  foreach pin [get_pins -quiet -of_objects $net] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      lappend pins [get_full_name $pin]
+    }
+  }
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [get_pins [lindex [lsort $pins] 0]]
+}
+
+proc dl_reference_args {ref_pin} {
+  if {[llength $ref_pin] == 0} {
+    return {}
+  }
+  return [list -reference_pin $ref_pin]
+}
+
+set core_reference   [dl_reference_args [dl_reference_pin $core_clk_port]]
+set fabric_reference [dl_reference_args [dl_reference_pin $fabric_clk_port]]
+
+foreach {clk period ref inputs outputs} [list \
+    clk_core $clk_core_period $core_reference $core_inputs $core_outputs \
+    clk_fabric $clk_fabric_period $fabric_reference $fabric_inputs $fabric_outputs] {
   set io_delay [expr {$io_pct * $period}]
   if {[llength $inputs] > 0} {
-    set_input_delay -max $io_delay -clock $clk $inputs
-    set_input_delay -min $input_min_delay -clock $clk $inputs
+    set_input_delay -max $io_delay -clock $clk {*}$ref $inputs
+    set_input_delay -min $input_min_delay -clock $clk {*}$ref $inputs
     set_driving_cell -lib_cell $input_drive_cell -pin Y $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -max $io_delay -clock $clk $outputs
-    set_output_delay -min $output_min_delay -clock $clk $outputs
+    set_output_delay -max $io_delay -clock $clk {*}$ref $outputs
+    set_output_delay -min $output_min_delay -clock $clk {*}$ref $outputs
     set_load $output_load $outputs
   }
 }
@@ -181,31 +224,31 @@ foreach var {SYN_UNIT DESIGN_NICKNAME} {
   }
 }
 
-proc dl_budget_in {ports budget what} {
+proc dl_budget_in {ports budget what ref} {
   if {[llength $ports] == 0} {
     error "constraints.sdc: $what: no input port"
   }
-  set_input_delay -max $budget -clock clk_core $ports
+  set_input_delay -max $budget -clock clk_core {*}$ref $ports
 }
 
-proc dl_budget_out {ports budget what} {
+proc dl_budget_out {ports budget what ref} {
   if {[llength $ports] == 0} {
     error "constraints.sdc: $what: no output port"
   }
   set period [get_property [get_clocks clk_core] period]
-  set_output_delay -max [expr {$period - $budget}] -clock clk_core $ports
+  set_output_delay -max [expr {$period - $budget}] -clock clk_core {*}$ref $ports
 }
 
-proc dl_budget_block {budgets unit what} {
+proc dl_budget_block {budgets unit what ref} {
   if {![dict exists $budgets $unit]} {
     return
   }
   set unit_budgets [dict get $budgets $unit]
   foreach {pattern budget} [dict get $unit_budgets in] {
-    dl_budget_in [get_ports -quiet $pattern] $budget "$what budget, $pattern"
+    dl_budget_in [get_ports -quiet $pattern] $budget "$what budget, $pattern" $ref
   }
   foreach {pattern budget} [dict get $unit_budgets out] {
-    dl_budget_out [get_ports -quiet $pattern] $budget "$what budget, $pattern"
+    dl_budget_out [get_ports -quiet $pattern] $budget "$what budget, $pattern" $ref
   }
 }
 
@@ -228,7 +271,7 @@ set grant_loop_budgets {
   dl_debug       {in  {lane_req_valid_i 500 lane_req_i* 500 spm_gnt_i 1350}
                   out {spm_req_valid_o 650 spm_req_o* 650 lane_gnt_o 1425}}
 }
-dl_budget_block $grant_loop_budgets $budget_unit "grant-loop"
+dl_budget_block $grant_loop_budgets $budget_unit "grant-loop" $core_reference
 
 # The compare chain. dl_hmr's data cancel and wake bits are in its bundle ports (below).
 set compare_chain_budgets {
@@ -244,7 +287,7 @@ set compare_chain_budgets {
   dl_spm         {in  {cancel_i* 2000}
                   out {}}
 }
-dl_budget_block $compare_chain_budgets $budget_unit "compare-chain"
+dl_budget_block $compare_chain_budgets $budget_unit "compare-chain" $core_reference
 
 # dl_hmr's bundles: bit b of field f of core (or slot) i is port bit i * width + offset(f) + b,
 # the first field of the struct most significant. Widths and offsets of dl_hmr_pkg:
@@ -274,12 +317,18 @@ if {$budget_unit eq "dl_hmr"} {
   }
   set hmr_late_in  [concat [hmr_bits core_out_i 1840 1730 1730] [hmr_bits core_out_i 1840 0 0]]
   set hmr_late_out [concat [hmr_bits slot_out_o 1840 1730 1730] [hmr_bits slot_out_o 1840 0 0]]
-  dl_budget_in  [hmr_bits core_out_i 1840 1731 1804] 300  "grant-loop budget, dl_hmr request in"
-  dl_budget_out [hmr_bits slot_out_o 1840 1731 1804] 500  "grant-loop budget, dl_hmr request out"
-  dl_budget_in  [hmr_bits slot_in_i 239 171 171]     1425 "grant-loop budget, dl_hmr grant in"
-  dl_budget_out [hmr_bits core_in_o 239 171 171]     1500 "grant-loop budget, dl_hmr grant out"
-  dl_budget_in  $hmr_late_in  1000 "compare-chain budget, dl_hmr data cancel and wake in"
-  dl_budget_out $hmr_late_out 1700 "compare-chain budget, dl_hmr data cancel and wake out"
+  dl_budget_in  [hmr_bits core_out_i 1840 1731 1804] 300  "grant-loop budget, dl_hmr request in" \
+    $core_reference
+  dl_budget_out [hmr_bits slot_out_o 1840 1731 1804] 500  "grant-loop budget, dl_hmr request out" \
+    $core_reference
+  dl_budget_in  [hmr_bits slot_in_i 239 171 171]     1425 "grant-loop budget, dl_hmr grant in" \
+    $core_reference
+  dl_budget_out [hmr_bits core_in_o 239 171 171]     1500 "grant-loop budget, dl_hmr grant out" \
+    $core_reference
+  dl_budget_in  $hmr_late_in  1000 "compare-chain budget, dl_hmr data cancel and wake in" \
+    $core_reference
+  dl_budget_out $hmr_late_out 1700 "compare-chain budget, dl_hmr data cancel and wake out" \
+    $core_reference
 }
 
 # ---- clock-domain crossings --------------------------------------------------------------------
