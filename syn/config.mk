@@ -87,5 +87,10 @@ export PLACE_DENSITY        = 0.60
 # port buffer would add two gate delays to a path whose budget is set between neighbours (the
 # scratchpad grant loop's, for one).
 export DONT_BUFFER_PORTS    = 1
+# Hold repair (after clock-tree synthesis and after global route) to 10 ps of slack, not 0: it
+# works on estimated parasitics, and the detailed route changes them by a few ps. With a margin
+# of 0 the cluster control's layout ended at -1.0 ps at WC (the removal check of rst_ni at a
+# flop whose clock arrives 9.5 ps after the port delays' reference flop).
+export HOLD_SLACK_MARGIN    = 10
 # Per-corner slack and unrouted nets of the routed design for make pnr's check.
 export POST_FINAL_REPORT_TCL = $(DL_ROOT)/syn/pnr_report.tcl
