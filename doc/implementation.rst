@@ -124,38 +124,97 @@ Clocks
   synthesis the clocks are ideal.
 
 Port delays
-  Every port but the clocks has an input or output delay of 30 % of its clock's period (750 ps on
-  clk_core, 600 ps on clk_fabric). Ports named ``mst_*``, ``slv_*``, ``apb_*`` and
-  ``rst_fabric_ni`` belong to clk_fabric (the AXI and APB front-ends); all others to clk_core.
-  Inputs are driven by a ``BUFx2_ASAP7_75t_R``; outputs drive 2 fF.
+  Every port but the clocks has a maximum and a minimum delay. Ports named ``mst_*``, ``slv_*``,
+  ``apb_*`` and ``rst_fabric_ni`` belong to clk_fabric (the AXI and APB front-ends); all others
+  to clk_core. Inputs are driven by a ``BUFx2_ASAP7_75t_R``; outputs drive 2 fF.
 
-  Reason for 30 %: at unit level the ports are internal boundaries between pipeline stages of
-  neighbouring units. The budget leaves the neighbour 30 % of the cycle for its own logic after
-  its register (at an input) or before its register (at an output), and the unit 70 % from an
-  input to its first register or from its last register to an output. A path straight through a
-  unit, input to output (a combinational grant, for example), gets 40 % of the cycle, 1000 ps on
-  clk_core: the two neighbours share the rest. The ALU is combinational, so all its paths are of
-  this kind; its parent ``dl_core`` times the whole EX stage. At the cluster top the same 30 %
-  stands for the integrator's logic at the AXI, APB and interrupt ports.
+  Maximum: 30 % of the port's clock period (750 ps on clk_core, 600 ps on clk_fabric), except
+  on the ports of the path budgets below. Reason for 30 %: at unit level the ports are internal
+  boundaries between pipeline stages of neighbouring units. The budget leaves the neighbour
+  30 % of the cycle for its own logic after its register (at an input) or before its register
+  (at an output), and the unit 70 % from an input to its first register or from its last
+  register to an output. A path straight through a unit, input to output (a combinational
+  grant, for example), gets 40 % of the cycle, 1000 ps on clk_core: the two neighbours share
+  the rest. The ALU is combinational, so all its paths are of this kind; its parent
+  ``dl_core`` times the whole EX stage. At the cluster top the same 30 % stands for the
+  integrator's logic at the AXI, APB and interrupt ports.
+
+  Minimum, on every port, the budgeted ones included (the budgets set maximum delays only):
+  an input changes no earlier than 25 ps after the edge, and an output must hold its value
+  until 15 ps after it (output delay -15 ps). Reason: an input comes from a flop of the
+  neighbour, directly or through its gates, so it cannot change before that flop's clock to
+  output; at the fast corner (BC, FF, 0.77 V, 25 C) the ASAP7 flops take 29.3 ps
+  (``DFFHQNx1``), 34.1 ps (``DFFASRHQNx1``) and 43.6 ps (``DFFHQx4``) from the clock into a
+  light load (OpenSTA on the platform's Liberty files), and 25 ps is below the fastest. An
+  output feeds a neighbour's flop, whose hold requirement is 6.7 to 9.1 ps at BC and 13.1 to
+  15.1 ps at the slow corner for the same cells; 15 ps covers both.
+  These minimums make the layout's hold check cover the ports: an input to a flop with little
+  logic between, the recovery unit's hold flop through ``dl_hmr``'s gate into a core flop for
+  example, is checked in the receiving unit's layout, at both corners.
+
+  Reference: every port delay, maximum and minimum, the budgets' included, is relative to the
+  clock's arrival at one flip-flop of the unit (``-reference_pin``: the clock pin of the first
+  flip-flop by name that the clock port drives directly), not to the edge at the clock port.
+  Reason: in the cluster a unit's neighbours sit on the same balanced clock tree, so the
+  neighbour's flop sees the edge when this unit's flops do, and the budgets are in ps after
+  that edge. Before clock-tree synthesis (``make synth``) the clocks are ideal and the reference
+  changes nothing. In a layout, delays relative to the clock port would make every
+  input-to-flop path make up the unit's own clock insertion delay in hold buffers: the data
+  router's first layout with the minimums (``make SYN_THREADS=4 pnr-dl_data_router``,
+  2026-12-20) stopped in clock-tree synthesis, its 87 input-to-flop endpoints short of hold by
+  up to 62 ps at WC and 19 ps at BC (clock insertion delay 100 ps at WC, 50 ps at BC) and the
+  resizer out of its buffer allowance after 105 hold buffers. The skew inside the unit against
+  the reference flop is still timed.
 
 Path budgets of the scratchpad grant loop
-  A core's data request crosses ``dl_hmr`` and ``dl_data_router`` to the bank arbiter of
-  ``dl_spm``, and the grant comes back through the same units into the core's stall logic, in
-  one clk_core cycle; the 30 % budgets do not add up along it. The ports on it get arrival
-  budgets instead, in ps after the clock edge (``syn/constraints.sdc``): the request out of
-  ``dl_core`` by 300, out of ``dl_hmr`` by 500, into the arbiter by 650; the grant out of the
-  arbiter by 1350, out of the data router by 1425, into the core by 1500, which leaves the core
-  1000 ps to its registers. The core's ``hold_i`` and ``clear_i`` arrive by 200: they come from
-  ``dl_hmr``'s registers through a few gates (211 ps in the cluster run) and gate the core's
-  request valid as its last gate, since no request may leave a held core. ``dl_hmr``'s
-  ``core_hold_o`` and ``core_clear_o`` are due by the same 200, and the recovery unit's hold and
-  clear (``rec_hold_i``, ``rec_clear_i``, flops of ``dl_recovery``) arrive at ``dl_hmr`` by 100
-  (a flop's clock to output and its fanout; ``dl_recovery``'s run against it, ``make
-  SYN_THREADS=1 synth-dl_recovery`` on 2026-12-19, misses by up to 71.7 ps, *Known issues*).
-  ``dl_hmr``'s request and grant cross it inside bundle ports
-  that carry slower fields too, so their budgets (200 ps from the cores' request to the slot's,
-  75 ps from the slot's grant to the members') are through delays of named bits, reported by
-  ``syn/paths_dl_hmr.tcl`` in the unit's report, not port delays.
+  A core's data request reaches the bank arbiter of ``dl_spm`` and the grant comes back into
+  the core's stall logic in one clk_core cycle; the 30 % budgets do not add up along it. The
+  ports on it get arrival budgets instead, as maximum delays in ps after the clock edge
+  (``syn/constraints.sdc``), each unit's share taken from its logic on the path:
+
+  ===================  =======  =======  ==============================================
+  unit                 request  grant    logic on the path
+                       out by   out by
+  ===================  =======  =======  ==============================================
+  ``dl_core``          300      (in at   the request from its register, the hold and
+                                1500)    clear as its last gate; the grant selects last
+  ``dl_hmr``           500      1500     the slot select and the kept request gate; the
+                                         fan-out select of the grant
+  ``dl_recovery``      540      1425     the replay log's 2:1 select by its flops, on the
+  (main slots)                           request and on the grant
+  ``dl_data_router``   650      1390     the scratchpad range decode (three levels); one
+                                         OR on the grant
+  ``dl_spm``           (in at   1350     the arbiter, 700 ps from request to grant
+                       650)
+  ===================  =======  =======  ==============================================
+
+  A main slot (g < NumCores/2) passes the recovery unit's replay log between ``dl_hmr`` and the
+  data router; a helper slot goes from ``dl_hmr`` straight to its data router, so its request
+  reaches the router at 500, before the router's 540, and its grant leaves the router by 1390,
+  before ``dl_hmr``'s 1425: the main slots' budgets cover it. The router's input budget
+  (540) applies to both. The slot's QoS class (``qos_class_i``, a register of cluster control)
+  travels with the request and has its budget at the router's input. The core has 1000 ps from
+  the grant to its registers. In ``dl_hmr`` the request (valid and fields) and the grant are
+  bits of the packed bundle ports (``core_out_t`` and ``core_in_t`` of ``dl_hmr_pkg``): the SDC
+  sets their budgets on the named bits by field position (request bits 1731 to 1804 of each
+  core's 1840, grant bit 171 of each core's 239) and fails when a bundle's width differs from
+  the one the positions were taken from.
+
+  The slave port's lanes: out of ``dl_fabric_slv`` by 500 (its lane stage, a few gates after a
+  flop); lane 0 passes the debug module's merge (``dl_debug``'s ``lane_*`` and ``spm_*``
+  ports: a 2:1 select on the request, an AND on the grant) into the arbiter at 650, its grant
+  out of the merge by 1425; lane 1 goes straight to the arbiter, within the same budgets.
+
+  Hold and clear: the core's ``hold_i`` and ``clear_i`` arrive by 200 and gate its request
+  valid as its last gate, since no request may leave a held core. ``dl_hmr``'s ``core_hold_o``
+  and ``core_clear_o`` drive them directly and are due by the same 200; the recovery unit's
+  hold and clear (``rec_hold_i``, ``rec_clear_i``, ``rec_member_hold_i``, flops of
+  ``dl_recovery``) are due out of it and arrive at ``dl_hmr`` by 100 (a flop's clock to output
+  and its fanout): 100, one gate of ``dl_hmr`` to 200 and the core's gate to 300 add up to the
+  core's request budget.
+
+  A missed budget is negative setup slack: ``make synth-<unit>`` fails on it and ``make pnr``
+  through its slack check. A budget pattern that matches no port is an error.
 
 Path budgets of the compare chain
   ``dl_hmr`` compares every output of a group's members in the cycle in which they leave the
@@ -188,15 +247,21 @@ Path budgets of the compare chain
   30 % (not yet budgeted, *Known issues*).
 
 Exceptions, each with its reason
-  ``set_max_delay`` of one period of the capturing clock between clk_core and clk_fabric, in
-  both directions (2000 ps into clk_fabric, 2500 ps into clk_core), ignoring clock latency
-  (``-ignore_clock_latency``, OpenSTA's form of ``-datapath_only``). Reason: every crossing goes
-  through the common cells (``dl_fifo_async``, ``dl_cdc_handshake``, ``dl_sync``), and the
-  common-cells document requires the gray-pointer paths into the first synchronizer flop and the
-  storage-to-read-multiplexer paths to be shorter than one destination clock period: the storage
-  entry, written one source edge before its pointer leaves, must be settled when the
-  synchronized pointer lets the destination read it. The clocks have no phase relation, so an
-  edge-to-edge setup check between them has no meaning; the maximum delay replaces it.
+  ``set_max_delay`` of the shorter of the two periods, 2000 ps, between clk_core and
+  clk_fabric in both directions, ignoring clock latency (``-ignore_clock_latency``, OpenSTA's
+  form of ``-datapath_only``). Reason: every crossing goes through the common cells
+  (``dl_fifo_async``, ``dl_cdc_handshake``, ``dl_sync``), and the common-cells document
+  (*Common cells*, dl_fifo_async, CDC constraints for layout) requires every crossing path to be
+  shorter than the shorter period. A gray pointer is read correctly only while the skew between
+  its bits is under one source period: with a bound of 2500 ps (the capture period) into
+  clk_core, bit 0 could change at fabric edge *t* on a 2300 ps path and bit 1 at *t* + 2000 on
+  a 100 ps path, both within the bound, and a core edge between *t* + 2100 and *t* + 2300 would
+  sample the code of a pointer two steps ahead, so that the read side takes an entry not yet
+  written. Each bit's path under one source period bounds the skew; the storage path under one
+  destination period lets the entry, written one source edge before its pointer leaves, settle
+  before the synchronized pointer lets the destination read it; 2000 ps meets both in either
+  direction. The clocks have no phase relation, so an edge-to-edge setup check between them has
+  no meaning; the maximum delay replaces it.
 
   ``set_false_path -hold`` between clk_core and clk_fabric, both directions. Reason: there is no
   hold relation between asynchronous clocks; the synchronizer resolves whatever arrives.
@@ -263,9 +328,9 @@ Running it
   2 um core margin, placement density 0.60, 2 um halo around each macro, and
   ``DONT_BUFFER_PORTS = 1``. Reason for the last: a unit's ports are internal boundaries that
   the cluster joins straight to its neighbours' gates; the SDC's driving cell and load stand
-  for those neighbours. The flow's default port buffers (one at each input and output) added
-  54 ps to the data router's request valid in a first run, on a path whose budget (150 ps,
-  *Path budgets of the scratchpad grant loop*) is set between the neighbours' gates.
+  for those neighbours. The flow's default port buffers (one at each input and output) add two
+  gate delays (54 ps on the data router's request valid in a run with them) to paths whose
+  budgets (*Path budgets of the scratchpad grant loop*) are set between the neighbours' gates.
 
 ``make gate-x``
   The start from X of the synthesized board-mgmt cluster (the netlist of an earlier
@@ -288,27 +353,39 @@ Slack is the worst setup slack; TNS the total negative slack; "failing" the endp
 negative slack out of all timed endpoints. Area includes the macros. The machine was shared
 with other jobs during the runs.
 
-====================  =======  ========  ======  ====================  ========  ======  ========
-unit top              cells    area um2  flops   macros                slack ps  TNS ps  failing
-====================  =======  ========  ======  ====================  ========  ======  ========
-``dl_core``           126,354  15,285    10,704  none                  +21.5     0       0/17518
-``dl_spm``            76,844   62,000    3,819   16 fakeram7_2048x39   -193.4    -1,836  12/7246
-``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0       0/14604
-``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0       0/8125
-``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0       0/5514
-``dl_hmr``            77,058   7,560     1,174   none                  +12.3     0       0/14206
-``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0       0/2772
-``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0       0/1362
-``dl_data_router``    562      72        80      none                  +10.6     0       0/331
-``dl_l0``             11,623   1,868     1,649   1 fakeram7_128x64     +499.7    0       0/1939
-``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0       0/1109
-``dl_core_alu``       2,048    216       0       none                  +169.0    0       0/32
-``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0       0/4226
-``dl_recovery``       152,780  19,864    16,800  none                  +392.8    0       0
-``dl_event``          21,437   2,816     2,548   none                  +851.4    0       0/4772
-``dl_dma``            188,274  27,939    33,305  8 fakeregfile_128x64  +691.0    0       0/37553
-``dl_debug``          3,509    483       577     none                  +745.5    0       0/1294
-====================  =======  ========  ======  ====================  ========  ======  ========
+====================  =======  ========  ======  ====================  ========  ========  =========
+unit top              cells    area um2  flops   macros                slack ps  TNS ps    failing
+====================  =======  ========  ======  ====================  ========  ========  =========
+``dl_core``           126,354  15,285    10,704  none                  +21.5     0         0/17518
+``dl_spm``            76,844   62,000    3,819   16 fakeram7_2048x39   -193.4    -1,836    12/7246
+``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0         0/14604
+``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0         0/8125
+``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0         0/5514
+``dl_hmr``            77,122   7,582     1,186   none                  -36.7     -36.7     1/14230
+``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0         0/2772
+``dl_periph_xbar``    10,423   1,236     441     none                  +305.4    0         0/1362
+``dl_data_router``    562      72        80      none                  -29.4     -29.9     2/331
+``dl_l0``             11,623   1,868     1,649   1 fakeram7_128x64     +499.7    0         0/1939
+``dl_cluster_ctrl``   2,412    324       403     none                  +925.3    0         0/1109
+``dl_core_alu``       2,048    216       0       none                  +169.0    0         0/32
+``dl_wq``             15,413   2,690     2,280   fakeregfile_128x64    +618.2    0         0/4226
+``dl_recovery``       152,950  19,846    16,803  none                  -120.3    -15,479   240/27867
+``dl_event``          21,437   2,816     2,548   none                  +851.4    0         0/4772
+``dl_dma``            188,274  27,939    33,305  8 fakeregfile_128x64  +691.0    0         0/37553
+``dl_debug``          3,509    483       577     none                  -39.0     -2,159    74/1294
+====================  =======  ========  ======  ====================  ========  ========  =========
+
+The rows of ``dl_hmr``, ``dl_data_router``, ``dl_recovery`` and ``dl_debug`` are runs of
+2026-12-20 on the tree with the constraints as they stand (*Constraints*: minimum port delays,
+the grant loop budgeted through ``dl_recovery`` and ``dl_debug``, ``dl_hmr``'s request and
+grant bits in the SDC, the crossings at 2000 ps), each by ``make SYN_THREADS=2
+synth-<unit>`` under the synthesis lock, reports in ``build/syn/<unit>/report.txt``:
+``synth-dl_data_router`` (under a minute), ``synth-dl_debug`` (26 s), ``synth-dl_hmr`` (8 min
+9 s) and ``synth-dl_recovery`` (9 min, after the recovery unit's change to the helper flag of
+the report's own cycle), on a machine with a load of 4 to 6. All four fail; every failing path
+is a port budget (*Critical paths*). The other rows are earlier runs, against the SDC before
+those changes (every port's minimum delay equal to its maximum, the recovery unit's and the
+debug module's grant-loop ports at 30 %); the paragraphs below name their targets.
 
 Wall-clock time of each target: ``dl_core`` about 18 min, ``dl_spm`` 7 min 5 s, ``dl_l1`` 8 min
 20 s, ``dl_fabric_mst`` 3 min 39 s, ``dl_core_frontend`` 2 min 52 s, ``dl_hmr`` about 5.5 min of
@@ -322,8 +399,8 @@ figures: for ``dl_hmr`` the later changes to ``dl_hmr``, ``dl_hmr_regs``, ``dl_h
 ``dl_core_backend_pkg``. ``dl_core``, ``dl_spm``, ``dl_fabric_mst``, ``dl_l1`` and
 ``dl_periph_xbar`` were rerun after the earlier changes to their sources.
 
-Every figure in the table was produced by ``make BUILD=build_synth synth-<unit>`` for that unit
-(``dl_data_router`` and ``dl_core_alu`` by ``make BUILD=build_synth synth SYN_UNITS="..."``,
+Of the earlier rows, every figure was produced by ``make BUILD=build_synth synth-<unit>`` for that
+unit (``dl_data_router`` and ``dl_core_alu`` by ``make BUILD=build_synth synth SYN_UNITS="..."``,
 which runs the same target; ``dl_hmr``'s timing by ``make BUILD=build_synth sta-dl_hmr`` on the
 netlist of its ``synth-dl_hmr``); the report of each is ``build_synth/syn/<unit>/report.txt``.
 ``dl_wq`` and ``dl_fabric_slv`` (rerun after its work-queue push path and 4 KiB rule) were
@@ -333,8 +410,8 @@ its input port to a PUSHED counter, 618.2 ps of slack; its worst register-to-reg
 the dispatch decision into the weighted round-robin state, has 1,349.3 ps. ``dl_recovery`` was
 measured by ``make BUILD=build-rectriple synth-dl_recovery`` on 2026-12-19 (about 12 minutes on
 the shared machine): worst path from the ``group_mode_i``
-port through the restore fan-out's membership select to ``group_release_o``, +488.4 ps (its
-row in the table is the latest run, ``make SYN_THREADS=1 synth-dl_recovery`` with the software
+port through the restore fan-out's membership select to ``group_release_o``, +488.4 ps (a
+later run, ``make SYN_THREADS=1 synth-dl_recovery`` with the software
 reload's rules: +392.8 ps, ``group_nomajority_i`` to ``rtr_cancel_o``, register to register
 +664.5 ps, no failing endpoint; its endpoint count was not copied; the run before it, with the
 revised replay, restart and outvoted-main-core rules, gave +396.0 ps; *Rapid recovery unit*,
@@ -350,10 +427,10 @@ are the three backup sets (82 words of 39 bits, the report-stage register, 53 en
 ring position plus its received beats) into the RAM wrapper's bypass register, +691.0 ps.
 ``dl_event``'s figure comes from ``make synth-dl_event BUILD=build-event SYN_THREADS=1``, the
 same recipe in another build folder (report ``build-event/syn/dl_event/report.txt``).
-``dl_debug`` was measured by ``make BUILD=build-integ SYN_THREADS=1 synth-dl_debug`` on
-2026-12-19 (about 8 minutes beside a cluster run): its worst path is the APB completer's
-same-cycle response (``apb_req_i`` to ``apb_resp_o``, one level, clk_fabric), +745.5 ps; in
-clk_core the scratchpad merge's lane request through its select to ``spm_req_o``, +811.0 ps.
+Before its lane budgets, ``dl_debug`` was measured by ``make BUILD=build-integ SYN_THREADS=1
+synth-dl_debug`` on 2026-12-19 (about 8 minutes beside a cluster run): its worst path is the APB
+completer's same-cycle response (``apb_req_i`` to ``apb_resp_o``, one level, clk_fabric), +745.5 ps;
+in clk_core the scratchpad merge's lane request through its select to ``spm_req_o``, +811.0 ps.
 ``dl_data_router``, ``dl_fabric_slv`` and ``dl_hmr`` were rerun on 2026-12-19 after the
 grant-loop budgets (``syn/constraints.sdc``) and their timing changes, by ``make
 BUILD=build-hmrpath SYN_THREADS=1 synth-<unit>`` (reports ``build-hmrpath/syn/<unit>/``).
@@ -361,16 +438,16 @@ BUILD=build-hmrpath SYN_THREADS=1 synth-<unit>`` (reports ``build-hmrpath/syn/<u
 ``dl_hmr``, its request and hold gates and the slave port's shared lane stage, by ``make
 BUILD=build-hmr3 SYN_THREADS=1 synth-dl_hmr`` (synthesis about 27 minutes and timing about
 18.5 minutes on the loaded machine, +14.7 ps) and ``make BUILD=build-slv SYN_THREADS=1
-synth-dl_fabric_slv`` (about 3 minutes); the ``dl_fabric_slv`` row is that run. ``dl_hmr``'s
-row is a later run, ``make SYN_THREADS=1 synth-dl_hmr`` on 2026-12-19 (synthesis 20 minutes,
+synth-dl_fabric_slv`` (about 3 minutes); the ``dl_fabric_slv`` row is that run. A later run of
+``dl_hmr``, ``make SYN_THREADS=1 synth-dl_hmr`` on 2026-12-19 (synthesis 20 minutes,
 timing 15.6 minutes, load average near 60 on the shared machine; report
 ``build/syn/dl_hmr/report.txt``), after the unit's split into ``dl_hmr_slot_out`` and
 ``dl_hmr_core_state``, the registered compare flags of the split-lock exit and the fault log,
 and the recovery unit's hold of an outvoted member in the hold gate (*Redundancy unit*, What
-acts in the compare's cycle); that run missed by 9.8 ps at one core's clear. The row now is
-the run after the clear gate's own copy of the clear flop, with the compare chain's budgets
-(``make SYN_THREADS=1 synth-dl_hmr``, 2026-12-19, synthesis 9 min 19 s, timing 14 min, report
-``build/syn/dl_hmr/report.txt``; *Critical paths*). ``dl_spm`` and
+acts in the compare's cycle); that run missed by 9.8 ps at one core's clear. The
+run after the clear gate's own copy of the clear flop, with the compare chain's budgets
+(``make SYN_THREADS=1 synth-dl_hmr``, 2026-12-19, synthesis 9 min 19 s, timing 14 min), gave
++12.3 ps (*Critical paths*). ``dl_spm`` and
 ``dl_data_router`` were run again on 2026-12-19 after their grant-path changes (*Interconnect*,
 Timing), by ``make BUILD=build-spmgnt synth-dl_spm`` (about 15 minutes on the loaded machine)
 and ``make BUILD=build-router synth-dl_data_router`` (under a minute); the same day the
@@ -379,7 +456,7 @@ On 2026-12-19 the timing classes of the cluster's third run in ``dl_spm``, ``dl_
 core's align stage were worked on (*Interconnect*, Timing; *Instruction cache*, Late inputs
 in the cluster; *Core front end*, AL). Before the changes ``make SYN_THREADS=1
 synth-dl_spm``, ``synth-dl_l0``, ``synth-dl_data_router`` and ``synth-dl_core_frontend`` gave
-the figures above again on the unchanged RTL (-151.3, +542.3, +10.6 and +734.4 ps, the same
+their earlier figures again on the unchanged RTL (-151.3, +542.3, +10.6 and +734.4 ps, the same
 cells). After them: ``dl_spm`` -193.4 ps (``make
 BUILD=build/s2 SYN_THREADS=1 synth-dl_spm``, 43 minutes; the registered level-2-due flag, the
 predecoded bank select, the cancel off the write rows, the arbiter's category read from the
@@ -463,7 +540,22 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   +639.1 ps, the align stage's read position -> ``instr_o`` (the instructions to decode), 20
   levels (+734.4 ps before the late selects of the offer; +701.3 ps in an earlier run).
 
-``dl_hmr``
+``dl_hmr`` (misses timing)
+  -36.7 ps, one failing endpoint of 14,230 (``make SYN_THREADS=2 synth-dl_hmr``, 2026-12-20,
+  the constraints as they stand): the compare chain, core 0's data cancel (``core_out_i[1730]``,
+  in at 1000 ps) through the triple's full check (its OR over the bundle mapped as four OR4, an
+  OR3 and an OR5 in a chain) and the slot select to the slot's data cancel
+  (``slot_out_o[1730]``, due by 1700), 15 levels, 736.7 ps against 700. The same class missed
+  at board-mgmt before (*Board-mgmt synthesis*); it is the RTL's (the check's OR as a kept
+  module, or the late cancel and wake ORed in last). Next: the same start to the slot's fetch
+  flush and fetch valid (+1.3, +1.4 ps; 30 % ports). The grant loop's bits, now budgeted in the
+  SDC: the request out of ``dl_hmr`` at 447.7 ps against 500 (+52.3 ps), the grant to the
+  members at 1,495.4 ps against 1,500 (+4.6 ps, one AO221), the hold at 187.7 ps against 200
+  (+12.3 ps, ``rec_member_hold_i`` through INV, NAND2, AO221).
+  The figures below are earlier runs, against the SDC before the minimum delays, with the
+  request and grant through delays printed by a script of the timing step that the SDC's
+  budgets have replaced.
+
   +12.3 ps, no failing endpoint of 14,206 (``make SYN_THREADS=1 synth-dl_hmr``, 2026-12-19,
   synthesis 9 min 19 s and timing 14 min on the loaded machine; report
   ``build/syn/dl_hmr/report.txt``), with the clear gate's own copy of the clear flop (*Redundancy
@@ -499,8 +591,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   Before the split (``make BUILD=build-hmr3``): +14.7 ps, ``clear_q`` through the clear gate,
   2 levels; input to register +963.0 ps (a core's output through the voters' flags into the
   fault log, a path that now ends at the log's event stage).
-  (``syn/paths_dl_hmr.tcl``, in the report; through delays are the arrival at the output less
-  the input's delay, hold and clear the arrival after the clock edge):
+  (that script's figures; through delays are the arrival at the output less the input's
+  delay, hold and clear the arrival after the clock edge):
 
   =====================================  ======  ==========  ==========  ========  ===========
   path                                   budget  before      first       second    now
@@ -534,8 +626,8 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   valids, the held state and this unit's clear in one flop per core; unit -102.1 ps, 12 failing
   endpoints, all ``core_hold_o`` and ``core_clear_o``: the mapper shared the request's gates with
   the voters' majority of the same valids, and the hold still crossed the lock flop's and the
-  membership flops' fanout. Second attempt (``BUILD=build-hmr2``, figures from
-  ``syn/paths_dl_hmr.tcl`` on its netlist; the full timing step was not run): the request valid
+  membership flops' fanout. Second attempt (``BUILD=build-hmr2``, figures from that script
+  on its netlist; the full timing step was not run): the request valid
   and the hold and clear gates as modules kept in synthesis (*Redundancy unit*, Mode decode and
   Hold and clear), which met the request; the hold and clear still missed from the membership
   flops that yosys had merged across each group's members, and the lock. Now: the lock of the
@@ -559,14 +651,43 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   +305.4 ps, ``src_req_page_i`` -> ``tgt_req_o`` (page decode, per-target arbitration, request
   multiplexer), 14 levels, a through path.
 
-``dl_data_router``
-  +10.6 ps against the grant-loop budget (request in at 500 ps, ``spm_req_valid_o`` due at
-  650): the scratchpad range decode of the address with the valid and ``Idle`` in
+``dl_data_router`` (misses timing)
+  -29.4 ps against the grant-loop budget as it stands (request in at 540 ps,
+  ``spm_req_valid_o`` due at 650, ``make SYN_THREADS=2 synth-dl_data_router``, 2026-12-20):
+  ``core_req_i[72]`` (an address bit) through the range gate (NOR3, AND3, AND5) to
+  ``spm_req_valid_o``, 3 levels, 139.4 ps against 110; and ``spm_gnt_i`` -> ``core_gnt_o``,
+  one OR2, 40.5 ps against 40 (-0.5 ps). These are the two paths of the loop; the router's
+  share went to 110 and 40 ps when the recovery unit's replay log took its 40 and 35 ps of
+  the same stretch (*Constraints*). An earlier run, against 150 and 75 ps (request in at 500
+  ps): +10.6 ps, the scratchpad range decode of the address with the valid and ``Idle`` in
   ``dl_spm_range_gate`` (kept apart in synthesis, groups of three bits), NOR3, AND3, AND5, 3
   levels, 139 ps; ``spm_gnt_i`` -> ``core_gnt_o`` +34.5 ps (one OR2). Before: -28.8 ps, the
   same decode mapped with the router as OR4, OR5, NOR2 (178.8 ps), the router's other decodes
   sharing its cells and the held request's enables on it; before the budgets (30 % ports)
   +749.9 ps.
+
+``dl_recovery`` (misses timing)
+  -120.3 ps, 240 failing endpoints of 27,867 (``make SYN_THREADS=2 synth-dl_recovery``,
+  2026-12-20, after the change to the helper flag of the report's own cycle), seven classes,
+  all at ports: the replay log's request valid, ``grp_req_valid_i`` (in at 500) through an
+  AND5 with the forwarding terms, the AO21 of the deferred access's select, an AND2 and an
+  output buffer to ``rtr_req_valid_o`` (due by 540), 4 levels, 160.3 ps against 40; the
+  request fields, ``grp_req_i`` through AND2, AO21 and a buffer to ``rtr_req_o`` (-68.5 ps,
+  219 endpoints); the grant, ``rtr_gnt_i`` (in at 1390) through an AO21 and a buffer to
+  ``grp_gnt_o`` (due by 1425, -35.0 ps); the hold and clear flops to ``rec_hold_o`` and
+  ``rec_clear_o`` (due by 100: -71.7 and -55.6 ps, clock to output 101 to 107 ps at the slow
+  corner) and ``rec_member_hold_o`` (-31.3 ps); ``group_nomajority_i`` to ``group_release_o``
+  (-12.8 ps, OAI21, AO31, buffer). The request and grant paths are the grant loop's share of
+  the replay log, which its RTL gives three or four levels and a buffer where the budget
+  assumes one select gate; the hold and clear outputs miss as before (*Known issues*).
+
+``dl_debug`` (misses timing)
+  -39.0 ps, 74 failing endpoints of 1,294 (``make SYN_THREADS=2 synth-dl_debug``, 2026-12-20),
+  all one class: the scratchpad merge's choice, ``lane_req_valid_i`` (in at 500) through the
+  AO21 of ``pick_debug``, two buffers (the select fans out to every request bit) and the AO21
+  of the request multiplexer to ``spm_req_o`` (due by 650), 4 levels, 189.0 ps against 150.
+  The request valid (one OR) and the lane's grant (one AND) meet their budgets. APB side
+  (clk_fabric) as before.
 
 ``dl_l0``, ``dl_cluster_ctrl``
   +499.7 ps (``l1_rsp_i`` -> ``fetch_rsp_o``, the refill bypass to the core; +542.3 ps before
@@ -589,15 +710,20 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
 Units that miss timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dl_core`` (-156.7 ps) and ``dl_spm`` (-193.4 ps, against the grant-loop budgets; -151.3 ps
-before the registered level-2-due flag) have negative
-setup slack at the slow corner before placement, so ``make synth`` fails; the clock period stays at
-the requirements' 2500 ps and 2000 ps, and the paths above are to be fixed in the RTL. In both the
-failing paths are through paths (an input straight to an output in the same cycle); every path that
-starts or ends at a register passes. The other units pass, the smallest margins being ``dl_hmr``
-(+12.3 ps, the recovery unit's hold of an outvoted member into ``core_hold_o`` against the
-core's 200 ps budget), ``dl_core_alu`` (+169.0 ps) and
-``dl_periph_xbar`` (+305.4 ps, a through path). Placement will add wire delay to every figure.
+``dl_spm`` (-193.4 ps), ``dl_recovery`` (-120.3 ps), ``dl_debug`` (-39.0 ps), ``dl_hmr``
+(-36.7 ps) and ``dl_data_router`` (-29.4 ps) have negative setup slack at the slow corner before
+placement, so ``make synth`` fails (``dl_core``'s row above is its last run, +21.5 ps; it was
+not run against the present budgets). The clock periods stay at the requirements' 2500 ps and
+2000 ps, and the paths are to be fixed in the RTL. Every failing path starts or ends at a port:
+the grant loop in the arbiter, the replay log, the debug module's merge and the data router
+(along an address bit of a main slot's request, the loop's longest request path, the measured
+delays of ``dl_hmr``, ``dl_recovery`` and ``dl_data_router`` add up to about 396 ps of the
+350 ps from the core's request out at 300 to the arbiter's 650; an estimate from unit runs
+before placement), the
+recovery unit's hold and clear flops to their outputs, and the compare chain in ``dl_hmr``'s
+full check and the recovery unit's release. The smallest margins of the units that pass are
+``dl_core`` (+21.5 ps), ``dl_core_alu`` (+169.0 ps) and ``dl_periph_xbar`` (+305.4 ps, a through
+path). Placement will add wire delay to every figure.
 
 What was not run
 ~~~~~~~~~~~~~~~~
@@ -615,9 +741,15 @@ What was not run
   in Icarus): not run (*Gate-level checks*).
 - The board-mgmt configuration (``Preset = 1``): the unit tops of *Board-mgmt synthesis* only;
   the cluster's board-mgmt synthesis was stopped (*Gate-level checks*).
+- The constraints as they stand (minimum port delays, the reference flop, the grant loop
+  through ``dl_recovery`` and ``dl_debug``, the crossings at 2000 ps) on every unit but
+  ``dl_hmr``, ``dl_data_router``, ``dl_recovery`` and ``dl_debug`` (both presets) and
+  ``dl_cluster_ctrl`` (board-mgmt, and its layout): the other rows are earlier runs. Before
+  placement only the crossing bound changes their figures (the minimums and the reference act
+  in a layout); the units with clock-domain crossings (``dl_fabric_mst``, ``dl_fabric_slv``)
+  were not timed against 2000 ps into clk_core.
 - The compare chain's budgets (*Constraints*) on ``dl_core`` and ``dl_spm``: neither unit was
-  run again with them. ``dl_hmr``'s netlist was timed with the release at 2000 ps, not at the
-  1800 ps of the SDC as it stands (*Critical paths*).
+  run again with them.
 
 The cluster as one design
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -757,12 +889,13 @@ recovery unit's and split-lock changes of the same landing.
 The grant loop after the second run
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The fix is built and timed unit by unit against arrival budgets that add up along the loop
-(``syn/constraints.sdc``, path budgets of the scratchpad grant loop; ps after the clock edge):
-hold and clear into the core by 200, the core's request out by 300, out of ``dl_hmr`` by 500,
-into the arbiter by 650, the grant out of the arbiter by 1350, out of the data router by 1425,
-into the core by 1500. What each unit does now and what its run measured (``make
-synth-<unit>``, 2026-12-19):
+The fix was built and timed unit by unit against arrival budgets along the loop (ps after the
+clock edge): hold and clear into the core by 200, the core's request out by 300, out of
+``dl_hmr`` by 500, into the arbiter by 650, the grant out of the arbiter by 1350, out of the
+data router by 1425, into the core by 1500. Those budgets left out the recovery unit's replay
+log on a main slot's path and the debug module's merge on lane 0's, and ``dl_hmr``'s request
+and grant bits were only printed; the budgets as they stand are in *Constraints*. What each
+unit does and what its run measured then (``make synth-<unit>``, 2026-12-19):
 
 - ``dl_core``: the request leaves from a register loaded with the next cycle's request for both
   grant outcomes, hold and clear meet its valid in one gate, and the grant selects last between
@@ -777,7 +910,7 @@ synth-<unit>``, 2026-12-19):
   again before this change; 433.1 before the registered selects), grant 69.2 ps against 75; the
   hold out at 149.2 ps after the edge from a flop and 171.9 ps from the recovery unit's hold
   (in at 100), the clear at 185.3 and 173.5 ps, against 200 (was 330.9 and about 290)
-  (``syn/paths_dl_hmr.tcl``, ``make BUILD=build-hmr3 synth-dl_hmr``).
+  (``make BUILD=build-hmr3 synth-dl_hmr``, through delays printed by its timing step).
 - ``dl_data_router``: scratchpad decode as one equality on address bits 31:17, in a module
   of its own (``dl_spm_range_gate``) that synthesis keeps apart, the held request loaded in
   every idle cycle. +10.6 ps (was -28.8 ps).
@@ -824,36 +957,55 @@ Board-mgmt synthesis
 synthesis (load average 20 to 47 on 8 processors), so the times are those of a loaded machine
 (``dl_l0``: 7 min 48 s here against 1 min 7 s at flow-offload on a quieter one;
 ``dl_fabric_mst`` 26 min 52 s against 3 min 39 s). Slow corner, before placement, the same SDC
-as flow-offload. Slack is the worst setup slack; "failing" the
-endpoints with negative slack out of all timed endpoints.
+as flow-offload. Slack is the worst setup slack in ps; "failing" the
+endpoints with negative slack out of all timed endpoints. The rows of ``dl_data_router``,
+``dl_cluster_ctrl``, ``dl_debug``, ``dl_recovery`` and ``dl_hmr`` are runs of 2026-12-20 with
+the constraints as they stand (``make SYN_THREADS=2 synth-bm-<unit>`` under the synthesis lock,
+load 4 to 6; reports in ``build/syn-bm/<unit>/report.txt``; ``dl_recovery`` after the recovery
+unit's change to the helper flag of the report's own cycle); the others are the runs of
+2026-12-19 against the SDC before its minimum delays and the grant loop through
+``dl_recovery`` and ``dl_debug``.
 
-====================  ======  ========  =====  =================  ========  =======  ========  =====
-unit top              cells   area um2  flops  macros             slack ps  failing  P0 cells  time
-====================  ======  ========  =====  =================  ========  =======  ========  =====
-``dl_data_router``    560     72        80     none               -0.9      1/332    562       1:22
-``dl_cluster_ctrl``   1,870   248       298    none               +925.3    0/794    2,412     1:27
-``dl_core_alu``       2,048   216       0      none               +169.0    0/32     2,048     1:38
-``dl_debug``          3,193   449       565    none               +745.5    0/1117   3,509     1:43
-``dl_periph_xbar``    6,670   803       300    none               +354.6    0/1074   10,423    6:23
-``dl_wq``             6,975   1,031     1,315  none               +954.0    0/1841   15,413    12:36
-``dl_fabric_slv``     12,637  1,733     2,285  none               +122.8    0/2772   12,704    3:59
-``dl_event``          12,870  1,718     1,608  none               +851.4    0/2970   21,437    5:07
-``dl_core_frontend``  15,929  1,954     1,774  none               +661.6    0/2505   31,396    9:08
-``dl_l0``             17,463  2,501     3,135  none               +550.5    0/3304   11,754    7:48
-``dl_fabric_mst``     22,726  3,002     3,180  none               +193.8    0/4589   45,680    26:52
-``dl_l1``             12,464  2,366     2,009  2 fakeram7_128x64  +530.5    0/2551   75,906    2:04
-``dl_spm``            12,748  2,823     851    4 fakeram7_256x32  +50.3     0/1727   78,225    5:38
-``dl_core``           96,241  11,605    8,008  none               +35.2     0/13070  126,354   28:48
-``dl_recovery``       51,152  6,587     5,629  none               +485.8    0/11040  153,715   12:58
-``dl_dma``            48,042  6,606     8,642  none               +991.6    0/10228  188,274   5:11
-``dl_hmr``            39,653  3,800     765    none               -28.9     1/7307   77,058    5:53
-====================  ======  ========  =====  =================  ========  =======  ========  =====
+====================  ======  ========  =====  =================  ======  ========  ========  =====
+unit top              cells   area um2  flops  macros             slack   failing   P0 cells  time
+====================  ======  ========  =====  =================  ======  ========  ========  =====
+``dl_data_router``    560     72        80     none               -40.9   2/332     562       0:18
+``dl_cluster_ctrl``   1,870   248       298    none               +925.3  0/794     2,412     0:15
+``dl_core_alu``       2,048   216       0      none               +169.0  0/32      2,048     1:38
+``dl_debug``          3,193   449       565    none               -44.8   73/1117   3,509     0:25
+``dl_periph_xbar``    6,670   803       300    none               +354.6  0/1074    10,423    6:23
+``dl_wq``             6,975   1,031     1,315  none               +954.0  0/1841    15,413    12:36
+``dl_fabric_slv``     12,637  1,733     2,285  none               +122.8  0/2772    12,704    3:59
+``dl_event``          12,870  1,718     1,608  none               +851.4  0/2970    21,437    5:07
+``dl_core_frontend``  15,929  1,954     1,774  none               +661.6  0/2505    31,396    9:08
+``dl_l0``             17,463  2,501     3,135  none               +550.5  0/3304    11,754    7:48
+``dl_fabric_mst``     22,726  3,002     3,180  none               +193.8  0/4589    45,680    26:52
+``dl_l1``             12,464  2,366     2,009  2 fakeram7_128x64  +530.5  0/2551    75,906    2:04
+``dl_spm``            12,748  2,823     851    4 fakeram7_256x32  +50.3   0/1727    78,225    5:38
+``dl_core``           96,241  11,605    8,008  none               +35.2   0/13070   126,354   28:48
+``dl_recovery``       52,114  6,692     5,630  none               -80.2   80/11042  152,950   2:50
+``dl_dma``            48,042  6,606     8,642  none               +991.6  0/10228   188,274   5:11
+``dl_hmr``            39,653  3,800     765    none               -28.9   1/7307    77,122    2:35
+====================  ======  ========  =====  =================  ======  ========  ========  =====
 
 "P0 cells" is the unit's flow-offload row of *Results*; "time" the wall-clock time of the
-target in minutes and seconds. Every unit that ran meets timing but ``dl_data_router``:
--0.9 ps from ``core_req_i`` (an address bit, in at 500 ps) through the scratchpad range gate to
-``spm_req_valid_o`` (due at 650 ps), 3 levels, the same path that has +10.6 ps at flow-offload
-(*Critical paths*).
+target in minutes and seconds. The earlier runs all meet timing. Of the runs of 2026-12-20
+four fail, on the same classes as at flow-offload (*Critical paths*):
+
+- ``dl_data_router`` -40.9 ps: ``core_req_i[61]`` (in at 540) through the scratchpad range
+  gate to ``spm_req_valid_o`` (due by 650), 3 levels, 150.9 ps against 110; and ``spm_gnt_i``
+  -> ``core_gnt_o`` -0.5 ps (one OR2).
+- ``dl_debug`` -44.8 ps, 73 endpoints: ``lane_req_valid_i`` through the merge's choice, its
+  buffers and the request multiplexer to ``spm_req_o``, 4 levels, 194.8 ps against 150.
+- ``dl_recovery`` -80.2 ps, 80 endpoints: ``grp_req_valid_i`` through AND4, AO21 and AND2 to
+  ``rtr_req_valid_o``, 3 levels, 120.2 ps against 40; the request fields through AND2, AO21
+  and a buffer to ``rtr_req_o`` (-68.4 ps, 73 endpoints); ``rec_hold_o``, ``rec_clear_o`` and
+  ``rec_member_hold_o`` from their flops (-51.2, -36.8 and -31.3 ps against 100);
+  ``rtr_gnt_i`` -> ``grp_gnt_o`` (-12.0 ps, 47 ps against 35).
+- ``dl_hmr`` -28.9 ps, one endpoint: the pair's full check from core 1's data cancel into the
+  slot's data cancel, 14 levels, as in the run before (below). The grant loop's bits, now in
+  the SDC, meet their budgets: the request out at 446.5 ps against 500, the grant at 1,481.7
+  against 1,500, the hold at 187.7 against 200. The timing step now runs to its summary line.
 
 ``dl_l0`` and ``dl_wq`` have no macro at board-mgmt: the L0's 256 B data array (2,048 bits),
 the work queues' descriptors and, in the DMA, each channel's 32 x 64 reorder buffer are at or
@@ -864,10 +1016,10 @@ they are flops; that is why ``dl_l0`` has more cells here (3,135 flops) than at 
 ``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``, 2026-12-19, on the RTL with the clear
 gate's own clear flop and the compare chain's budgets, the release in at 1800 ps; report
 ``build/syn-bm/dl_hmr/report.txt``) misses by -76.9 ps, 9 failing endpoints of 7,287, and the
-target fails: besides the negative slack, its timing step stopped in the unit's named paths
-(``syn/paths_dl_hmr.tcl``, OpenSTA ``Error: stoi``; at board-mgmt the recovery unit's group
-ports are one bit wide, ``rec_hold_i`` and ``rec_clear_i`` without an index, which the
-script's ``rec_hold_i[*]`` patterns assume), so no summary line was written; the figures are
+target fails: besides the negative slack, its timing step stopped in a script of named paths
+that the SDC's budgets have since replaced (OpenSTA ``Error: stoi``; at board-mgmt the recovery
+unit's group ports are one bit wide, ``rec_hold_i`` and ``rec_clear_i`` without an index, which
+its ``rec_hold_i[*]`` patterns assumed), so no summary line was written; the figures are
 from the report's sections written before it. Two classes: core 2's hold and clear (-68.5 and
 -76.9 ps: core 2 is in the triple alone, so the hold and clear gates' membership flop had the
 D input of the triple's mode register, synthesis merged the two, and the gates sat behind the
@@ -877,7 +1029,7 @@ check from core 1's data cancel (in at 1000 ps) into the slot's data cancel (due
 into the slot's fetch valid and flush (-32.5), the debug handshakes and kill (-3.9, -3.2; those
 keep the 30 % budget) and ``group_nomajority_o`` (-12.5). The first class is fixed in the RTL
 since (the membership flops inside the kept gate modules, *Redundancy unit*, Hold and clear),
-and run again (the row: ``make SYN_THREADS=1 BUILD=build/bm2 synth-bm-dl_hmr``, same day,
+and run again (``make SYN_THREADS=1 BUILD=build/bm2 synth-bm-dl_hmr``, same day,
 report ``build/bm2/syn-bm/dl_hmr/report.txt``, the timing step stopping at the same place):
 core 2's hold and clear now meet the 200 ps (+12.3 and +29.1 ps, as the other cores), and one
 endpoint fails, -28.9 ps of 7,307: core 1's data cancel into the slot's data cancel, 14 levels
@@ -913,20 +1065,59 @@ board-mgmt (*Board-mgmt synthesis*) add up to 84,964 cells (without the parts of
 alone) before the core, the DMA, the recovery unit, the scratchpad, the L1 and the redundancy unit,
 so ``make pnr`` lays out unit by unit: every unit top of ``SYN_UNITS`` once (the three cores are one
 ``dl_core``, the three L0s one ``dl_l0``), smallest first, with the one ``syn/config.mk`` and
-``syn/constraints.sdc`` (clk_core 2500 ps, clk_fabric 2000 ps, delays on every port, the grant-loop
-budgets where a unit has those ports). The tool notes give about 30,000 cells routed in an hour on
-this machine and 18 GB for 60,000 cells; with the board-mgmt figures every unit synthesized but
+``syn/constraints.sdc`` (clk_core 2500 ps, clk_fabric 2000 ps, maximum and minimum delays on
+every port, the grant-loop budgets where a unit has those ports). The tool notes give about
+30,000 cells routed in an hour on this machine and 18 GB for 60,000 cells; with the board-mgmt figures every unit synthesized but
 three is under 23,000 cells, so each of those is one run. ``dl_recovery`` (51,152 cells: its one backup
 set of 4,928 bits in flops with its encoders and check decoders) and ``dl_dma`` (48,042 cells: one
 channel, its 32 x 64 reorder buffer and FIFOs in flops) are past one run's 30,000 cells at
 board-mgmt (sizes above); so is ``dl_core`` (96,241 cells; its storage above). What would make them
 smaller is listed in *Known issues*; no unit RTL was changed.
 
-Runs, one layout at a time (``make SYN_THREADS=2 pnr-<unit>``, ``BUILD=build``), on
-2026-12-19, on the machine loaded as above (a detailed-route process of two threads got about
-a fifth of a processor). Each line is the check's (``syn/pnr_check.py``): cells are standard
-cells with tap cells, without fill; utilization of the core area; slack per corner from the
-flow hook's report.
+Runs with the constraints and flow settings as they stand, one layout at a time, in the
+background, ``make SYN_THREADS=4 pnr-<unit>`` after ``rm -rf build/pnr/<unit>``, on
+2026-12-20 (machine load 4 to 6), on the tree with the cluster control's change to its host
+interrupt sources. Each line is the check's (``syn/pnr_check.py``): cells are standard cells
+with tap cells, without fill; utilization of the core area; slack per corner from the flow
+hook's report. Hold at both corners now covers the ports (*Constraints*, Port delays).
+
+``dl_cluster_ctrl``: passes
+  ``pnr dl_cluster_ctrl: 1875 cells, 0 macros, 211.8 um2, utilization 43.0 %, WC setup +944.9
+  hold +21.8 ps, BC setup +974.4 hold +23.9 ps, unrouted nets 0, DRC violations 0, 5 min OK``.
+  Clock-tree synthesis found 7 endpoints short of the 10 ps hold margin and inserted 2 hold
+  buffers; the detailed route needed six passes (324, 37, 13, 1, 1 and 0 violations).
+
+``dl_data_router``: misses setup at WC
+  ``pnr dl_data_router: 518 cells, 0 macros, 66.2 um2, utilization 38.4 %, WC setup -49.5
+  hold +14.4 ps, BC setup +20.5 hold +13.1 ps, unrouted nets 0, DRC violations 0, 4 min
+  FAIL``. The worst path is the grant loop's request: ``core_req_i[67]`` (an address bit, in at
+  540 ps after the reference flop's clock) through the range gate (NOR3, AND5, AND4) to
+  ``spm_req_valid_o`` (due by 650), 159.6 ps against the router's 110; the next is
+  ``spm_gnt_i`` -> ``core_gnt_o`` (one OR2, -2.9 ps against 40). Both are the router's shares
+  of the loop (*Critical paths*); the mend is in the RTL (the range decode off the request
+  valid's path) or in a split of the loop that gives the router more, not in the flow. Hold
+  meets at both corners.
+
+How the constraints and the flow settings got there (same day, same targets): the data
+router's first layout with the minimum delays relative to the edge at the clock port stopped
+in clock-tree synthesis (hold repair out of its buffer allowance, *Constraints*, Port delays,
+Reference); the cluster control's layout against those constraints passed (``pnr
+dl_cluster_ctrl: 2077 cells, 0 macros, 226.6 um2, utilization 46.0 %, WC setup +915.3 hold
++2.7 ps, BC setup +961.2 hold +6.7 ps, unrouted nets 0, DRC violations 0, 6 min OK``). With
+the reference flop and a hold margin of 0 the data router gave the line above and the cluster
+control failed hold at WC by 1.0 ps (``WC setup +944.4 hold -1.0 ps, BC setup +974.2 hold +9.7
+ps``, 1,873 cells): the removal check of ``rst_ni`` at ``irq_host_o``'s flop, whose clock
+arrives 9.5 ps after the reference flop's, with a removal time of 44.9 ps at WC; the flow's
+hold repair had met it on the estimated parasitics of global route, and the detailed route
+took the last ps. The repair now aims at 10 ps (``HOLD_SLACK_MARGIN``, ``syn/config.mk``).
+
+The other thirteen unit tops of ``PNR_UNITS`` were not laid out, so ``make pnr`` has not run
+and the board-mgmt layout is not signed off.
+
+Earlier runs, against the SDC before the minimum delays (each port's minimum equal to its
+maximum, so no hold check at a port could fail), ``make SYN_THREADS=2 pnr-<unit>``,
+``BUILD=build``, on 2026-12-19, on the machine loaded as above (a detailed-route process of two
+threads got about a fifth of a processor):
 
 ``dl_data_router``, first run, with the flow's default port buffers (before ``DONT_BUFFER_PORTS``)
   ``pnr dl_data_router: 961 cells, 0 macros, 98.2 um2, utilization 57.0 %, WC setup -38.5
