@@ -359,7 +359,7 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_core``           126,354  15,285    10,704  none                  +21.5     0         0/17518
 ``dl_spm``            76,844   62,000    3,819   16 fakeram7_2048x39   -193.4    -1,836    12/7246
 ``dl_l1``             75,906   15,685    12,234  4 fakeram_256x128     +442.9    0         0/14604
-``dl_fabric_mst``     45,680   5,815     5,297   none                  +41.9     0         0/8125
+``dl_fabric_mst``     45,688   5,810     5,297   none                  +49.5     0         0/8125
 ``dl_core_frontend``  31,233   3,955     3,990   none                  +639.1    0         0/5514
 ``dl_hmr``            77,122   7,582     1,186   none                  -36.7     -36.7     1/14230
 ``dl_fabric_slv``     12,704   1,743     2,285   none                  +128.8    0         0/2772
@@ -375,15 +375,19 @@ unit top              cells    area um2  flops   macros                slack ps 
 ``dl_debug``          3,509    483       577     none                  -39.0     -2,159    74/1294
 ====================  =======  ========  ======  ====================  ========  ========  =========
 
-The rows of ``dl_hmr``, ``dl_data_router``, ``dl_recovery`` and ``dl_debug`` are runs of
-2026-12-20 on the tree with the constraints as they stand (*Constraints*: minimum port delays,
+The rows of ``dl_hmr``, ``dl_data_router``, ``dl_recovery``, ``dl_debug``, ``dl_fabric_mst``,
+``dl_fabric_slv`` and ``dl_core_alu`` are runs of 2026-12-20 on the tree with the constraints
+as they stand (*Constraints*: minimum port delays,
 the grant loop budgeted through ``dl_recovery`` and ``dl_debug``, ``dl_hmr``'s request and
 grant bits in the SDC, the crossings at 2000 ps), each by ``make SYN_THREADS=2
 synth-<unit>`` under the synthesis lock, reports in ``build/syn/<unit>/report.txt``:
 ``synth-dl_data_router`` (under a minute), ``synth-dl_debug`` (26 s), ``synth-dl_hmr`` (8 min
-9 s) and ``synth-dl_recovery`` (9 min, after the recovery unit's change to the helper flag of
-the report's own cycle), on a machine with a load of 4 to 6. All four fail; every failing path
-is a port budget (*Critical paths*). The other rows are earlier runs, against the SDC before
+9 s), ``synth-dl_recovery`` (9 min, after the recovery unit's change to the helper flag of
+the report's own cycle), ``synth-dl_fabric_mst`` (2 min 57 s), ``synth-dl_fabric_slv`` (29 s)
+and ``synth-dl_core_alu`` (21 s), on a machine with a load of 4 to 6. The first four fail;
+every failing path is a port budget (*Critical paths*). The two fabric units' crossings meet
+the 2000 ps bound (*Critical paths*); ``dl_fabric_slv`` and ``dl_core_alu`` gave their earlier
+figures again. The other rows are earlier runs, against the SDC before
 those changes (every port's minimum delay equal to its maximum, the recovery unit's and the
 debug module's grant-loop ports at 30 %); the paragraphs below name their targets.
 
@@ -519,7 +523,11 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   *Interconnect*, Timing.
 
 ``dl_fabric_mst``
-  +41.9 ps, 18 levels, a through path (1000 ps budget): ``dma_req_i`` (a burst source's request
+  +49.5 ps, 21 levels (``make SYN_THREADS=2 synth-dl_fabric_mst``, 2026-12-20, the same path
+  as below); the crossings meet the 2000 ps bound with +672.7 ps or more into clk_core (the R
+  FIFO's storage through its read multiplexer to ``dma_rsp_o``) and +1152.7 ps into
+  clk_fabric. The run before (2500 ps into clk_core): +41.9 ps, 18 levels, a through path
+  (1000 ps budget): ``dma_req_i`` (a burst source's request
   length) -> its regulator's in-profile flag -> the selection among the precomputed AxQOS
   comparisons of each pair of sources -> the AR/AW arbiter's rank and round-robin grant -> the
   answer to a burst source in ``refill_rsp_o`` / ``dma_rsp_o``, in the same cycle (before the
@@ -642,8 +650,10 @@ grouped by bus, the ten worst paths with their cells) are in each unit's ``repor
   engine's close-stage flop through the last beat's close-room block, the lane request valid and
   the engines' lane multiplexer select to ``lane_req_o``, 7 levels, so a lane request is out at
   371 ps (before the shared lane stage: +123.9 ps, the same path); +1002.4 ps in clk_fabric (R
-  FIFO read pointer -> ``slv_resp_o``); clock crossings +1037.6 ps or more against their maximum
-  delay (before: +989.2). Before the lane stages (lanes at the 30 % port budget) +899.7 ps; with the
+  FIFO read pointer -> ``slv_resp_o``); clock crossings +537.6 ps or more against the 2000 ps
+  bound into clk_core and +1152.5 ps into clk_fabric (``make SYN_THREADS=2
+  synth-dl_fabric_slv``, 2026-12-20; +1037.6 ps or more against the earlier 2500 ps maximum
+  delay, +989.2 before that). Before the lane stages (lanes at the 30 % port budget) +899.7 ps; with the
   lane budget and only a register on the W beat before the write engine (its strobes, beat mask and
   lane sharing still in front of the lanes) -105.6 ps, 11 levels.
 
@@ -742,12 +752,12 @@ What was not run
 - The board-mgmt configuration (``Preset = 1``): the unit tops of *Board-mgmt synthesis* only;
   the cluster's board-mgmt synthesis was stopped (*Gate-level checks*).
 - The constraints as they stand (minimum port delays, the reference flop, the grant loop
-  through ``dl_recovery`` and ``dl_debug``, the crossings at 2000 ps) on every unit but
-  ``dl_hmr``, ``dl_data_router``, ``dl_recovery`` and ``dl_debug`` (both presets) and
-  ``dl_cluster_ctrl`` (board-mgmt, and its layout): the other rows are earlier runs. Before
-  placement only the crossing bound changes their figures (the minimums and the reference act
-  in a layout); the units with clock-domain crossings (``dl_fabric_mst``, ``dl_fabric_slv``)
-  were not timed against 2000 ps into clk_core.
+  through ``dl_recovery`` and ``dl_debug``, the crossings at 2000 ps) on the units not named
+  in *Results* and *Board-mgmt synthesis* as run on 2026-12-20: their rows are earlier runs.
+  Before placement the minimums and the reference change nothing (they act in a layout), and
+  the crossing bound matters only where a unit has clk_fabric: ``dl_fabric_mst``,
+  ``dl_fabric_slv`` and ``dl_debug`` were run against it at flow-offload, not at board-mgmt
+  (``dl_debug`` at both).
 - The compare chain's budgets (*Constraints*) on ``dl_core`` and ``dl_spm``: neither unit was
   run again with them.
 
