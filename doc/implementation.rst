@@ -732,8 +732,8 @@ delays of ``dl_hmr``, ``dl_recovery`` and ``dl_data_router`` add up to about 396
 before placement), the
 recovery unit's hold and clear flops to their outputs, and the compare chain in ``dl_hmr``'s
 full check and the recovery unit's release. The smallest margins of the units that pass are
-``dl_core`` (+21.5 ps), ``dl_core_alu`` (+169.0 ps) and ``dl_periph_xbar`` (+305.4 ps, a through
-path). Placement will add wire delay to every figure.
+``dl_core`` (+21.5 ps), ``dl_fabric_mst`` (+49.5 ps, a through path) and ``dl_fabric_slv``
+(+128.8 ps). Placement will add wire delay to every figure.
 
 What was not run
 ~~~~~~~~~~~~~~~~
