@@ -850,11 +850,11 @@ its ``hold_i`` and ``clear_i``, which they drive with no gate between; the recov
 ``rec_hold_i``, ``rec_clear_i`` and ``rec_member_hold_i`` (flops there) arrive 100 ps after the
 edge, and the recovery unit's run checks them out of it by 100: 100 ps to leave the recovery
 unit, one gate of this unit, and the core's own gate on its request valid add up within the
-core's 300 for its request. The hold and clear budgets are output delays of the SDC;
-the request and grant travel inside bundle ports with slower fields, so they are through delays
-of named bits, reported by ``syn/paths_dl_hmr.tcl``, which the timing step sources (the worst
-path from the named input bits to the named output bits, its arrival less the input delay; for
-the hold and clear the arrival after the edge). The compare chain has budgets of its own
+core's 300 for its request. The hold and clear budgets are output delays of the SDC; the
+request and grant travel inside bundle ports with slower fields, so the SDC sets their input
+and output delays on the named bits by field position (the request in at 300 and out by 500,
+the grant in at 1425 and out by 1500) and fails when a bundle's width differs from the one the
+positions were taken from. The compare chain has budgets of its own
 (*Implementation*, Path budgets of the compare chain): the cores' data cancel and wake (bits
 1730 and 0 of each core's bundle) arrive at 1000 ps; the compare flags (``group_mismatch_o``,
 ``core_mismatch_o``, ``group_nomajority_o``) and the slot's data cancel and wake are due by

@@ -122,8 +122,9 @@ Behaviour
   register or fabric access at least two cycles after; since nothing is granted outside
   ``Idle``, responses reach the core in request order. At most one response is delivered per
   cycle (asserted).
-* Timing (scratchpad grant loop: the request arrives from ``dl_hmr`` by 500 ps and is due at
-  the arbiter by 650; the grant arrives by 1350 and is due at the core slot by 1425, *Unit
+* Timing (scratchpad grant loop: the request arrives by 540 ps, from ``dl_hmr`` or, on a main
+  slot, through the recovery unit's replay log, and is due at the arbiter by 650; the grant
+  arrives by 1350 and is due at the core slot by 1390, *Unit
   interfaces* and ``syn/constraints.sdc``). The scratchpad range and the peripheral range are
   powers of two aligned to their sizes (checked at elaboration), so each decode is an equality
   of the address bits above its range (15 bits for the scratchpad at flow-offload, 20 at
