@@ -132,7 +132,7 @@ make lint test elab coverage formal mutants
 - `make synth`: synthesis and timing of the main configuration's units on ASAP7 (outside CI,
   `doc/implementation.rst`); `make synth-bm-<unit>` synthesizes a unit at board-mgmt; `make pnr`
   (layout of board-mgmt, unit by unit; `make pnr-<unit>` for one) has run on two of its fifteen
-  unit tops only (`dl_cluster_ctrl` passes; `dl_data_router` misses setup by 9.5 ps).
+  unit tops only (`dl_cluster_ctrl` passes; `dl_data_router` misses setup by 49.5 ps).
 
 Run time (`doc/known_issues.rst`, Weaknesses, run time): a clean `.ci/run` of this tree on six
 processors took 1,758 s of wall-clock time and 8,453 s of processor time (`make test` 1,338 s
@@ -168,9 +168,9 @@ targets are the specification's.
 | cluster: weighted round-robin shares of eight backlogged queues, weights 1..8 | WEIGHT(q) of every sum of weights | within 0.0025 of each weight share over 2,000 pops | `make perf_top_wq` |
 | cluster: interrupt pin to the core's external input | 5 to 6 cycles (event-unit document) | 5 cycles | `make perf_top_event` (from `top_event_irq`) |
 | cluster: barrier completion (last arrival accepted) to park fall / to the last sleeper's first fetch request | park falls in e + 1 = a + 2 (event-unit document); fetch measured at the top level | 2 cycles / 8 to 9 cycles (mean 8.8; board-mgmt 5 to 7) | `make perf_top_event` |
-| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop and the compare-to-cancel path against their arrival budgets) | >= 0 ps | dl_spm -193.4 (with the registered level-2-due flag; -151.3 before it), dl_recovery -71.7 (its hold, clear and member-hold outputs against their 100 ps budget); dl_hmr +12.3 (after the clear-flop copy), dl_data_router +10.6, dl_core +21.5 (before the align-stage change), dl_fpu +469.3, dl_dma +665.5 and eleven others +41.9 (dl_fabric_mst) to +925.3 | `make synth-<unit>` |
-| setup slack at the slow corner before placement, per unit top at board-mgmt (seventeen of eighteen; dl_fpu not run) | >= 0 ps | dl_hmr -28.9 (the pair check on the cancel, after moving the membership flops into the kept gates; -76.9 before), dl_data_router -0.9 (its grant-loop budget); fifteen others +35.2 (dl_core) to +991.6 (dl_dma) | `make synth-bm-<unit>` |
-| layout of board-mgmt, per unit top: every net routed, router DRC violations, worst setup / hold slack at WC and BC (clk_core 2.5 ns, clk_fabric 2.0 ns, delays on every port) | all nets, 0, >= 0 ps | dl_cluster_ctrl: all nets, 0, WC +947.5 / +103.9, BC +975.9 / +47.1 (68 min); dl_data_router: all nets, 0, WC -9.5 / +118.7, BC +55.9 / +53.6 (16 min; with the flow's port buffers, now left out, -38.5 at WC); the other thirteen not laid out | `make pnr-<unit>` |
+| setup slack at the slow corner before placement, per unit top (clk_core 2.5 ns, clk_fabric 2.0 ns; the units on the scratchpad grant loop and the compare-to-cancel path against their arrival budgets) | >= 0 ps | dl_spm -193.4 (with the registered level-2-due flag; -151.3 before it), dl_recovery -120.3 (the replay log's grant-loop shares; its hold, clear and member-hold outputs against their 100 ps), dl_debug -39.0 (the lane merge against its 150 ps share), dl_hmr -36.7 (the pair's full check into the slot cancel), dl_data_router -29.4 (the range decode against its 110 ps share); dl_core +21.5 (before the align-stage change), dl_fpu +469.3, dl_dma +665.5 and ten others +49.5 (dl_fabric_mst) to +925.3. The five failing units, dl_fabric_mst, dl_fabric_slv and dl_core_alu were timed against the constraints as they stand (minimum port delays, the grant loop budgeted through every unit on it, crossings bounded by 2.0 ns); the others' budgets did not change | `make synth-<unit>` |
+| setup slack at the slow corner before placement, per unit top at board-mgmt (seventeen of eighteen; dl_fpu not run) | >= 0 ps | dl_recovery -80.2, dl_debug -44.8, dl_data_router -40.9 (their grant-loop shares), dl_hmr -28.9 (the pair check on the cancel); thirteen others +35.2 (dl_core) to +991.6 (dl_dma). dl_cluster_ctrl and the four failing units were timed against the constraints as they stand | `make synth-bm-<unit>` |
+| layout of board-mgmt, per unit top: every net routed, router DRC violations, worst setup / hold slack at WC and BC (clk_core 2.5 ns, clk_fabric 2.0 ns, maximum and minimum delays on every port) | all nets, 0, >= 0 ps | dl_cluster_ctrl: all nets, 0, WC +944.9 / +21.8, BC +974.4 / +23.9 (5 min); dl_data_router: all nets, 0, WC -49.5 / +14.4, BC +20.5 / +13.1 (4 min; the range decode against its 110 ps grant-loop share); the other thirteen not laid out | `make pnr-<unit>` |
 | setup slack at the slow corner before placement, the cluster as one design (fourth run: every unit wired, before the latest hmr, recovery, L1 and DMA changes above) | >= 0 ps | -613.2 (clk_core, 6,401 failing endpoints of 214,657, one class: a slave-port write from the W FIFO's read side through a register page's write into dl_hmr's selects, the hold and the cores' stage registers in one cycle; the grant loop +446.2); clk_fabric +745.7 (third run: -254.9, 382 failing) | `make synth-dl_cluster` |
 
 Synthesis and timing results per unit and of the cluster are in `doc/implementation.rst`
@@ -185,11 +185,10 @@ not yet changed in the RTL.
 
 Not release 1.0 yet. Every feature of this release is built and tested, and no known data
 corruption or hang is listed; these sign-off steps are not met (`doc/known_issues.rst`):
-the clock targets (the cluster not timed after the latest changes; `dl_spm`, `dl_recovery` and,
-at board-mgmt, `dl_hmr` missing their unit budgets), `make pnr` of board-mgmt (two of fifteen
-unit tops laid out, one passing), the gate-level checks of the board-mgmt netlist (not run),
-and the board-mgmt mode switch of one corner-case test (454 and 234 cycles against 450 and
-200). Of the next release: the floating-point unit (`dl_fpu`, Zfinx) is built and passes its
+the clock targets (the cluster not timed after the latest changes; `dl_spm`, `dl_recovery`,
+`dl_debug`, `dl_hmr` and `dl_data_router` missing their unit budgets), `make pnr` of board-mgmt
+(two of fifteen unit tops laid out, one passing), and the gate-level checks of the board-mgmt
+netlist (not run). Of the next release: the floating-point unit (`dl_fpu`, Zfinx) is built and passes its
 unit bench but is not yet wired into the core; DMA descriptors overlap for fabric-to-scratchpad
 copies; the L1 serves hits during refills and the missed beat first; scatter-gather DMA, the
 lockstep-checked DMA channel, SECDED scrubbing, hardware split-lock state save and delayed
