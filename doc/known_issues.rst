@@ -179,19 +179,15 @@ clk_core 400 MHz, clk_fabric 500 MHz on ASAP7   Missed (three runs of the cluste
                                                 crossing into the L0 refill state (8, -40.2 ps);
                                                 a core's align stage (7, -79.3 ps)
                                                 (*Implementation*, Third run). clk_fabric +745.7
-                                                ps. Unit tops after this landing's changes:
-                                                ``dl_hmr`` +12.3 ps (request, grant, hold and
-                                                clear within their budgets, the clear 154.2
-                                                ps after the edge with its gate's own copy of
-                                                the clear flop, was 209.8; the compare
-                                                chain's budgets met but the recovery unit's
-                                                release, -141.6 ps at 2000 ps, now budgeted
-                                                at 1800 and not re-timed), ``dl_data_router``
-                                                +10.6 ps, ``dl_fabric_slv`` +128.8 ps, ``dl_l1``
-                                                +442.9 ps, ``dl_spm`` -151.3 ps against its
-                                                grant-loop budget (``req_i`` to ``gnt_o``, best
-                                                of four trials, *Interconnect*, Timing), the
-                                                others pass (``dl_fabric_mst`` +41.9 ps;
+                                                ps. Unit tops: ``dl_spm`` -193.4 ps (its
+                                                budgets unchanged since that run), and against
+                                                the constraints as they stand (minimum port
+                                                delays, the grant loop budgeted through every
+                                                unit on it) ``dl_recovery`` -120.3 ps,
+                                                ``dl_debug`` -39.0 ps, ``dl_hmr`` -36.7 ps,
+                                                ``dl_data_router`` -29.4 ps (*Sign-off steps
+                                                not run*, ``make synth``); the others pass
+                                                (``dl_fabric_mst`` +49.5 ps the least;
                                                 *Implementation*, Results); the cluster has not
                                                 been re-timed with them. Fourth run (the tree
                                                 before the latest hmr, recovery, L1 and DMA
@@ -229,17 +225,17 @@ Sign-off steps not run
 ----------------------
 
 * ``make pnr`` (layout of the board-mgmt configuration, unit by unit; *Implementation*,
-  Layout) has not run over all units. Laid out (``make pnr-<unit>``, one layout at a time on the
-  shared machine, whose load average was 30 to 57 on 8 processors): ``dl_cluster_ctrl`` passes
-  (every net routed, no router DRC violation, WC setup +947.5 and hold +103.9 ps, BC +975.9 and
-  +47.1 ps; 68 minutes for 2,275 cells); ``dl_data_router``, first run with the flow's default port
-  buffers, misses setup at WC by 38.5 ps (its request valid against the grant-loop budget, 54 ps of
-  it in the two port buffers, which unit layouts now leave out, ``DONT_BUFFER_PORTS``; routed, no
-  DRC violation, hold met); the second run without them misses by 9.5 ps at WC on the same path (its
-  best figure after two attempts; before placement the unit misses the same budget by 0.9 ps),
-  routed, no DRC violation, hold met, 16 minutes. Not laid out: the other thirteen unit tops
-  (``dl_debug``, ``dl_periph_xbar``, ``dl_wq``, ``dl_fabric_slv``, ``dl_event``, ``dl_l0``,
-  ``dl_fabric_mst``, ``dl_spm``, ``dl_hmr``, ``dl_l1``, ``dl_recovery``, ``dl_dma``, ``dl_core``),
+  Layout) has not run over all units. Laid out with the constraints as they stand (maximum and
+  minimum delays on every port, relative to a flip-flop's clock pin; ``make SYN_THREADS=4
+  pnr-<unit>``): ``dl_cluster_ctrl`` passes (every net routed, no router DRC violation, WC
+  setup +944.9 and hold +21.8 ps, BC +974.4 and +23.9 ps; 1,875 cells, 5 minutes);
+  ``dl_data_router`` misses setup at WC by 49.5 ps (its request valid through the scratchpad
+  range decode, 159.6 ps against its 110 ps share of the grant loop, and its grant OR by 2.9 ps
+  against 40 ps; routed, no DRC violation, hold +14.4 ps at WC and +13.1 ps at BC, BC setup
+  +20.5 ps; 518 cells, 4 minutes): an RTL change of the range decode, not made. Not laid out:
+  the other thirteen unit tops (``dl_debug``, ``dl_periph_xbar``, ``dl_wq``, ``dl_fabric_slv``,
+  ``dl_event``, ``dl_l0``, ``dl_fabric_mst``, ``dl_spm``, ``dl_hmr``, ``dl_l1``, ``dl_recovery``,
+  ``dl_dma``, ``dl_core``),
   so the board-mgmt layout is not signed off. ``dl_core`` (96,241 cells), ``dl_recovery`` (51,152)
   and ``dl_dma`` (48,042) are past the 30,000 cells of one run at board-mgmt (``make
   synth-bm-<unit>``; what makes them large below).
@@ -251,16 +247,15 @@ Sign-off steps not run
   stand-in; a top-level test on a netlist needs a wrapper, a bench build without the internal
   probes and a port-only test (*Implementation*, Gate-level checks); none is built.
 * Board-mgmt synthesis (``make synth-bm-<unit>``; *Implementation*, Board-mgmt synthesis) ran
-  on all seventeen unit tops of the cluster (not on ``dl_fpu``, not yet part of it).
-  ``dl_data_router`` misses by 0.9 ps (the scratchpad range gate
-  against the grant-loop budget). ``dl_hmr`` (``make SYN_THREADS=1 synth-bm-dl_hmr``) misses
-  by 28.9 ps, one failing endpoint: the pair's full check from core 1's data cancel (in at
-  1000 ps) into the slot's data cancel (due by 1700), abc's OR chains over the bundle, not
-  fixed (a first run also missed core 2's hold and clear by 76.9 ps, their gates' membership
-  flop merged with the triple's mode register; fixed in the RTL and met in the second run);
-  its timing step also stops in
-  ``syn/paths_dl_hmr.tcl`` (``Error: stoi``), whose port patterns assume group ports wider
-  than one bit, so the target writes no summary at board-mgmt.
+  on all seventeen unit tops of the cluster (not on ``dl_fpu``, not yet part of it); five of
+  them (``dl_cluster_ctrl``, ``dl_data_router``, ``dl_debug``, ``dl_hmr``, ``dl_recovery``)
+  against the constraints as they stand. Four miss: ``dl_recovery`` by 80.2 ps and
+  ``dl_data_router`` by 40.9 ps (their grant-loop shares, *Unit-level timing budgets* below),
+  ``dl_debug`` by 44.8 ps (the lane merge against its 150 ps share), ``dl_hmr`` (``make
+  SYN_THREADS=2 synth-bm-dl_hmr``) by 28.9 ps, one failing endpoint: the pair's full check from
+  core 1's data cancel (in at 1000 ps) into the slot's data cancel (due by 1700), abc's OR
+  chains over the bundle, not fixed; its request and grant bits meet their shares (+53.5 and
+  +18.3 ps).
 * Unit size at board-mgmt (storage read from the elaborated design; *Implementation*, Board-mgmt
   synthesis): in ``dl_core`` the CSR unit keeps the sums V + 1 and V + 2 of mcycle and the eight HPM
   counters (V + 1 to V + 4 of minstret) in registers beside the 64-bit counters, 1,408 bits and 53
@@ -322,15 +317,12 @@ Sign-off steps not run
   mcy makes its own mutations of the netlist. The proof of m20 compares the return-address stack's
   top only while the stack is valid; that the branch predictor reads it only then is read from the
   RTL (``dl_core_bpred``, ``pred_target_o``), not proved.
-* ``make synth`` fails: two unit tops (``dl_spm``, against the grant-loop budgets, -193.4 ps
-  on the RTL as it stands, -151.3 ps before the registered level-2-due flag; ``dl_recovery``,
-  -71.7 ps, its hold, clear and member-hold outputs against their 100 ps budget, *Unit-level
-  timing budgets* below) and the cluster have negative setup slack (above), and ``make
-  synth-bm-dl_hmr`` misses by 28.9 ps (the pair check on the cancel); the cluster was timed
-  three times, the third time with the grant-loop changes but before the later unit changes
-  (fourth run: -613.2 ps, above); hold at the
-  fast corner and the reset recovery and removal checks belong to ``make pnr``, which has run
-  on few units only (above).
+* ``make synth`` fails: five unit tops have negative setup slack against their budgets
+  (``dl_spm`` -193.4 ps, the grant loop; ``dl_recovery`` -120.3 ps, ``dl_debug`` -39.0 ps,
+  ``dl_hmr`` -36.7 ps and ``dl_data_router`` -29.4 ps: *Unit-level timing budgets* below), and
+  so has the cluster (fourth run: -613.2 ps, above, on the tree before the latest unit changes);
+  hold at the fast corner and the reset recovery and removal checks belong to ``make pnr``,
+  which has run on two units only (above).
 * ``make formal`` (*Formal proofs*) passes its 42 tasks and runs in CI. The urgent-wait
   bound of the bank arbiter is proved with one urgent requester only; the weighted shares are
   not proved.
@@ -373,8 +365,8 @@ Weaknesses
   The arbiter (``dl_spm_arb``), the OR of the port grants (``dl_spm_port_gnt``) and the data
   router's scratchpad request gate (``dl_spm_range_gate``) are therefore kept as modules of
   their own in synthesis (``keep_hierarchy``), the last two written in groups of three inputs;
-  the figures depend on that. The data router's request valid meets its budget by 10.6 ps before
-  placement; ``dl_spm`` still misses by 151.3 ps (its best figure, ``make synth-dl_spm``; the
+  the figures depend on that. The data router's request valid misses its share by 29.4 ps
+  before placement (*Unit-level timing budgets*); ``dl_spm`` still misses by 151.3 ps (its best figure, ``make synth-dl_spm``; the
   RTL before the registered level-2-due flag): on its worst path the bank decode of the
   address with its buffers takes about 190 ps ahead of the arbiters, the OR over the banks
   about 150 ps. Two further attempts did not shorten it (*Interconnect*, Timing): with the
@@ -594,37 +586,45 @@ Weaknesses
   chain, below) and shortened in ``dl_recovery`` (the release in one kept gate behind the
   compare flags), not removed.
 * Unit-level timing budgets: the scratchpad grant loop, the hold path and the compare chain have
-  arrival budgets that add up along them (``syn/constraints.sdc``; *Implementation*,
-  Constraints); every other port keeps 30 % of the cycle, which does not add up along a path
-  that crosses several units in one cycle. The compare chain (a core's data cancel and wake out
-  by 1000 ps, ``dl_hmr``'s compare flags and slot cancel by 1700, ``dl_recovery``'s cancel
-  toward the router by 1900 and its group release by 1800, the data router's cancel by 2000,
-  the scratchpad's cancel in at 2000) covers the path of the second cluster run from a core's
-  debug-mode register through the compare into the recovery unit's counters (-228.1 ps).
-  Timed against it: ``dl_hmr`` (``make SYN_THREADS=1 synth-dl_hmr``: +12.3 ps, no failing
-  endpoint, with the release in at 2000 ps at first: ``make sta-dl_hmr`` on the same netlist
-  then failed by -141.6 ps on 33 endpoints, the release through an exit applied at the release
-  into the registered selects, ``core_helper_o`` and the fan-out and slot selects, 14 levels;
-  the release now comes from one kept gate of ``dl_recovery`` and is budgeted at 1800, which
-  moves those paths by 200 ps, to about +58 ps, not re-timed), ``dl_data_router`` (``make
-  SYN_THREADS=1 synth-dl_data_router``: +10.6 ps, no failing endpoint) and ``dl_recovery``
-  (``make SYN_THREADS=1 synth-dl_recovery``, with its kept cancel and release gates: -71.7 ps,
-  15 failing endpoints, 152,457 cells; its hold-path outputs miss their 100 ps from the flops
-  through the flops' fanout buffers, ``rec_hold_o`` -71.7, ``rec_clear_o`` -55.6,
-  ``rec_member_hold_o`` -31.3 ps, and ``group_release_o`` misses its 1800 ps by 15.7 ps, 3
-  levels from ``group_nomajority_i``; ``rtr_cancel_o`` meets its 1900; the compare flags into
-  its registers +40.3 ps; not fixed: the hold-path outputs need copies of their flops for the
-  outputs alone, as ``dl_hmr``'s clear has). Not timed against it: ``dl_core`` (its ``data_cancel_o`` and ``wake_o`` now due by
-  1000 ps instead of 1750; its last run at 30 % does not show their arrival) and ``dl_spm``
-  (``cancel_i`` in at 2000 instead of 750; the unit fails its grant-loop budget in any case).
-  Not yet budgeted: the slot outputs that a pair's check gates into the L0 (fetch valid, kill,
-  flush; the third run's class of a core's fetch request into the L0's refill registers,
-  -50.5 ps, starts at a core's debug-mode register through this check) and into the debug
-  module (its register-port handshakes). The class weights and aging threshold, which come
-  from cluster-control registers, are timed as late inputs. The hold path: ``dl_recovery``'s
-  ``rec_hold_o``, ``rec_clear_o`` and ``rec_member_hold_o`` due out of it by 100 ps,
-  ``dl_hmr`` taking them at 100 ps and its ``core_hold_o`` and ``core_clear_o`` due by the
-  core's 200 ps (no OR in ``dl_cluster``); the cluster has not been timed with these budgets.
+  arrival budgets that add up along them, through every unit on them (``syn/constraints.sdc``;
+  *Implementation*, Constraints); every other port keeps 30 % of the cycle, which does not add
+  up along a path that crosses several units in one cycle. Every port also has a minimum delay
+  (inputs 25 ps, outputs -15 ps, relative to a flip-flop's clock pin of the unit, which
+  assumes the cluster's balanced clock tree: skew between units is not checked at unit level;
+  the 25 ps is the fast corner's clock to output and is also used at the slow corner, where a
+  flop takes about 63 ps). Against these budgets (``make SYN_THREADS=2 synth-<unit>``,
+  flow-offload, before placement), not fixed in the RTL:
+
+  - ``dl_recovery`` -120.3 ps, 240 failing endpoints: the replay log's share of the grant loop
+    (40 ps from ``grp_req_*`` to ``rtr_req_*``, 35 ps from ``rtr_gnt_i`` to ``grp_gnt_o``) is
+    missed: the request valid takes 160.3 ps (AND5, AO21, AND2 and a buffer), the request
+    fields 108.5 ps, the grant 70 ps, where the rapid recovery document names one select (a
+    registered forward enable, the selects as kept gates and the log's entry loads off the
+    outputs would shorten it); its hold-path outputs miss their 100 ps (``rec_hold_o`` -71.7,
+    ``rec_clear_o`` -55.6, ``rec_member_hold_o`` -31.3 ps: they need copies of their flops for
+    the outputs alone, as ``dl_hmr``'s clear has); ``group_release_o`` misses its 1800 ps by
+    12.8 ps (3 levels from ``group_nomajority_i``). Board-mgmt: -80.2 ps.
+  - ``dl_data_router`` -29.4 ps: the scratchpad range decode on the request valid, 139.4 ps
+    against its 110 ps share (159.6 ps in the board-mgmt layout), and the grant OR 40.5 ps
+    against 40. Along a main slot's request the measured shares of ``dl_hmr`` (about 148 of
+    its 200 ps), ``dl_recovery`` and the router add up to about 396 ps of the 350 between the
+    core's 300 and the arbiter's 650.
+  - ``dl_debug`` -39.0 ps, 74 failing endpoints: the scratchpad merge's select on slave lane
+    0's request, 189 ps against its 150 ps share (the lane valid drives the select of every
+    request bit). Board-mgmt: -44.8 ps.
+  - ``dl_hmr`` -36.7 ps, one failing endpoint: the pair's full check from a core's data cancel
+    (in at 1000 ps) into the slot's data cancel (due by 1700), abc's OR chains over the
+    bundle; the same class as at board-mgmt (-28.9 ps). Its request (+52.3 ps), grant
+    (+4.6 ps) and hold and clear (+12.3 ps) meet their shares.
+
+  Not timed against the compare chain: ``dl_core`` (its ``data_cancel_o`` and ``wake_o`` due
+  by 1000 ps; its last run does not show their arrival) and ``dl_spm`` (``cancel_i`` in at
+  2000; the unit fails its grant-loop budget in any case). Not yet budgeted: the slot outputs
+  that a pair's check gates into the L0 (fetch valid, kill, flush; the third cluster run's
+  class of a core's fetch request into the L0's refill registers, -50.5 ps, starts at a core's
+  debug-mode register through this check) and into the debug module (its register-port
+  handshakes). The class weights and aging threshold, which come from cluster-control
+  registers, are timed as late inputs. The cluster has not been timed with these budgets.
 * Run time: ``.ci/run`` runs ``make lint test elab coverage formal mutants``; the tests run
   once, from benches built with coverage, and ``make coverage`` only merges and reports their
   data. Clean runs of this tree on the 8-processor machine, each on a clean clone with an empty
