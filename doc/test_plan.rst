@@ -70,7 +70,11 @@ words written per core cycle                             top_dma_perf and
                                                          perf_dma_unit``
 Independent to triple <= 450 cycles with software save,  ``make perf_top_mode_switch`` (tests
 back <= 200                                              sl_mode_switch_triple, dual beside
-                                                         it: sl_mode_switch_pair)
+                                                         it: sl_mode_switch_pair); every
+                                                         split-lock test prints its figures
+                                                         at both presets and checks a
+                                                         triple's against the targets at
+                                                         flow-offload only
 =======================================================  ======================================
 
 Corner cases
@@ -84,9 +88,10 @@ A second fault hits the same group during recovery          rec_second_fault,
                                                             rec_second_fault_triple_bm,
                                                             rec_restart_limit_bm
 A mode switch while a helper sleeps at a barrier and the    sl_barrier_dma, sl_barrier_dma_bm
-DMA writes its stack                                        (the board-mgmt one an expected
-                                                            failure on its mode-switch
-                                                            figures: Known issues)
+DMA writes its stack                                        (every functional check at both
+                                                            presets; the mode-switch targets
+                                                            checked at flow-offload, the
+                                                            board-mgmt figures printed)
 An LR/SC reservation spans a recovery                       rec_lrsc, rec_lrsc_triple_bm;
                                                             spm_random covers the reservation
                                                             clear input
@@ -508,11 +513,13 @@ Split-lock entry and exit at run time with sw/boot.S   sl_mode_switch_triple,
 and sw/split_lock.S: helper interrupt, save, SP        sl_mode_switch_pair,
 registers, lock, restore from the backup set, exit,    sl_mode_switch_triple_bm:
 helper reload                                          ``make perf_top_mode_switch`` prints
-                                                       entry and back cycles (fails above
-                                                       450 / 200 for a triple); every kept
-                                                       register of each helper's thread, the
-                                                       critical section's result, SP
-                                                       registers and split-lock state 0 at
+                                                       entry and back cycles at both presets
+                                                       (fails above 450 / 200 for a triple
+                                                       at flow-offload, where the
+                                                       requirements measure the targets);
+                                                       every kept register of each helper's
+                                                       thread, the critical section's result,
+                                                       SP registers and split-lock state 0 at
                                                        the end
 Mode switch while a helper sleeps at a barrier and     sl_barrier_dma, sl_barrier_dma_bm:
 the DMA writes its stack                               every core but 0 parked at barrier 0;
@@ -526,8 +533,10 @@ the DMA writes its stack                               every core but 0 parked a
                                                        the section (DMA words written in
                                                        between and one ending after it,
                                                        checked); every completion OK with its
-                                                       tag in order, every buffer's data, the
-                                                       entry and back figures
+                                                       tag in order, every buffer's data; the
+                                                       entry and back figures printed at both
+                                                       presets and checked at flow-offload
+                                                       only
 Replay fault: a re-executed access differs from its    rec_replay_fault (pair),
 log entry (rapid recovery document, Replay)            rec_replay_fault_bm (triple): the
                                                        upset in the cycle after an uncancelled

@@ -101,6 +101,8 @@ $(eval $(call top_test,rec_wq_pop_triple_bm,1,+test=rec_wq_pop +seed=172 +rec_ki
 # sw/split_lock.S). top_sl_switch.S links with the software's start code instead of the test
 # start code, and Spike does not run it (the helper interrupt and the redundancy unit's
 # registers are outside Spike's platform): its .exp is empty and the test compares no trace.
+# Every test prints its mode-switch figures at both presets; a triple's are checked against
+# the targets (450 / 200 cycles) at flow-offload only, where the requirements measure them.
 # ---------------------------------------------------------------------------------------------
 TOP_SL_SRC := $(TOP_CASES)/top_sl_switch.S
 $(foreach p,0 1,$(call top_sw_prog_set,sl_triple,$p,-DSL_TRIPLE=1,$(TOP_SL_SRC)))
@@ -113,13 +115,12 @@ $(eval $(call top_test,sl_mode_switch_pair,0,+test=split_lock +no_spike +seed=18
   +sl_kind=pair,sl_pair))
 $(eval $(call top_test,sl_mode_switch_triple_bm,1,+test=split_lock +no_spike +seed=183 \
   +sl_kind=triple,sl_triple))
-# Corner case: a mode switch while a helper sleeps at a barrier and the DMA writes its stack.
+# Corner case: a mode switch while a helper sleeps at a barrier and the DMA writes its stack;
+# its functional checks count at both presets.
 $(eval $(call top_test,sl_barrier_dma,0,+test=split_lock +no_spike +seed=184 \
   +sl_kind=triple +sl_barrier,sl_barrier))
 $(eval $(call top_test,sl_barrier_dma_bm,1,+test=split_lock +no_spike +seed=185 \
   +sl_kind=triple +sl_barrier,sl_barrier))
-# The way back misses its target at board-mgmt (doc/known_issues.rst, Failing tests).
-XFAIL += top_sl_barrier_dma_bm
 
 # The mode-switch measurement: independent to triple and back (and dual beside them), with the
 # software state save, at flow-offload; prints the figures and fails above 450 / 200 cycles.

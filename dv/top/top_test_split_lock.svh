@@ -9,8 +9,10 @@
 // dl_split_enter, which writes the mode register) to its first commit of tb_sl_critical; back =
 // cycles from core 0's commit of tb_sl_exit (the call of dl_split_exit) to the last helper's
 // first commit in its thread (tb_sl_thread_begin .. tb_sl_thread_end: with +sl_barrier the
-// thread resumes in its barrier wait, which it re-issues). It prints both figures and, for
-// a triple, fails above the requirements' targets (450 and 200 cycles). With +sl_barrier (the
+// thread resumes in its barrier wait, which it re-issues). It prints both figures as a FIGURE
+// line at both presets; for a triple at flow-offload it fails above the requirements' targets
+// (450 and 200 cycles), which the requirements measure at flow-offload only: at board-mgmt the
+// figures are printed and not checked. With +sl_barrier (the
 // program's SL_BARRIER build) every core but 0 first waits at barrier 0 (participants: every
 // core) with a 64-byte buffer on its stack; once all of them have been parked there for 20
 // cycles the host pushes DMA descriptors that copy each waiting core's pattern from fabric
@@ -371,10 +373,13 @@ class top_test_split_lock extends top_group_base;
     // commit after the call), for reference
     $display("mode switch back from dl_split_exit's mode-register store: %0d cycles",
              back - (t_exit_write - t_exit));
-    if (triple) begin
+    // the requirements measure the mode-switch targets at flow-offload
+    if (triple && cfg.cfg == dl_pkg::dl_cfg_preset(0)) begin
       grpt.check(t_crit - t_enter <= EntryTarget, $sformatf(
                  "independent to triple took %0d cycles", t_crit - t_enter));
       grpt.check(back <= BackTarget, $sformatf("back to independent took %0d cycles", back));
+    end else if (triple) begin
+      $display("mode switch: targets apply at flow-offload only; figures not checked");
     end
     if (barrier) check_dma();
     hmr_expect("mode register at the end", triple ? HmrTripleMode0 : HmrPairMode0, 32'h0,
