@@ -518,25 +518,33 @@ helper reload                                          ``make perf_top_mode_swit
                                                        at flow-offload, where the
                                                        requirements measure the targets);
                                                        every kept register of each helper's
-                                                       thread, the critical section's result,
-                                                       SP registers and split-lock state 0 at
-                                                       the end
+                                                       thread, each helper's resumed thread,
+                                                       the critical section's result; at the
+                                                       end GROUP_STATUS, PAIR_MODE[0],
+                                                       TRIPLE_MODE[0], SPLIT_STATUS and SP
+                                                       registers 0, and an empty fault log
 Mode switch while a helper sleeps at a barrier and     sl_barrier_dma, sl_barrier_dma_bm:
 the DMA writes its stack                               every core but 0 parked at barrier 0;
                                                        the helper's wait withdrawn by its
                                                        helper interrupt and re-issued after
                                                        the reload, the others' waits kept
-                                                       through the group; DMA descriptors
-                                                       into every waiting core's stack
-                                                       buffer, the helper's pushed before its
-                                                       helper interrupt and kept coming until
-                                                       the section (DMA words written in
-                                                       between and one ending after it,
-                                                       checked); every completion OK with its
-                                                       tag in order, every buffer's data; the
-                                                       entry and back figures printed at both
-                                                       presets and checked at flow-offload
-                                                       only
+                                                       through the group (the helper parked
+                                                       in the cycle before its interrupt and
+                                                       answered before the section, every
+                                                       waiting core outside the group parked
+                                                       until the exit, checked); DMA
+                                                       descriptors into every waiting core's
+                                                       stack buffer, the helper's pushed
+                                                       before its helper interrupt and kept
+                                                       coming until the section (DMA words
+                                                       written in between and one ending
+                                                       after it, checked); every completion
+                                                       OK with its tag in order, every
+                                                       buffer's data (by its thread and read
+                                                       back through the slave port), the end
+                                                       checks above; the entry and back
+                                                       figures printed at both presets and
+                                                       checked at flow-offload only
 Replay fault: a re-executed access differs from its    rec_replay_fault (pair),
 log entry (rapid recovery document, Replay)            rec_replay_fault_bm (triple): the
                                                        upset in the cycle after an uncancelled

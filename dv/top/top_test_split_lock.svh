@@ -21,11 +21,17 @@
 // mode switch happens while the helper sleeps at the barrier and the DMA writes its stack
 // (requirements, corner cases); each core's DMA word tells its thread that its DMA has ended.
 // Checks: every core's exit value (the critical section's sum, every kept register, the DMA
-// buffer, the barrier answers, the entry accepted), no fault output, every DMA descriptor's
+// buffer, the barrier answers, the entry accepted), every helper's resumed thread, no fault
+// output, every DMA descriptor's
 // completion status OK with its tag in push order, h's first descriptor pushed before h's helper
 // interrupt, DMA writes between that interrupt and the group's first instruction of the section
-// and one of h's descriptors ended after it (the corner case took place), and
-// at the end the mode register independent with no split-lock state and every SP register 0.
+// and one of h's descriptors ended after it (the corner case took place), h parked at the
+// barrier in the cycle before its helper interrupt reached its slot and its wait answered (the
+// withdraw) after that and before the section, every waiting core outside the group parked
+// from then until the exit, every waiting core's buffer read back through the slave port equal
+// to its pattern; at the end GROUP_STATUS 0 and PAIR_MODE[0] and TRIPLE_MODE[0] 0 (no group,
+// IDLE, nothing requested, rejected, aborted, held or outvoted), no split-lock state, every SP
+// register 0, and, where the test allows no fault output, an empty fault log.
 class top_test_split_lock extends top_group_base;
   localparam int unsigned EntryTarget = 450;
   localparam int unsigned BackTarget = 200;
@@ -62,6 +68,14 @@ class top_test_split_lock extends top_group_base;
   longint             t_dma_last_push;
   longint             t_hirq;
   longint             t_dma_done;
+  // each waiting core's buffer address; h parked in the cycle before its helper interrupt, the
+  // first cycle after it with h's wait answered; the first cycle before the exit in which a
+  // waiting core outside the group was not parked, and that core
+  logic        [31:0] buf_addr        [MaxCores];
+  bit                 h_parked;
+  longint             t_h_wake;
+  longint             t_other_left;
+  int unsigned        other_left;
 
   function new(top_cfg cfg);
     string kind;
@@ -84,6 +98,11 @@ class top_test_split_lock extends top_group_base;
     foreach (dma_left[c]) dma_left[c] = 0;
     t_hirq = -1;
     t_dma_done = -1;
+    h_parked = 1'b0;
+    t_h_wake = -1;
+    t_other_left = -1;
+    other_left = 0;
+    foreach (buf_addr[c]) buf_addr[c] = '0;
     dma_channels = cfg.cfg.DmaChannels;
     h = 0;
     foreach (t_back[c]) t_back[c] = -1;
@@ -161,35 +180,68 @@ class top_test_split_lock extends top_group_base;
              env.ctrl.cycle, n - 1);
     fork
       watch_hirq();
+      watch_waits();
       dma_feed();
     join_none
+  endtask
+
+  // From the DMA's start to the exit: h's wait parked in the cycle before its helper interrupt
+  // reaches its slot and answered after it (the withdraw), and every waiting core outside the
+  // group parked throughout (its wait is answered only once core 0 arrives, after the exit).
+  task watch_waits();
+    int h_prev;
+    bit irq_seen;
+    h_prev   = acc_pending[h];
+    irq_seen = 1'b0;
+    while (t_exit < 0 && env.ctrl.cycle < 400000) begin
+      @(posedge env.ctrl.clk_core_i);
+      #0.4;
+      if (!irq_seen && inj.slot_in[h].irq.platform[dl_pkg::IrqPlatHelper] === 1'b1) begin
+        irq_seen = 1'b1;
+        h_parked = h_prev > 0;
+      end
+      if (irq_seen && t_h_wake < 0 && acc_pending[h] == 0) t_h_wake = env.ctrl.cycle;
+      h_prev = acc_pending[h];
+      for (int unsigned c = 0; c < n; c++) begin
+        if (members[c] || c == main_core || t_other_left >= 0) continue;
+        if (acc_pending[c] == 0) begin
+          t_other_left = env.ctrl.cycle;
+          other_left   = c;
+        end
+      end
+    end
   endtask
 
   // The staging registers for a copy of core c's 64-byte pattern into its buffer, rows times
   // (both strides 0); the pattern goes into fabric memory.
   task dma_stage(int unsigned c, logic [31:0] rows);
-    logic [31:0] buf_addr;
     logic [31:0] src;
     logic [ 1:0] resp;
     bit          in_spm;
-    env.host.read32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'h10), buf_addr, resp);
-    in_spm = buf_addr >= dl_pkg::SpmBase && buf_addr + 64 <= dl_pkg::SpmBase + cfg.spm_bytes;
+    env.host.read32(cfg.slv_spm(cfg.spm_own(c) + SlWords + 32'h10), buf_addr[c], resp);
+    in_spm = buf_addr[c] >= dl_pkg::SpmBase &&
+             buf_addr[c] + 64 <= dl_pkg::SpmBase + cfg.spm_bytes;
     grpt.check(resp === 2'b00 && in_spm, $sformatf(
-               "core %0d's buffer address %h (response %0d)", c, buf_addr, resp));
+               "core %0d's buffer address %h (response %0d)", c, buf_addr[c], resp));
     src = dl_pkg::FabricBase + 32'h000F_0000 + 32'(64 * c);
     for (int unsigned w = 0; w < 16; w++) begin
       logic [31:0] word;
-      word = 32'hB000_0000 + (32'(c) << 16) + 32'(w);
+      word = pattern(c, w);
       for (int b = 0; b < 4; b++) env.mem.image.write_byte(64'(src + 4 * w + b), word[8*b+:8]);
     end
     // the DMA document: staging SRC, DST, ROW_BYTES, ROWS, strides
     host_write(dl_pkg::PageDma, 12'h010, src);
-    host_write(dl_pkg::PageDma, 12'h014, buf_addr);
+    host_write(dl_pkg::PageDma, 12'h014, buf_addr[c]);
     host_write(dl_pkg::PageDma, 12'h018, 32'd64);
     host_write(dl_pkg::PageDma, 12'h01C, rows);
     host_write(dl_pkg::PageDma, 12'h020, 32'd0);
     host_write(dl_pkg::PageDma, 12'h024, 32'd0);
   endtask
+
+  // Word w of core c's pattern (the program's check has the same formula).
+  function logic [31:0] pattern(int unsigned c, int unsigned w);
+    return 32'hB000_0000 + (32'(c) << 16) + 32'(w);
+  endfunction
 
   // CH_PUSH of the staged descriptor with tag c; the tag is expected in that channel's order.
   task dma_push(int unsigned ch, int unsigned c);
@@ -292,6 +344,31 @@ class top_test_split_lock extends top_group_base;
     grpt.check(dma_first, {"the DMA did not start before the helper interrupt: ", report});
     grpt.check(dma_through, {"the DMA did not write through the entry: ", report});
     $display("%s", report);
+    grpt.check(h_parked, $sformatf(
+               "core %0d was not parked at the barrier when its helper interrupt came", h));
+    grpt.check(t_h_wake >= 0 && t_h_wake < t_crit, $sformatf(
+               "core %0d's barrier wait answered at cycle %0d, section at %0d", h, t_h_wake,
+               t_crit));
+    grpt.check(t_other_left < 0, $sformatf(
+               "core %0d left the barrier at cycle %0d, before the exit at %0d", other_left,
+               t_other_left, t_exit));
+    check_buffers();
+  endtask
+
+  // Every waiting core's 64-byte buffer, read back through the slave port once its DMA has
+  // ended: the pattern the host put into fabric memory for it.
+  task check_buffers();
+    for (int unsigned c = 0; c < n; c++) begin
+      if (c == main_core) continue;
+      for (int unsigned w = 0; w < 16; w++) begin
+        logic [31:0] value;
+        logic [ 1:0] resp;
+        env.host.read32(cfg.slv_spm(buf_addr[c] + 32'(4 * w)), value, resp);
+        grpt.check(resp === 2'b00 && value === pattern(c, w), $sformatf(
+                   "core %0d's buffer word %0d at %h: %h (response %0d), the DMA's source %h", c,
+                   w, buf_addr[c] + 32'(4 * w), value, resp, pattern(c, w)));
+      end
+    end
   endtask
 
   virtual task body();
@@ -382,9 +459,12 @@ class top_test_split_lock extends top_group_base;
       $display("mode switch: targets apply at flow-offload only; figures not checked");
     end
     if (barrier) check_dma();
-    hmr_expect("mode register at the end", triple ? HmrTripleMode0 : HmrPairMode0, 32'h0,
-               32'h0000_0033);
+    // the group split: no core in a group, slot 0's pair and triple independent and IDLE
+    hmr_expect("GROUP_STATUS at the end", HmrGroupStatus, 32'h0);
+    hmr_expect("PAIR_MODE[0] at the end", HmrPairMode0, 32'h0);
+    hmr_expect("TRIPLE_MODE[0] at the end", HmrTripleMode0, 32'h0);
     hmr_expect("SPLIT_STATUS at the end", HmrSplitStatus, 32'h0);
+    if (env.fault_allowed == '0) hmr_expect("FAULT_STATUS at the end", HmrFaultStatus, 32'h0);
     for (int unsigned c = 0; c < n; c++) begin
       hmr_expect($sformatf("SP[%0d] at the end", c), HmrSp0 + 12'(4 * c), 32'h0);
     end
