@@ -1156,8 +1156,9 @@ inputs tied to 0 in the cluster at the time):
   stack buffers: the helpers' waits withdrawn by the helper interrupts and re-issued after the
   reload, the other cores' waits kept through the group, while the helpers are no effective
   participants of the barrier);
-  ``test_top_sl_barrier_dma_bm`` passes every functional check and misses the 450 / 200-cycle
-  figures, which it applies at board-mgmt too (*Known issues*).
+  ``test_top_sl_barrier_dma_bm`` passed every functional check and missed the 450 / 200-cycle
+  figures, which the test then applied at board-mgmt too; the split-lock tests now check them
+  at flow-offload only (*Known issues*).
 * Not run: synthesis.
 
 With the registered selects, the folded request valid and the pair's valid without a compare

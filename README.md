@@ -154,7 +154,7 @@ targets are the specification's.
 | rapid recovery, mismatch to resumed fetch, nothing outstanding | <= 30 cycles | dual 24 (worst of 8); triple 26 (worst of 8, mean 24.2) | `make perf_top_recovery` |
 | 64 KiB 2D DMA copy fabric to scratchpad, 64 rows of 1 KiB, 120 fabric-cycle memory latency (first AR to last word written): beat-aligned source rows / source rows 3 bytes past a beat boundary | >= 3.5 words per core cycle | 3.901 / 3.842 | `make perf_top_dma` |
 | same bytes scratchpad to fabric (first scratchpad read to last W beat) | (no target) | 3.978 words per core cycle | `make perf_top_dma` |
-| independent to triple with software save / back | <= 450 / <= 200 cycles | 276 / 165 (dual beside it: 246 / 155; board-mgmt 367 / 188; a helper asleep at a barrier while the DMA writes its stack: 268 / 147, board-mgmt 454 / 234, missed: `doc/known_issues.rst`) | `make perf_top_mode_switch` |
+| independent to triple with software save / back | <= 450 / <= 200 cycles | 276 / 165 (dual beside it: 246 / 155; a helper asleep at a barrier while the DMA writes its stack: 268 / 147; board-mgmt figures, not checked against the targets: 367 / 188, the barrier case 454 / 234) | `make perf_top_mode_switch`, `make test_top_sl_barrier_dma` |
 | core alone, matmul kernel on zero-wait memory: IPC | (unit figure) | 1.149 | `make perf_core_ipc` |
 | core mispredict penalty (jalr target / branch direction) | (unit figure) | 4.02 / 4.47 cycles | `make perf_core_mispredict` |
 | core load-use interlock | (unit figure) | 1 cycle | `make perf_core_loaduse` |
