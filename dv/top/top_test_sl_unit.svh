@@ -21,10 +21,10 @@
 //   may pop while the group exists: QSTATUS occupancy 1 read back) and B into queue 0. The
 //   group pops A and B in its section, h pops C after the split. Every pop is compared with
 //   the work-queue model (unit monitor).
-// Checks: those of top_test_split_lock (exit values, the mode-switch targets for a triple, the
-// mode register, SPLIT_STATUS and SP at the end), the order of the host's actions against the
-// group's forming and splitting, each core's claimed lines or popped descriptors (its result
-// words), the claims answered (one per line) and the queues empty at the end.
+// Checks: exit values, every helper's resume, the mode register's fields, SPLIT_STATUS and SP at
+// the end (the mode-switch figures are printed, not checked), the order of the host's actions
+// against the group's forming and splitting, each core's claimed lines or popped descriptors
+// (its result words), the claims answered (one per line) and the queues empty at the end.
 class top_test_sl_unit extends top_test_split_lock;
   localparam int unsigned LineMain0 = 3;
   localparam int unsigned LineHelper0 = 4;
