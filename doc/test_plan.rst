@@ -610,6 +610,27 @@ with an outvoted member                                helper outvoted in the se
                                                        never held alone; *Known issues*);
                                                        every thread's kept registers and the
                                                        section's result
+Exit of a running triple swept over its loop's         exit_sweep (top_exit_loop.S,
+memory instructions, at flow-offload, where helper     ``dv/top/tests_lockstep.mk``, fixed
+core 2 is the main core of group slot 2 (redundancy    fabric latency): triple 0 formed before
+unit, Mode requests case 10, Split-lock, Exit; rapid   startup with core 0's build at every
+recovery, Backup set, Replay log)                      member's boot address, one cluster reset
+                                                       per point, the host's EN = 0 at every
+                                                       cycle of the loop (16 iterations; the
+                                                       window found and printed by the first
+                                                       point); per point no assertion, core
+                                                       0's program to its end against Spike
+                                                       with each access sent once, the
+                                                       scratchpad, AMO and fabric words' final
+                                                       values, each helper cleared once with
+                                                       the hold in the cycle after the
+                                                       acceptance and booting to its park loop
+                                                       by its hart ID, TRIPLE_MODE,
+                                                       GROUP_STATUS, SPLIT_STATUS, no fault;
+                                                       fails unless the acceptance cycle held
+                                                       a commit of each of the loop's four
+                                                       memory instructions; prints the points
+                                                       and the processor time
 A triple held on purpose: two members upset            upset_two, upset_two_bm
 differently in one cycle (redundancy unit, Triple      (``dv/top/tests_lockstep.mk``): a
 mode: two differing members)                           member's output bundle in one data

@@ -64,3 +64,15 @@ $(eval $(call top_test,sl_wq_triple_bm,1,+test=sl_unit +sl_unit=wq +no_spike +se
   +sl_kind=triple,slu_wq_triple))
 $(eval $(call top_test,sl_wq_pair_bm,1,+test=sl_unit +sl_unit=wq +no_spike +seed=328 \
   +sl_kind=pair,slu_wq_pair))
+
+# The exit of a running triple swept over its loop's memory instructions: top_exit_loop.S, core
+# 0's build booted by every member of triple 0, formed before startup; one cluster reset per
+# point, TRIPLE_MODE[0] = 0 written by the host at every cycle of a window of the loop (found
+# by the first point and printed); per point the main core's program to its end against Spike,
+# the loop's words, the helpers' clear and boot, the mode registers. Flow-offload, where a helper
+# of triple 0 (core 2) is the main core of group slot 2.
+$(call top_prog_set,exit_loop,0,$(call top_all,top_exit_loop.S,0))
+$(eval $(call top_test,exit_sweep,0,+test=exit_sweep +seed=331 \
+  +mem_lat_max=2 +mem_ready_pct=100 +mem_gap_pct=0 +mem_reorder=0 +mem_interleave_pct=0 \
+  +cycles=4000000,exit_loop))
+

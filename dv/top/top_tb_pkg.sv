@@ -91,6 +91,7 @@ package top_tb_pkg;
   `include "top_test_upset_two.svh"
   `include "top_test_ls_sleep.svh"
   `include "top_test_sl_unit.svh"
+  `include "top_test_exit_sweep.svh"
   // the cores' own register accesses and interrupt sources (dv/top/tests_periph.mk)
   `include "top_test_irq_spike.svh"
   `include "top_test_periph_write.svh"
@@ -392,6 +393,11 @@ package top_tb_pkg;
       end
       "sl_unit": begin
         top_test_sl_unit t;
+        t = new(tc);
+        test = t;
+      end
+      "exit_sweep": begin
+        top_test_exit_sweep t;
         t = new(tc);
         test = t;
       end
