@@ -76,3 +76,13 @@ $(eval $(call top_test,exit_sweep,0,+test=exit_sweep +seed=331 \
   +mem_lat_max=2 +mem_ready_pct=100 +mem_gap_pct=0 +mem_reorder=0 +mem_interleave_pct=0 \
   +cycles=4000000,exit_loop))
 
+# The abort of a split-lock entry of triple 0 swept over the entry's last cycles:
+# top_exit_abort.S with sw/boot.S and sw/split_lock.S, cores 0, 2 and 4 started; one cluster
+# reset per point, TRIPLE_MODE[0] = 0 written by the host at every cycle of a window that ends
+# past the lock (found by the first point and printed); per point every core's exit value
+# (the helpers' kept registers through their save, clear and reload), the outcome against the
+# lock seen, the mode registers, SPLIT_STATUS and the SP registers.
+$(call top_sw_prog_set,exit_abort,0,,$(TOP_CASES)/top_exit_abort.S)
+$(eval $(call top_test,abort_sweep,0,+test=abort_sweep +no_spike +seed=332 \
+  +mem_lat_max=2 +mem_ready_pct=100 +mem_gap_pct=0 +mem_reorder=0 +mem_interleave_pct=0 \
+  +cycles=4000000,exit_abort))

@@ -92,6 +92,7 @@ package top_tb_pkg;
   `include "top_test_ls_sleep.svh"
   `include "top_test_sl_unit.svh"
   `include "top_test_exit_sweep.svh"
+  `include "top_test_abort_sweep.svh"
   // the cores' own register accesses and interrupt sources (dv/top/tests_periph.mk)
   `include "top_test_irq_spike.svh"
   `include "top_test_periph_write.svh"
@@ -398,6 +399,11 @@ package top_tb_pkg;
       end
       "exit_sweep": begin
         top_test_exit_sweep t;
+        t = new(tc);
+        test = t;
+      end
+      "abort_sweep": begin
+        top_test_abort_sweep t;
         t = new(tc);
         test = t;
       end

@@ -1,0 +1,374 @@
+// top_test_abort_sweep: the abort of a split-lock entry of triple 0 swept over the entry's last
+// cycles (redundancy unit document, Mode requests cases 6 and 7, Split-lock, Abort and Exit;
+// rapid recovery document, Backup set and the replay log's assertions). Flow-offload, cores 0,
+// 2 and 4 started with top_exit_abort.S (sw/boot.S, sw/split_lock.S; no Spike trace): core 0
+// enters triple 0 with dl_split_enter while cores 2 and 4 run their threads. Every point starts
+// from a cluster reset; the host writes TRIPLE_MODE[0] = 0 a given number of cycles after the
+// page accepts core 0's EN = 1 (the entry's start). The first point aborts nothing (its entry
+// locks, the section runs, the group exits); it finds the host write's latency, the lock cycle
+// (the cycle before every member is held) and the release of the lock sequence, and prints the
+// window: acceptance from +ab_before cycles (default 8) before the lock to +ab_after cycles
+// (default 30) after the release, through the group's read of its mode register in
+// dl_split_enter. The sweep aims the acceptance at every cycle of it (points that land
+// elsewhere are tried again with the fabric clock's phase moved, +ab_retries times at most).
+// Per point: 40 cycles after the write the host sets core 0's MSIP (an aborted entry leaves the
+// main core asleep until an enabled interrupt: it has mie.MSIE with mstatus.MIE = 0); every
+// core's exit value pass (each helper's kept registers through its save, its clear and its
+// reload); then by the cycle of the acceptance:
+// * before the lock (case 6, the entry aborted): no lock, the main core never held or cleared,
+//   each helper cleared at most once, TRIPLE_MODE[0] ABORTED alone, core 0's outcome 2 (its
+//   dl_split_enter returned 1);
+// * from the lock to the release (case 7, the exit pending): the main core cleared once (the
+//   lock sequence), the exit applied at the release, outcome 2;
+// * after the release (case 10 by the host): outcome 2 if the group read its mode register
+//   after the exit, or 1 (the section ran, core 0's own dl_split_exit then a case 11);
+// and in every case the host's write accepted once, every clear with the hold, TRIPLE_MODE[0]
+// 0 (but ABORTED), GROUP_STATUS 0, SPLIT_STATUS 0, every SP register 0, the fault log empty and
+// no fault output. The test fails unless each of the three cases occurred. It prints the points
+// run and the processor time used.
+class top_test_abort_sweep extends top_group_base;
+  localparam int unsigned PointCycles = 20000;
+  localparam logic [11:0] HmrSplitStatus = 12'h060;
+  localparam logic [11:0] HmrSp0 = 12'h080;
+  localparam logic [31:0] AbWords = 32'h100;
+  localparam logic [31:0] AbOutcomeOff = 32'h1C;
+  localparam logic [31:0] ModeAborted = 32'h0000_0200;
+  localparam logic [31:0] FlagWords[4] = '{32'h00, 32'h04, 32'h08, 32'h1C};
+  // event page: MSIP of logical core 0 (its block at 0x200)
+  localparam logic [11:0] EvMsip0 = 12'h210;
+
+  int unsigned     ab_before;
+  int unsigned     ab_after;
+  int unsigned     ab_retries;
+  logic     [ 7:0] members;
+  // the point in progress (reset by start_point)
+  bit              point_on;
+  longint          t_ent;
+  longint          t_acc;
+  int unsigned     n_acc;
+  longint          acc_cycles   [$];
+  longint          t_held;
+  longint          t_rel;
+  longint          clears       [MaxCores] [$];
+  longint          holds_main;
+  // the sweep's results
+  int unsigned     points;
+  int unsigned     aborted_points;
+  int unsigned     pending_points;
+  int unsigned     after_points;
+  int unsigned     entered_points;
+  longint          last_abort;
+  bit              offset_hit   [longint];
+
+  function new(top_cfg cfg);
+    super.new(cfg);
+    ab_before  = 8;
+    ab_after   = 30;
+    ab_retries = 16;
+    void'($value$plusargs("ab_before=%d", ab_before));
+    void'($value$plusargs("ab_after=%d", ab_after));
+    void'($value$plusargs("ab_retries=%d", ab_retries));
+    members        = triple_mask(0);
+    point_on       = 1'b0;
+    points         = 0;
+    aborted_points = 0;
+    pending_points = 0;
+    after_points   = 0;
+    entered_points = 0;
+    last_abort     = -1;
+  endfunction
+
+  // Just after each rising edge: the page's acceptance of core 0's EN = 1 and of the host's
+  // EN = 0, the members' holds and clears, the accesses that leave each slot.
+  task watch_cycle();
+    forever begin
+      bit all_held;
+      @(posedge env.ctrl.clk_core_i);
+      #0.2;
+      if (!point_on || env.in_reset || env.ctrl.rst_n !== 1'b1) continue;
+      if (inj.hmr_reg_valid === 1'b1 && inj.hmr_reg_ready === 1'b1 && inj.hmr_reg_we === 1'b1 &&
+          inj.hmr_reg_offset === HmrTripleMode0 && inj.hmr_reg_be[0] === 1'b1) begin
+        if (inj.hmr_reg_wdata[0] === 1'b1 && t_ent < 0) t_ent = env.ctrl.cycle;
+        if (inj.hmr_reg_wdata[0] === 1'b0 && t_ent >= 0) begin
+          acc_cycles.push_back(env.ctrl.cycle);
+          $display("%s", $sformatf({"[cycle %0d] point %0d: TRIPLE_MODE[0] EN = 0 accepted, %0d ",
+                                    "cycles after the entry's start"}, env.ctrl.cycle, points,
+                                   env.ctrl.cycle - t_ent));
+        end
+      end
+      all_held = 1'b1;
+      for (int unsigned c = 0; c < n; c++) begin
+        if (!members[c]) continue;
+        if (inj.core_hold[c] !== 1'b1) all_held = 1'b0;
+        if (inj.core_clear[c] === 1'b1) begin
+          clears[c].push_back(env.ctrl.cycle);
+          if (inj.core_hold[c] !== 1'b1) begin
+            grpt.error($sformatf("cycle %0d: core %0d cleared without the hold", env.ctrl.cycle,
+                                 c));
+          end
+        end
+      end
+      if (t_ent >= 0 && inj.core_hold[0] === 1'b1) holds_main++;
+      if (t_ent >= 0 && all_held && t_held < 0) t_held = env.ctrl.cycle;
+      if (t_held >= 0 && t_rel < 0 && inj.group_release[0] === 1'b1) t_rel = env.ctrl.cycle;
+      #0.1;
+      count_accesses();
+    end
+  endtask
+
+  task host_write(dl_pkg::dl_page_e page, logic [11:0] offset, logic [31:0] value);
+    logic [1:0] resp;
+    env.host.write32(cfg.slv_reg(page, offset), value, resp);
+    grpt.check(resp === 2'b00, $sformatf("page %0d +%h write: response %0d", page, offset, resp));
+  endtask
+
+  function void start_point();
+    t_ent      = -1;
+    t_acc      = -1;
+    n_acc      = 0;
+    acc_cycles.delete();
+    t_held     = -1;
+    t_rel      = -1;
+    holds_main = 0;
+    for (int unsigned c = 0; c < MaxCores; c++) begin
+      clears[c].delete();
+      acc_left[c]    = 0;
+      acc_pending[c] = 0;
+    end
+  endfunction
+
+  function bit all_done();
+    for (int unsigned c = 0; c < n; c++) if (members[c] && !env.mon[c].done) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // One point: reset, the flag words zeroed, the triple's cores started; the host's EN = 0
+  // delay cycles after the entry's start (delay < 0: after every core has ended, when nothing
+  // is active or pending: case 11). Returns the cycles of the entry's start, of the host's
+  // write call and of its acceptance.
+  task run_point(int delay, output longint entered, output longint issued,
+                 output longint accepted, input int unsigned pad = 0);
+    longint limit;
+    logic [1:0] resp;
+    point_on = 1'b0;
+    // a retried point starts pad core cycles later: another phase of the fabric clock
+    repeat (pad) @(posedge env.ctrl.clk_core_i);
+    env.reset_cluster(10);
+    foreach (env.mon[c]) env.mon[c].restart();
+    start_point();
+    point_on = 1'b1;
+    points++;
+    // the programs' flag words start at 0; the host scoreboard's model forgets what the cores
+    // write there (no Spike trace tells it)
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!members[c]) continue;
+      // ready, done, exited and the outcome (the thread's sum is not read)
+      foreach (FlagWords[i]) begin
+        env.host.write32(cfg.slv_spm(cfg.spm_own(c) + AbWords + FlagWords[i]), 32'h0, resp);
+        grpt.check(resp === 2'b00, $sformatf("flag word +%h of core %0d: %0d", FlagWords[i], c,
+                                             resp));
+      end
+    end
+    repeat (2) @(posedge env.ctrl.clk_core_i);
+    for (int unsigned c = 0; c < n; c++) begin
+      int flags;
+      if (!members[c]) continue;
+      flags = env.host_sb.spm_offset(cfg.spm_own(c) + AbWords);
+      for (int unsigned b = 0; b < 8 * 4; b++) begin
+        dl_cluster_model_spm_forget(env.host_sb.model, flags + int'(b));
+      end
+    end
+    host_write(dl_pkg::PageClusterCtrl, env.RegFabUpper, 32'h1);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (members[c]) host_write(dl_pkg::PageClusterCtrl, env.RegBootAddr0 + 12'(4 * c),
+                                 cfg.fab_base(c));
+    end
+    host_write(dl_pkg::PageClusterCtrl, env.RegFetchEn, 32'(members));
+    limit = env.ctrl.cycle + PointCycles;
+    while (t_ent < 0 && env.ctrl.cycle < limit) @(posedge env.ctrl.clk_core_i);
+    entered = t_ent;
+    grpt.check(t_ent >= 0, $sformatf("point %0d: core 0's entry never started", points));
+    issued = -1;
+    if (delay >= 0 && t_ent >= 0) begin
+      while (env.ctrl.cycle < t_ent + delay) @(posedge env.ctrl.clk_core_i);
+      issued = env.ctrl.cycle;
+      hmr_write(HmrTripleMode0, 32'h0);
+      repeat (40) @(posedge env.ctrl.clk_core_i);
+      host_write(dl_pkg::PageEvent, EvMsip0, 32'h1);
+    end
+    while (!all_done() && env.ctrl.cycle < limit) @(posedge env.ctrl.clk_core_i);
+    grpt.check(all_done(), $sformatf("point %0d: not every core reached its exit", points));
+    if (delay < 0) begin
+      issued = env.ctrl.cycle;
+      hmr_write(HmrTripleMode0, 32'h0);
+    end
+    repeat (20) @(posedge env.ctrl.clk_core_i);
+    // the host's write: the first EN = 0 accepted after its call (the first point's main core
+    // writes one of its own, with dl_split_exit, before)
+    n_acc = 0;
+    foreach (acc_cycles[i]) begin
+      if (issued >= 0 && acc_cycles[i] >= issued) begin
+        if (t_acc < 0) t_acc = acc_cycles[i];
+        n_acc++;
+      end
+    end
+    accepted = t_acc;
+    check_point(delay < 0);
+  endtask
+
+  task check_point(bit first);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    bit          locked;
+    string       p;
+    p = $sformatf("point %0d", points);
+    for (int unsigned c = 0; c < n; c++) begin
+      if (!members[c]) continue;
+      grpt.check(env.mon[c].exit_value == 32'h1, $sformatf("%s: core %0d exit value %h, expected 1",
+                                                           p, c, env.mon[c].exit_value));
+    end
+    locked = t_held >= 0;
+    env.host.read32(cfg.slv_spm(cfg.spm_own(0) + AbWords + AbOutcomeOff), value, resp);
+    grpt.check(resp === 2'b00, $sformatf("%s: outcome word read: response %0d", p, resp));
+    if (first) begin
+      // no abort: the entry locked, the section ran, dl_split_enter returned 0; the main core's
+      // dl_split_exit, then the host's write (case 11)
+      grpt.check(locked && t_rel >= 0 && value === 32'd1, $sformatf(
+                 "%s: locked %0d, released %0d, outcome %0d: an entry and the section expected",
+                 p, locked, t_rel >= 0, value));
+      grpt.check(n_acc == 1 && acc_cycles.size() == 2, $sformatf(
+                 "%s: the host's EN = 0 accepted %0d times, %0d EN = 0 writes in all", p, n_acc,
+                 acc_cycles.size()));
+      hmr_expect($sformatf("%s: TRIPLE_MODE[0]", p), HmrTripleMode0, 32'h0);
+    end else begin
+      // the main core's own dl_split_exit only where it entered (outcome 1)
+      grpt.check(n_acc == acc_cycles.size() && n_acc == (value === 32'd1 ? 2 : 1) && t_acc >= 0,
+                 $sformatf({"%s: %0d EN = 0 writes accepted from the host's call on, %0d in ",
+                            "all, outcome %0d"}, p, n_acc, acc_cycles.size(), value));
+      if (!locked) begin
+        aborted_points++;
+        if (t_acc - t_ent > last_abort) last_abort = t_acc - t_ent;
+        grpt.check(value === 32'd2, $sformatf("%s: aborted entry, outcome %0d, expected 2", p,
+                                              value));
+        grpt.check(clears[0].size() == 0 && holds_main == 0, $sformatf(
+                   "%s: main core of the aborted entry cleared in %0d cycles, held in %0d", p,
+                   clears[0].size(), holds_main));
+        for (int unsigned m = 1; m < 3; m++) begin
+          int unsigned c;
+          c = triple_member(0, m);
+          grpt.check(clears[c].size() <= 1, $sformatf(
+                     "%s: helper %0d of the aborted entry cleared in %0d cycles", p, c,
+                     clears[c].size()));
+        end
+        hmr_expect($sformatf("%s: TRIPLE_MODE[0] after the abort", p), HmrTripleMode0,
+                   ModeAborted);
+      end else begin
+        grpt.check(t_acc >= t_held - 1 && t_rel >= 0, $sformatf(
+                   {"%s: the entry locked (members held from cycle %0d, released %0d) ",
+                    "after the abort in %0d"}, p, t_held, t_rel, t_acc));
+        grpt.check(clears[0].size() == 1, $sformatf(
+                   "%s: main core cleared in %0d cycles, once (the lock sequence) expected", p,
+                   clears[0].size()));
+        if (t_rel >= 0 && t_acc <= t_rel) begin
+          pending_points++;
+          grpt.check(value === 32'd2, $sformatf(
+                     "%s: EN = 0 in the lock sequence, outcome %0d, expected 2", p, value));
+        end else begin
+          after_points++;
+          if (value === 32'd1) entered_points++;
+          grpt.check(value === 32'd1 || value === 32'd2, $sformatf(
+                     "%s: EN = 0 after the release, outcome %0d, expected 1 or 2", p, value));
+        end
+        hmr_expect($sformatf("%s: TRIPLE_MODE[0] after the exit", p), HmrTripleMode0, 32'h0);
+      end
+    end
+    hmr_expect($sformatf("%s: GROUP_STATUS", p), HmrGroupStatus, 32'h0);
+    hmr_expect($sformatf("%s: SPLIT_STATUS", p), HmrSplitStatus, 32'h0);
+    for (int unsigned c = 0; c < n; c++) begin
+      hmr_expect($sformatf("%s: SP[%0d]", p, c), HmrSp0 + 12'(4 * c), 32'h0);
+    end
+    hmr_expect($sformatf("%s: FAULT_STATUS", p), HmrFaultStatus, 32'h0);
+    hmr_expect($sformatf("%s: FAULT_OUT", p), HmrFaultOut, 32'h0);
+  endtask
+
+  function void print_cpu(string what);
+    $fflush();
+    void'($system({"echo \"", what, ": processor time $(ps -o times= -p $PPID) s\""}));
+  endfunction
+
+  function void record(longint entered, longint accepted, longint aimed);
+    longint off;
+    if (accepted < 0 || entered < 0) return;
+    off = accepted - entered;
+    offset_hit[off] = 1'b1;
+    $display("point %0d: aimed at %0d, EN = 0 accepted %0d cycles after the entry's start, %s",
+             points, aimed, off, t_held >= 0 ? $sformatf(
+             "locked (members held from %0d, released in %0d)", t_held - entered,
+             t_rel - entered) : "aborted");
+  endfunction
+
+  virtual task body();
+    longint      entered;
+    longint      issued;
+    longint      accepted;
+    longint      latency;
+    longint      lock_off;
+    longint      rel_off;
+    longint      lo;
+    longint      hi;
+    int unsigned retries;
+    for (int unsigned c = 0; c < n; c++) env.mon[c].sb.enabled = 1'b0;
+    fork
+      watch_cycle();
+    join_none
+    // the first point: no abort; the lock, the release and the write's latency
+    run_point(-1, entered, issued, accepted);
+    latency  = accepted - issued;
+    lock_off = t_held - 1 - entered;
+    rel_off  = t_rel - entered;
+    grpt.check(t_held >= 0 && t_rel >= 0 && latency > 0, $sformatf(
+               "first point: lock (members held from %0d) or release (%0d) not seen, latency %0d",
+               t_held, t_rel, latency));
+    if (t_held < 0 || t_rel < 0 || latency <= 0) begin
+      finish();
+      return;
+    end
+    lo = lock_off - longint'(ab_before);
+    hi = rel_off + longint'(ab_after);
+    $display("%s", $sformatf({"abort window: acceptance %0d .. %0d cycles after the entry's ",
+                              "start (the first point: the lock in cycle %0d, the release in ",
+                              "%0d; the host's write is accepted %0d cycles after its call)"},
+                             lo, hi, lock_off, rel_off, latency));
+    print_cpu("abort_sweep after the first point");
+    for (longint a = lo; a <= hi; a++) begin
+      run_point(int'(a - latency), entered, issued, accepted);
+      record(entered, accepted, a);
+    end
+    retries = 0;
+    for (longint a = lo; a <= hi && retries < ab_retries; a++) begin
+      longint d;
+      d = a - latency;
+      while (!offset_hit.exists(a) && retries < ab_retries) begin
+        run_point(int'(d), entered, issued, accepted, 1 + retries % 3);
+        record(entered, accepted, a);
+        retries++;
+        if (accepted >= 0 && entered >= 0) d = d + (a - (accepted - entered));
+      end
+    end
+    for (longint a = lo; a <= hi; a++) begin
+      grpt.check(offset_hit.exists(a), $sformatf(
+                 "no point accepted EN = 0 %0d cycles after the entry's start", a));
+    end
+    grpt.check(aborted_points > 0 && pending_points > 0 && after_points > 0, $sformatf(
+               "%0d aborted, %0d pending and %0d later points: the window misses a case",
+               aborted_points, pending_points, after_points));
+    $display("%s", $sformatf({"abort_sweep: %0d points (the first and %0d in the window of %0d ",
+                              "cycles, %0d again); %0d aborted (the latest %0d cycles after the ",
+                              "entry's start), %0d in the lock sequence, %0d after the ",
+                              "release (%0d of them after the group read ACTIVE)"}, points,
+                             points - 1 - retries, hi - lo + 1, retries, aborted_points,
+                             last_abort, pending_points, after_points, entered_points));
+    print_cpu("abort_sweep");
+    finish();
+  endtask
+endclass
