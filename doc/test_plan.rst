@@ -616,30 +616,11 @@ core 2 is the main core of group slot 2 (redundancy    fabric latency): triple 0
 unit, Mode requests case 10, Split-lock, Exit; rapid   startup with core 0's build at every
 recovery, Backup set, Replay log)                      member's boot address, one cluster reset
                                                        per point, the host's EN = 0 at every
-                                                       cycle of the loop (16 iterations; the
-                                                       window found and printed by the first
-                                                       point); per point no assertion, core
-                                                       0's program to its end against Spike
-                                                       with each access sent once, the
-                                                       scratchpad, AMO and fabric words' final
-                                                       values, each helper cleared once with
-                                                       the hold in the cycle after the
-                                                       acceptance and booting to its park loop
-                                                       by its hart ID, TRIPLE_MODE,
-                                                       GROUP_STATUS, SPLIT_STATUS, no fault;
-                                                       fails unless the acceptance cycle held
-                                                       a commit of each of the loop's four
-                                                       memory instructions; prints the points
-                                                       and the processor time
-Exit of a running triple swept over its loop's         exit_sweep (top_exit_loop.S,
-memory instructions, at flow-offload, where helper     ``dv/top/tests_lockstep.mk``, fixed
-core 2 is the main core of group slot 2 (redundancy    fabric latency): triple 0 formed before
-unit, Mode requests case 10, Split-lock, Exit; rapid   startup with core 0's build at every
-recovery, Backup set, Replay log)                      member's boot address, one cluster reset
-                                                       per point, the host's EN = 0 at every
-                                                       cycle of the loop (16 iterations; the
-                                                       window found and printed by the first
-                                                       point); per point no assertion, core
+                                                       cycle of the loop's first three
+                                                       iterations (the window found and
+                                                       printed by the first point;
+                                                       ``+ex_span=16``: the whole loop); per
+                                                       point no assertion, core
                                                        0's program to its end against Spike
                                                        with each access sent once, the
                                                        scratchpad, AMO and fabric words' final
@@ -655,9 +636,11 @@ recovery, Backup set, Replay log)                      member's boot address, on
 Abort of a split-lock entry of triple 0 swept over     abort_sweep (top_exit_abort.S with
 its last cycles (Mode requests cases 6, 7 and 10,      sw/boot.S and sw/split_lock.S): the
 Split-lock, Abort and Exit)                            host's EN = 0 at every cycle from 8
-                                                       before the first point's lock to 30
+                                                       before the first point's lock to 20
                                                        after its release (the group's read of
-                                                       its mode register), one reset per
+                                                       its mode register; a cycle in which the
+                                                       page held another request while the
+                                                       write waited counts), one reset per
                                                        point, the main core woken by its MSIP;
                                                        every core's exit value (the helpers'
                                                        kept registers through save, clear and

@@ -67,10 +67,11 @@ $(eval $(call top_test,sl_wq_pair_bm,1,+test=sl_unit +sl_unit=wq +no_spike +seed
 
 # The exit of a running triple swept over its loop's memory instructions: top_exit_loop.S, core
 # 0's build booted by every member of triple 0, formed before startup; one cluster reset per
-# point, TRIPLE_MODE[0] = 0 written by the host at every cycle of a window of the loop (found
-# by the first point and printed); per point the main core's program to its end against Spike,
+# point, TRIPLE_MODE[0] = 0 written by the host so that its acceptance falls on every cycle of
+# the loop's first three iterations (the window found by the first point and printed;
+# +ex_span=16 takes the whole loop); per point the main core's program to its end against Spike,
 # the loop's words, the helpers' clear and boot, the mode registers. Flow-offload, where a helper
-# of triple 0 (core 2) is the main core of group slot 2.
+# of triple 0 (core 2) is the main core of group slot 2. The fabric memory's latency is fixed.
 $(call top_prog_set,exit_loop,0,$(call top_all,top_exit_loop.S,0))
 $(eval $(call top_test,exit_sweep,0,+test=exit_sweep +seed=331 \
   +mem_lat_max=2 +mem_ready_pct=100 +mem_gap_pct=0 +mem_reorder=0 +mem_interleave_pct=0 \
@@ -78,10 +79,11 @@ $(eval $(call top_test,exit_sweep,0,+test=exit_sweep +seed=331 \
 
 # The abort of a split-lock entry of triple 0 swept over the entry's last cycles:
 # top_exit_abort.S with sw/boot.S and sw/split_lock.S, cores 0, 2 and 4 started; one cluster
-# reset per point, TRIPLE_MODE[0] = 0 written by the host at every cycle of a window that ends
-# past the lock (found by the first point and printed); per point every core's exit value
-# (the helpers' kept registers through their save, clear and reload), the outcome against the
-# lock seen, the mode registers, SPLIT_STATUS and the SP registers.
+# reset per point, TRIPLE_MODE[0] = 0 written by the host so that its acceptance falls on every
+# cycle from 8 before the lock to 20 after the lock sequence's release (the window found by the
+# first point and printed); per point every core's exit value (the helpers' kept registers
+# through their save, clear and reload), the outcome against the lock seen, the mode registers,
+# SPLIT_STATUS and the SP registers.
 $(call top_sw_prog_set,exit_abort,0,,$(TOP_CASES)/top_exit_abort.S)
 $(eval $(call top_test,abort_sweep,0,+test=abort_sweep +no_spike +seed=332 \
   +mem_lat_max=2 +mem_ready_pct=100 +mem_gap_pct=0 +mem_reorder=0 +mem_interleave_pct=0 \

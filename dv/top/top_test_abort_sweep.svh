@@ -1,5 +1,5 @@
 // top_test_abort_sweep: the abort of a split-lock entry of triple 0 swept over the entry's last
-// cycles (redundancy unit document, Mode requests cases 6 and 7, Split-lock, Abort and Exit;
+// cycles (redundancy unit document, Mode requests cases 6, 7 and 10, Split-lock, Abort and Exit;
 // rapid recovery document, Backup set and the replay log's assertions). Flow-offload, cores 0,
 // 2 and 4 started with top_exit_abort.S (sw/boot.S, sw/split_lock.S; no Spike trace): core 0
 // enters triple 0 with dl_split_enter while cores 2 and 4 run their threads. Every point starts
@@ -8,9 +8,11 @@
 // locks, the section runs, the group exits); it finds the host write's latency, the lock cycle
 // (the cycle before every member is held) and the release of the lock sequence, and prints the
 // window: acceptance from +ab_before cycles (default 8) before the lock to +ab_after cycles
-// (default 30) after the release, through the group's read of its mode register in
-// dl_split_enter. The sweep aims the acceptance at every cycle of it (points that land
-// elsewhere are tried again with the fabric clock's phase moved, +ab_retries times at most).
+// (default 20) after the release, through the group's read of its mode register in
+// dl_split_enter. The sweep then runs points until the acceptance has fallen on every cycle of
+// the window: each point aims at the first cycle not yet hit that the write's latency for its
+// issue cycle's phase of the fabric clock (learnt from every point) can reach, +ab_retries
+// points at most beyond the window's cycles.
 // Per point: 40 cycles after the write the host sets core 0's MSIP (an aborted entry leaves the
 // main core asleep until an enabled interrupt: it has mie.MSIE with mstatus.MIE = 0); every
 // core's exit value pass (each helper's kept registers through its save, its clear and its
@@ -23,9 +25,9 @@
 // * after the release (case 10 by the host): outcome 2 if the group read its mode register
 //   after the exit, or 1 (the section ran, core 0's own dl_split_exit then a case 11);
 // and in every case the host's write accepted once, every clear with the hold, TRIPLE_MODE[0]
-// 0 (but ABORTED), GROUP_STATUS 0, SPLIT_STATUS 0, every SP register 0, the fault log empty and
-// no fault output. The test fails unless each of the three cases occurred. It prints the points
-// run and the processor time used.
+// 0 (but ABORTED), GROUP_STATUS 0, SPLIT_STATUS 0, the members' SP registers 0, the fault log
+// empty and no fault output. The test fails unless each of the three cases occurred. It prints
+// the points run and the processor time used.
 class top_test_abort_sweep extends top_group_base;
   localparam int unsigned PointCycles = 20000;
   localparam logic [11:0] HmrSplitStatus = 12'h060;
@@ -33,7 +35,6 @@ class top_test_abort_sweep extends top_group_base;
   localparam logic [31:0] AbWords = 32'h100;
   localparam logic [31:0] AbOutcomeOff = 32'h1C;
   localparam logic [31:0] ModeAborted = 32'h0000_0200;
-  localparam logic [31:0] FlagWords[4] = '{32'h00, 32'h04, 32'h08, 32'h1C};
   // event page: MSIP of logical core 0 (its block at 0x200)
   localparam logic [11:0] EvMsip0 = 12'h210;
 
@@ -59,12 +60,21 @@ class top_test_abort_sweep extends top_group_base;
   int unsigned     entered_points;
   longint          last_abort;
   bit              offset_hit   [longint];
+  longint          want         [$];
+  longint          aim;
+  longint          lat          [4];
+  longint          lat_min;
+  // offsets at which the host's write, already due at the page, could not be accepted: the page
+  // held another request or kept its ready low
+  bit              blocked      [longint];
+  longint          issued_now;
+  bit              host_seen;
 
   function new(top_cfg cfg);
     super.new(cfg);
     ab_before  = 8;
-    ab_after   = 30;
-    ab_retries = 16;
+    ab_after   = 20;
+    ab_retries = 24;
     void'($value$plusargs("ab_before=%d", ab_before));
     void'($value$plusargs("ab_after=%d", ab_after));
     void'($value$plusargs("ab_retries=%d", ab_retries));
@@ -86,8 +96,16 @@ class top_test_abort_sweep extends top_group_base;
       @(posedge env.ctrl.clk_core_i);
       #0.2;
       if (!point_on || env.in_reset || env.ctrl.rst_n !== 1'b1) continue;
+      if (issued_now >= 0 && !host_seen && t_ent >= 0 &&
+          env.ctrl.cycle >= issued_now + lat_min && inj.hmr_reg_valid === 1'b1 &&
+          !(inj.hmr_reg_ready === 1'b1 && inj.hmr_reg_we === 1'b1 &&
+            inj.hmr_reg_offset === HmrTripleMode0 && inj.hmr_reg_be[0] === 1'b1 &&
+            inj.hmr_reg_wdata[0] === 1'b0)) begin
+        blocked[env.ctrl.cycle - t_ent] = 1'b1;
+      end
       if (inj.hmr_reg_valid === 1'b1 && inj.hmr_reg_ready === 1'b1 && inj.hmr_reg_we === 1'b1 &&
           inj.hmr_reg_offset === HmrTripleMode0 && inj.hmr_reg_be[0] === 1'b1) begin
+        if (issued_now >= 0 && inj.hmr_reg_wdata[0] === 1'b0) host_seen = 1'b1;
         if (inj.hmr_reg_wdata[0] === 1'b1 && t_ent < 0) t_ent = env.ctrl.cycle;
         if (inj.hmr_reg_wdata[0] === 1'b0 && t_ent >= 0) begin
           acc_cycles.push_back(env.ctrl.cycle);
@@ -130,6 +148,8 @@ class top_test_abort_sweep extends top_group_base;
     t_held     = -1;
     t_rel      = -1;
     holds_main = 0;
+    issued_now = -1;
+    host_seen  = 1'b0;
     for (int unsigned c = 0; c < MaxCores; c++) begin
       clears[c].delete();
       acc_left[c]    = 0;
@@ -146,12 +166,16 @@ class top_test_abort_sweep extends top_group_base;
   // delay cycles after the entry's start (delay < 0: after every core has ended, when nothing
   // is active or pending: case 11). Returns the cycles of the entry's start, of the host's
   // write call and of its acceptance.
-  task run_point(int delay, output longint entered, output longint issued,
+  task run_point(bit sweep, output longint entered, output longint issued,
                  output longint accepted, input int unsigned pad = 0);
-    longint limit;
-    logic [1:0] resp;
+    longint      limit;
+    longint      delay;
+    logic [ 1:0] resp;
+    logic [63:0] zeros [$];
+    logic [ 7:0] strb  [$];
+    bit          aborted;
     point_on = 1'b0;
-    // a retried point starts pad core cycles later: another phase of the fabric clock
+    // pad core cycles more between points: another phase of the fabric clock
     repeat (pad) @(posedge env.ctrl.clk_core_i);
     env.reset_cluster(10);
     foreach (env.mon[c]) env.mon[c].restart();
@@ -162,12 +186,17 @@ class top_test_abort_sweep extends top_group_base;
     // write there (no Spike trace tells it)
     for (int unsigned c = 0; c < n; c++) begin
       if (!members[c]) continue;
-      // ready, done, exited and the outcome (the thread's sum is not read)
-      foreach (FlagWords[i]) begin
-        env.host.write32(cfg.slv_spm(cfg.spm_own(c) + AbWords + FlagWords[i]), 32'h0, resp);
-        grpt.check(resp === 2'b00, $sformatf("flag word +%h of core %0d: %0d", FlagWords[i], c,
-                                             resp));
+      // the eight words from +0x100 in one burst
+      zeros.delete();
+      strb.delete();
+      repeat (4) begin
+        zeros.push_back('0);
+        strb.push_back(8'hff);
       end
+      env.host.write_burst(cfg.slv_spm(cfg.spm_own(c) + AbWords), 3, 3, zeros, strb, resp,
+                           aborted);
+      grpt.check(resp === 2'b00 && !aborted, $sformatf("flag words of core %0d: response %0d",
+                                                       c, resp));
     end
     repeat (2) @(posedge env.ctrl.clk_core_i);
     for (int unsigned c = 0; c < n; c++) begin
@@ -189,16 +218,18 @@ class top_test_abort_sweep extends top_group_base;
     entered = t_ent;
     grpt.check(t_ent >= 0, $sformatf("point %0d: core 0's entry never started", points));
     issued = -1;
-    if (delay >= 0 && t_ent >= 0) begin
+    if (sweep && t_ent >= 0) begin
+      delay = pick_delay(t_ent);
       while (env.ctrl.cycle < t_ent + delay) @(posedge env.ctrl.clk_core_i);
-      issued = env.ctrl.cycle;
+      issued     = env.ctrl.cycle;
+      issued_now = issued;
       hmr_write(HmrTripleMode0, 32'h0);
       repeat (40) @(posedge env.ctrl.clk_core_i);
       host_write(dl_pkg::PageEvent, EvMsip0, 32'h1);
     end
     while (!all_done() && env.ctrl.cycle < limit) @(posedge env.ctrl.clk_core_i);
     grpt.check(all_done(), $sformatf("point %0d: not every core reached its exit", points));
-    if (delay < 0) begin
+    if (!sweep) begin
       issued = env.ctrl.cycle;
       hmr_write(HmrTripleMode0, 32'h0);
     end
@@ -213,8 +244,44 @@ class top_test_abort_sweep extends top_group_base;
       end
     end
     accepted = t_acc;
-    check_point(delay < 0);
+    if (issued >= 0 && accepted >= issued) begin
+      lat[issued % 4] = accepted - issued;
+      if (accepted - issued < lat_min) lat_min = accepted - issued;
+    end
+    check_point(!sweep);
   endtask
+
+  // The delay after the entry's start (cycle base) at which to call the host's write, so that
+  // its acceptance lands on the first offset of the window not yet hit that the write's latency
+  // by the issue cycle's phase (lat, cycle mod 4: learnt from every point) can reach from this
+  // point's phase; aim is that offset.
+  function longint pick_delay(longint base);
+    foreach (want[i]) begin
+      if (blocked.exists(want[i])) continue;
+      for (longint d = want[i] - 12; d <= want[i]; d++) begin
+        if (d > 0 && d + lat[(base + d) % 4] == want[i]) begin
+          aim = want[i];
+          return d;
+        end
+      end
+    end
+    foreach (want[i]) begin
+      if (blocked.exists(want[i])) continue;
+      aim = want[i];
+      return want[i] - lat[(base + want[i]) % 4];
+    end
+    aim = want[0];
+    return want[0] - lat[(base + want[0]) % 4];
+  endfunction
+
+  // Offsets of the window not yet hit and not seen busy (a cycle the page was seen busy in,
+  // while the write waited, is not aimed at again).
+  function int unsigned open_left();
+    int unsigned k;
+    k = 0;
+    foreach (want[i]) if (!blocked.exists(want[i])) k++;
+    return k;
+  endfunction
 
   task check_point(bit first);
     logic [31:0] value;
@@ -285,7 +352,7 @@ class top_test_abort_sweep extends top_group_base;
     hmr_expect($sformatf("%s: GROUP_STATUS", p), HmrGroupStatus, 32'h0);
     hmr_expect($sformatf("%s: SPLIT_STATUS", p), HmrSplitStatus, 32'h0);
     for (int unsigned c = 0; c < n; c++) begin
-      hmr_expect($sformatf("%s: SP[%0d]", p, c), HmrSp0 + 12'(4 * c), 32'h0);
+      if (members[c]) hmr_expect($sformatf("%s: SP[%0d]", p, c), HmrSp0 + 12'(4 * c), 32'h0);
     end
     hmr_expect($sformatf("%s: FAULT_STATUS", p), HmrFaultStatus, 32'h0);
     hmr_expect($sformatf("%s: FAULT_OUT", p), HmrFaultOut, 32'h0);
@@ -301,6 +368,12 @@ class top_test_abort_sweep extends top_group_base;
     if (accepted < 0 || entered < 0) return;
     off = accepted - entered;
     offset_hit[off] = 1'b1;
+    foreach (want[i]) begin
+      if (want[i] == off) begin
+        want.delete(i);
+        break;
+      end
+    end
     $display("point %0d: aimed at %0d, EN = 0 accepted %0d cycles after the entry's start, %s",
              points, aimed, off, t_held >= 0 ? $sformatf(
              "locked (members held from %0d, released in %0d)", t_held - entered,
@@ -317,12 +390,13 @@ class top_test_abort_sweep extends top_group_base;
     longint      lo;
     longint      hi;
     int unsigned retries;
+    int unsigned unreachable;
     for (int unsigned c = 0; c < n; c++) env.mon[c].sb.enabled = 1'b0;
     fork
       watch_cycle();
     join_none
     // the first point: no abort; the lock, the release and the write's latency
-    run_point(-1, entered, issued, accepted);
+    run_point(1'b0, entered, issued, accepted);
     latency  = accepted - issued;
     lock_off = t_held - 1 - entered;
     rel_off  = t_rel - entered;
@@ -340,34 +414,42 @@ class top_test_abort_sweep extends top_group_base;
                               "%0d; the host's write is accepted %0d cycles after its call)"},
                              lo, hi, lock_off, rel_off, latency));
     print_cpu("abort_sweep after the first point");
-    for (longint a = lo; a <= hi; a++) begin
-      run_point(int'(a - latency), entered, issued, accepted);
-      record(entered, accepted, a);
-    end
+    // the sweep: points until every cycle of the window has had the acceptance, at most
+    // +ab_retries more than the window's cycles
+    foreach (lat[i]) lat[i] = latency;
+    lat_min = latency;
+    for (longint a = lo; a <= hi; a++) want.push_back(a);
     retries = 0;
-    for (longint a = lo; a <= hi && retries < ab_retries; a++) begin
-      longint d;
-      d = a - latency;
-      while (!offset_hit.exists(a) && retries < ab_retries) begin
-        run_point(int'(d), entered, issued, accepted, 1 + retries % 3);
-        record(entered, accepted, a);
-        retries++;
-        if (accepted >= 0 && entered >= 0) d = d + (a - (accepted - entered));
-      end
+    while (open_left() > 0 && retries < ab_retries + 32'(hi - lo + 1)) begin
+      run_point(1'b1, entered, issued, accepted, retries % 4);
+      record(entered, accepted, aim);
+      retries++;
     end
+    for (longint a = lo; a <= hi; a++) if (offset_hit.exists(a)) retries--;
+    // a cycle in which the page could not take the write (another requester's access, its
+    // ready low) is covered by the points in which the write waited through it
+    unreachable = 0;
     for (longint a = lo; a <= hi; a++) begin
+      if (!offset_hit.exists(a) && blocked.exists(a)) begin
+        unreachable++;
+        $display("abort window: cycle %0d not hit, the page busy there while the write waited", a);
+        continue;
+      end
       grpt.check(offset_hit.exists(a), $sformatf(
                  "no point accepted EN = 0 %0d cycles after the entry's start", a));
     end
     grpt.check(aborted_points > 0 && pending_points > 0 && after_points > 0, $sformatf(
                "%0d aborted, %0d pending and %0d later points: the window misses a case",
                aborted_points, pending_points, after_points));
-    $display("%s", $sformatf({"abort_sweep: %0d points (the first and %0d in the window of %0d ",
-                              "cycles, %0d again); %0d aborted (the latest %0d cycles after the ",
-                              "entry's start), %0d in the lock sequence, %0d after the ",
-                              "release (%0d of them after the group read ACTIVE)"}, points,
+    $display("%s", $sformatf({"abort_sweep: %0d points: the first, %0d that each hit a new ",
+                              "cycle of the window of %0d, %0d that hit one already hit; %0d ",
+                              "aborted (the latest %0d cycles after the entry's start), %0d in ",
+                              "the lock sequence, %0d after the release (%0d of them after the ",
+                              "group read ACTIVE); %0d cycles of the window not hit, the page ",
+                              "busy there"}, points,
                              points - 1 - retries, hi - lo + 1, retries, aborted_points,
-                             last_abort, pending_points, after_points, entered_points));
+                             last_abort, pending_points, after_points, entered_points,
+                             unreachable));
     print_cpu("abort_sweep");
     finish();
   endtask

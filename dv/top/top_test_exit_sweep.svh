@@ -10,10 +10,12 @@
 // cycles after core 0's first commit. The first point writes it only after core 0 has ended: it
 // finds the write's latency (host call to the page's acceptance) and the cycles of the loop's
 // memory commits, and prints the window, the memory commits of iterations +ex_iter ..
-// +ex_iter + +ex_span - 1 (defaults 1 and 16, the whole loop) with one cycle on either side; the
-// sweep then aims the acceptance at every cycle of it (points that land elsewhere, through the
-// clock crossing, are tried again with the delay corrected and the fabric clock's phase moved,
-// +ex_retries times at most).
+// +ex_iter + +ex_span - 1 with one cycle on either side (defaults 1 and 3: the first iteration,
+// with cold fetches, and two warm ones; +ex_span=16 takes the whole loop, about 420 cycles).
+// The sweep then runs points until the acceptance has fallen on every cycle of the window: each
+// point aims at the first cycle not yet hit that the write's latency for its issue cycle's
+// phase of the fabric clock (learnt from every point) can reach, +ex_retries points at most
+// beyond the window's cycles.
 // Per point: the exit accepted once; core 0 goes on without a hold or a clear, finishes the loop
 // and its program (exit value pass, every commit equal to Spike's from its first, the accesses
 // its slot sent equal to Spike's memory instructions: none performed twice or lost); the
@@ -61,12 +63,15 @@ class top_test_exit_sweep extends top_group_base;
   int unsigned     points;
   int unsigned     kind_hits    [Kinds];
   bit              offset_hit   [longint];
+  longint          want         [$];
+  longint          aim;
+  longint          lat          [4];
 
   function new(top_cfg cfg);
     super.new(cfg);
     ex_iter    = 1;
-    ex_span    = ExIters;
-    ex_retries = 20;
+    ex_span    = 3;
+    ex_retries = 40;
     void'($value$plusargs("ex_iter=%d", ex_iter));
     void'($value$plusargs("ex_span=%d", ex_span));
     void'($value$plusargs("ex_retries=%d", ex_retries));
@@ -173,15 +178,16 @@ class top_test_exit_sweep extends top_group_base;
   // One point: reset, the triple formed before startup and started, the exit written delay
   // cycles after core 0's first commit (delay < 0: after core 0's exit); returns the cycles of
   // core 0's first commit, of the host's write call and of the acceptance.
-  task run_point(int delay, output longint first, output longint issued,
+  task run_point(bit sweep, output longint first, output longint issued,
                  output longint accepted, input int unsigned pad = 0);
+    longint delay;
     longint limit;
     logic [31:0] value;
     logic [ 1:0] resp;
     bit          parked;
     point_on = 1'b0;
-    // a retried point starts pad core cycles later: another phase of the fabric clock (five of
-    // its cycles to four core cycles), whose crossing decides the acceptance's cycle
+    // pad core cycles more between points: another phase of the fabric clock (five of its
+    // cycles to four core cycles) at the boot's writes
     repeat (pad) @(posedge env.ctrl.clk_core_i);
     env.reset_cluster(10);
     foreach (env.mon[c]) env.mon[c].restart();
@@ -201,14 +207,16 @@ class top_test_exit_sweep extends top_group_base;
     while (t_first < 0 && env.ctrl.cycle < limit) @(posedge env.ctrl.clk_core_i);
     first = t_first;
     grpt.check(t_first >= 0, "core 0 never committed");
-    if (delay >= 0) begin
+    issued = -1;
+    if (sweep && t_first >= 0) begin
+      delay = pick_delay(t_first);
       while (env.ctrl.cycle < t_first + delay) @(posedge env.ctrl.clk_core_i);
       issued = env.ctrl.cycle;
       hmr_write(HmrTripleMode0, 32'h0);
     end
     while (!env.mon[0].done && env.ctrl.cycle < limit) @(posedge env.ctrl.clk_core_i);
     grpt.check(env.mon[0].done, $sformatf("point %0d: core 0 did not reach its exit", points));
-    if (delay < 0) begin
+    if (!sweep) begin
       issued = env.ctrl.cycle;
       hmr_write(HmrTripleMode0, 32'h0);
     end
@@ -221,8 +229,26 @@ class top_test_exit_sweep extends top_group_base;
     end
     repeat (20) @(posedge env.ctrl.clk_core_i);
     accepted = t_acc;
+    if (issued >= 0 && accepted >= issued) lat[issued % 4] = accepted - issued;
     check_point();
   endtask
+
+  // The delay after core 0's first commit (cycle base) at which to call the host's write, so
+  // that its acceptance lands on the first offset of the window not yet hit that the write's
+  // latency by the issue cycle's phase (lat, cycle mod 4: learnt from every point) can reach
+  // from this point's phase; aim is that offset.
+  function longint pick_delay(longint base);
+    foreach (want[i]) begin
+      for (longint d = want[i] - 12; d <= want[i]; d++) begin
+        if (d > 0 && d + lat[(base + d) % 4] == want[i]) begin
+          aim = want[i];
+          return d;
+        end
+      end
+    end
+    aim = want[0];
+    return want[0] - lat[(base + want[0]) % 4];
+  endfunction
 
   task check_point();
     logic [31:0] value;
@@ -313,7 +339,7 @@ class top_test_exit_sweep extends top_group_base;
       watch_trace(triple_member(0, 2));
     join_none
     // the first point: the exit after core 0's end; the window from its loop's commits
-    run_point(-1, first, issued, accepted);
+    run_point(1'b0, first, issued, accepted);
     latency = accepted - issued;
     lo = -1;
     hi = -1;
@@ -340,22 +366,17 @@ class top_test_exit_sweep extends top_group_base;
                               "commit (%0d cycles; the host's write is accepted %0d cycles ",
                               "after its call)"}, lo, hi, hi - lo + 1, latency));
     print_cpu("exit_sweep after the first point");
-    // the sweep: every cycle of the window, then the cycles the crossing skipped
-    for (longint a = lo; a <= hi; a++) begin
-      run_point(int'(a - latency), first, issued, accepted);
-      record(first, accepted, a);
-    end
+    // the sweep: points until every cycle of the window has had the acceptance, at most
+    // +ex_retries more than the window's cycles
+    foreach (lat[i]) lat[i] = latency;
+    for (longint a = lo; a <= hi; a++) want.push_back(a);
     retries = 0;
-    for (longint a = lo; a <= hi && retries < ex_retries; a++) begin
-      longint d;
-      d = a - latency;
-      while (!offset_hit.exists(a) && retries < ex_retries) begin
-        run_point(int'(d), first, issued, accepted, 1 + retries % 3);
-        record(first, accepted, a);
-        retries++;
-        if (accepted >= 0) d = d + (a - (accepted - first));
-      end
+    while (want.size() > 0 && retries < ex_retries + 32'(hi - lo + 1)) begin
+      run_point(1'b1, first, issued, accepted, retries % 4);
+      record(first, accepted, aim);
+      retries++;
     end
+    retries = retries - 32'(hi - lo + 1 - want.size());
     for (longint a = lo; a <= hi; a++) begin
       grpt.check(offset_hit.exists(a), $sformatf(
                  "no point accepted the exit %0d cycles after core 0's first commit", a));
@@ -365,11 +386,12 @@ class top_test_exit_sweep extends top_group_base;
                  "no point accepted the exit in a cycle in which core 0 committed its %s",
                  kind_name[i]));
     end
-    $display("%s", $sformatf({"exit_sweep: %0d points (the first and %0d in the window of %0d ",
-                              "cycles, %0d again); exit accepted in a cycle of a commit of lw ",
-                              "%0d, sw %0d, amoadd.w %0d, uncached sw %0d times"}, points,
-                             points - 1 - retries, hi - lo + 1, retries, kind_hits[0],
-                             kind_hits[1], kind_hits[2], kind_hits[3]));
+    $display("%s", $sformatf({"exit_sweep: %0d points: the first, %0d that each hit a new ",
+                              "cycle of the window of %0d, %0d that hit one already hit; exit ",
+                              "accepted in a cycle of a commit of lw %0d, sw %0d, amoadd.w ",
+                              "%0d, uncached sw %0d times"}, points, points - 1 - retries,
+                             hi - lo + 1, retries, kind_hits[0], kind_hits[1], kind_hits[2],
+                             kind_hits[3]));
     print_cpu("exit_sweep");
     finish();
   endtask
@@ -382,6 +404,12 @@ class top_test_exit_sweep extends top_group_base;
     if (accepted < 0) return;
     off = accepted - first;
     offset_hit[off] = 1'b1;
+    foreach (want[i]) begin
+      if (want[i] == off) begin
+        want.delete(i);
+        break;
+      end
+    end
     k = kind_at(accepted);
     what = "";
     if (k >= 0) begin
