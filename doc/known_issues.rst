@@ -610,6 +610,41 @@ Weaknesses
   debug-mode register through this check) and into the debug module (its register-port
   handshakes). The class weights and aging threshold, which come from cluster-control
   registers, are timed as late inputs. The cluster has not been timed with these budgets.
+* Exit and abort sweeps (``top_exit_sweep``, ``top_abort_sweep``, flow-offload only: the
+  helper that is also a group slot's main core exists there only): FETCH_EN is written 0x15
+  (every member of triple 0), not only the main core's bit, since a helper whose own fetch
+  enable is 0 does not start after the exit's clear (*Unit interfaces*, Core). The exit sweep
+  covers the loop's first three iterations (81 points, about 100 s of processor time);
+  ``+ex_span=16`` sweeps the whole loop (422 points, 491 s) and has no make target of its own.
+  In the abort sweep a cycle in which the redundancy unit's page served another request while
+  the host's write waited counts as covered (one such cycle of 53 in the registered run), and
+  the bench tells the host's EN = 0 from the main core's own write by time (the page's request
+  carries no requester the bench reads). The documents do not say whether an EN = 0 accepted in
+  the lock cycle itself aborts the entry or locks it; the test accepts either.
+* Recovery unit, helper flag of the report's own cycle (design review): the recovery unit
+  bench keeps every helper flag at 0, so no unit bench reaches either edge of the rule (the
+  top-level sweeps above do); the assertion on skipped retires cannot fire in the shipped
+  configurations (a slot counts skipped retires only as a triple's main slot, whose main core
+  is never a helper). A core that is a helper for exactly one cycle (a group formed and split
+  in consecutive cycles before its cores start) would show its set's PC and CSR words valid
+  with zero values for one cycle, until the next accepted report.
+* Cluster control (design review): CLASS_WEIGHT stores four class bytes at board-mgmt, which
+  has two classes, and byte 0 for the urgent class, which is not weighted (the registers
+  document gives ``[8c+7:8c]`` without limiting *c*). The cluster-control unit bench instances
+  the unit with 32 (flow-offload) and 9 (board-mgmt) interrupt sources, not the cluster's five;
+  ``top_irq_bits`` checks the five at the top level, with no source active, and takes the new
+  level of ``irq_host_o`` from the first core cycle after the write's B response (the top level
+  has no visible point where the write is accepted). The event page's assertion that reserved
+  event lines are never set checks bit 31 of each buffer only.
+* Coverage exclusions (design review): the bins ``cg_rec_trigger.resync_x_restart_(restore|
+  replay)`` are excluded as unreachable, but the sampler (``top_coverage.svh``) takes RESYNC
+  before a mismatch from the raw RESYNC request, where the recovery model gives the mismatch
+  priority, so a RESYNC write in the cycle of a mismatch restart could be sampled as such a
+  bin; not tried. A line rule's anchors are its first and last lines, so an edit inside a range
+  that leaves both in place is not caught.
+* Split-lock barrier test: the pattern of the stack buffers that the DMA writes is computed in
+  the bench and again in the program (the slave-port read-back checks the data without the
+  cores' loads).
 * Run time: ``.ci/run`` runs ``make lint test elab coverage formal mutants``; the tests run
   once, from benches built with coverage, and ``make coverage`` only merges and reports their
   data. Clean runs of this tree on the 8-processor machine, each on a clean clone with an empty
@@ -675,9 +710,10 @@ Weaknesses
   replay watchdog (the tracker does not model it: a stream that leaves its logged accesses
   without sleeping and without a differing access, which only an error no check sees can
   make, is not produced), lock sequences against the recovery model (the split-lock tests
-  run them, but the tracker does not follow them), an abort of a split-lock entry (EN = 0 in
-  ENTRY, or an uncorrectable word found by the lock's check), double-bit upsets of register
-  words. The hold of an
+  run them, but the tracker does not follow them), an abort of a split-lock entry by an
+  uncorrectable word found by the lock's check (the abort by EN = 0 in its last cycles runs in
+  ``top_abort_sweep``, against the programs' own checks, not the recovery model), double-bit
+  upsets of register words. The hold of an
   outvoted triple member alone is checked at the core's hold input and its fetch and data
   response valids (the fan-out check leaves those two valids out for that core), not at its
   clock gate; the quiesce of the majority by the absence of grants to the main slot, not by the
