@@ -630,7 +630,7 @@ Weaknesses
   with zero values for one cycle, until the next accepted report.
 * Cluster control (design review): CLASS_WEIGHT stores four class bytes at board-mgmt, which
   has two classes, and byte 0 for the urgent class, which is not weighted (the registers
-  document gives ``[8c+7:8c]`` without limiting *c*). The cluster-control unit bench instances
+  document gives ``[8c+7:8c]`` without limiting *c*). The cluster-control unit bench instantiates
   the unit with 32 (flow-offload) and 9 (board-mgmt) interrupt sources, not the cluster's five;
   ``top_irq_bits`` checks the five at the top level, with no source active, and takes the new
   level of ``irq_host_o`` from the first core cycle after the write's B response (the top level
