@@ -277,7 +277,8 @@ $(eval $(call top_test,periph_bm,1,+test=periph +seed=72,periph))
 # with the software's start code (sw/boot.S, sw/split_lock.S) instead of the test start code.
 # Spike does not run them (the helper interrupt and the redundancy unit's registers are outside
 # Spike's platform): each .exp is empty and the test compares no trace.
-TOP_SW_DEPS := sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h $(TOP_DV)/sw/top_link.ld
+TOP_SW_DEPS := sw/boot.S sw/split_lock.S sw/dl_cluster_regs.h $(TOP_DV)/sw/top_link.ld \
+               $(TOP_CASES)/top_sl_kept.h
 
 # top_sw_prog_rules <preset>, <core>, <set>, <flags>, <source>
 define top_sw_prog_rules

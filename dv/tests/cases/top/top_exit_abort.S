@@ -19,6 +19,7 @@
 # Words of a core's region, from +0x100 (the test bench zeroes them before the cores start):
 # +0x00 ready, +0x04 done, +0x08 exited (core 0), +0x0C the thread's sum, +0x1C the outcome.
 #include "dl_cluster_regs.h"
+#include "top_sl_kept.h"
 
   .option arch, +zicsr
 
@@ -110,16 +111,7 @@ sum_fail:
 thread:
   addi sp, sp, -16
   sw ra, 12(sp)
-  li s2, 0x20000 + CORE_ID
-  li s3, 0x30000 + CORE_ID
-  li s4, 0x40000 + CORE_ID
-  li s5, 0x50000 + CORE_ID
-  li s6, 0x60000 + CORE_ID
-  li s7, 0x70000 + CORE_ID
-  li s8, 0x80000 + CORE_ID
-  li s9, 0x90000 + CORE_ID
-  li s10, 0xA0000 + CORE_ID
-  li s11, 0xB0000 + CORE_ID
+  SL_KEPT_SET
   li s0, 0
   li s1, 0
   # the helper interrupt on, then ready
@@ -140,26 +132,7 @@ tb_ab_thread_begin:
   li t1, AB_MIN_ITERS
   blt s0, t1, tb_ab_thread_begin
 tb_ab_thread_end:
-  li t0, 0x20000 + CORE_ID
-  bne s2, t0, kept_fail
-  li t0, 0x30000 + CORE_ID
-  bne s3, t0, kept_fail
-  li t0, 0x40000 + CORE_ID
-  bne s4, t0, kept_fail
-  li t0, 0x50000 + CORE_ID
-  bne s5, t0, kept_fail
-  li t0, 0x60000 + CORE_ID
-  bne s6, t0, kept_fail
-  li t0, 0x70000 + CORE_ID
-  bne s7, t0, kept_fail
-  li t0, 0x80000 + CORE_ID
-  bne s8, t0, kept_fail
-  li t0, 0x90000 + CORE_ID
-  bne s9, t0, kept_fail
-  li t0, 0xA0000 + CORE_ID
-  bne s10, t0, kept_fail
-  li t0, 0xB0000 + CORE_ID
-  bne s11, t0, kept_fail
+  SL_KEPT_CHECK kept_fail
   li t0, AB_MINE
   sw s1, OFF_SUM(t0)
   li t1, 1

@@ -21,6 +21,7 @@
 # +0x00 ready, +0x04 done, +0x08 exited (core 0), +0x0C the thread's sum, +0x10 the buffer's
 # address, +0x14 go and +0x18 the DMA into the buffer has ended (both written by the test bench).
 #include "dl_cluster_regs.h"
+#include "top_sl_kept.h"
 
   .option arch, +zicsr
 
@@ -143,16 +144,7 @@ barrier_fail:
 thread:
   addi sp, sp, -16
   sw ra, 12(sp)
-  li s2, 0x20000 + CORE_ID
-  li s3, 0x30000 + CORE_ID
-  li s4, 0x40000 + CORE_ID
-  li s5, 0x50000 + CORE_ID
-  li s6, 0x60000 + CORE_ID
-  li s7, 0x70000 + CORE_ID
-  li s8, 0x80000 + CORE_ID
-  li s9, 0x90000 + CORE_ID
-  li s10, 0xA0000 + CORE_ID
-  li s11, 0xB0000 + CORE_ID
+  SL_KEPT_SET
   li s0, 0
   li s1, 0
   # the helper interrupt on, then ready
@@ -187,26 +179,7 @@ tb_sl_thread:
   li t1, SL_MIN_ITERS
   blt s0, t1, tb_sl_thread
 tb_sl_thread_end:
-  li t0, 0x20000 + CORE_ID
-  bne s2, t0, kept_fail
-  li t0, 0x30000 + CORE_ID
-  bne s3, t0, kept_fail
-  li t0, 0x40000 + CORE_ID
-  bne s4, t0, kept_fail
-  li t0, 0x50000 + CORE_ID
-  bne s5, t0, kept_fail
-  li t0, 0x60000 + CORE_ID
-  bne s6, t0, kept_fail
-  li t0, 0x70000 + CORE_ID
-  bne s7, t0, kept_fail
-  li t0, 0x80000 + CORE_ID
-  bne s8, t0, kept_fail
-  li t0, 0x90000 + CORE_ID
-  bne s9, t0, kept_fail
-  li t0, 0xA0000 + CORE_ID
-  bne s10, t0, kept_fail
-  li t0, 0xB0000 + CORE_ID
-  bne s11, t0, kept_fail
+  SL_KEPT_CHECK kept_fail
 #ifdef SL_BARRIER
   # once the test bench has seen every DMA descriptor into this buffer end (its DMA word), the
   # DMA's pattern: word i = 0xB000_0000 + CORE_ID << 16 + i

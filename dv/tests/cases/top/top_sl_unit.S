@@ -28,6 +28,7 @@
 # of pops, at most 4), +0x20 got (SL_IRQ the mask of lines claimed, SL_WQ the pops made), +0x24
 # the claims answered (SL_IRQ), +0x40 + 8i the i-th descriptor (low word, high word).
 #include "dl_cluster_regs.h"
+#include "top_sl_kept.h"
 
   .option arch, +zicsr
 
@@ -195,16 +196,7 @@ unit_work:
 thread:
   addi sp, sp, -16
   sw ra, 12(sp)
-  li s2, 0x20000 + CORE_ID
-  li s3, 0x30000 + CORE_ID
-  li s4, 0x40000 + CORE_ID
-  li s5, 0x50000 + CORE_ID
-  li s6, 0x60000 + CORE_ID
-  li s7, 0x70000 + CORE_ID
-  li s8, 0x80000 + CORE_ID
-  li s9, 0x90000 + CORE_ID
-  li s10, 0xA0000 + CORE_ID
-  li s11, 0xB0000 + CORE_ID
+  SL_KEPT_SET
   li s0, 0
   li s1, 0
   # the helper interrupt on, then ready
@@ -234,26 +226,7 @@ tb_sl_thread_end:
   call unit_work
   bnez a0, thread_fail
 #endif
-  li t0, 0x20000 + CORE_ID
-  bne s2, t0, kept_fail
-  li t0, 0x30000 + CORE_ID
-  bne s3, t0, kept_fail
-  li t0, 0x40000 + CORE_ID
-  bne s4, t0, kept_fail
-  li t0, 0x50000 + CORE_ID
-  bne s5, t0, kept_fail
-  li t0, 0x60000 + CORE_ID
-  bne s6, t0, kept_fail
-  li t0, 0x70000 + CORE_ID
-  bne s7, t0, kept_fail
-  li t0, 0x80000 + CORE_ID
-  bne s8, t0, kept_fail
-  li t0, 0x90000 + CORE_ID
-  bne s9, t0, kept_fail
-  li t0, 0xA0000 + CORE_ID
-  bne s10, t0, kept_fail
-  li t0, 0xB0000 + CORE_ID
-  bne s11, t0, kept_fail
+  SL_KEPT_CHECK kept_fail
   li t0, SL_MINE
   sw s1, OFF_SUM(t0)
   li t1, 1
