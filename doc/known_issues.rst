@@ -271,8 +271,8 @@ Sign-off steps not run
   value there. The bench now takes that report back out of its copy; both tests pass on seeds
   1 to 40 uninstrumented (both presets) and built with ``--coverage-line --coverage-user`` on
   seeds 1 to 10 (flow-offload) and 1 to 6 (board-mgmt). Figures of the CI run of this tree
-  (``.ci/run`` on a clean clone, ``make test`` then ``make coverage``): lines 99.2 % (7,145 of
-  7,200) and branches 98.7 % (3,104 of 3,146) of ``rtl/`` (the specification's 90 % met);
+  (``.ci/run`` on a clean clone, ``make test`` then ``make coverage``): lines 99.3 % (7,151 of
+  7,201) and branches 98.8 % (3,106 of 3,145) of ``rtl/`` (the specification's 90 % met);
   cover points missed (``coverage_cover_points``): 1,237 of 1,246 bins hit, 26 excluded as
   impossible (reasons in ``dv/coverage/exclusions``). The new top-level tests ``top_traps`` and
   ``top_host_holes`` hit the 43 bins of the three older covergroups that the run before missed
@@ -647,17 +647,22 @@ Weaknesses
   cores' loads).
 * Run time: ``.ci/run`` runs ``make lint test elab coverage formal mutants``; the tests run
   once, from benches built with coverage, and ``make coverage`` only merges and reports their
-  data. Clean runs of this tree on the 8-processor machine, each on a clean clone with an empty
-  HOME, restricted by ``taskset`` (``nproc`` follows it):
+  data. Clean runs on the 8-processor machine, each on a clean clone with an empty HOME:
 
-  - six processors (2 to 7), the final tree: passed in 1,758 s of wall-clock time and 8,453 s
-    of processor time (user 8,114 s, system 339 s), within the aim of 9,000 s: ``make test``
-    1,338 s and 6,924 s of processor time (401 passed, one listed failure), ``make lint``
-    773 s and 117 s and ``make elab`` 998 s and 141 s beside it at the lowest priority, ``make
-    coverage`` 12 s and 11 s, ``make formal`` 137 s and 137 s (42 of 42), with ``make mutants``
-    beside it, 408 s and 1,116 s (28 killed, 2 proved);
-  - two processors (0 and 1), beside other work on the other six, the tree before the last
-    two test fixes (the held-split log check and m29's test, *Test plan*, Mutation testing):
+  - eight processors, this tree but its last test-program change (the split-lock threads'
+    kept registers in shared macros, whose program images are byte-identical) and documents:
+    passed in 1,147 s of wall-clock time and 7,473 s of processor time (user 7,128 s, system
+    345 s), within the aim of 9,000 s: ``make test`` 891 s and 6,323 s of processor time (406
+    passed, none failed, none listed), ``make lint`` 436 s and 98 s and ``make elab`` 486 s
+    and 113 s beside it at the lowest priority, ``make coverage`` 10 s and 10 s, ``make
+    formal`` 126 s and 126 s (42 of 42), with ``make mutants`` beside it, 246 s and 800 s (28
+    killed, 2 proved);
+  - six processors (2 to 7, restricted by ``taskset``, which ``nproc`` follows), an earlier
+    tree (401 tests, one listed failure): 1,758 s of wall-clock time and 8,453 s of processor
+    time;
+  - two processors (0 and 1, ``taskset``), beside other work on the other six, an earlier
+    tree, before two test fixes (the held-split log check and m29's test, *Test plan*,
+    Mutation testing):
     4,982 s of wall-clock time (within 7,200 s) and 9,075 s of processor time (user 8,721 s,
     system 354 s), 75 s over the aim: ``make test`` 3,998 s and 7,527 s, ``make lint`` 1,944 s
     and 133 s, ``make elab`` 2,147 s and 165 s, ``make coverage`` 13 s and 12 s, ``make

@@ -1419,18 +1419,18 @@ unit (rtl/)       lines hit               excluded  branches hit            excl
 ``dma``           616 / 624 (98.7 %)      0         277 / 282 (98.2 %)      0
 ``event``         479 / 483 (99.2 %)      0         214 / 216 (99.1 %)      0
 ``fabric``        627 / 648 (96.8 %)      5         253 / 266 (95.1 %)      2
-``hmr``           461 / 466 (98.9 %)      8         202 / 205 (98.5 %)      0
+``hmr``           461 / 462 (99.8 %)      12        202 / 203 (99.5 %)      2
 ``icache``        621 / 621 (100.0 %)     0         254 / 254 (100.0 %)     0
 ``interconnect``  478 / 478 (100.0 %)     0         146 / 149 (98.0 %)      0
-``recovery``      477 / 483 (98.8 %)      1         237 / 242 (97.9 %)      0
+``recovery``      483 / 488 (99.0 %)      1         239 / 243 (98.4 %)      1
 ``top``           101 / 101 (100.0 %)     0         59 / 59 (100.0 %)       0
 ``wq``            401 / 401 (100.0 %)     0         135 / 135 (100.0 %)     0
-total             7145 / 7200 (99.2 %)    105       3104 / 3146 (98.7 %)    35
+total             7151 / 7201 (99.3 %)    109       3106 / 3145 (98.8 %)    38
 ================  ======================  ========  ======================  ========
 
 Cover points: 1,237 of the 1,246 bins hit (the floating-point unit's 944 among them, all hit),
 26 more excluded as impossible; the nine missed are listed in *Known issues*, so the target
-passes. Verdict: lines 99.2 % and branches 98.7 %, met.
+passes. Verdict: lines 99.3 % and branches 98.8 %, met.
 
 *Cover points of the top-level tests* (``top_traps``, ``top_host_holes`` and ``top_debug_cov``
 added, with the debug and recovery covergroups). In the CI run of the landed tree (``make

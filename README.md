@@ -134,11 +134,11 @@ make lint test elab coverage formal mutants
   (layout of board-mgmt, unit by unit; `make pnr-<unit>` for one) has run on two of its fifteen
   unit tops only (`dl_cluster_ctrl` passes; `dl_data_router` misses setup by 49.5 ps).
 
-Run time (`doc/known_issues.rst`, Weaknesses, run time): a clean `.ci/run` of this tree on six
-processors took 1,758 s of wall-clock time and 8,453 s of processor time (`make test` 1,338 s
-and 6,924 s, `make mutants` 408 s and 1,116 s, the others under 200 s of processor time each);
-restricted to two processors, the tree before its last two test fixes took 4,982 s of
-wall-clock time and 9,075 s of processor time.
+Run time (`doc/known_issues.rst`, Weaknesses, run time): a clean `.ci/run` of this tree on
+eight processors took 1,147 s of wall-clock time and 7,473 s of processor time (`make test`
+891 s and 6,323 s, `make mutants` 246 s and 800 s, the others under 130 s of processor time
+each); restricted to two processors, an earlier tree took 4,982 s of wall-clock time and
+9,075 s of processor time.
 
 ## Measured results
 
