@@ -277,6 +277,13 @@ class top_group_base extends top_test_base;
                $sformatf("%s reads %h, expected %h (mask %h)", name, value, want, mask));
   endtask
 
+  // A register write of any page through the slave port, expected OKAY.
+  task host_write(dl_pkg::dl_page_e page, logic [11:0] offset, logic [31:0] value);
+    logic [1:0] resp;
+    env.host.write32(cfg.slv_reg(page, offset), value, resp);
+    grpt.check(resp === 2'b00, $sformatf("page %0d +%h write: response %0d", page, offset, resp));
+  endtask
+
   task ctrl_write(logic [11:0] offset, logic [31:0] value);
     logic [1:0] resp;
     env.host.write32(cfg.slv_reg(dl_pkg::PageClusterCtrl, offset), value, resp);
@@ -1073,4 +1080,9 @@ class top_group_base extends top_test_base;
     grpt.summary();
     dl_common_tb_pkg::dl_tb_report::finish_all();
   endtask
+  // The simulator's processor time so far, for tests that report their own cost.
+  function void print_cpu(string what);
+    $fflush();
+    void'($system({"echo \"", what, ": processor time $(ps -o times= -p $PPID) s\""}));
+  endfunction
 endclass

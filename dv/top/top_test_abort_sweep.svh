@@ -134,12 +134,6 @@ class top_test_abort_sweep extends top_group_base;
     end
   endtask
 
-  task host_write(dl_pkg::dl_page_e page, logic [11:0] offset, logic [31:0] value);
-    logic [1:0] resp;
-    env.host.write32(cfg.slv_reg(page, offset), value, resp);
-    grpt.check(resp === 2'b00, $sformatf("page %0d +%h write: response %0d", page, offset, resp));
-  endtask
-
   function void start_point();
     t_ent      = -1;
     t_acc      = -1;
@@ -357,11 +351,6 @@ class top_test_abort_sweep extends top_group_base;
     hmr_expect($sformatf("%s: FAULT_STATUS", p), HmrFaultStatus, 32'h0);
     hmr_expect($sformatf("%s: FAULT_OUT", p), HmrFaultOut, 32'h0);
   endtask
-
-  function void print_cpu(string what);
-    $fflush();
-    void'($system({"echo \"", what, ": processor time $(ps -o times= -p $PPID) s\""}));
-  endfunction
 
   function void record(longint entered, longint accepted, longint aimed);
     longint off;

@@ -152,12 +152,6 @@ class top_test_exit_sweep extends top_group_base;
     end
   endtask
 
-  task host_write(dl_pkg::dl_page_e page, logic [11:0] offset, logic [31:0] value);
-    logic [1:0] resp;
-    env.host.write32(cfg.slv_reg(page, offset), value, resp);
-    grpt.check(resp === 2'b00, $sformatf("page %0d +%h write: response %0d", page, offset, resp));
-  endtask
-
   function void start_point();
     t_first    = -1;
     t_acc      = -1;
@@ -306,11 +300,6 @@ class top_test_exit_sweep extends top_group_base;
       if (commit_cyc[i] == cyc && kind_of(commit_pc[i]) >= 0) return kind_of(commit_pc[i]);
     end
     return -1;
-  endfunction
-
-  function void print_cpu(string what);
-    $fflush();
-    void'($system({"echo \"", what, ": processor time $(ps -o times= -p $PPID) s\""}));
   endfunction
 
   virtual task body();

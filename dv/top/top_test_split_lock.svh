@@ -129,12 +129,6 @@ class top_test_split_lock extends top_group_base;
     end
   endtask
 
-  task host_write(dl_pkg::dl_page_e page, logic [11:0] offset, logic [31:0] value);
-    logic [1:0] resp;
-    env.host.write32(cfg.slv_reg(page, offset), value, resp);
-    grpt.check(resp === 2'b00, $sformatf("page %0d +%h write: response %0d", page, offset, resp));
-  endtask
-
   task host_read(dl_pkg::dl_page_e page, logic [11:0] offset, output logic [31:0] value);
     logic [1:0] resp;
     env.host.read32(cfg.slv_reg(page, offset), value, resp);
